@@ -39,6 +39,11 @@ package dvr_pkg;
   localparam int EXP_W = 4;
   localparam int GAIN_W = 7;
 
+  // Fixed-point scales: soft symbols have 1.0 at the unit-power constellation
+  // scale, SINR is linear and unsigned
+  localparam int SOFT_FRAC = 12;
+  localparam int SINR_FRAC = 4;
+
   // Indices and counts
   localparam int TAG_W = $clog2(MAX_PACKETS);
   localparam int CHAIN_W = $clog2(MAX_CHAINS);
@@ -188,6 +193,12 @@ package dvr_pkg;
     logic [MCS_W-1:0]    mcs;
     logic [LENGTH_W-1:0] length;
   } hdr_fields_t;
+
+  typedef struct packed {
+    hdr_fields_t fields;
+    logic        crc_ok;
+    logic        supported;
+  } hdr_result_t;
 
   // Record causes
   typedef enum logic [3:0] {
