@@ -44,7 +44,14 @@ module dvr_rx
     if (NUM_STREAMS < 1 || NUM_STREAMS > NUM_CHAINS) $fatal(1, "NUM_STREAMS out of range");
   end
 
-  // Outputs at rest until the receive path and host side are wired
+  // Outputs at rest until the receive path and host side are wired. The
+  // inputs have no load yet, so their unused-signal warning is waived here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{clk, rst_n, adc_valid, adc_i, adc_q, psel, penable, pwrite, paddr,
+                           pwdata, pstrb, pprot, m_axis_tready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign rf_gain = '0;
   assign prdata = '0;
   assign pready = 1'b1;

@@ -1,0 +1,15 @@
+dvr_pkg.sv
+dvr_sample_if.sv
+dvr_burst_if.sv
+dvr_bin_if.sv
+dvr_fdrd_if.sv
+dvr_chmat_if.sv
+dvr_coef_if.sv
+dvr_soft_if.sv
+dvr_llr_if.sv
+dvr_trellis_if.sv
+dvr_bits_if.sv
+dvr_word_if.sv
+dvr_pkt_if.sv
+dvr_event_if.sv
+dvr_rx.sv
