@@ -1,6 +1,9 @@
 // Dover-RX shared build constants, widths, tables and record layout
 package dvr_pkg;
 
+  // Each unit uses only some of these constants, so unused ones are expected
+  /* verilator lint_off UNUSEDPARAM */
+
   // Build limits
   localparam int MAX_CHAINS = 4;
   localparam int MAX_STREAMS = 4;
@@ -273,5 +276,7 @@ package dvr_pkg;
     logic [7:0]            watchdog_margin;
     logic [7:0]            smooth_snr;
   } cfg_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
