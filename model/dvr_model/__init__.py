@@ -1,0 +1,1 @@
+"""Dover-RX floating-point reference model."""

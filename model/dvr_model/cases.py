@@ -1,0 +1,443 @@
+"""Named test cases: received captures with their expected records."""
+
+import importlib.util
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+from . import channel, phy
+from .tx import TxParams, transmit
+
+# CTRL register (offset 0x004): ENABLE bit 0, NARROW bit 1, CHAIN_MASK bits 7:4
+CTRL_ADDRESS = 0x004
+CTRL_ENABLE = 1 << 0
+CTRL_NARROW = 1 << 1
+CTRL_CHAIN_MASK_LSB = 4
+
+CAUSE_NONE = 0
+CAUSE_HDR_CRC = 2
+CAUSE_UNSUPPORTED = 3
+CAUSE_PREEMPTED = 4
+CAUSE_SIGNAL_LOST = 5
+
+RSSI_ABSENT = -128
+
+# Keys every case takes. Units are ns for delay_spread, Hz for cfo, ppm for sco,
+# dBFS for level (mean received power per chain), dB against the noise for snr
+# and the *_inr keys, and samples for gap. scrambler 0 draws a seed, mask 0
+# enables every chain, and streams is the receiver's stream limit.
+COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, snr=30.0,
+              delay_spread=50.0, cfo=0.0, sco=0.0, level=-30.0, gap=400, scrambler=0,
+              mask=0, streams=4, channel="multipath", clip=0)
+
+EXTRA = {
+    "single": dict(tone_inr=None, tone_freq=1e6, interferer_inr=None, interferer_freq=0.0),
+    "burst": dict(count=4),
+    "noise": dict(duration=200000),
+    "tone": dict(tone_len=20000, tone_freq=1e6, tone_inr=10.0),
+    "hdr_crc_fail": dict(follow=1),
+    "unsupported": dict(kind="mcs", follow=1),
+    "preempt": dict(rise=10.0, at=0.5),
+    "signal_loss": dict(at=0.5),
+}
+
+
+@dataclass
+class Sent:
+    """One packet on the air and the record the transmitter side predicts."""
+    start: int
+    info: object
+    narrow: bool
+    rssi: list
+    cfo: int
+    sco: int
+    cause: int = CAUSE_NONE
+    hdr_crc_ok: int = 1
+    pay_crc_ok: int = 1
+    delivered: int = None
+
+
+@dataclass
+class Case:
+    """A capture (n_rx x M at 20 MS/s) with what was sent and the receiver setup."""
+    samples: np.ndarray
+    sent: list
+    n_chains: int
+    n_streams: int
+    chain_mask: int
+    narrow: bool
+    registers: list = field(default_factory=list)
+
+
+def parse_settings(name, settings):
+    """Case options from the defaults and key=value strings."""
+    if name not in EXTRA:
+        raise KeyError(f"unknown case {name}; cases: {', '.join(sorted(EXTRA))}")
+    opts = dict(COMMON, **EXTRA[name])
+    for item in settings or []:
+        key, _, value = item.partition("=")
+        if key not in opts:
+            raise KeyError(f"case {name} has no key {key}")
+        default = opts[key]
+        if default is None:
+            opts[key] = float(value)
+        elif isinstance(default, str):
+            opts[key] = value
+        elif isinstance(default, int):
+            opts[key] = int(value, 0)
+        else:
+            opts[key] = float(value)
+    return opts
+
+
+def record_cfo(cfo_hz, narrow):
+    fs = phy.FS_NARROW if narrow else phy.FS
+    return int(round(cfo_hz / fs * 2 ** 24))
+
+
+def record_sco(sco_ppm):
+    return int(round(sco_ppm * 1e-6 * 2 ** 24))
+
+
+def rssi_of(received, mask):
+    """Per-chain RSSI of a noise-free received packet, absent or disabled chains at -128."""
+    levels = [int(np.clip(round(p), -127, 127)) for p in channel.chain_power_db(received)]
+    levels += [RSSI_ABSENT] * (4 - len(levels))
+    return [level if mask >> c & 1 else RSSI_ABSENT for c, level in enumerate(levels)]
+
+
+def _channel(opts, rng, n_tx):
+    kind = opts["channel"]
+    n_rx = opts["n_rx"]
+    if kind == "multipath":
+        return channel.multipath(rng, n_rx, n_tx, opts["delay_spread"] * 1e-9)
+    if kind == "flat":
+        return channel.flat(rng, n_rx, n_tx)
+    if kind == "los":
+        return channel.line_of_sight(rng, n_rx, n_tx)
+    if kind == "identity":
+        return channel.fixed(np.eye(n_rx, n_tx))
+    raise ValueError(f"unknown channel {kind}")
+
+
+def _packet(opts, rng, level=None, link=None, **changes):
+    """Transmit one packet and propagate it; returns (received, Sent, link)."""
+    nss = opts["nss"]
+    bf = bool(opts["bf"])
+    n_tx = opts["n_tx"] or (4 if bf else nss)
+    narrow = bool(opts["narrow"])
+    if link is None:
+        link = _channel(opts, rng, n_tx)
+    seed = opts["scrambler"] or int(rng.integers(1, 128))
+    params = TxParams(length=opts["length"], mcs=opts["mcs"], nss=nss, short_gi=bool(opts["sgi"]),
+                      beamformed=bf, seed=seed, narrow=narrow, n_tx=n_tx,
+                      bf_channel=link.freq_response(narrow) if bf else None)
+    for key, value in changes.items():
+        setattr(params, key, value)
+    wave, info = transmit(params, rng=rng)
+    level = opts["level"] if level is None else level
+    received = channel.propagate(wave, link, level, opts["cfo"], opts["sco"], rng)
+    sent = Sent(start=0, info=info, narrow=narrow, rssi=rssi_of(received, _mask(opts)),
+                cfo=record_cfo(opts["cfo"], narrow), sco=record_sco(opts["sco"]),
+                delivered=opts["length"])
+    return received, sent, link
+
+
+def _mask(opts):
+    return opts["mask"] or (1 << opts["n_rx"]) - 1
+
+
+def _noise_power(opts):
+    return channel.db_to_power(opts["level"] - opts["snr"])
+
+
+def _assemble(opts, rng, parts, total):
+    """Place (received, Sent, start) parts on a capture, add noise, clip."""
+    capture = np.zeros((opts["n_rx"], total), complex)
+    for received, sent, start in parts:
+        channel.place(capture, received, start)
+        sent.start = start
+    capture += channel.awgn(rng, opts["n_rx"], total, _noise_power(opts))
+    if opts["clip"]:
+        capture = channel.saturate(capture)
+    return capture
+
+
+def _finish(opts, capture, sent):
+    mask = _mask(opts)
+    narrow = bool(opts["narrow"])
+    case = Case(samples=capture, sent=sent, n_chains=opts["n_rx"], n_streams=opts["streams"],
+                chain_mask=mask, narrow=narrow)
+    if narrow or mask != (1 << opts["n_rx"]) - 1:
+        ctrl = CTRL_ENABLE | (CTRL_NARROW if narrow else 0) | (mask << CTRL_CHAIN_MASK_LSB)
+        case.registers.append((CTRL_ADDRESS, ctrl))
+    return case
+
+
+def _aborted_bytes(sent, cut):
+    """Bytes carried by the data symbols that were complete before sample cut."""
+    info = sent.info
+    scale = 2 if sent.narrow else 1
+    gi = phy.GI_SHORT if info.fields["sgi"] else phy.GI_LONG
+    data_start = sent.start + info.offsets["data"]
+    symbols = max(0, (cut - data_start) // ((phy.FFT_SIZE + gi) * scale))
+    ndbps = phy.MCS_TABLE[info.fields["mcs"]].ndbps
+    bits = symbols * info.fields["nss"] * ndbps
+    return min(info.fields["length"], bits // 8)
+
+
+# Cases
+
+def case_single(opts, rng):
+    received, sent, _ = _packet(opts, rng)
+    gap = opts["gap"]
+    capture = _assemble(opts, rng, [(received, sent, gap)], received.shape[1] + 2 * gap)
+    n_rx, total = capture.shape
+    if opts["tone_inr"] is not None:
+        capture += channel.tone(rng, n_rx, total, opts["tone_freq"],
+                                _noise_power(opts) * channel.db_to_power(opts["tone_inr"]))
+    if opts["interferer_inr"] is not None:
+        power = _noise_power(opts) * channel.db_to_power(opts["interferer_inr"])
+        capture += channel.ofdm_interferer(rng, n_rx, total, power, opts["interferer_freq"])
+    return _finish(opts, capture, [sent])
+
+
+def case_burst(opts, rng):
+    gap = opts["gap"]
+    parts = []
+    start = gap
+    link = None
+    for _ in range(opts["count"]):
+        received, sent, link = _packet(opts, rng, link=link)
+        parts.append((received, sent, start))
+        start += received.shape[1] + gap
+    capture = _assemble(opts, rng, parts, start)
+    return _finish(opts, capture, [p[1] for p in parts])
+
+
+def case_noise(opts, rng):
+    capture = _assemble(opts, rng, [], opts["duration"])
+    return _finish(opts, capture, [])
+
+
+def case_tone(opts, rng):
+    received, sent, _ = _packet(opts, rng)
+    gap = opts["gap"]
+    tone_end = gap + opts["tone_len"]
+    start = tone_end + gap
+    capture = _assemble(opts, rng, [(received, sent, start)], start + received.shape[1] + gap)
+    burst = channel.tone(rng, opts["n_rx"], opts["tone_len"], opts["tone_freq"],
+                         _noise_power(opts) * channel.db_to_power(opts["tone_inr"]))
+    channel.place(capture, burst, gap)
+    return _finish(opts, capture, [sent])
+
+
+def _faulty_then_good(opts, rng, faulty_opts, **changes):
+    gap = opts["gap"]
+    bad, bad_sent, _ = _packet(faulty_opts, rng, **changes)
+    parts = [(bad, bad_sent, gap)]
+    start = gap + bad.shape[1] + gap
+    if opts["follow"]:
+        good, good_sent, _ = _packet(opts, rng)
+        parts.append((good, good_sent, start))
+        start += good.shape[1] + gap
+    capture = _assemble(opts, rng, parts, start)
+    return capture, [p[1] for p in parts]
+
+
+def case_hdr_crc_fail(opts, rng):
+    capture, sent = _faulty_then_good(opts, rng, opts, header_crc_error=True)
+    bad = sent[0]
+    bad.cause, bad.hdr_crc_ok, bad.pay_crc_ok, bad.delivered = CAUSE_HDR_CRC, 0, 0, 0
+    return _finish(opts, capture, sent)
+
+
+def case_unsupported(opts, rng):
+    kind = opts["kind"]
+    faulty = opts
+    changes = {}
+    if kind == "mcs":
+        changes = dict(header_override={"mcs": 9})
+    elif kind == "ldpc":
+        changes = dict(header_override={"ldpc": 1})
+    elif kind == "seed":
+        changes = dict(header_override={"seed": 0})
+    elif kind == "streams":
+        # One stream more than the enabled chains (two unless mask is set)
+        if not opts["mask"]:
+            opts = dict(opts, mask=0x3)
+        enabled = bin(opts["mask"]).count("1")
+        faulty = dict(opts, nss=min(enabled + 1, phy.MAX_STREAMS), bf=0, n_tx=0)
+    else:
+        raise ValueError(f"unknown unsupported kind {kind}")
+    capture, sent = _faulty_then_good(opts, rng, faulty, **changes)
+    sent[0].cause, sent[0].pay_crc_ok, sent[0].delivered = CAUSE_UNSUPPORTED, 0, 0
+    return _finish(opts, capture, sent)
+
+
+def case_preempt(opts, rng):
+    gap = opts["gap"]
+    first, first_sent, _ = _packet(opts, rng)
+    second, second_sent, _ = _packet(opts, rng, level=opts["level"] + opts["rise"])
+    data = first_sent.info.offsets["data"]
+    cut = gap + data + int(opts["at"] * (first_sent.info.n_samples - data))
+    parts = [(first, first_sent, gap), (second, second_sent, cut)]
+    capture = _assemble(opts, rng, parts, cut + second.shape[1] + gap)
+    first_sent.cause, first_sent.pay_crc_ok = CAUSE_PREEMPTED, 0
+    first_sent.delivered = _aborted_bytes(first_sent, cut)
+    return _finish(opts, capture, [first_sent, second_sent])
+
+
+def case_signal_loss(opts, rng):
+    gap = opts["gap"]
+    received, sent, _ = _packet(opts, rng)
+    data = sent.info.offsets["data"]
+    cut = data + int(opts["at"] * (sent.info.n_samples - data))
+    received = channel.signal_loss(received, cut)
+    capture = _assemble(opts, rng, [(received, sent, gap)], received.shape[1] + 2 * gap)
+    sent.cause, sent.pay_crc_ok = CAUSE_SIGNAL_LOST, 0
+    sent.delivered = _aborted_bytes(sent, gap + cut)
+    return _finish(opts, capture, [sent])
+
+
+CASES = {
+    "single": case_single,
+    "burst": case_burst,
+    "noise": case_noise,
+    "tone": case_tone,
+    "hdr_crc_fail": case_hdr_crc_fail,
+    "unsupported": case_unsupported,
+    "preempt": case_preempt,
+    "signal_loss": case_signal_loss,
+}
+
+
+def build(name, seed, settings=None):
+    """Run a named case with a fixed seed; returns a Case."""
+    opts = parse_settings(name, settings)
+    rng = np.random.default_rng(seed)
+    return CASES[name](opts, rng)
+
+
+# Expected records
+
+@dataclass
+class Expected:
+    """One packet block of expect.txt."""
+    start: int
+    fields: tuple
+    result: tuple
+    rssi: list
+    sinr: list
+    cfo: int
+    sco: int
+    payload: bytes
+    source: str
+
+
+def receiver_available():
+    return importlib.util.find_spec("dvr_model.rx") is not None
+
+
+def _fields_of(sent):
+    f = sent.info.fields
+    return (f["length"], f["mcs"], f["nss"], f["sgi"], f["bf"], f["seed"], int(sent.narrow))
+
+
+def _match(sent_list, start):
+    # A detection belongs to the packet whose short training it falls in
+    for sent in sent_list:
+        scale = 2 if sent.narrow else 1
+        if sent.start - 200 <= start <= sent.start + (phy.STF_LEN + 200) * scale:
+            return sent
+    return None
+
+
+def expected_from_receiver(case):
+    """Expected records from the floating-point receiver."""
+    from . import rx
+    cfg = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
+                      chain_mask=case.chain_mask, narrow=case.narrow)
+    out = []
+    for result in rx.receive(case.samples, cfg):
+        sent = _match(case.sent, result.start)
+        fields = _fields_of(sent) if sent else (0, 0, 0, 0, 0, 0, int(case.narrow))
+        payload = bytes(result.payload)
+        rssi = [int(v) for v in result.rssi] + [RSSI_ABSENT] * (4 - len(result.rssi))
+        sinr = [int(v) for v in result.sinr] + [0] * (4 - len(result.sinr))
+        out.append(Expected(start=sent.start if sent else int(result.start), fields=fields,
+                            result=(int(result.cause), int(bool(result.hdr_crc_ok)),
+                                    int(bool(result.pay_crc_ok)), len(payload)),
+                            rssi=rssi[:4], sinr=sinr[:4], cfo=int(result.cfo),
+                            sco=int(result.sco), payload=payload, source="receiver"))
+    return out
+
+
+def expected_from_transmitter(case):
+    """Expected records predicted from what was sent (no receiver model)."""
+    out = []
+    for sent in case.sent:
+        payload = sent.info.payload[:sent.delivered]
+        sinr = [0, 0, 0, 0]
+        out.append(Expected(start=sent.start, fields=_fields_of(sent),
+                            result=(sent.cause, sent.hdr_crc_ok, sent.pay_crc_ok, len(payload)),
+                            rssi=sent.rssi, sinr=sinr, cfo=sent.cfo, sco=sent.sco,
+                            payload=payload, source="transmitter"))
+    return out
+
+
+# Files
+
+def write_wave(path, samples):
+    samples = np.atleast_2d(samples)
+    n_rx, total = samples.shape
+    table = np.empty((total, 2 * n_rx))
+    table[:, 0::2] = samples.real.T
+    table[:, 1::2] = samples.imag.T
+    with open(path, "w") as f:
+        f.write(f"chains {n_rx} samples {total}\n")
+        np.savetxt(f, table, fmt="%.8g")
+
+
+def write_expect(path, expected):
+    lines = [f"packets {len(expected)}"]
+    for index, e in enumerate(expected):
+        lines.append(f"packet {index} start {e.start}")
+        lines.append("fields " + " ".join(str(v) for v in e.fields))
+        result = "result " + " ".join(str(v) for v in e.result)
+        # The testbench reads four numbers; the tag shows a prediction made without the receiver
+        if e.source != "receiver":
+            result += " " + e.source
+        lines.append(result)
+        lines.append("rssi " + " ".join(str(v) for v in e.rssi))
+        lines.append("sinr " + " ".join(str(v) for v in e.sinr))
+        lines.append(f"cfo {e.cfo} sco {e.sco}")
+        lines.append(f"payload {len(e.payload)}")
+        for offset in range(0, len(e.payload), 32):
+            lines.append(e.payload[offset:offset + 32].hex().upper())
+        lines.append("end")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def write_config(path, registers):
+    lines = [f"write {address:03x} {data:08x}" for address, data in registers]
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def write_case(name, seed, out, settings=None, use_receiver=None):
+    """Build a case and write wave.txt, expect.txt and, when needed, config.txt."""
+    case = build(name, seed, settings)
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    if use_receiver is None:
+        use_receiver = receiver_available()
+    expected = expected_from_receiver(case) if use_receiver else expected_from_transmitter(case)
+    write_wave(out / "wave.txt", case.samples)
+    write_expect(out / "expect.txt", expected)
+    config = out / "config.txt"
+    if case.registers:
+        write_config(config, case.registers)
+    elif config.exists():
+        config.unlink()
+    return case, expected
