@@ -133,7 +133,7 @@ def main():
     parser.add_argument("filter", nargs="*", help="run only cases whose name starts with one of these")
     args = parser.parse_args()
 
-    build = Path(args.build)
+    build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     known = known_issues()
 

@@ -1,0 +1,123 @@
+Design review
+=============
+
+Before design work started, the architecture was reviewed against the requirements by
+reviewers who had no part in it. They worked concrete cases through it step by step and
+recomputed its budgets, and every fault they could show was fixed in the architecture. A
+second review of the revised plan found two more cases (S1 and S2 below). The table keeps the
+result. None of the top-level tests named here has run yet. The Viterbi bench exists and is
+part of the test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 20 8
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - State
+   * - 1
+     - Packet A (4 streams, MCS 7, short guard) is still decoding when a false trigger B,
+       detected 100 cycles after A ends, times out in acquisition. B's record is queued
+       before A's, so A's payload is followed by B's record.
+     - high
+     - A packet table takes one entry per detection in detection order. Records that close
+       early wait in record staging and enter the output buffer strictly in detection order.
+     - dv/tb/top_order
+     - planned
+   * - 2
+     - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
+       16-record queue fills with only 1 KiB of the buffer used, and detection stops.
+     - high
+     - Records are stored with the payload in the 8 KiB buffer. Record space is reserved at
+       detection, and detection is armed only while a table entry and record space are free.
+     - dv/tb/top_host_stall
+     - planned
+   * - 3
+     - A packet 10 dB stronger arrives mid-payload. The abort sent the AGC back to the search
+       gain and re-armed detection, so the stronger packet was lost in re-acquisition or
+       detected twice.
+     - high
+     - The preempting plateau is the new packet's detection. The old tag is flushed and the
+       AGC steps down from its current gain by the measured rise.
+     - dv/tb/top_preempt
+     - planned
+   * - 4
+     - 4 streams, MCS 7, short guard, 4,095 bytes. With two deinterleaver buffers each swap
+       costs the decoder 16 cycles, which gives 25.8 us latency, and a busy buffer aborted the
+       packet.
+     - high
+     - Three buffers per stream with valid/ready to the detector. The deinterleaver is no
+       longer an abort cause.
+     - dv/tb/top_max_packet
+     - planned
+   * - 5
+     - A one-symbol packet with 4 streams and the short guard. The tracker needed pilot
+       channels that the estimator sent last, so the latency came to about 1,150 of the
+       allowed 1,200 cycles.
+     - high
+     - The estimator sends the pilot subcarriers first, and prep takes one data subcarrier
+       every 2 x N_ss cycles. The worst case is now about 920 cycles.
+     - dv/tb/top_latency
+     - planned
+   * - 6
+     - MCS 7 at one decision per cycle. A survivor store in one 2-port macro gives two
+       accesses per cycle, but a column write and the traceback need three to five.
+     - high
+     - The survivor store is banked for traceback, or register exchange is used, so one
+       column write and the traceback reads fit in every cycle.
+     - dv/tb/viterbi (rate23, rate34: 10,000 steps with no gap)
+     - exists
+   * - 7
+     - A 1-stream beamformed packet from 4 antennas arrives 6 dB above the preamble on which
+       the gain and FFT scale were set, so the ADC clips and the FFT overflows at 64-QAM.
+     - medium
+     - The AGC target leaves 6 dB of headroom, and training and data use the preamble's FFT
+       exponent plus one (as settled in S1).
+     - dv/tb/top_beamformed
+     - planned
+   * - 8
+     - A continuous tone 10 dB above the noise keeps the correlation high. Detection fires,
+       times out, re-arms and fires again, about 100 records per ms.
+     - medium
+     - After an acquisition timeout detection re-arms only on a correlation fall or a power
+       rise (refined in S2), and a plateau longer than the short training is rejected and
+       counted.
+     - dv/tb/top_tone
+     - planned
+   * - 9
+     - The header result time of 520 cycles left out the front end and the header's tracker
+       pass.
+     - low
+     - Corrected to about 620 cycles. The window buffer then holds about 125 of its 256
+       samples since the end of S1.
+     - dv/tb/top_short_guard
+     - planned
+   * - S1
+     - Choosing the FFT scale again on the first stream-training symbol. With two streams
+       whose channel columns nearly cancel on one chain, S1 is weak there while S2 and the
+       data add up, so a scale chosen on S1 is too fine and they overflow.
+     - medium
+     - The exponent is chosen once per packet on T1 over all enabled chains. T1, T2 and the
+       header use it, training and data use it plus one, and the noise variance is scaled to
+       match. S1 never chooses a scale.
+     - dv/tb/top_cover_cancel
+     - planned
+   * - S2
+     - A false trigger on noise is still in its acquisition window when a real packet starts.
+       After the timeout detection waited for the correlation to fall, which happened only
+       at the end of the real packet's short training, so that packet was lost.
+     - high
+     - During each detection we latch a correlation fall and a power rise beyond the
+       preemption margin. If either is latched at the timeout, detection re-arms at once and
+       may accept a plateau already in progress.
+     - dv/tb/top_stray_trigger
+     - planned
+
+The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
+the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
+output buffer read rate, the coarse CFO range against 200 kHz in both modes, the slip spacing
+at 40 ppm, the nesting of the cover matrix, and closing the add-compare-select, traceback and
+cancellation loops at 60 MHz.

@@ -1,0 +1,474 @@
+Interface
+=========
+
+This page gives everything that can be seen at the ports of ``dvr_rx``: the transceiver
+side, the APB4 register interface, the AXI4-Stream output with its status records, the
+interrupt and reset. A verifier should be able to write the host-side models and checks from
+it alone. The air-interface rules are on the Air interface page.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 9 10 62
+
+   * - Parameter
+     - Large
+     - Small
+     - Meaning
+   * - ``NUM_CHAINS``
+     - 4
+     - 2
+     - receive chains, 1 to 4
+   * - ``NUM_STREAMS``
+     - 4
+     - 2
+     - spatial streams, 1 to ``NUM_CHAINS``
+
+Ports
+-----
+
+All ports belong to the one clock ``clk``. Inputs are sampled on its rising edge. The reset
+value column gives what an output shows while ``rst_n`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 4 18 10 53
+
+   * - Port
+     - Dir
+     - Width
+     - Reset value
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     -
+     - 60 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     -
+     - synchronous reset, active low
+   * - ``adc_valid``
+     - in
+     - NUM_CHAINS
+     -
+     - sample strobe per chain
+   * - ``adc_i``
+     - in
+     - NUM_CHAINS x 12
+     -
+     - I sample per chain, two's complement
+   * - ``adc_q``
+     - in
+     - NUM_CHAINS x 12
+     -
+     - Q sample per chain, two's complement
+   * - ``rf_gain``
+     - out
+     - 7
+     - 0x40
+     - gain index to the transceiver, 1 dB per step
+   * - ``psel``
+     - in
+     - 1
+     -
+     - APB select
+   * - ``penable``
+     - in
+     - 1
+     -
+     - APB enable
+   * - ``pwrite``
+     - in
+     - 1
+     -
+     - APB write
+   * - ``paddr``
+     - in
+     - 12
+     -
+     - APB byte address
+   * - ``pwdata``
+     - in
+     - 32
+     -
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     -
+     - APB write byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     -
+     - APB protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - 0
+     - APB read data
+   * - ``pready``
+     - out
+     - 1
+     - 0
+     - APB ready
+   * - ``pslverr``
+     - out
+     - 1
+     - 0
+     - APB error
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - 0
+     - stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     -
+     - stream ready
+   * - ``m_axis_tdata``
+     - out
+     - 32
+     - 0
+     - stream data, byte 0 in bits 7:0
+   * - ``m_axis_tkeep``
+     - out
+     - 4
+     - 0
+     - valid bytes of the beat
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - 0
+     - 0 on payload beats, 1 on record words
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - 0
+     - 1 on record word 7
+   * - ``irq``
+     - out
+     - 1
+     - 0
+     - interrupt, active-high level
+
+Chain c uses bit c of ``adc_valid`` and bits 12c+11 to 12c of ``adc_i`` and ``adc_q``.
+``rf_gain``, ``m_axis_*`` and ``irq`` are driven from registers. ``pready`` equals ``rst_n``,
+and ``prdata`` and ``pslverr`` are decoded from registers and the APB inputs in the access
+phase, so the APB has a combinational path from input to output.
+
+Clock and reset
+---------------
+
+There is one clock and one reset. ``rst_n`` is synchronous and active low, and a single
+rising edge with ``rst_n`` low resets every control register of the design. Memory contents
+are not reset and are never read before they are written.
+
+While ``rst_n`` is low no port accepts a transfer: ``pready`` is low, so an APB access waits,
+``m_axis_tvalid`` is low, sample strobes are ignored and ``m_axis_tready`` is ignored.
+``rf_gain`` shows 64, the reset value of ``AGC.SEARCH_GAIN``. A reset in the middle of a
+packet ends everything in flight without a record, and a stream that was in the middle of a
+packet stops where it was. The host must treat a reset of the receiver as the end of any
+packet it was collecting.
+
+The first cycle after reset is the first cycle in which ``rst_n`` is high, so the clock edge at
+its end is the first one at which the logic runs. In that cycle an APB access completes
+normally with zero wait states and reads reset values (a write takes effect at the end of the
+cycle). A sample strobe is ignored, because ``CTRL.ENABLE`` resets to 0, and it is not counted
+as dropped. ``m_axis_tvalid`` is low, so ``m_axis_tready`` has no effect. The cycle counter
+behind the record's detection time reads 0 in that cycle, and the record sequence number
+restarts at 0.
+
+Transceiver interface
+---------------------
+
+Sample strobe
+~~~~~~~~~~~~~
+
+The transceiver delivers one sample set every third cycle, nominally with the same
+``adc_valid`` pulse on every enabled chain. Each chain captures its own I and Q in every cycle
+in which its own ``adc_valid`` bit is high. The strobe of the lowest enabled chain (the
+reference chain) decides when a set is taken. The set holds, for every enabled chain, the I
+and Q of its latest strobe up to and including the cycle after the reference strobe. A chain
+that strobes in the same cycle as the reference chain, or one cycle before or after it, is
+therefore in step, and its data is held between strobes like the transceiver holds it. A
+chain that skews further, or misses a strobe, contributes a sample of the neighbouring set
+and never stops the receiver. Inputs of disabled and absent chains are ignored.
+
+A reference strobe that comes less than 3 cycles after the previous accepted one is dropped,
+the set is not taken, ``CNT_DROP`` counts it and ``IRQ_STATUS.DROPPED`` is set. The next strobe
+is again measured from the last accepted one. Gaps longer than 3 cycles are accepted as they
+come. Strobes are ignored while ``CTRL.ENABLE`` is 0 or no chain is enabled, and are then
+neither taken nor counted.
+
+An accepted set in which a chain's I or Q equals -2048 or +2047 counts once in that chain's
+``CNT_SAT`` counter. In narrow mode the front end decimates the accepted sets by 2.
+
+Gain index
+~~~~~~~~~~
+
+``rf_gain`` changes only on a clock edge. The AGC waits at least 16 accepted sample sets (0.8
+us) between two changes and ignores the 16 sets that follow a change, during which the
+transceiver settles as given on the Air interface page. While ``CTRL.ENABLE`` is 0, ``rf_gain``
+follows ``AGC.SEARCH_GAIN`` from the cycle after a write. While the receiver searches it starts
+from the search gain and steps down by ``AGC.SAT_STEP`` (limited at 0) after every settled set
+in which a chain saturates. If no plateau qualifies within 160 sample sets of the last step,
+the gain returns to the search gain. On detection the AGC sets the gain for ``AGC.TARGET``, and
+the gain is then locked to the end of the packet on air. After an abort, or once the packet has
+left the air, it returns to the search gain, and after a preemption it steps down from its
+current value by the measured power rise.
+
+APB4 register interface
+-----------------------
+
+The APB completer has zero wait states. ``pready`` is high in every cycle in which ``rst_n``
+is high, so every access takes exactly a setup and an access cycle. ``paddr[11:2]`` selects
+a 32-bit register and ``paddr[1:0]`` is ignored. ``pprot`` is ignored.
+
+``pslverr`` is high in the access phase of these accesses, and low otherwise:
+
+- a read or write to an offset that is not in the register map (0x024 to 0x02C, 0x038,
+  0x03C and 0x090 to 0xFFC),
+- a write to a register whose fields are all RO (``ID``, ``STATUS`` and the counters).
+
+A failed access has no effect, and a failed read returns 0. A write with ``pstrb`` = 0 to a
+writable register is not an error and changes nothing. ``pstrb`` bit b enables bits
+8b+7 to 8b of the write for RW, W1C and W1P fields. Reads ignore ``pstrb``.
+
+``prdata`` is 0 except in the access phase of a read of a mapped register, where it holds
+the register value at the start of that cycle. A write updates the register at the clock edge
+that ends the access phase, and the new value is seen by the receive path and by reads from
+the next cycle on. Reserved bits read 0 and ignore writes, and so do the ``CHAIN_MASK`` bits of
+absent chains.
+
+Registers
+---------
+
+.. include:: registers.rst
+   :start-after: .. registers-start
+   :end-before: .. registers-end
+
+Configuration and the snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers hold the live configuration. The search (AGC, detection and the front end)
+always uses the live values. At each detection the whole configuration is copied into the
+packet's table entry, and the packet uses that snapshot to its end, whatever is written
+later. A write in the same cycle as a detection is not in its snapshot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 43 57
+
+   * - Field
+     - Used by
+   * - ``CTRL.ENABLE``
+     - the search, and closes the packet on air when cleared
+   * - ``CTRL.NARROW``, ``CTRL.CHAIN_MASK``
+     - the search and the packet's snapshot
+   * - ``DET.*``, ``AGC.SEARCH_GAIN``, ``AGC.SAT_STEP``
+     - the search only
+   * - ``AGC.TARGET``
+     - the gain set at detection
+   * - ``ACQ.*``, ``PKT.*``, ``CHEST.SMOOTH_SNR``
+     - the packet's snapshot (``PKT.PREEMPT_MARGIN`` also drives the search's power-rise rule)
+
+A write that changes ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` restarts the search: the AGC
+returns to the search gain, and the detector and front-end filters start afresh. The packet on
+air (from its detection until its header result is known and its last data sample has been
+received), if any, closes with cause 7 (disabled). Packets that have left the air finish with
+their snapshot. Clearing ``CTRL.ENABLE`` does the same and then holds the receiver idle.
+Records and payload already in the output buffer, and those of the packets that finish, are
+still delivered. A write that leaves these three fields unchanged has no effect on the search.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits wide, counts up by one per event and saturates at 0xFFFFFFFF. No
+counter has more than one event per cycle. Writing 1 to ``CNT_CTRL.CLEAR`` clears all counters
+at the end of the access phase. The record counters (``CNT_RECORD`` to ``CNT_TRUNC``) count
+when a record enters the output buffer, so they agree with the records already in the stream or
+waiting in the buffer. A record with cause 0 whose CRC-32 failed counts in ``CNT_PAY_CRC``, and
+a truncated record counts in ``CNT_TRUNC`` as well as under its cause. ``CNT_DET`` counts when
+a table entry is taken. Until the first clear, it equals ``CNT_RECORD`` plus
+``STATUS.IN_FLIGHT``.
+
+Interrupt
+~~~~~~~~~
+
+A hardware event sets its ``IRQ_STATUS`` bit at the clock edge of the event, and writing 1
+clears it. ``irq`` is high in every cycle in which ``IRQ_STATUS`` AND ``IRQ_ENABLE`` is
+nonzero, both as they read in that cycle. It is a level, so it stays high until software has
+cleared every enabled bit that is set, and enabling a bit that is already set raises it.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Hardware writes only ``IRQ_STATUS``, ``STATUS`` and the counters. No RW field is ever changed
+by hardware, so a register write cannot race the receiver except in the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - Case
+     - Outcome
+   * - W1C of an ``IRQ_STATUS`` bit in the cycle its event
+     - the bit stays set (the event wins)
+   * - sets it again
+     -
+   * - Read of ``IRQ_STATUS`` or a counter in the cycle of an
+     - the read returns the value before the event or clear
+   * - event or a clear
+     -
+   * - ``CNT_CTRL.CLEAR`` in the cycle of a counter's event
+     - the counter reads 0 afterwards (the event is not counted)
+   * - Event on a counter at 0xFFFFFFFF
+     - no change
+   * - Write to a configuration field in the cycle of a
+     - the snapshot holds the old value, the search uses the new one
+   * - detection
+     - from the next cycle
+   * - Change of ``NARROW`` or ``CHAIN_MASK`` during a packet
+     - the packet on air closes with cause 7, the search restarts, packets past the air finish
+   * - ``ENABLE`` cleared during a packet
+     - as above, and detection stays disarmed
+   * - ``ENABLE`` cleared in the cycle of a detection
+     - the detection is taken and its packet closes with cause 7
+   * - Two close causes for one packet in the same cycle
+     - the lower cause number is recorded
+   * - Detection while no table entry or record space is free
+     - not taken, counted in ``CNT_LOST_DET``
+   * - Payload word with no unreserved space left
+     - dropped with the rest of the packet's payload, record flagged truncated
+   * - Record of packet A ready while packet B's payload is
+     - A's record goes first, B's payload waits
+   * - decoded
+     -
+   * - APB access, strobe or ``m_axis_tready`` while ``rst_n``
+     - not accepted (``pready`` low) or ignored
+   * - is low
+     -
+
+Output stream
+-------------
+
+The output is an AXI4-Stream manager with 32-bit data. For each packet, in detection order,
+it sends the payload beats and then the eight words of the status record. Packets never
+interleave. Once ``m_axis_tvalid`` is high, it and the other ``m_axis_*`` outputs hold until
+``m_axis_tready`` is high in a cycle. The host may hold ``m_axis_tready`` low for as long as
+it likes, because the receiver never stalls the air. When the buffer runs full the payload
+that does not fit is dropped as described under truncation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 17 33 14 14
+
+   * - Beat
+     - tdata
+     - tkeep
+     - tuser
+     - tlast
+   * - Payload
+     - 4 bytes
+     - 0xF, or 0x1, 0x3, 0x7 on the last beat
+     - 0
+     - 0
+   * - Record 0 to 6
+     - record word
+     - 0xF
+     - 1
+     - 0
+   * - Record 7
+     - record word
+     - 0xF
+     - 1
+     - 1
+
+Payload byte i of the packet is in beat i / 4 (rounded down), bits 8 (i mod 4) + 7 to
+8 (i mod 4). The payload is the full LENGTH bytes including the CRC-32, sent whether the CRC
+passed or not. Only the last payload beat of a complete packet can have tkeep other than 0xF.
+A packet that closes early or is truncated delivers only whole words, so its byte count is a
+multiple of 4. A packet that closes with cause 1, 2 or 3 sends its record only.
+
+Status record
+~~~~~~~~~~~~~
+
+.. include:: registers.rst
+   :start-after: .. record-start
+   :end-before: .. record-end
+
+The fields are filled as follows.
+
+- SEQ counts every record, so a gap in the sequence numbers means lost stream data.
+- DET_TIME is the value of a free-running 32-bit cycle counter in the cycle the detection
+  took its table entry.
+- Word 2 holds header bits 0 to 29 as decoded, also when the CRC failed. It is 0 when the
+  packet closed before its header was decoded.
+- BYTES is the number of payload bytes sent on the stream for this packet. DATA_SYMS is the
+  number of data symbols whose window was taken, which is N_SYM for a complete packet.
+- RSSI is the per-chain power that the AGC measured to set the locked gain, referred to the
+  antenna as given on the Air interface page.
+- SINR of stream s is 4 x 10 log10 of the mean over the 48 data subcarriers of the linear
+  post-detection SINR, rounded to the nearest integer and limited to 0 to 255. Streams not in
+  the packet, and packets that closed before the data, report 0.
+- CFO is the total estimate (coarse, fine and tracked) when the record closes, in units of
+  fs / 2^24 with fs = 20 MHz, or 10 MHz in narrow mode. It is positive when the transmitter's
+  carrier is above ours. For example, +200 kHz in normal mode reads 167,772.
+- SCO is the tracked relative clock offset in units of 2^-24, positive when the transmitter's
+  sample clock is faster than ours (+40 ppm reads 671). SLIPS counts +1 for every sample
+  inserted (repeated, which moves later windows one sample earlier) and -1 for every sample
+  dropped, so a positive SCO gives a positive count.
+- GAIN is the gain index that was locked for the packet.
+- CFO, SCO and SLIPS are 0 for a packet that closed before the figure existed.
+
+The flags depend on how far the packet got.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 23 11 16 11 21 18
+
+   * - Cause
+     - HDR_CRC_OK
+     - PAY_CRC_CHECKED
+     - PAY_CRC_OK
+     - Word 2
+     - BYTES
+   * - 0 none
+     - 1
+     - 1
+     - CRC result
+     - fields
+     - LENGTH, less if truncated
+   * - 1 acquisition timeout
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 2 header CRC
+     - 0
+     - 0
+     - 0
+     - bits as decoded
+     - 0
+   * - 3 unsupported
+     - 1
+     - 0
+     - 0
+     - fields
+     - 0
+   * - 4 to 8
+     - 1 if the header passed
+     - 0
+     - 0
+     - fields, or 0 before the header
+     - whole words sent
+
+TRUNCATED can be set with any cause that sends payload. The mark in bits 31:28 of word 0 is
+always 0xA.

@@ -1,0 +1,328 @@
+Microarchitecture
+=================
+
+Dover-RX takes up to four receive chains at 20 MS/s and returns each packet's payload and one
+status record over AXI4-Stream. The whole design runs on one 60 MHz clock, which gives three
+cycles per input sample set, and has one synchronous active-low reset. Two builds come from
+one RTL through the top-level parameters ``NUM_CHAINS`` and ``NUM_STREAMS``: the large build
+has 4 chains and 4 streams, the small build 2 and 2.
+
+Samples move forward without backpressure up to the window buffer. From the FFT onwards,
+units pass data over valid/ready interfaces, and the throughput budgets below make sure that
+the sample side never has to wait. Units talk over SystemVerilog interfaces with modports,
+and the top level has flat ports only.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 32
+
+   * - Unit
+     - Job
+     - Output
+   * - ``dvr_fe``
+     - Per chain DC removal, saturation count and half-band decimation in narrow mode. Shared
+       NCO and derotation. One-sample drop or insert.
+     - Raw samples for AGC and detection, derotated samples for sync and the window buffer
+   * - ``dvr_agc_det``
+     - Per-chain power, common gain index with saturation recovery, RSSI. Delay-16 correlation
+       normalized and summed over chains, plateau qualification. Power-rise and signal-loss
+       monitors.
+     - ``rf_gain``, detection, coarse boundary, coarse CFO correlation, preemption and
+       signal-loss events
+   * - ``dvr_sync``
+     - Coarse CFO angle, fine CFO from T1 and T2, fine boundary from a 1-bit matched filter.
+       One CORDIC.
+     - NCO frequency, symbol boundary
+   * - ``dvr_fft_win``
+     - 256-sample circular window buffer per chain, symbol timer, window placement, slip
+       timing, burst reads
+     - 64-sample bursts tagged with packet, symbol kind and index, chain and slip count
+   * - ``dvr_fft``
+     - Radix-2^3 single-path delay feedback FFT with shift-add trivial twiddles and block
+       scaling, one pipeline per two chains
+     - Bins in bit-reversed order with the block exponent
+   * - ``dvr_fdbuf``
+     - Frequency-domain buffer, 8 slots of 64 bins per chain, slot ownership
+     - Slot reads for chest, tracker and detector
+   * - ``dvr_chest``
+     - Legacy estimate and noise variance from T1 and T2, cover removal over the
+       stream-training slots, SNR-chosen smoothing (off in beamformed mode). Pilot subcarriers
+       first.
+     - One channel matrix per subcarrier, noise variance, pilot channels
+   * - ``dvr_mimo_prep``
+     - Sorted QR with MMSE regularization (basic mode) or D^-2 M^H with ordering (beamformed
+       mode) for the 48 data subcarriers
+     - Coefficient rows: order, filter F, cancellation terms C, SINR
+   * - ``dvr_mimo_det``
+     - z = F y on NUM_CHAINS complex multipliers, common phase and SCO ramp, ordered
+       cancellation with slicing, post-detection SINR
+     - Soft symbols with SINR, mean SINR per stream
+   * - ``dvr_track``
+     - Pilot correlation weighted by pilot magnitude, one CORDIC, second-order loop, slip
+       decisions
+     - Phase and ramp per symbol, NCO correction, slip requests, CFO and SCO figures
+   * - ``dvr_demap``
+     - Piecewise-linear LLRs scaled by SINR, saturated to 5 bits
+     - LLRs per stream
+   * - ``dvr_deint``
+     - Per-stream block deinterleaver with three buffers, depuncturing
+     - One trellis step per cycle per stream
+   * - ``dvr_viterbi``
+     - 64-state radix-2 decoder, one decision per cycle, tail terminated
+     - Decoded bits
+   * - ``dvr_hdr``
+     - Header field check, CRC-8, support check
+     - Header result
+   * - ``dvr_payload``
+     - Stream merge, descrambling, CRC-32, byte packing
+     - Payload words, CRC result
+   * - ``dvr_pkt_ctrl``
+     - Packet table, acquisition and symbol sequencing, timeouts, aborts and flushes, record
+       assembly
+     - Control, records
+   * - ``dvr_outbuf``
+     - 8 KiB buffer of payload and record beats, record staging, AXI4-Stream sequencer,
+       truncation
+     - ``m_axis_*``
+   * - ``dvr_regs``
+     - APB4 registers, configuration snapshot, counters, interrupt
+     - Configuration, ``irq``
+
+Shared blocks are ``dvr_cordic``, ``dvr_cmult``, ``dvr_fifo``, the RAM wrappers
+``dvr_ram_1p`` and ``dvr_ram_2p``, and the reciprocal and reciprocal square root units. No unit
+uses a divide operator on signals. The fixed-point formats, rounding and latency of each unit
+are given in its own design note.
+
+The header goes through the same back end as the data. The channel estimator hands the legacy
+estimate to the prep unit as a one-stream channel, so the header is equalized by maximum-ratio
+combining in the normal detector and decoded by the stream 0 Viterbi decoder. In beamformed
+mode prep computes F = D^-2 M^H and the cancellation terms from M^H M in the chosen order, so
+the detector datapath is the same in both modes. Pilot subcarriers are never equalized and go
+to the tracker only.
+
+Packet detection
+----------------
+
+While the receiver searches, the AGC starts from ``AGC.SEARCH_GAIN`` and steps down on
+saturation, as the Interface page gives under Gain index. Detection runs a delay-16
+autocorrelation on every enabled chain, sums it over chains and normalizes it by the summed
+power. A plateau starts when this ratio rises to ``DET.THRESHOLD``/256 or above, and it
+qualifies once it has lasted ``DET.PLATEAU`` samples. A qualified plateau is a detection if
+detection is armed at that moment. On detection the AGC sets the gain that brings the mean
+chain power to ``AGC.TARGET`` dB below full scale, and locks it for the packet after the 16
+settling samples. The target includes 6 dB of headroom for beamformed data, which can arrive 6
+dB above the preamble.
+
+Detection is armed while all of these hold: ``CTRL.ENABLE`` is set, at least one chain is
+enabled, no packet is on air, a packet table entry is free and the output buffer has room for
+one more record beyond those already reserved. A qualified plateau while detection is held
+only for lack of a table entry or record space is a lost detection, which is counted once per
+plateau.
+
+A plateau that stays above the threshold for more than 160 samples (the length of the short
+training) is not a packet. Once it passes 160 samples it is counted as a rejected long plateau,
+once, and no further detection is taken from it. A detection already taken from its start goes
+on and closes as it will, which for a tone is usually an acquisition timeout. A power rise of
+more than ``PKT.PREEMPT_MARGIN`` dB starts a new plateau, so a packet can still be found on top
+of a tone.
+
+Re-arming after an acquisition timeout follows one rule. During each detection, packet
+detection latches whether the delay correlation fell below its threshold, or the power rose by
+more than the preemption margin, since the detection. If either was latched when the
+acquisition times out, detection re-arms at once and may accept a plateau already in
+progress. Otherwise it re-arms only after the correlation falls below its threshold or the
+power rises by more than the margin. A false trigger on noise therefore cannot hide a real
+packet that starts during its acquisition window, and a continuous tone produces one record
+and one rejected plateau instead of a record every few microseconds.
+
+When any other cause closes the packet on air, detection re-arms within 2 us (unless
+``CTRL.ENABLE`` was cleared). The AGC returns to the search gain, and its 0.8 us of settling
+is part of that time.
+
+Preemption
+~~~~~~~~~~
+
+A packet is on air from its detection until its header result is known and its last data sample
+has entered the window buffer, or until it closes earlier. At most one packet is on air at a
+time. While a packet is on air, the detector keeps running, and a qualified plateau whose power
+is more than ``PKT.PREEMPT_MARGIN`` dB above the locked level preempts it. The old packet
+closes with cause 4 (preempted) and keeps the bytes already written. The preempting plateau is
+the new packet's detection, so the new packet takes its own table entry at once, and the AGC
+steps down from its current gain by the measured rise instead of going back to the search gain.
+If no table entry or record space is free, the plateau is a lost detection and the old packet
+goes on.
+
+Acquisition
+-----------
+
+The coarse boundary is taken from the falling edge of the correlation average at the end of
+the short training, and the coarse CFO from the phase of the short-training correlation. The
+fine CFO comes from the T1 and T2 correlation through the CORDIC. The fine boundary comes
+from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
+earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak. If no fine
+boundary is found within ``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with
+cause 1 (acquisition timeout).
+
+The matched-filter search around the end of T1 finishes during T2, so T1 is read from the
+window buffer while T2 arrives.
+
+Symbol timing and the window buffer
+-----------------------------------
+
+The window buffer places T1, T2, the two header symbols and the first stream-training symbol
+(S1) without waiting, because their guard is always long. Later windows wait for the header
+result, because the number of training symbols and the data guard depend on it. The header
+result arrives about 620 cycles after the last header sample, when the buffer holds about 125
+of its 256 samples since the end of S1.
+
+FFT scaling
+~~~~~~~~~~~
+
+The FFT scales every burst down by a block exponent. The exponent is chosen once per packet on
+T1 from the largest bin level over all enabled chains, and T1, T2 and the header use it. Stream
+training and data use that exponent plus one, which halves every bin and gives 6 dB of headroom
+for beamformed data and for stream-training covers that cancel on some chains. The noise
+variance is scaled by 1/4 to match. The first stream-training symbol is never used to choose a
+scale, because with two or more streams its cover can nearly cancel on a chain while the next
+symbols add up there. An FFT burst whose bins still saturate is counted as an FFT overflow.
+
+Estimation, detection and tracking
+----------------------------------
+
+The channel estimate for data starts when the last stream-training symbol is in the FD buffer
+and the header result is known. The estimator removes the cover, optionally smooths across
+subcarriers (only in basic mode, and only when its SNR estimate is below ``CHEST.SMOOTH_SNR``
+dB), and sends the four pilot subcarriers first so that the tracker can measure the first
+data symbol early. It then sends the 48 data subcarriers at one every 2 x N_ss cycles, and
+prep writes one coefficient row per stream and subcarrier.
+
+The detector starts a data symbol once the tracker has its phase, and may take a subcarrier
+of the first data symbol as soon as prep has written its row. After that it runs at N_ss
+cycles per subcarrier, which is 192 cycles per symbol with four streams. The training slots
+are freed once the estimator has read them, and the FD buffer holds the data symbols that
+arrive in the meantime.
+
+The tracker reads a symbol's pilots as soon as the symbol is in the FD buffer, while the
+detector still works on the previous symbol. It gives the detector a common phase and an SCO
+ramp for that symbol and sends the loop's frequency state to the NCO. When the accumulated
+timing drift passes half a sample, the tracker asks for a slip. The window unit executes it in
+the next guard interval, and every later symbol carries the new slip count, so the ramp
+always matches the samples in the window. At the switch from the legacy to the MIMO estimate
+the loop keeps its frequency and restarts its phase from the new estimate.
+
+Decoding
+--------
+
+The demapper scales piecewise-linear LLRs by the subcarrier's SINR and saturates them to 5
+bits. The deinterleaver has three buffers per stream, so the detector can fill the next symbol
+while the decoder reads the current one and the one after waits. It inserts zero LLRs at
+punctured positions and feeds one trellis step per cycle with no gap between symbols. Each
+stream has its own Viterbi decoder, whose survivor store is banked (or uses register exchange)
+so that one decision column is written and the traceback reads are done every cycle.
+
+The payload unit merges the streams' decoded bits in parser order, descrambles them, packs
+bytes into 32-bit words and checks the CRC-32 over the whole LENGTH.
+
+Packet control
+--------------
+
+Packet control keeps a table of four packets in flight, indexed by a 2-bit tag that travels
+with the packet's data through every unit. An entry is taken at detection, in detection
+order, and holds the configuration snapshot taken in that cycle, the header fields and the
+packet's record as it fills. The entry is freed when the record has entered the output buffer.
+Every unit finishes one packet's data before it takes the next, so a new packet can be
+acquired while the previous one drains, and a flush removes only the flushed tag's data.
+
+A packet closes normally when its last byte has been checked. It closes early for one of the
+causes below, and then its tag is flushed from every unit it has reached.
+
+=====  ===================  ======================================================================  ==================
+Cause  Name                 Raised when                                                             Payload sent
+=====  ===================  ======================================================================  ==================
+0      none                 the packet decoded to its end                                           all, with CRC flag
+1      acquisition timeout  no fine boundary within ``ACQ.WINDOW`` x 16 samples of detection        none
+2      header CRC           the header CRC-8 failed                                                 none
+3      unsupported          the header names a mode this build or the snapshot cannot receive       none
+4      preempted            a plateau more than the preemption margin stronger arrived on air       bytes written
+5      signal lost          summed power stayed ``PKT.LOSS_THRESHOLD`` dB below the locked level    bytes written
+                            for ``PKT.LOSS_TIME`` x 16 consecutive samples while on air
+6      packet timeout       the watchdog expired (see below)                                        bytes written
+7      disabled             ``CTRL.ENABLE`` was cleared, or ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK``  bytes written
+                            changed, while the packet was on air
+8      internal             an FD buffer slot was not free when the FFT needed it                   bytes written
+=====  ===================  ======================================================================  ==================
+
+Only the packet on air can close with causes 1 to 5 and 7. Packets that are past the air
+and drain in the back end always finish, unless their watchdog or an internal error closes
+them.
+
+The watchdog starts at the fine boundary. Until the header result it expires
+(288 + 80 x ``PKT.WATCHDOG_MARGIN``) sample periods plus 1,200 cycles after the fine boundary,
+where 288 samples cover T1, T2 and the header. After the header result the limit becomes
+(288 + 80 x N_LTF + N_SYM x symbol length + 80 x ``PKT.WATCHDOG_MARGIN``) sample periods plus
+1,200 cycles. A sample period is 3 cycles in normal mode and 6 in narrow mode. A packet that
+is still open at that point closes with cause 6, so no input sequence can hang the receiver.
+
+Ordering and the output buffer
+------------------------------
+
+Every detection yields exactly one record, and records enter the output buffer strictly in
+detection order. A record that closes early, for example an acquisition timeout behind a
+packet that is still decoding, waits in record staging (four records) until the records ahead
+of it are written. The stream carries, for each packet in detection order, its payload beats
+and then its eight record words. No payload leaves for a header that failed its CRC or was
+unsupported, because the payload unit only starts once the header result is good.
+
+The output buffer holds 2,048 words of 32 bits. At detection 8 words are reserved for the
+packet's record. A payload word is written only if at least 8 unreserved words remain after
+it, so a full buffer never costs the next detection its record. When a payload word does not
+fit, it and the rest of that packet's payload are dropped and the record is flagged truncated.
+The next packet starts cleanly, because truncation is decided per word and per packet.
+
+Budgets
+-------
+
+All figures are 60 MHz cycles for the large build with four streams.
+
+===========================  ===========================================  =========================================================
+Stage                        Throughput                                   Latency after its input is complete
+===========================  ===========================================  =========================================================
+Front end                    one sample set per 3 cycles                  30
+Window and FFT               128 cycles per symbol per pipeline           220 from the last sample of a window to the last bin
+Tracker                      one symbol per symbol period                 64
+Chest and prep               one subcarrier per 2 x N_ss cycles           32 for pilots, then 384 plus 40 of pipeline
+Detector and demapper        one stream row per cycle, 192 per symbol     24
+Deinterleaver and Viterbi    one trellis step per cycle, no gap           150 for the final traceback
+Payload and output           one word per cycle                           30
+===========================  ===========================================  =========================================================
+
+A data symbol with the short guard lasts 216 cycles. At MCS 7 each decoder then needs 216
+steps per symbol and is busy on every cycle, so any gap in its input adds to the latency for
+the rest of the packet. The worst case is a packet whose only data symbol directly follows the
+training, with four streams and the short guard. Counted from its last sample, the FFT
+finishes at 250, the tracker at 314 and prep at 490, the detector ends at 518, the decoder at
+741 and its traceback at 891, and the last byte leaves at about 920 cycles, against the
+required 1,200 (20 us). A long packet gives the same figure, because the decoder keeps pace
+with the air from its first symbol on. The FD buffer peaks at 6 of its 8 slots.
+
+Memories
+--------
+
+Every memory sits behind ``dvr_ram_1p`` or ``dvr_ram_2p``. These hold a behavioral model for
+simulation and map arrays above 4,096 bits to IHP SG13G2 SRAM macros in synthesis. SRAM
+outputs take about 7 ns at the slow corner, so they are registered before further logic.
+
+==================  =====================================  ====================================================
+Store               Size in the large build                Organization
+==================  =====================================  ====================================================
+Window buffer       4 x 256 x 24 bits                      one 2-port memory per chain
+FD buffer           4 x 512 x 32 bits                      one 2-port memory per chain, 8 slots of 64 bins
+Coefficient store   192 rows of about 240 bits             written by prep while the detector reads older rows
+Deinterleaver       4 x 3 x 288 x 5 bits                   per stream, three buffers
+Survivor store      per decoder                            banked for traceback, or register exchange
+Output buffer       8 KiB (2,048 x 32 bits plus tags)      payload and record beats, reads and writes interleaved
+Record staging      4 records of 8 words                   records that close before the packet ahead of them
+==================  =====================================  ====================================================

@@ -1,0 +1,292 @@
+Test plan
+=========
+
+Every test is a self-checking testbench in ``dv/tb/<test>/``, run by ``make test`` with
+assertions on, from random initial state and on fixed seeds. Expected values come from the
+reference model in ``model/`` or from an independent implementation in the test's
+``gen.py``, never from the design. Top-level tests drive ``dvr_rx`` through the shared
+testbench models: the transceiver model (gain, settling, clipping and 12-bit quantization as
+given on the Air interface page), the APB driver and the AXI4-Stream host with random
+backpressure. Unless a test says otherwise, every top-level case runs in both builds.
+
+The State column says whether the testbench exists in ``dv/tb``. No result is claimed here.
+
+Checks in every top-level test
+------------------------------
+
+The stream scoreboard compares the output with the model's ``expect.txt`` and checks these
+rules on every packet:
+
+- exactly one record per expected packet, in detection order, with consecutive sequence
+  numbers and the 0xA mark,
+- framing: payload beats with ``tuser`` 0 and contiguous ``tkeep``, then eight record words
+  with ``tuser`` 1 and ``tlast`` on word 7 only, and no change on a stalled beat,
+- payload bytes equal to the expected bytes, and no payload for causes 1 to 3,
+- cause, CRC flags and header word as expected, and BYTES equal to the payload bytes sent,
+- RSSI within 2 dB, SINR within 0.5 dB (2 units) on well-conditioned channels, CFO within
+  2 kHz and SCO within 2 ppm of the model,
+- counters and ``IRQ_STATUS`` read at the end agree with the records seen,
+- the cycle watchdog of the testbench never fires.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 13 61 8
+
+   * - Test
+     - Unit
+     - Checks
+     - State
+   * - common_ram
+     - RAM wrappers
+     - read-after-write behaviour of ``dvr_ram_1p`` and ``dvr_ram_2p`` at several widths and
+       depths, with and without output register
+     - exists
+   * - common_fifo
+     - ``dvr_fifo``
+     - random push and pop with stalls and flushes against a scoreboard queue, flop and RAM
+       versions at several depths
+     - exists
+   * - common_cmult
+     - ``dvr_cmult``
+     - products against exact NumPy products at several widths and shifts
+     - exists
+   * - fft
+     - ``dvr_fft``
+     - bins against NumPy within 2 LSB rms for random, tone, OFDM, special and saturating
+       inputs, every exponent, gaps, backpressure and two pipelines, overflow flag
+     - exists
+   * - viterbi
+     - ``dvr_viterbi``
+     - decoded bits equal to the model decoder at rates 1/2, 2/3 and 3/4, 10,000 steps with no
+       gap, short blocks, backpressure
+     - exists
+   * - hdr
+     - ``dvr_hdr``
+     - CRC-8, field extraction and support check against the model, flushes, both builds
+     - exists
+   * - demap
+     - ``dvr_demap``
+     - LLRs against the integer formula of its unit note, with and without stalls
+     - exists
+   * - deint
+     - ``dvr_deint``
+     - trellis steps against the model's deinterleaver and depuncturer for every MCS and stream
+       index, rate check, input and output stalls
+     - exists
+   * - payload
+     - ``dvr_payload``
+     - bytes and CRC result against the model from per-stream decoded bits, stalls, flushes
+       and backpressure, both builds
+     - exists
+   * - mimo
+     - prep and detector
+     - coefficient rows and SINR against the model within 0.5 dB on well-conditioned channels,
+       near-singular band, both modes, 1 to 4 streams
+     - planned
+   * - regs
+     - ``dvr_regs``
+     - reset values, RW, RO and unmapped errors, ``pstrb``, W1C and clear races, counter
+       saturation, ``irq`` level
+     - planned
+   * - outbuf
+     - ``dvr_outbuf``
+     - stream order, record staging, reservation, truncation, long backpressure
+     - planned
+
+The reference model has its own pytest suite in ``model/tests`` (air-interface functions,
+transmitter, channel, MIMO detection, demapper, Viterbi decoder and a transmit-receive round
+trip), which ``make test`` runs as well.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 59 19 7
+
+   * - Test
+     - Checks
+     - Covers
+     - State
+   * - top_reset
+     - outputs in reset, no stream beat during reset, reset alone and in mid-traffic, an APB
+       access, a strobe and ``tready`` in the first cycle after each reset
+     - reset rules
+     - exists
+   * - top_basic
+     - one 1-stream packet per MCS at 30 dB, bit-exact
+     - end-to-end path
+     - planned
+   * - top_mcs
+     - every MCS with 1 to NUM_STREAMS streams, both guards, normal and narrow mode, at 30 dB,
+       bit-exact
+     - modes
+     - planned
+   * - top_order
+     - a false trigger and a weak packet that times out, each detected while the previous
+       packet drains, records in order
+     - review 1
+     - planned
+   * - top_host_stall
+     - host stalled for 2 ms with 64-byte packets back to back, truncated packet flagged with
+       its record, next packet complete, lost detections counted
+     - review 2
+     - planned
+   * - top_preempt
+     - packets 10 dB and 20 dB (saturating) stronger arriving in the header, training and
+       payload, exactly two records, the first preempted with its byte count, the second
+       decoded
+     - review 3, corner case
+     - planned
+   * - top_max_packet
+     - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
+       zero decoder idle cycles after the first data symbol
+     - review 4
+     - planned
+   * - top_latency
+     - last sample to last byte for one-symbol and 4,095-byte packets with 1, 2 and 4 streams,
+       both guards, normal and narrow mode, at most 20 us
+     - review 5, latency target
+     - planned
+   * - top_beamformed
+     - beamformed 1- and 2-stream packets from 4 antennas at 30 dB, bit-exact, ``CNT_FFT_OVF``
+       0
+     - review 7
+     - planned
+   * - top_tone
+     - a 1 ms tone 10 dB above the noise gives at most one record and one rejected plateau, and
+       a packet after the tone decodes
+     - review 8
+     - planned
+   * - top_short_guard
+     - 1-stream packets with the short guard, first data window placed after the header result,
+       bit-exact
+     - review 9
+     - planned
+   * - top_cover_cancel
+     - 2- and 4-stream packets whose channel columns cancel on one chain, bit-exact at 30 dB,
+       ``CNT_FFT_OVF`` 0
+     - S1
+     - planned
+   * - top_stray_trigger
+     - a noise burst triggers, and a packet starts within its acquisition window, giving an
+       acquisition timeout record and then the decoded packet
+     - S2
+     - planned
+   * - top_saturation
+     - packet 30 dB over the target level, so the ADC saturates through the whole short
+       training, one record, ``CNT_SAT`` counts, the next packet decodes
+     - corner case
+     - planned
+   * - top_singular
+     - channel near-singular across a band of subcarriers, 2 and 4 streams, record and CRC
+       result as the model
+     - corner case
+     - planned
+   * - top_signal_loss
+     - signal vanishes mid-payload, cause 5 with the bytes written, next packet 2 us later
+       decodes
+     - corner case
+     - planned
+   * - top_slip
+     - 4,095-byte BPSK packet with SCO of +40 and -40 ppm and CFO of +200 and -200 kHz, slips
+       land in guard intervals, bit-exact at 30 dB, SLIPS as the model within 1
+     - corner case, offset tolerance
+     - planned
+   * - top_header_errors
+     - bad header CRC, MCS 8, LDPC, STBC and 40 MHz set, more streams than chains enabled,
+       LENGTH 4, SEED 0, records with cause 2 or 3 and no payload
+     - header rules
+     - planned
+   * - top_strobe
+     - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
+       in ``CNT_DROP``, packets still decode
+     - strobe rule
+     - planned
+   * - top_mode_change
+     - writes to ``NARROW``, ``CHAIN_MASK`` and ``ENABLE`` during the header, training and
+       payload, cause 7 for the packet on air, draining packets complete, snapshot kept
+     - snapshot rule
+     - planned
+   * - top_regs
+     - register map at the top level, PSLVERR cases, counters against the records, W1C and
+       clear in the cycle of an event, ``irq`` level
+     - registers
+     - planned
+   * - top_watchdog
+     - a unit held off by the testbench past the watchdog limit gives cause 6, an FD slot held
+       busy gives cause 8, the receiver searches again within 2 us
+     - watchdog, internal cause
+     - planned
+
+Target runs
+-----------
+
+These long runs measure the requirements' targets and run outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 74 7
+
+   * - Run
+     - Measures
+     - State
+   * - target_impl_loss
+     - PER against SNR for 64-QAM 3/4 with all streams, 200-byte packets, 50 ns exponential
+       multipath, CFO and SCO at -13.7 ppm of 5,320 MHz, 400 packets per point, loss at 10% PER
+       at most 1.0 dB from the model
+     - planned
+   * - target_detection
+     - at least 99% of packets detected at 3 dB SNR per chain
+     - planned
+   * - target_false_alarm
+     - at most 5 false triggers in 10 ms of noise, each closed by a record
+     - planned
+   * - target_offsets
+     - +-200 kHz CFO and +-40 ppm SCO on 4,095-byte BPSK packets cost at most 0.5 dB
+     - planned
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 73
+
+   * - Cover point
+     - Hit when
+   * - cause_0 to cause_8
+     - a record with each cause enters the stream
+   * - mode_cross
+     - every MCS x streams x guard x narrow combination decodes
+   * - last_beat_keep
+     - tkeep 0x1, 0x3, 0x7 and 0xF on a packet's last payload beat
+   * - truncation
+     - a packet is truncated and the next one is complete
+   * - table_full
+     - four packets in flight and a detection is lost
+   * - staging_full
+     - four records wait in record staging
+   * - preempt_phase
+     - preemption during the header, the training and the payload
+   * - slip_both
+     - a slip of +1 and of -1, each in a guard interval
+   * - fft_exponent
+     - every exponent value used by a packet
+   * - rearm_latched
+     - re-arm at once after a latched fall and after a latched rise
+   * - long_plateau
+     - a plateau rejected for its length
+   * - strobe_drop
+     - an early strobe is dropped
+   * - w1c_race
+     - W1C of an ``IRQ_STATUS`` bit in the cycle of its event
+   * - clear_race
+     - counter clear in the cycle of a counter event
+   * - snapshot_race
+     - configuration write in the cycle of a detection
+   * - reset_phase
+     - reset during search, acquisition, header, payload and stream output
