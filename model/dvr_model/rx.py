@@ -1,0 +1,251 @@
+"""Floating-point reference receiver: waveform in, payloads and status records out."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import chest, mimo, phy, sync, viterbi
+from .demap import demap
+from .track import Tracker
+
+CAUSE_NONE = 0
+CAUSE_ACQ_TIMEOUT = 1
+CAUSE_HDR_CRC = 2
+CAUSE_UNSUPPORTED = 3
+CAUSE_SIGNAL_LOST = 5
+
+RSSI_ABSENT = -128
+RATE_NAME = {(1, 2): "1/2", (2, 3): "2/3", (3, 4): "3/4"}
+
+
+@dataclass
+class RxConfig:
+    n_chains: int = 4
+    n_streams: int = 4
+    chain_mask: int = 0xF
+    narrow: bool = False
+    acquisition: sync.SyncConfig = field(default_factory=sync.SyncConfig)
+
+
+@dataclass
+class PacketResult:
+    """One status record with the payload it delivers.
+
+    start is the first STF sample in input samples (20 MS/s). rssi is in dB
+    per chain (-128 when absent or disabled), sinr in 0.25 dB per stream,
+    cfo in fs / 2^24 and sco in 2^-24, as the record carries them.
+    """
+
+    start: int
+    cause: int
+    hdr: dict = None
+    hdr_crc_ok: bool = False
+    pay_crc_ok: bool = False
+    payload: bytes = b""
+    rssi: list = field(default_factory=lambda: [RSSI_ABSENT] * 4)
+    sinr: list = field(default_factory=lambda: [0] * 4)
+    cfo: int = 0
+    sco: int = 0
+    slips: int = 0
+    n_sym: int = 0
+    end: int = 0
+
+
+def _enabled_chains(samples, cfg):
+    present = min(cfg.n_chains, samples.shape[0])
+    return [c for c in range(present) if (cfg.chain_mask >> c) & 1]
+
+
+def _rssi(raw, chains, stf_end):
+    lo = max(stf_end - phy.STF_LEN + phy.STF_PERIOD, 0)
+    out = [RSSI_ABSENT] * 4
+    for i, c in enumerate(chains):
+        power = np.mean(np.abs(raw[i, lo:stf_end]) ** 2)
+        level = int(np.round(10 * np.log10(max(power, 1e-30))))
+        out[c] = int(np.clip(level, -127, 127))
+    return out
+
+
+def _sinr_record(sinr):
+    out = [0] * 4
+    for s in range(sinr.shape[1]):
+        mean = float(np.mean(sinr[:, s]))
+        quarter_db = 4 * 10 * np.log10(max(mean, 1e-30))
+        out[s] = int(np.clip(np.round(quarter_db), 0, 255))
+    return out
+
+
+class _Packet:
+    """Demodulation state of one packet after acquisition."""
+
+    def __init__(self, samples, acq):
+        self.acq = acq
+        lo = max(acq.stf_end - phy.STF_LEN, 0)
+        self.origin = lo
+        self.samples = sync.rotate(samples[:, lo:], acq.cfo, lo)
+        self.tracker = Tracker()
+        self.position = acq.t1_start + phy.FFT_SIZE // 2
+
+    def bins(self, start):
+        """Spectrum of the window that starts at capture sample start, after slips."""
+        self.tracker.advance(start - self.position)
+        self.position = start
+        first = start + self.tracker.offset - self.origin
+        if first < 0 or first + phy.FFT_SIZE > self.samples.shape[1]:
+            return None
+        return phy.ofdm_demod(self.samples[:, first:first + phy.FFT_SIZE])
+
+    def raw_bins(self, start):
+        first = start - self.origin
+        return phy.ofdm_demod(self.samples[:, first:first + phy.FFT_SIZE])
+
+    @property
+    def cfo_record(self):
+        cycles = self.acq.cfo + self.tracker.freq / (2 * np.pi)
+        return int(np.round(cycles * 2**24))
+
+    @property
+    def sco_record(self):
+        return int(np.clip(np.round(self.tracker.rate * 2**24), -32768, 32767))
+
+
+def _decode_header(packet, legacy, header_start):
+    hdr_coef = mimo.prep_basic(legacy.H[:, phy.DATA_BINS].T[:, :, None], legacy.noise_var)
+    llrs = []
+    for n in range(phy.HDR_SYMS):
+        bins = packet.bins(header_start + n * phy.SYM_LONG + phy.GI_LONG)
+        if bins is None:
+            return None
+        expected = legacy.H[:, phy.PILOT_BINS] * phy.pilots(0, n)[None, :]
+        packet.tracker.update(bins[:, phy.PILOT_BINS], expected)
+        bins = bins * packet.tracker.correction()[None, :]
+        soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, hdr_coef, 1)
+        llr = demap(soft[:, 0], sinr[:, 0], 1).reshape(-1)
+        llrs.append(phy.deinterleave(llr, 1, phy.NUM_DATA, 0))
+    bits = viterbi.decode(viterbi.depuncture(np.concatenate(llrs), "1/2"))
+    return phy.parse_header(bits)
+
+
+def _receive_packet(raw, acq, chains, cfg, scale):
+    start = acq.t1_start - phy.STF_LEN - phy.LTF_GI
+    result = PacketResult(start=int(start) * scale, cause=CAUSE_NONE)
+    result.rssi = _rssi(raw, chains, acq.stf_end)
+    packet = _Packet(raw, acq)
+
+    # legacy estimate
+    t1 = acq.t1_start
+    legacy = chest.legacy_estimate(packet.raw_bins(t1), packet.raw_bins(t1 + phy.FFT_SIZE))
+
+    # header
+    header_start = t1 + 2 * phy.FFT_SIZE
+    decoded = _decode_header(packet, legacy, header_start)
+    training_start = header_start + phy.HDR_LEN
+    result.end = int(training_start) * scale
+    if decoded is None:
+        result.cause = CAUSE_SIGNAL_LOST
+        return result
+    fields, crc_ok = decoded
+    result.hdr, result.hdr_crc_ok = fields, crc_ok
+    result.cfo, result.sco = packet.cfo_record, packet.sco_record
+    if not crc_ok:
+        result.cause = CAUSE_HDR_CRC
+        return result
+    if not phy.header_supported(fields, cfg.n_streams, len(chains)):
+        result.cause = CAUSE_UNSUPPORTED
+        return result
+
+    nss, mcs = fields["nss"], fields["mcs"]
+    entry = phy.MCS_TABLE[mcs]
+    n_ltf = phy.n_ltf(nss)
+    n_sym = phy.n_sym(fields["length"], mcs, nss)
+    gi = phy.GI_SHORT if fields["sgi"] else phy.GI_LONG
+
+    # stream training
+    # Each symbol is rotated onto the tracked phase and ramp, so the new estimate
+    # shares the loop's epoch. The FFT exponent step for training and data has
+    # no effect in floating point.
+    training = []
+    for n in range(n_ltf):
+        bins = packet.bins(training_start + n * phy.SYM_LONG + phy.GI_LONG)
+        if bins is None:
+            result.cause = CAUSE_SIGNAL_LOST
+            return result
+        training.append(bins * packet.tracker.correction()[None, :])
+    H = chest.remove_cover(np.array(training), nss)
+    if fields["bf"]:
+        coef = mimo.prep_beamformed(H[phy.DATA_BINS], legacy.noise_var)
+    else:
+        H = chest.smooth(H, legacy.snr_db, phy.STREAM_SHIFTS[:nss])
+        coef = mimo.prep_basic(H[phy.DATA_BINS], legacy.noise_var)
+    pilot_channel = H[phy.PILOT_BINS]
+    result.sinr = _sinr_record(coef.sinr_by_stream())
+
+    # data symbols
+    data_start = training_start + n_ltf * phy.SYM_LONG
+    llrs = [[] for _ in range(nss)]
+    for i in range(n_sym):
+        bins = packet.bins(data_start + i * (phy.FFT_SIZE + gi) + gi)
+        if bins is None:
+            result.cause = CAUSE_SIGNAL_LOST
+            result.n_sym = i
+            return result
+        pilot_values = np.array([phy.pilots(s, phy.HDR_SYMS + i) for s in range(nss)])
+        expected = np.einsum("prs,sp->rp", pilot_channel, pilot_values)
+        packet.tracker.update(bins[:, phy.PILOT_BINS], expected)
+        bins = bins * packet.tracker.correction()[None, :]
+        soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, coef, entry.nbpsc)
+        for s in range(nss):
+            llr = demap(soft[:, s], sinr[:, s], entry.nbpsc).reshape(-1)
+            llrs[s].append(phy.deinterleave(llr, entry.nbpsc, entry.ncbps, s))
+    result.n_sym = n_sym
+    result.end = int(data_start + n_sym * (phy.FFT_SIZE + gi)) * scale
+
+    # decode, merge and descramble
+    streams = []
+    for s in range(nss):
+        pairs = viterbi.depuncture(np.concatenate(llrs[s]), RATE_NAME[entry.rate])
+        streams.append(viterbi.decode(pairs)[: -phy.TAIL_BITS])
+    bits = phy.scramble(phy.stream_merge(streams), fields["seed"])
+    payload = phy.bits_to_bytes(bits[: 8 * fields["length"]])
+    result.payload = payload
+    result.pay_crc_ok = phy.check_crc32(payload)
+    result.cfo, result.sco = packet.cfo_record, packet.sco_record
+    result.slips = packet.tracker.slips
+    return result
+
+
+def receive(samples, cfg=None):
+    """Every packet in the capture, in arrival order."""
+    cfg = cfg or RxConfig()
+    samples = np.atleast_2d(np.asarray(samples, dtype=complex))
+    chains = _enabled_chains(samples, cfg)
+    if not chains:
+        return []
+    raw = samples[chains]
+    scale = 1
+    if cfg.narrow:
+        raw = sync.decimate(raw)
+        scale = 2
+    scfg = cfg.acquisition
+    metric, products = sync.delay_correlation(raw, scfg.corr_length)
+
+    results = []
+    position = 0
+    while True:
+        detection = sync.detect(metric, position, scfg)
+        if detection is None:
+            break
+        acq = sync.acquire(raw, detection, metric, products, scfg)
+        if acq is None:
+            start = detection.plateau_start - phy.STF_PERIOD - scfg.corr_length + 1
+            results.append(PacketResult(start=int(max(start, 0)) * scale, cause=CAUSE_ACQ_TIMEOUT))
+            # re-arm once the correlation has dropped
+            below = np.flatnonzero(metric[detection.index:] < scfg.threshold)
+            if below.size == 0:
+                break
+            position = detection.index + below[0]
+            continue
+        result = _receive_packet(raw, acq, chains, cfg, scale)
+        results.append(result)
+        position = max(result.end // scale, detection.index + 1)
+    return results

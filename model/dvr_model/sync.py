@@ -1,0 +1,216 @@
+"""Packet detection, timing and carrier acquisition."""
+
+from dataclasses import dataclass
+
+import numpy as np
+from scipy.signal import firwin
+
+from . import phy
+
+DELAY = phy.STF_PERIOD
+
+
+@dataclass
+class SyncConfig:
+    """Acquisition settings, lengths in samples at the processing rate."""
+
+    # detection on the normalized delay correlation
+    corr_length: int = 32
+    threshold: float = 0.5
+    plateau: int = 48
+    max_plateau: int = 200
+    fall_timeout: int = 320
+
+    # matched filter search, fractions of its peak
+    search_half_width: int = 20
+    energy_window: int = 16
+    first_fraction: float = 0.3
+    last_fraction: float = 0.45
+    last_span: int = 10
+    backoff_first: int = 2
+    backoff_last: int = 3
+    min_peak_ratio: float = 0.2
+
+
+@dataclass
+class Detection:
+    index: int
+    plateau_start: int
+    level: float
+
+
+@dataclass
+class Acquisition:
+    stf_end: int
+    t1_start: int
+    first_path: int
+    last_path: int
+    coarse_cfo: float
+    fine_cfo: float
+
+    @property
+    def cfo(self):
+        return self.coarse_cfo + self.fine_cfo
+
+
+def halfband_taps(count=47):
+    """Windowed-sinc half-band filter with every other tap off the centre at zero."""
+    taps = firwin(count, 0.5, window=("kaiser", 8.0))
+    offset = np.arange(count) - count // 2
+    taps[(offset % 2 == 0) & (offset != 0)] = 0.0
+    return taps / taps.sum()
+
+
+def decimate(samples):
+    """Half-band filter and keep every second sample, with no net delay."""
+    taps = halfband_taps()
+    filtered = np.array([np.convolve(x, taps, mode="same") for x in samples])
+    return filtered[:, ::2]
+
+
+def delay_correlation(samples, length):
+    """Normalized delay-16 correlation summed over chains, and its raw terms."""
+    products = np.sum(samples[:, DELAY:] * np.conj(samples[:, :-DELAY]), axis=0)
+    power = np.sum(np.abs(samples[:, DELAY:]) ** 2, axis=0)
+    products = np.concatenate([np.zeros(DELAY, complex), products])
+    power = np.concatenate([np.zeros(DELAY), power])
+
+    # moving sums ending at each sample
+    csum = np.concatenate([[0], np.cumsum(products)])
+    psum = np.concatenate([[0], np.cumsum(power)])
+    n = np.arange(samples.shape[1])
+    lo = np.maximum(n - length + 1, 0)
+    corr = csum[n + 1] - csum[lo]
+    energy = psum[n + 1] - psum[lo]
+    metric = np.abs(corr) / np.maximum(energy, 1e-30)
+    return metric, products
+
+
+def detect(metric, start, cfg):
+    """First qualified plateau at or after start; None when there is none."""
+    above = metric >= cfg.threshold
+    n = start
+    size = metric.size
+    while n < size:
+        hits = np.flatnonzero(above[n:])
+        if hits.size == 0:
+            return None
+        first = n + hits[0]
+        if first + cfg.plateau > size:
+            return None
+        misses = np.flatnonzero(~above[first:first + cfg.plateau])
+        if misses.size == 0:
+            index = first + cfg.plateau - 1
+            level = float(np.mean(metric[first:index + 1]))
+            return Detection(index, first, level)
+        n = first + misses[0]
+    return None
+
+
+def falling_edge(metric, detection, cfg):
+    """End of the short training from the falling edge, or None on a timeout or a tone."""
+    limit = min(metric.size, detection.index + cfg.fall_timeout)
+    half = detection.level / 2
+    below = np.flatnonzero(metric[detection.index:limit] < half)
+    if below.size == 0:
+        return None
+    fall = detection.index + below[0]
+    if fall - detection.plateau_start > cfg.max_plateau:
+        return None
+    return fall - cfg.corr_length // 2 + 1
+
+
+def coarse_cfo(products, stf_end):
+    """Carrier offset in cycles per sample from the delay-16 correlation over the STF."""
+    lo = max(stf_end - 128, DELAY)
+    acc = np.sum(products[lo:stf_end])
+    return float(np.angle(acc) / (2 * np.pi * DELAY))
+
+
+def rotate(samples, cycles_per_sample, origin=0):
+    n = np.arange(samples.shape[1]) + origin
+    return samples * np.exp(-2j * np.pi * cycles_per_sample * n)
+
+
+def ltf_template():
+    """1-bit LTF body: signs of I and Q."""
+    body = phy.ofdm_body(phy.ltf_bins())
+    return np.sign(body.real) + 1j * np.sign(body.imag)
+
+
+def matched_filter(samples, first, count):
+    """|sum_n r[k + n] conj(c[n])| summed over chains for k = first .. first + count - 1."""
+    template = np.conj(ltf_template())
+    out = np.zeros(count)
+    for i in range(count):
+        k = first + i
+        if k < 0 or k + phy.FFT_SIZE > samples.shape[1]:
+            continue
+        out[i] = np.sum(np.abs(samples[:, k:k + phy.FFT_SIZE] @ template))
+    return out
+
+
+def fine_timing(samples, stf_end, cfg):
+    """T1 window start from the 1-bit matched filter; None when no peak qualifies.
+
+    Returns (window start, first path, last path). Cyclic shifts on the legacy
+    fields put early copies of the LTF into the filter output, up to 6 samples
+    ahead of the real symbol start, so the window is placed from the last
+    significant path rather than the first one.
+    """
+    expected = stf_end + phy.LTF_GI
+    first = expected - cfg.search_half_width
+    count = 2 * cfg.search_half_width + cfg.energy_window + 1
+    mf = matched_filter(samples, first, count)
+    peak = mf.max()
+    if peak <= 0:
+        return None
+
+    # reject a peak that noise alone could give
+    at = first + int(np.argmax(mf))
+    norms = np.linalg.norm(samples[:, at:at + phy.FFT_SIZE], axis=1)
+    bound = np.sum(norms) * np.sqrt(2 * phy.FFT_SIZE)
+    if peak < cfg.min_peak_ratio * bound:
+        return None
+
+    # maximum-energy window over the search range
+    energy = np.convolve(mf ** 2, np.ones(cfg.energy_window), mode="valid")
+    starts = 2 * cfg.search_half_width + 1
+    best = int(np.argmax(energy[:starts]))
+
+    # first and last samples above their fraction of the peak
+    above = np.flatnonzero(mf[best:] >= cfg.first_fraction * peak)
+    first_path = best + int(above[0]) if above.size else int(np.argmax(mf))
+    span = mf[first_path:first_path + cfg.last_span + 1]
+    late = np.flatnonzero(span >= cfg.last_fraction * peak)
+    last_path = first_path + (int(late[-1]) if late.size else 0)
+
+    window = max(first_path - cfg.backoff_first, last_path - cfg.backoff_last)
+    return first + window, first + first_path, first + last_path
+
+
+def fine_cfo(samples, t1_start):
+    """Residual offset in cycles per sample from the T1/T2 correlation."""
+    t1 = samples[:, t1_start:t1_start + phy.FFT_SIZE]
+    t2 = samples[:, t1_start + phy.FFT_SIZE:t1_start + 2 * phy.FFT_SIZE]
+    return float(np.angle(np.sum(t2 * np.conj(t1))) / (2 * np.pi * phy.FFT_SIZE))
+
+
+def acquire(samples, detection, metric, products, cfg):
+    """Coarse boundary, both CFO stages and fine timing; None on an acquisition timeout."""
+    stf_end = falling_edge(metric, detection, cfg)
+    if stf_end is None:
+        return None
+    coarse = coarse_cfo(products, stf_end)
+
+    lo = max(stf_end - phy.STF_LEN, 0)
+    hi = min(samples.shape[1], stf_end + phy.LTF_LEN + 2 * cfg.search_half_width + 64)
+    segment = rotate(samples[:, lo:hi], coarse, lo)
+    timing = fine_timing(segment, stf_end - lo, cfg)
+    if timing is None:
+        return None
+    t1_start, first_path, last_path = (value + lo for value in timing)
+    if t1_start + 2 * phy.FFT_SIZE > hi:
+        return None
+    fine = fine_cfo(segment, t1_start - lo)
+    return Acquisition(stf_end, t1_start, first_path, last_path, coarse, fine)
