@@ -20,8 +20,8 @@ lint:
 	done; \
 	for u in $(UNITS); do \
 	  echo "lint: $$u"; \
-	  verilator --lint-only -Wall -F rtl/dvr_files.f --top-module $$u; \
-	  slang -q -F rtl/dvr_files.f --top $$u; \
+	  verilator --lint-only -Wall rtl/dvr_unit_lint.vlt -F rtl/dvr_files.f --top-module $$u; \
+	  slang -q --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $$u; \
 	done; \
 	echo "lint: clean"
 
@@ -39,7 +39,7 @@ elab:
 	done; \
 	for u in $(UNITS); do \
 	  echo "elab: $$u"; \
-	  yosys -q -l $(BUILD)/elab/$$u.log -p "read_slang -F rtl/dvr_files.f --top $$u; \
+	  yosys -q -l $(BUILD)/elab/$$u.log -p "read_slang --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $$u; \
 	    hierarchy -check -top $$u; proc; flatten; opt_clean; check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
 	done; \

@@ -13,3 +13,10 @@ dvr_word_if.sv
 dvr_pkt_if.sv
 dvr_event_if.sv
 dvr_rx.sv
+dvr_fft.sv
+dvr_fft_butterfly.sv
+dvr_fft_rotate_j.sv
+dvr_fft_rotate_w8.sv
+dvr_fft_scale.sv
+dvr_fft_twiddle.sv
+dvr_fft_twiddle_rom.sv
