@@ -255,6 +255,12 @@ Cause  Name                 Raised when                                         
 8      internal             an FD buffer slot was not free when the FFT needed it                   bytes written
 =====  ===================  ======================================================================  ==================
 
+The signal-loss monitor runs from the fine boundary, so a short training with no long
+training after it closes with cause 1 and not cause 5. For causes 4 to 8 the record counts
+the payload bytes that reached the output buffer. That count depends on the decoder latency,
+so a test accepts any whole-word prefix of the transmitted payload up to the bytes of the
+data symbols that ended before the event.
+
 Only the packet on air can close with causes 1 to 5 and 7. Packets that are past the air
 and drain in the back end always finish, unless their watchdog or an internal error closes
 them.

@@ -5,8 +5,9 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 import numpy as np
+from scipy.signal import resample_poly
 
-from . import channel, phy
+from . import channel, phy, sync
 from .tx import TxParams, transmit
 
 # CTRL register (offset 0x004): ENABLE bit 0, NARROW bit 1, CHAIN_MASK bits 7:4
@@ -16,6 +17,7 @@ CTRL_NARROW = 1 << 1
 CTRL_CHAIN_MASK_LSB = 4
 
 CAUSE_NONE = 0
+CAUSE_ACQ_TIMEOUT = 1
 CAUSE_HDR_CRC = 2
 CAUSE_UNSUPPORTED = 3
 CAUSE_PREEMPTED = 4
@@ -26,7 +28,9 @@ RSSI_ABSENT = -128
 # Keys every case takes. Units are ns for delay_spread, Hz for cfo, ppm for sco,
 # dBFS for level (mean received power per chain), dB against the noise for snr
 # and the *_inr keys, and samples for gap. scrambler 0 draws a seed, mask 0
-# enables every chain, and streams is the receiver's stream limit.
+# enables every chain, and streams is the receiver's stream limit. The sample
+# clock offset runs on across the whole capture, so later packets arrive
+# earlier by the accumulated drift.
 COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, snr=30.0,
               delay_spread=50.0, cfo=0.0, sco=0.0, level=-30.0, gap=400, scrambler=0,
               mask=0, streams=4, channel="multipath", clip=0)
@@ -39,13 +43,17 @@ EXTRA = {
     "hdr_crc_fail": dict(follow=1),
     "unsupported": dict(kind="mcs", follow=1),
     "preempt": dict(rise=10.0, at=0.5),
-    "signal_loss": dict(at=0.5),
+    "signal_loss": dict(at=0.5, follow=1, rest=40),
+    "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
 }
 
 
 @dataclass
 class Sent:
-    """One packet on the air and the record the transmitter side predicts."""
+    """One packet on the air and the record the transmitter side predicts.
+
+    info is None for a burst that is not a packet but still gives a record.
+    """
     start: int
     info: object
     narrow: bool
@@ -137,7 +145,7 @@ def _packet(opts, rng, level=None, link=None, **changes):
         setattr(params, key, value)
     wave, info = transmit(params, rng=rng)
     level = opts["level"] if level is None else level
-    received = channel.propagate(wave, link, level, opts["cfo"], opts["sco"], rng)
+    received = channel.propagate(wave, link, level, opts["cfo"], 0.0, rng)
     sent = Sent(start=0, info=info, narrow=narrow, rssi=rssi_of(received, _mask(opts)),
                 cfo=record_cfo(opts["cfo"], narrow), sco=record_sco(opts["sco"]),
                 delivered=opts["length"])
@@ -152,13 +160,21 @@ def _noise_power(opts):
     return channel.db_to_power(opts["level"] - opts["snr"])
 
 
-def _assemble(opts, rng, parts, total):
-    """Place (received, Sent, start) parts on a capture, add noise, clip."""
+def _assemble(opts, rng, parts, total, noise=None):
+    """Place (received, Sent, start) parts on a capture, add noise, clip.
+
+    Starts are in transmitter samples. The clock offset is applied to the sum,
+    and every Sent gets its start in receiver samples.
+    """
     capture = np.zeros((opts["n_rx"], total), complex)
     for received, sent, start in parts:
         channel.place(capture, received, start)
-        sent.start = start
-    capture += channel.awgn(rng, opts["n_rx"], total, _noise_power(opts))
+        if sent is not None:
+            sent.start = int(round(channel.sco_position(start, opts["sco"])))
+    capture = channel.apply_sco(capture, opts["sco"])
+    if noise is None:
+        noise = channel.awgn(rng, opts["n_rx"], capture.shape[1], _noise_power(opts))
+    capture += noise[:, :capture.shape[1]]
     if opts["clip"]:
         capture = channel.saturate(capture)
     return capture
@@ -175,16 +191,16 @@ def _finish(opts, capture, sent):
     return case
 
 
-def _aborted_bytes(sent, cut):
-    """Bytes carried by the data symbols that were complete before sample cut."""
+def _aborted_bytes(sent, start, cut):
+    """Whole words of payload carried by the data symbols complete before sample cut."""
     info = sent.info
     scale = 2 if sent.narrow else 1
     gi = phy.GI_SHORT if info.fields["sgi"] else phy.GI_LONG
-    data_start = sent.start + info.offsets["data"]
+    data_start = start + info.offsets["data"]
     symbols = max(0, (cut - data_start) // ((phy.FFT_SIZE + gi) * scale))
     ndbps = phy.MCS_TABLE[info.fields["mcs"]].ndbps
     bits = symbols * info.fields["nss"] * ndbps
-    return min(info.fields["length"], bits // 8)
+    return min(info.fields["length"], bits // 8) // 4 * 4
 
 
 # Cases
@@ -285,7 +301,7 @@ def case_preempt(opts, rng):
     parts = [(first, first_sent, gap), (second, second_sent, cut)]
     capture = _assemble(opts, rng, parts, cut + second.shape[1] + gap)
     first_sent.cause, first_sent.pay_crc_ok = CAUSE_PREEMPTED, 0
-    first_sent.delivered = _aborted_bytes(first_sent, cut)
+    first_sent.delivered = _aborted_bytes(first_sent, gap, cut)
     return _finish(opts, capture, [first_sent, second_sent])
 
 
@@ -295,10 +311,84 @@ def case_signal_loss(opts, rng):
     data = sent.info.offsets["data"]
     cut = data + int(opts["at"] * (sent.info.n_samples - data))
     received = channel.signal_loss(received, cut)
-    capture = _assemble(opts, rng, [(received, sent, gap)], received.shape[1] + 2 * gap)
-    sent.cause, sent.pay_crc_ok = CAUSE_SIGNAL_LOST, 0
-    sent.delivered = _aborted_bytes(sent, gap + cut)
-    return _finish(opts, capture, [sent])
+    scale = 2 if opts["narrow"] else 1
+    supervision = sync.SyncConfig()
+    closed = cut + (supervision.loss_time + supervision.corr_length) * scale
+
+    # A packet that ends before the loss time runs out closes normally
+    sent.pay_crc_ok = 0
+    if closed < sent.info.n_samples:
+        sent.cause = CAUSE_SIGNAL_LOST
+        sent.delivered = _aborted_bytes(sent, gap, gap + cut)
+    parts = [(received, sent, gap)]
+    end = gap + received.shape[1] + gap
+
+    # The next packet starts once the loss time and one power window have run out
+    if opts["follow"]:
+        start = gap + (closed if sent.cause == CAUSE_SIGNAL_LOST else received.shape[1])
+        start += opts["rest"] * scale
+        follow, follow_sent, _ = _packet(opts, rng)
+        parts.append((follow, follow_sent, start))
+        end = start + follow.shape[1] + gap
+    capture = _assemble(opts, rng, parts, end)
+    return _finish(opts, capture, [p[1] for p in parts])
+
+
+def _detection_index(opts, capture):
+    """Index of the first detection the receiver takes in capture, in input samples."""
+    mask = _mask(opts)
+    chains = [c for c in range(capture.shape[0]) if mask >> c & 1]
+    raw = capture[chains]
+    scale = 1
+    if opts["narrow"]:
+        raw = sync.decimate(raw)
+        scale = 2
+    cfg = sync.SyncConfig()
+    metric, _ = sync.delay_correlation(raw, cfg.corr_length)
+    power = sync.moving_power(raw, cfg.corr_length)
+    detection = sync.next_detection(sync.plateaus(metric, power, cfg), 0, cfg)
+    return None if detection is None else detection.index * scale
+
+
+def case_stray_trigger(opts, rng):
+    """A burst of short training that times out, then a packet inside its window.
+
+    The packet is placed so that `left` samples of its short training remain
+    when the burst's acquisition times out. By default the burst ends `after`
+    samples before the packet; stray_len sets its length instead.
+    """
+    gap = opts["gap"]
+    scale = 2 if opts["narrow"] else 1
+    cfg = sync.SyncConfig()
+    received, sent, link = _packet(opts, rng)
+
+    # short training from every antenna of the link, four times as long as needed
+    body = np.array([phy.stf_field(phy.LEGACY_SHIFTS[a])[:phy.STF_PERIOD] for a in range(link.n_tx)])
+    burst = np.tile(body / np.sqrt(link.n_tx), 4 * phy.STF_LEN // phy.STF_PERIOD)
+    if opts["narrow"]:
+        burst = resample_poly(burst, 2, 1, axis=1)
+    longest = burst.shape[1]
+    stray = channel.propagate(burst, link, opts["level"], opts["cfo"], 0.0, rng)
+
+    # find the burst's detection on the noise the capture will carry
+    total = gap + longest + (phy.STF_LEN + cfg.window) * scale + received.shape[1] + gap
+    noise = channel.awgn(rng, opts["n_rx"], total, _noise_power(opts))
+    probe = _assemble(opts, rng, [(stray, None, gap)], total, noise)
+    detected = _detection_index(opts, probe)
+    if detected is None:
+        raise ValueError("the stray burst gives no detection; raise snr or level")
+    timeout = detected + cfg.window * scale
+    start = timeout - (phy.STF_LEN - opts["left"]) * scale
+    length = opts["stray_len"] or start - opts["after"] - gap
+    if gap + length <= detected or gap + length > start:
+        raise ValueError(f"stray_len {length} must cover the detection and end before the packet")
+
+    stray = stray[:, :length]
+    trigger = Sent(start=gap, info=None, narrow=bool(opts["narrow"]), rssi=[RSSI_ABSENT] * 4,
+                   cfo=0, sco=0, cause=CAUSE_ACQ_TIMEOUT, hdr_crc_ok=0, pay_crc_ok=0, delivered=0)
+    capture = _assemble(opts, rng, [(stray, trigger, gap), (received, sent, start)],
+                        start + received.shape[1] + gap, noise)
+    return _finish(opts, capture, [trigger, sent])
 
 
 CASES = {
@@ -310,6 +400,7 @@ CASES = {
     "unsupported": case_unsupported,
     "preempt": case_preempt,
     "signal_loss": case_signal_loss,
+    "stray_trigger": case_stray_trigger,
 }
 
 
@@ -341,17 +432,20 @@ def receiver_available():
 
 
 def _fields_of(sent):
+    if sent.info is None:
+        return (0, 0, 0, 0, 0, 0, int(sent.narrow))
     f = sent.info.fields
     return (f["length"], f["mcs"], f["nss"], f["sgi"], f["bf"], f["seed"], int(sent.narrow))
 
 
 def _match(sent_list, start):
-    # A detection belongs to the packet whose short training it falls in
+    # A detection belongs to the nearest packet whose short training it falls in
+    near = []
     for sent in sent_list:
         scale = 2 if sent.narrow else 1
-        if sent.start - 200 <= start <= sent.start + (phy.STF_LEN + 200) * scale:
-            return sent
-    return None
+        if sent.info is not None and sent.start - 200 <= start <= sent.start + (phy.STF_LEN + 200) * scale:
+            near.append(sent)
+    return min(near, key=lambda sent: abs(sent.start - start), default=None)
 
 
 def expected_from_receiver(case):
@@ -378,7 +472,7 @@ def expected_from_transmitter(case):
     """Expected records predicted from what was sent (no receiver model)."""
     out = []
     for sent in case.sent:
-        payload = sent.info.payload[:sent.delivered]
+        payload = sent.info.payload[:sent.delivered] if sent.info else b""
         sinr = [0, 0, 0, 0]
         out.append(Expected(start=sent.start, fields=_fields_of(sent),
                             result=(sent.cause, sent.hdr_crc_ok, sent.pay_crc_ok, len(payload)),

@@ -149,6 +149,11 @@ def apply_sco(wave, sco_ppm, half_taps=32, beta=8.0):
     return out
 
 
+def sco_position(sample, sco_ppm):
+    """Output sample of apply_sco at which input sample `sample` lands."""
+    return sample / (1 + sco_ppm * 1e-6)
+
+
 # Noise and interferers
 
 def db_to_power(db):

@@ -12,6 +12,7 @@ CAUSE_NONE = 0
 CAUSE_ACQ_TIMEOUT = 1
 CAUSE_HDR_CRC = 2
 CAUSE_UNSUPPORTED = 3
+CAUSE_PREEMPTED = 4
 CAUSE_SIGNAL_LOST = 5
 
 RSSI_ABSENT = -128
@@ -31,7 +32,8 @@ class RxConfig:
 class PacketResult:
     """One status record with the payload it delivers.
 
-    start is the first STF sample in input samples (20 MS/s). rssi is in dB
+    start is the first STF sample in input samples (20 MS/s), and detected and
+    end are the samples at which the packet was detected and left the air. rssi is in dB
     per chain (-128 when absent or disabled), sinr in 0.25 dB per stream,
     cfo in fs / 2^24 and sco in 2^-24, as the record carries them.
     """
@@ -48,6 +50,7 @@ class PacketResult:
     sco: int = 0
     slips: int = 0
     n_sym: int = 0
+    detected: int = 0
     end: int = 0
 
 
@@ -56,8 +59,8 @@ def _enabled_chains(samples, cfg):
     return [c for c in range(present) if (cfg.chain_mask >> c) & 1]
 
 
-def _rssi(raw, chains, stf_end):
-    lo = max(stf_end - phy.STF_LEN + phy.STF_PERIOD, 0)
+def _rssi(raw, chains, stf_end, length=phy.STF_LEN - phy.STF_PERIOD):
+    lo = max(stf_end - length, 0)
     out = [RSSI_ABSENT] * 4
     for i, c in enumerate(chains):
         power = np.mean(np.abs(raw[i, lo:stf_end]) ** 2)
@@ -126,11 +129,44 @@ def _decode_header(packet, legacy, header_start):
     return phy.parse_header(bits)
 
 
-def _receive_packet(raw, acq, chains, cfg, scale):
+def _partial_payload(llrs, fields, symbols):
+    """Whole words of payload decoded from the first data symbols of a closed packet."""
+    entry = phy.MCS_TABLE[fields["mcs"]]
+    nss = fields["nss"]
+    count = min(fields["length"], symbols * nss * entry.ndbps // 8) // 4 * 4
+    if count == 0:
+        return b""
+    streams = []
+    for s in range(nss):
+        pairs = viterbi.depuncture(np.concatenate(llrs[s][:symbols]), RATE_NAME[entry.rate])
+        streams.append(viterbi.decode(pairs, terminated=False))
+    bits = phy.scramble(phy.stream_merge(streams), fields["seed"])
+    return phy.bits_to_bytes(bits[: 8 * count])
+
+
+def _receive_packet(raw, acq, chains, cfg, scale, close=None):
+    """Demodulate one acquired packet.
+
+    close is (sample, cause, onset) for an event that ends the packet on air
+    early. Windows that end after that sample are never taken, and only the
+    data symbols that ended before the onset of the event deliver bytes.
+    """
     start = acq.t1_start - phy.STF_LEN - phy.LTF_GI
     result = PacketResult(start=int(start) * scale, cause=CAUSE_NONE)
     result.rssi = _rssi(raw, chains, acq.stf_end)
     packet = _Packet(raw, acq)
+    stop, stop_cause, onset = close or (raw.shape[1], CAUSE_SIGNAL_LOST, raw.shape[1])
+
+    def closed(window_start):
+        return window_start + phy.FFT_SIZE > stop
+
+    def close_early():
+        result.cause = stop_cause
+        result.end = int(stop) * scale
+        if result.hdr is not None:
+            result.cfo, result.sco = packet.cfo_record, packet.sco_record
+            result.slips = packet.tracker.slips
+        return result
 
     # legacy estimate
     t1 = acq.t1_start
@@ -138,8 +174,10 @@ def _receive_packet(raw, acq, chains, cfg, scale):
 
     # header
     header_start = t1 + 2 * phy.FFT_SIZE
-    decoded = _decode_header(packet, legacy, header_start)
     training_start = header_start + phy.HDR_LEN
+    if closed(training_start - phy.FFT_SIZE):
+        return close_early()
+    decoded = _decode_header(packet, legacy, header_start)
     result.end = int(training_start) * scale
     if decoded is None:
         result.cause = CAUSE_SIGNAL_LOST
@@ -166,7 +204,10 @@ def _receive_packet(raw, acq, chains, cfg, scale):
     # no effect in floating point.
     training = []
     for n in range(n_ltf):
-        bins = packet.bins(training_start + n * phy.SYM_LONG + phy.GI_LONG)
+        window = training_start + n * phy.SYM_LONG + phy.GI_LONG
+        if closed(window):
+            return close_early()
+        bins = packet.bins(window)
         if bins is None:
             result.cause = CAUSE_SIGNAL_LOST
             return result
@@ -182,9 +223,16 @@ def _receive_packet(raw, acq, chains, cfg, scale):
 
     # data symbols
     data_start = training_start + n_ltf * phy.SYM_LONG
+    symbol_len = phy.FFT_SIZE + gi
     llrs = [[] for _ in range(nss)]
     for i in range(n_sym):
-        bins = packet.bins(data_start + i * (phy.FFT_SIZE + gi) + gi)
+        window = data_start + i * symbol_len + gi
+        if closed(window):
+            clean = int(np.clip((onset - data_start) // symbol_len, 0, i))
+            result.payload = _partial_payload(llrs, fields, clean)
+            result.n_sym = i
+            return close_early()
+        bins = packet.bins(window)
         if bins is None:
             result.cause = CAUSE_SIGNAL_LOST
             result.n_sym = i
@@ -198,7 +246,7 @@ def _receive_packet(raw, acq, chains, cfg, scale):
             llr = demap(soft[:, s], sinr[:, s], entry.nbpsc).reshape(-1)
             llrs[s].append(phy.deinterleave(llr, entry.nbpsc, entry.ncbps, s))
     result.n_sym = n_sym
-    result.end = int(data_start + n_sym * (phy.FFT_SIZE + gi)) * scale
+    result.end = int(data_start + n_sym * symbol_len) * scale
 
     # decode, merge and descramble
     streams = []
@@ -214,8 +262,29 @@ def _receive_packet(raw, acq, chains, cfg, scale):
     return result
 
 
+def _timeout_record(raw, chains, detection, scfg, scale):
+    start = detection.plateau_start - phy.STF_PERIOD - scfg.corr_length + 1
+    record = PacketResult(start=int(max(start, 0)) * scale, cause=CAUSE_ACQ_TIMEOUT,
+                          detected=detection.index * scale)
+    plateau = detection.index + 1 - detection.plateau_start
+    record.rssi = _rssi(raw, chains, detection.index + 1, plateau)
+    return record
+
+
 def receive(samples, cfg=None):
-    """Every packet in the capture, in arrival order."""
+    """Every packet in the capture, in detection order, one record per detection.
+
+    While a packet is on air, a stronger plateau preempts it and becomes the
+    next detection, and the power monitor closes it when the signal is lost.
+    The loss monitor starts at the fine boundary, because before it a packet
+    without a signal closes on the acquisition timeout.
+
+    The watchdog (cause 6) never expires here. Every window is taken as soon
+    as its samples exist and nothing downstream stalls, so a packet leaves the
+    air at its last data sample. That is PKT.WATCHDOG_MARGIN x 80 samples and
+    1,200 cycles before the limit, and a 40 ppm clock offset moves it by less
+    than 5 samples even for 4,095 bytes at MCS 0.
+    """
     cfg = cfg or RxConfig()
     samples = np.atleast_2d(np.asarray(samples, dtype=complex))
     chains = _enabled_chains(samples, cfg)
@@ -228,24 +297,52 @@ def receive(samples, cfg=None):
         scale = 2
     scfg = cfg.acquisition
     metric, products = sync.delay_correlation(raw, scfg.corr_length)
+    power = sync.moving_power(raw, scfg.corr_length)
+    found = sync.plateaus(metric, power, scfg)
+    rearm = int(round(scfg.rearm_time * phy.FS / scale))
 
     results = []
-    position = 0
-    while True:
-        detection = sync.detect(metric, position, scfg)
-        if detection is None:
-            break
+    detection = sync.next_detection(found, 0, scfg)
+    while detection is not None:
+        preempt = sync.preemption(found, detection, scfg)
         acq = sync.acquire(raw, detection, metric, products, scfg)
+        timeout = detection.index + scfg.window
+        if acq is not None and acq.t1_start > timeout:
+            acq = None
+
+        # acquisition timeout, unless a stronger plateau comes first
         if acq is None:
-            start = detection.plateau_start - phy.STF_PERIOD - scfg.corr_length + 1
-            results.append(PacketResult(start=int(max(start, 0)) * scale, cause=CAUSE_ACQ_TIMEOUT))
-            # re-arm once the correlation has dropped
-            below = np.flatnonzero(metric[detection.index:] < scfg.threshold)
-            if below.size == 0:
-                break
-            position = detection.index + below[0]
+            record = _timeout_record(raw, chains, detection, scfg, scale)
+            results.append(record)
+            if preempt is not None and preempt.index <= timeout:
+                record.cause, record.end = CAUSE_PREEMPTED, preempt.index * scale
+                detection = preempt
+                continue
+            record.end = timeout * scale
+
+            # a fall or rise since the detection re-arms at once
+            fall = sync.rearm_after(metric, power, detection.power, detection.index + 1, scfg)
+            if fall <= timeout:
+                detection = sync.next_detection(found, timeout, scfg, in_progress=True)
+                continue
+            armed = sync.rearm_after(metric, power, detection.power, timeout + 1, scfg)
+            detection = sync.next_detection(found, armed, scfg)
             continue
-        result = _receive_packet(raw, acq, chains, cfg, scale)
+
+        # events that end the packet on air
+        close = None
+        lost = sync.signal_loss(power, detection.power, acq.t1_start, scfg)
+        if lost is not None:
+            close = (lost, CAUSE_SIGNAL_LOST, lost - scfg.loss_time - scfg.corr_length + 1)
+        if preempt is not None and (close is None or preempt.index < close[0]):
+            onset = preempt.plateau_start - scfg.corr_length - phy.STF_PERIOD + 1
+            close = (preempt.index, CAUSE_PREEMPTED, onset)
+        result = _receive_packet(raw, acq, chains, cfg, scale, close)
+        result.detected = detection.index * scale
         results.append(result)
-        position = max(result.end // scale, detection.index + 1)
+        if result.cause == CAUSE_PREEMPTED:
+            detection = preempt
+            continue
+        armed = max(result.end // scale + rearm, detection.index + 1)
+        detection = sync.next_detection(found, armed, scfg)
     return results

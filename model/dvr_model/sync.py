@@ -17,9 +17,17 @@ class SyncConfig:
     # detection on the normalized delay correlation
     corr_length: int = 32
     threshold: float = 0.5
-    plateau: int = 48
+    plateau: int = 32
     max_plateau: int = 200
     fall_timeout: int = 320
+    long_plateau: int = phy.STF_LEN
+
+    # packet supervision at the register defaults (ACQ.WINDOW, PKT.*)
+    window: int = 24 * 16
+    preempt_margin: float = 6.0
+    loss_threshold: float = 10.0
+    loss_time: int = 10 * 16
+    rearm_time: float = 2e-6
 
     # matched filter search, fractions of its peak
     search_half_width: int = 20
@@ -37,6 +45,23 @@ class Detection:
     index: int
     plateau_start: int
     level: float
+    power: float = 0.0
+
+
+@dataclass
+class Plateau:
+    """A run of the correlation above threshold, or the part of one after a power rise.
+
+    stop is the last sample of the plateau, qualify the sample at which it has
+    lasted cfg.plateau samples (None when it ended earlier), power the mean
+    summed power at that sample.
+    """
+
+    start: int
+    stop: int
+    qualify: int = None
+    level: float = 0.0
+    power: float = 0.0
 
 
 @dataclass
@@ -84,6 +109,100 @@ def delay_correlation(samples, length):
     energy = psum[n + 1] - psum[lo]
     metric = np.abs(corr) / np.maximum(energy, 1e-30)
     return metric, products
+
+
+def moving_power(samples, length):
+    """Power summed over chains and averaged over the last length samples."""
+    power = np.sum(np.abs(samples) ** 2, axis=0)
+    csum = np.concatenate([[0], np.cumsum(power)])
+    n = np.arange(power.size)
+    lo = np.maximum(n - length + 1, 0)
+    return (csum[n + 1] - csum[lo]) / length
+
+
+def db_ratio(db):
+    return 10.0 ** (db / 10)
+
+
+def plateaus(metric, power, cfg):
+    """Every plateau of the capture in time order.
+
+    Once a plateau has qualified, a power rise of more than the preemption
+    margin over its qualifying power ends it and starts a new one, so a packet
+    can be found on top of a tone.
+    """
+    above = np.concatenate([[False], metric >= cfg.threshold, [False]])
+    edges = np.flatnonzero(np.diff(above.astype(np.int8)))
+    rise = db_ratio(cfg.preempt_margin)
+    out = []
+    for run_start, run_end in zip(edges[0::2], edges[1::2]):
+        start = int(run_start)
+        while True:
+            qualify = start + cfg.plateau - 1
+            if qualify >= run_end:
+                out.append(Plateau(start, int(run_end) - 1))
+                break
+            level = float(np.mean(metric[start:qualify + 1]))
+            reference = float(power[qualify])
+            jumps = np.flatnonzero(power[qualify + 1:run_end] > rise * reference)
+            stop = qualify + int(jumps[0]) if jumps.size else int(run_end) - 1
+            out.append(Plateau(start, stop, qualify, level, reference))
+            if not jumps.size:
+                break
+            start = stop + 1
+    return out
+
+
+def _detection(plateau, index):
+    return Detection(index, plateau.start, plateau.level, plateau.power)
+
+
+def next_detection(found, armed, cfg, in_progress=False):
+    """First detection once detection is armed at sample armed.
+
+    A plateau is a detection at its qualifying sample. With in_progress set, a
+    plateau that qualified earlier, is still above threshold and has not yet
+    lasted longer than the short training is taken at once.
+    """
+    for plateau in found:
+        if plateau.qualify is None or plateau.stop < armed:
+            continue
+        if plateau.qualify >= armed:
+            return _detection(plateau, plateau.qualify)
+        if in_progress and armed - plateau.start < cfg.long_plateau:
+            return _detection(plateau, armed)
+    return None
+
+
+def preemption(found, detection, cfg):
+    """First plateau after the detection whose power is above the preemption margin."""
+    limit = db_ratio(cfg.preempt_margin) * detection.power
+    for plateau in found:
+        if plateau.qualify is None or plateau.qualify <= detection.index:
+            continue
+        if plateau.power > limit:
+            return _detection(plateau, plateau.qualify)
+    return None
+
+
+def signal_loss(power, locked, first, cfg):
+    """Sample at which the power has been below the loss level for the loss time, or None."""
+    low = np.concatenate([power[first:] < locked / db_ratio(cfg.loss_threshold), [False]])
+    edges = np.flatnonzero(np.diff(np.concatenate([[False], low]).astype(np.int8)))
+    for run_start, run_end in zip(edges[0::2], edges[1::2]):
+        if run_end - run_start >= cfg.loss_time:
+            return first + int(run_start) + cfg.loss_time - 1
+    return None
+
+
+def rearm_after(metric, power, locked, start, cfg):
+    """First sample from start on with the correlation below threshold or a power rise.
+
+    Returns metric.size when there is none.
+    """
+    rise = power[start:] > db_ratio(cfg.preempt_margin) * locked
+    hits = np.flatnonzero((metric[start:] < cfg.threshold) | rise)
+    return start + int(hits[0]) if hits.size else metric.size
 
 
 def detect(metric, start, cfg):

@@ -1,0 +1,155 @@
+import numpy as np
+import pytest
+
+from dvr_model import cases, channel, phy, rx, sync
+from dvr_model.tx import TxParams, transmit
+
+SEED = 3
+SUPERVISION = sync.SyncConfig()
+
+
+def receive(case):
+    cfg = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
+                      chain_mask=case.chain_mask, narrow=case.narrow)
+    return rx.receive(case.samples, cfg)
+
+
+def check_closed_early(record, sent, cause):
+    assert record.cause == cause
+    assert record.hdr_crc_ok and not record.pay_crc_ok
+    for key in ("length", "mcs", "nss", "seed"):
+        assert record.hdr[key] == sent.info.fields[key]
+
+    # whole words, all of them from symbols before the event
+    delivered = len(record.payload)
+    assert 0 < delivered <= sent.delivered and delivered % 4 == 0
+    assert record.payload == sent.info.payload[:delivered]
+    assert 0 < record.n_sym < sent.info.n_sym
+
+
+def check_decoded(record, sent):
+    assert record.cause == rx.CAUSE_NONE
+    assert record.hdr_crc_ok and record.pay_crc_ok
+    assert record.payload == sent.info.payload
+    assert abs(record.start - sent.start) <= 8
+
+
+@pytest.mark.parametrize("rise", [10.0, 20.0])
+def test_preempt_in_payload(rise):
+    case = cases.build("preempt", SEED, [f"rise={rise}"])
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_PREEMPTED, rx.CAUSE_NONE]
+    first, second = records
+    check_closed_early(first, case.sent[0], rx.CAUSE_PREEMPTED)
+    check_decoded(second, case.sent[1])
+
+    # the preempting plateau is the new detection
+    assert second.detected == first.end
+    assert case.sent[1].start < second.detected < case.sent[1].start + phy.STF_LEN
+
+
+@pytest.mark.parametrize("field", ["header", "training"])
+def test_preempt_before_payload(field):
+    rng = np.random.default_rng(41)
+    link = channel.multipath(rng, 4, 1)
+    waves = [transmit(TxParams(length=100, mcs=2, nss=1, seed=0x21 + n), rng=rng) for n in range(2)]
+    first = channel.propagate(waves[0][0], link, -30.0, rng=rng)
+    second = channel.propagate(waves[1][0], link, -20.0, rng=rng)
+    lead = 400
+    arrival = lead + waves[0][1].offsets[field] + 20
+    capture = np.zeros((4, arrival + second.shape[1] + lead), complex)
+    channel.place(capture, first, lead)
+    channel.place(capture, second, arrival)
+    capture += channel.awgn(rng, 4, capture.shape[1], 1e-6)
+
+    records = rx.receive(capture, rx.RxConfig())
+    assert [r.cause for r in records] == [rx.CAUSE_PREEMPTED, rx.CAUSE_NONE]
+    assert records[0].payload == b"" and records[0].n_sym == 0
+    assert (records[0].hdr is None) == (field == "header")
+    assert records[1].payload == waves[1][1].payload
+
+
+def test_signal_loss_closes_and_rearms():
+    case = cases.build("signal_loss", SEED)
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_SIGNAL_LOST, rx.CAUSE_NONE]
+    first, second = records
+    check_closed_early(first, case.sent[0], rx.CAUSE_SIGNAL_LOST)
+    check_decoded(second, case.sent[1])
+
+    # closed after the loss time, and searching again within 2 us
+    sent = case.sent[0]
+    data = sent.start + sent.info.offsets["data"]
+    cut = data + int(0.5 * (sent.info.n_samples - sent.info.offsets["data"]))
+    earliest = cut + SUPERVISION.loss_time
+    assert earliest <= first.end <= earliest + 2 * SUPERVISION.corr_length
+    assert first.end < case.sent[1].start < second.detected
+
+
+def test_signal_loss_alone():
+    case = cases.build("signal_loss", SEED, ["follow=0", "at=0.3"])
+    records = receive(case)
+    assert len(records) == 1
+    check_closed_early(records[0], case.sent[0], rx.CAUSE_SIGNAL_LOST)
+
+
+def test_stray_trigger_rearms_at_timeout():
+    case = cases.build("stray_trigger", SEED)
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE]
+    stray, packet = records
+    assert stray.end - stray.detected == SUPERVISION.window
+    assert stray.payload == b"" and stray.hdr is None
+
+    # re-armed at once, with 90 samples of short training still to come
+    sent = case.sent[1]
+    assert packet.detected == stray.end
+    assert packet.detected - sent.start == phy.STF_LEN - 90
+    check_decoded(packet, sent)
+
+
+def test_stray_trigger_short_burst_qualified_plateau():
+    # The packet's plateau has qualified before the timeout and is taken at it
+    case = cases.build("stray_trigger", SEED, ["stray_len=96", "left=40"])
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE]
+    assert records[1].detected == records[0].end
+    assert records[1].detected - case.sent[1].start == phy.STF_LEN - 40
+    check_decoded(records[1], case.sent[1])
+
+
+def test_packet_on_top_of_tone():
+    # A tone holds the correlation up, so only the packet's power rise re-arms
+    rng = np.random.default_rng(43)
+    wave, info = transmit(TxParams(length=100, mcs=2, nss=1, seed=0x31), rng=rng)
+    packet = channel.propagate(wave, channel.multipath(rng, 4, 1), -30.0, rng=rng)
+    lead = 1500
+    total = lead + packet.shape[1] + 2000
+    capture = channel.tone(rng, 4, total, 1.1e6, 1e-5) + channel.awgn(rng, 4, total, 1e-6)
+    channel.place(capture, packet, lead)
+
+    # the tone after the packet is a new plateau and times out once more
+    records = rx.receive(capture, rx.RxConfig())
+    assert [r.cause for r in records] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE, rx.CAUSE_ACQ_TIMEOUT]
+    assert records[0].detected < lead - SUPERVISION.window
+    assert lead < records[1].detected < lead + phy.STF_LEN
+    assert records[1].payload == info.payload
+    assert records[2].detected > records[1].end
+
+
+def test_rearm_waits_for_fall_or_rise():
+    # No fall and no rise since the detection: a plateau under way at the timeout is not taken
+    metric = np.concatenate([np.zeros(50), np.full(1000, 0.9), np.zeros(50)])
+    power = np.ones(metric.size)
+    found = sync.plateaus(metric, power, SUPERVISION)
+    assert len(found) == 1 and found[0].qualify == 50 + SUPERVISION.plateau - 1
+    detection = sync.next_detection(found, 0, SUPERVISION)
+    timeout = detection.index + SUPERVISION.window
+    assert sync.next_detection(found, timeout, SUPERVISION) is None
+    assert sync.rearm_after(metric, power, detection.power, timeout, SUPERVISION) == 1050
+
+    # a rise of more than the margin splits the plateau and qualifies again
+    power[600:] = 5.0
+    found = sync.plateaus(metric, power, SUPERVISION)
+    assert [p.start for p in found] == [50, 600]
+    assert sync.next_detection(found, timeout, SUPERVISION).index == 600 + SUPERVISION.plateau - 1
