@@ -29,3 +29,6 @@ dvr_fft_rotate_w8.sv
 dvr_fft_scale.sv
 dvr_fft_twiddle.sv
 dvr_fft_twiddle_rom.sv
+dvr_demap.sv
+dvr_hdr.sv
+dvr_payload.sv
