@@ -5,7 +5,7 @@ BUILD ?= build
 JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 BUILDS := large small
 # Modules checked on their own as well as inside both builds
-UNITS := $(filter-out dvr_pkg dvr_rx %_if,$(basename $(notdir $(wildcard rtl/dvr_*.sv))))
+UNITS := $(filter-out dvr_rx %_pkg %_if,$(basename $(notdir $(wildcard rtl/dvr_*.sv))))
 
 .PHONY: all lint test elab regs clean
 
