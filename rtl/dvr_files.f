@@ -32,3 +32,10 @@ dvr_fft_twiddle_rom.sv
 dvr_demap.sv
 dvr_hdr.sv
 dvr_payload.sv
+dvr_viterbi_acs.sv
+dvr_viterbi_pm.sv
+dvr_viterbi_survivor.sv
+dvr_viterbi_best.sv
+dvr_viterbi.sv
+dvr_deint_read.sv
+dvr_deint.sv

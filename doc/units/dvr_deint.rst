@@ -1,0 +1,176 @@
+dvr_deint
+=========
+
+``dvr_deint`` turns one stream's LLRs from the demapper into trellis steps for
+``dvr_viterbi``. It undoes the interleaver of one OFDM symbol at a time, inserts zero LLRs where
+the code was punctured, and marks the first and last step of every code block. The top level
+has one instance per stream.
+
+The unit has three symbol buffers. While the read side walks one buffer in encoder order, the
+demapper fills the next one, and the third holds a finished symbol that waits its turn. This
+lets the decoder run at one step per cycle across symbol boundaries at MCS 7 while the detector
+keeps its own pace.
+
+Write side
+----------
+
+Subcarriers arrive one per cycle in data subcarrier order, each with ``N_BPSC`` LLRs, and
+``last`` marks the 48th of a symbol. A subcarrier is written as one word of six 5-bit LLRs into
+the buffer being filled. The LLRs are stored and later sent on exactly as they arrive, with no
+scaling or saturation.
+
+The first subcarrier of a symbol also decides which block the symbol belongs to:
+
+* If a block of the same tag is open, the symbol continues it.
+* Otherwise, if the tag's parameters are known, the symbol opens a data block of
+  ``num_sym`` symbols at the rate of the tag's MCS.
+* Otherwise the symbol opens a header block of two symbols at rate 1/2.
+
+Parameters come from ``dvr_pkt_if``. Packet control broadcasts them once the header is decoded,
+and they must arrive before the first data subcarrier of the packet, which the packet timing
+always gives. The unit keeps ``mcs`` and ``num_sym`` for each of the four tags and forgets them
+when the tag's data block ends or the tag is flushed. The stream index and the modulation are
+taken from each symbol's first subcarrier.
+
+Read side
+---------
+
+The read side produces the coded bits of a symbol in encoder order k = 0 to N_CBPS - 1. The
+interleaver sends coded bit k to position r, which lies in data subcarrier ``r / N_BPSC`` at bit
+``r mod N_BPSC``. Instead of computing r, counters follow the structure of the permutation.
+With the column ``c = k mod 16`` and the row ``k / 16 = N_BPSC g + q``, split into a row group
+``g`` (0 to 2) and a bit ``q`` (0 to ``N_BPSC`` - 1), coded bit k sits in
+
+* subcarrier ``(3 c + g - 11 J) mod 48``, with J = 0, 2, 1, 3 for streams 0 to 3,
+* bit ``q`` for BPSK and QPSK,
+* bit ``2 (q / 2) + ((q + c) mod 2)`` for 16-QAM,
+* bit ``3 (q / 3) + ((q - c) mod 3)`` for 64-QAM.
+
+The counters step c first, then q, then g, and ``c mod 3`` has its own counter, so only small
+adders and compares are needed. For example, in stream 1 at QPSK, coded bit 17 has c = 1, q = 1
+and g = 0, and it is read from subcarrier (3 + 0 - 22) mod 48 = 29, bit 1.
+
+Each cycle the read side builds one trellis step. At rate 1/2 the step takes two coded bits
+(A and B). At 2/3 the steps alternate between A and B, and A alone with B zero. At 3/4 the
+pattern over three steps is A and B, A alone, then B alone. The pattern restarts with every
+symbol. When a step takes two coded bits, they always lie in subcarriers of opposite parity.
+Consecutive coded bits lie 3 or 45 subcarriers apart, except where ``g`` advances, and no step
+pairs a bit with the first bit of a new row group. The buffers are therefore split into two banks by subcarrier parity, and each bank sees at most
+one read per cycle. The testbench checks this property on every step with an assertion.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Store
+     - Size
+     - Organization
+   * - bank 0, bank 1
+     - 72 x 30 bits each
+     - ``dvr_ram_2p`` with the output register. One word is one subcarrier (six LLRs, unused
+       ones as received). Address ``24 x buffer + d / 2`` for data subcarrier ``d``, bank
+       ``d mod 2``.
+
+Reads take two cycles including the output register, and the selected LLRs then go into an
+8-entry ``dvr_fifo``. A step is issued only when the count of issued steps not yet delivered is
+below 8, so the FIFO never fills and the output keeps one step per cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Port
+     - Direction
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``pkt``
+     - ``dvr_pkt_if.unit``
+     - ``param_valid`` with ``param_tag``, of which ``param.mcs`` and ``param.num_sym`` are used,
+       and ``flush_valid`` with ``flush_tag``
+   * - ``llr``
+     - ``dvr_llr_if.dst``
+     - One data subcarrier per transfer, bit 0 in ``data[0]``. ``modulation``, ``stream`` and
+       ``tag`` must hold for a whole symbol, and ``last`` is set on subcarrier 47.
+   * - ``trellis``
+     - ``dvr_trellis_if.src``
+     - One step per transfer, ``llr[0]`` for g0 and ``llr[1]`` for g1, zero where punctured.
+       ``first`` is set on a block's first step and ``last`` on its final step.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Figure
+     - Value
+     - Measured in
+   * - Input rate while a buffer is free
+     - 1 subcarrier per cycle
+     - by design, ``ready`` follows the fill buffer
+   * - Output rate
+     - 1 step per cycle
+     - ``deint.stream``: 29 blocks of 48 or more steps per symbol with no idle cycle
+   * - Last subcarrier of a block's first symbol accepted to its first step on ``trellis``, read
+       side idle
+     - 4 cycles
+     - ``deint.stream`` (least value over 50 blocks)
+
+At MCS 7 a symbol takes 216 cycles to read and 48 to write. The read side moves to the next
+buffer on the cycle after it issued the last step of a symbol, so a block shows no gap at
+symbol boundaries once its second symbol is written.
+
+Flushes
+-------
+
+A flush of a tag clears its parameters and drops every full buffer of that tag, including the
+one being read. At most 8 steps of the flushed tag, which were already issued, leave after
+``flush_valid``. The block then ends without a ``last`` step, and the decoder abandons it at the
+next ``first``. If the flushed tag is the one being written, the partial symbol is dropped, and
+any further subcarriers of that tag are accepted and dropped up to the symbol's ``last`` or
+until a subcarrier of another tag arrives.
+
+Verification
+------------
+
+The testbench ``dv/tb/deint`` sends packets for every MCS and each stream index 0 to 3, with
+one to three symbols each. Stream 0 packets start with a two-symbol header block. LLRs are random
+in -15 to +15 with some zeros. The expected steps are the model's ``deinterleave`` of each symbol
+followed by its ``depuncture`` of the block. Five packets are flushed in the middle of a symbol
+or after their last symbol. A flushed packet may deliver any prefix of its steps, and the
+testbench fails if more than 8 of its steps leave after the flush. After a reset in mid-traffic
+the testbench drops every packet not yet delivered in full and restarts at the next packet,
+parameters included. The bound checker ``dvr_deint_chk`` holds the handshake, symbol length,
+buffer, bank and output space assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Case
+     - Stalls
+     - Result
+   * - ``stream``
+     - none, plus the no-idle-cycle check
+     - all 7,752 steps of the 50 unflushed blocks equal
+   * - ``stalls``
+     - 30% input, 30% output
+     - all steps equal
+   * - ``out_stalls``
+     - 70% output
+     - all steps equal
+   * - ``in_stalls``
+     - 70% input
+     - all steps equal
+   * - ``resets``
+     - 20% input, 30% output, a reset every 1,999 cycles
+     - 4 resets, all delivered steps equal

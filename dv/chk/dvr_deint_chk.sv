@@ -1,0 +1,107 @@
+// Deinterleaver checks: handshakes, symbol framing, buffer use, banks and output space
+module dvr_deint_chk
+  import dvr_pkg::*;
+#(
+    parameter int BUFFERS   = 3,
+    parameter int OUT_DEPTH = 8,
+    parameter int CREDIT_W  = 4
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  in_valid,
+    input logic                                  in_ready,
+    input logic signed [MAX_BPSC-1:0][LLR_W-1:0] in_data,
+    input modulation_e                           in_modulation,
+    input logic        [STREAM_W-1:0]            in_stream,
+    input logic                                  in_last,
+    input logic        [   TAG_W-1:0]            in_tag,
+    input logic                                  out_valid,
+    input logic                                  out_ready,
+    input logic signed [         1:0][LLR_W-1:0] out_llr,
+    input logic                                  out_first,
+    input logic                                  out_last,
+    input logic        [   TAG_W-1:0]            out_tag,
+    input logic                                  write,
+    input logic        [         5:0]            fill_sc,
+    input logic                                  fill_full,
+    input logic                                  issue,
+    input logic                                  need_a,
+    input logic                                  need_b,
+    input logic                                  bank_a,
+    input logic                                  bank_b,
+    input logic        [CREDIT_W-1:0]            outstanding
+);
+
+  logic out_open;
+
+  // Handshakes
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> in_valid);
+  a_in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> $stable(
+      {in_data, in_modulation, in_stream, in_last, in_tag}
+  ));
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(
+      {out_llr, out_first, out_last, out_tag}
+  ));
+
+  // A symbol is exactly 48 subcarriers
+  a_last_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write |-> in_last == (fill_sc == 6'(NUM_DATA_SC - 1)));
+
+  // Writes go to a free buffer, and the two reads of a step to different banks
+  a_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> !fill_full);
+  a_banks_differ :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && need_a && need_b |-> bank_a != bank_b);
+  a_step_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> need_a || need_b);
+
+  // Output space
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= CREDIT_W'(OUT_DEPTH));
+
+  // A step after a block's last one opens a new block
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_open <= 1'b0;
+    else if (out_valid && out_ready) out_open <= !out_last;
+  end
+  a_first_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_open |-> out_first);
+
+endmodule
+
+bind dvr_deint dvr_deint_chk #(
+    .BUFFERS  (BUFFERS),
+    .OUT_DEPTH(OUT_DEPTH),
+    .CREDIT_W ($clog2(OUT_DEPTH + 1))
+) u_dvr_deint_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (llr.valid),
+    .in_ready     (llr.ready),
+    .in_data      (llr.data),
+    .in_modulation(llr.modulation),
+    .in_stream    (llr.stream),
+    .in_last      (llr.last),
+    .in_tag       (llr.tag),
+    .out_valid    (trellis.valid),
+    .out_ready    (trellis.ready),
+    .out_llr      (trellis.llr),
+    .out_first    (trellis.first),
+    .out_last     (trellis.last),
+    .out_tag      (trellis.tag),
+    .write        (write),
+    .fill_sc      (fill_sc),
+    .fill_full    (buffer_full[fill_index]),
+    .issue        (u_read.issue),
+    .need_a       (u_read.need_a),
+    .need_b       (u_read.need_b),
+    .bank_a       (u_read.location_a.bank),
+    .bank_b       (u_read.location_b.bank),
+    .outstanding  (u_read.outstanding)
+);
