@@ -64,12 +64,29 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode == 0
 
 
-def run_case(tb, name, compile_args, run_args, build, seed):
+def build_key(tb, compile_args):
+    return tb.name + "".join("_" + re.sub(r"[^A-Za-z0-9]+", "", a) for a in compile_args)
+
+
+def build_tb(tb, compile_args, build):
+    """Verilate one testbench once for each set of compile-time parameters."""
+    obj = build / "obj" / build_key(tb, compile_args)
+    obj.mkdir(parents=True, exist_ok=True)
+    log = obj / "build.log"
+    log.write_text("")
+    cmd = (["verilator"] + VERILATOR_FLAGS + ["--Mdir", str(obj), "--top-module", f"tb_{tb.name}", "-o", "sim"]
+           + compile_args + ["-f", str(tb / "files.f")])
+    return run(cmd, ROOT, log, 1200)
+
+
+def run_case(tb, name, compile_args, run_args, build, seed, built):
     case_dir = build / name
     case_dir.mkdir(parents=True, exist_ok=True)
     log = case_dir / "log.txt"
     log.write_text("")
     start = time.time()
+    if not built.result():
+        return name, False, f"build failed, see obj/{build_key(tb, compile_args)}/build.log", 0.0
 
     gen = tb / "gen.py"
     if gen.exists():
@@ -77,14 +94,8 @@ def run_case(tb, name, compile_args, run_args, build, seed):
         if not run(gen_cmd, ROOT, log, 900):
             return name, False, "stimulus generation failed", time.time() - start
 
-    obj = case_dir / "obj"
-    top = f"tb_{tb.name}"
-    build_cmd = (["verilator"] + VERILATOR_FLAGS + ["--Mdir", str(obj), "--top-module", top, "-o", "sim"]
-                 + compile_args + ["-f", str(tb / "files.f")])
-    if not run(build_cmd, ROOT, log, 1200):
-        return name, False, "build failed", time.time() - start
-
-    sim_cmd = [str(obj / "sim"), f"+outdir={case_dir}", "+verilator+rand+reset+2",
+    sim = build / "obj" / build_key(tb, compile_args) / "sim"
+    sim_cmd = [str(sim), f"+outdir={case_dir}", "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}"] + run_args
     ok = run(sim_cmd, case_dir, log, 1800)
     text = log.read_text(errors="replace")
@@ -145,8 +156,14 @@ def main():
             jobs.append((tb, name, compile_args, run_args))
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_case, tb, name, cargs, rargs, build, args.seed)
+    # Builds run first, and each case waits only for its own build
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(args.jobs) as case_pool:
+        builds = {}
+        for tb, _, cargs, _ in jobs:
+            builds.setdefault(build_key(tb, cargs), pool.submit(build_tb, tb, cargs, build))
+        futures = [case_pool.submit(run_case, tb, name, cargs, rargs, build, args.seed,
+                                    builds[build_key(tb, cargs)])
                    for tb, name, cargs, rargs in jobs]
         if not args.no_model and (not args.filter or any(f.startswith("model") for f in args.filter)):
             futures.append(pool.submit(run_pytest, build))
