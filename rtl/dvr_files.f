@@ -16,6 +16,14 @@ dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
 dvr_cmult.sv
+dvr_fe_sine_rom.sv
+dvr_fe_halfband_coef.sv
+dvr_fe_strobe.sv
+dvr_fe_dc.sv
+dvr_fe_halfband.sv
+dvr_fe_nco.sv
+dvr_fe_slip.sv
+dvr_fe.sv
 dvr_cordic.sv
 dvr_recip_rom.sv
 dvr_recip.sv

@@ -1,0 +1,264 @@
+dvr_fe
+======
+
+``dvr_fe`` is the chain front end. It takes a sample set from the transceiver inputs by the
+strobe rule, flags full-scale codes, removes DC on every chain and, in narrow mode, decimates
+by 2 with a half-band filter. The result is the raw stream, which goes to AGC and detection.
+A copy of the raw stream is derotated by one NCO shared by all chains, can drop or repeat one
+set on command, and goes to sync and the window buffer as the derotated stream.
+
+Each chain has its own capture register, DC estimator, decimator and complex multiplier.
+The NCO, the slip stage and all control are shared. Nothing in the unit stalls, and every
+stage is a fixed pipeline, so the latencies below hold for every set.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``NUM_CHAINS``
+     - param
+     - Chains of the build (1 to 4)
+   * - ``DC_SHIFT``
+     - param
+     - DC loop shift K, 7 by default
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``cfg_enable``, ``cfg_narrow``, ``cfg_chain_mask``
+     - in
+     - Live ``CTRL.ENABLE``, ``CTRL.NARROW`` and ``CTRL.CHAIN_MASK`` (``NUM_CHAINS`` bits)
+   * - ``adc_valid``, ``adc_i``, ``adc_q``
+     - in
+     - Transceiver strobes and 12-bit codes, chain c in bit c and bits 12c+11 to 12c
+   * - ``dc_hold``
+     - in
+     - 1 freezes the DC estimates (packet on air, gain settling)
+   * - ``nco_freq``
+     - in
+     - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
+   * - ``nco_reset``
+     - in
+     - One-cycle pulse at packet start, sets the NCO phase to 0
+   * - ``slip_valid``, ``slip_insert``
+     - in
+     - Slip command, held until acknowledged. ``slip_insert`` 1 repeats a set, 0 drops one.
+   * - ``slip_ack``
+     - out
+     - High in the cycle the command is executed (combinational from ``slip_valid``)
+   * - ``raw_out``
+     - out
+     - ``dvr_sample_if.src``: DC-removed sets, decimated in narrow mode, not derotated
+   * - ``rot_out``
+     - out
+     - ``dvr_sample_if.src``: derotated sets with drops and repeats applied
+   * - ``sat_inc``
+     - out
+     - One-cycle pulse per accepted set in which chain c has a full-scale code (``CNT_SATc``)
+   * - ``drop_inc``
+     - out
+     - One-cycle pulse per reference strobe dropped by the strobe rule (``CNT_DROP``)
+
+Disabled chains read 0 on both outputs. The counter strobes go straight to the register
+block, which also raises ``IRQ_STATUS.DROPPED`` from ``drop_inc``.
+
+Sample capture
+--------------
+
+Every chain copies its I and Q into a hold register in each cycle in which its own
+``adc_valid`` bit is high. The reference chain is the lowest enabled chain. When it strobes
+in cycle t and the strobe is accepted, the set is formed at the end of cycle t+1 from each
+enabled chain's latest strobe up to and including cycle t+1. A chain that strobes in t-1, t or
+t+1 is therefore in step. The set is at the DC stage in cycle t+2.
+
+A reference strobe is dropped when it comes 1 or 2 cycles after the last accepted one, and
+``drop_inc`` pulses in the next cycle. The gap is always measured from the last accepted
+strobe, and longer gaps are accepted as they come. For example, reference strobes in cycles
+10, 12, 13 and 17 give sets from 10 and 13 and 17, and one drop (12).
+
+An accepted set in which a chain's I or Q is -2048 or +2047 pulses that chain's ``sat_inc``
+in cycle t+3. The check is made on the codes as captured, before DC removal, so it counts
+every accepted set at 20 MS/s in both modes.
+
+DC removal
+----------
+
+Each chain and rail keeps an estimate A in units of 2^-12 LSB, which starts at 0. For input
+code x[n] the output and the update are
+
+.. math::
+
+   y[n] = \mathrm{sat}_{12}\left(x[n] - \left\lfloor \frac{A[n] + 2^{11}}{2^{12}}
+   \right\rfloor\right),
+   \qquad
+   A[n+1] = A[n] + \left\lfloor \frac{2^{12} x[n] - A[n]}{2^{K}} \right\rfloor
+
+with K = ``DC_SHIFT`` = 7, and sat_12 limiting to -2048 to +2047. A set leaves A unchanged
+when ``dc_hold`` is high in its DC stage cycle (t+2 of its reference strobe), but the held
+estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decimator in both
+modes.
+
+For a constant offset d the residual falls as d (1 - 2^-7)^n, which is a time constant of 128
+sets (6.4 us). A residual within 2 LSB after rounding needs an error below 2.5 LSB, which takes
+about 128 ln(d / 2.5) sets, for example 559 sets for d = 200. The floor in the update leaves the
+estimate at most 2^-5 LSB below a constant input, so the held value rounds to d unless noise
+moved it. The estimator should be held for the whole packet and during the 16 sets after a gain
+change, because it would otherwise follow the packet's own low-frequency content and the
+settling transient.
+
+Half-band decimator
+-------------------
+
+In narrow mode every chain passes through a 39-tap half-band filter and keeps every second
+output. The integer taps h[k], k = 0 to 38, are h[19] = 2^15, h[19 - (2j+1)] = h[19 + (2j+1)]
+= c_j for j = 0 to 9, and 0 at the other even offsets from the centre.
+
+====  =======  ====  =======
+j     c_j      j     c_j
+====  =======  ====  =======
+0     20728    5     -830
+1     -6564    6     487
+2     3550     7     -265
+3     -2163    8     128
+4     1351     9     -56
+====  =======  ====  =======
+
+Input sets are numbered from 0 at the first DC-removed set after a restart, with zeros before
+it. Output o is made when input 2o+1 arrives:
+
+.. math::
+
+   y[o] = \mathrm{sat}_{12}\left(\left\lfloor \frac{\sum_{k=0}^{38} h[k]\, x[2o+1-k] + 2^{15}}
+   {2^{16}} \right\rfloor\right)
+
+The taps come from a Remez design for a 4.0625 MHz band edge (26 subcarriers of 156.25 kHz)
+and are written by ``rtl/gen_fe_tables.py``, which also writes the NCO table. The quantized
+filter has 0.0094 dB of ripple up to 4.0625 MHz, a gain of -0.005 dB at DC and at least
+65.2 dB of rejection from 5.9375 MHz, the first frequency that aliases into the band. The
+group delay is 19 input samples (0.95 us).
+
+The odd inputs feed a 20-deep line that holds both members of every coefficient pair, and the
+even inputs a 10-deep line whose oldest entry is the centre sample. Only an odd input shifts
+the pair line, and odd inputs are at least 6 cycles apart, so the line stays still while two
+multipliers per rail work through the ten pairs in five cycles.
+
+NCO and derotation
+------------------
+
+The NCO holds a 24-bit phase P. Set k on ``raw_out`` is derotated with P_k, and the phase then
+steps by the ``nco_freq`` value present in that cycle, modulo 2^24. The first set on
+``raw_out`` in or after a cycle with ``nco_reset`` high uses phase 0, and so does the first set
+after a restart. Because the phase steps once per raw set, the frequency unit is fs / 2^24 with
+fs = 20 MHz, or 10 MHz in narrow mode, as in the record's CFO field.
+
+The phase is rounded to 1/1024 of a turn, i = floor((P + 2^13) / 2^14) mod 1024, and a
+257-entry quarter-wave table gives C = round(32767 cos(2 pi i / 1024)) and
+S = round(32767 sin(2 pi i / 1024)). The multiplier returns
+
+.. math::
+
+   \mathrm{re} = \mathrm{sat}_{12}\left(\left\lfloor \frac{x_{re} C + x_{im} S + 2^{14}}{2^{15}}
+   \right\rfloor\right), \qquad
+   \mathrm{im} = \mathrm{sat}_{12}\left(\left\lfloor \frac{x_{im} C - x_{re} S + 2^{14}}{2^{15}}
+   \right\rfloor\right)
+
+which is x exp(-j 2 pi P / 2^24). A received tone at +f Hz comes out at DC when ``nco_freq``
+is f / fs x 2^24, so a positive frequency removes a positive CFO. For a sample of magnitude
+``|x|`` well below full scale, the phase error against the exact phase 2 pi P / 2^24 is at most
+0.1768 degrees (half a table step plus the table's amplitude rounding) plus
+asin(0.7072 / ``|x|``) for the output rounding. That is 0.20 degrees at a magnitude of 1500. A
+sample near full scale can saturate after rotation.
+
+Drop and insert
+---------------
+
+A slip command is a request that the window unit holds until ``slip_ack``. The acknowledge is
+high in the cycle a derotated set reaches the slip stage while ``slip_valid`` is high, so the
+command takes effect on the next set to arrive. A drop leaves that set out of ``rot_out``. An
+insert sends the set and sends it again in the next cycle, so around an insert two sets arrive
+one cycle apart and the receiver of ``rot_out`` must be able to take a set in every cycle.
+The raw stream and the NCO phase are not affected by slips.
+
+Restart
+-------
+
+The unit restarts while ``cfg_enable`` is low or no chain is enabled, and for one cycle after
+``cfg_narrow`` or ``cfg_chain_mask`` changes, which covers reset as well. A restart clears the
+strobe gap, the DC estimates, the decimator lines and input count, the NCO phase, the sets in
+flight and a pending repeat. Strobes during a restart are neither taken nor counted.
+
+Latency and throughput
+----------------------
+
+Latency is counted in cycles from the reference strobe of the newest set that an output uses
+(in narrow mode the odd input 2o+1) to the cycle in which the output is valid.
+
+==============  ===========  ===========
+Output          Normal mode  Narrow mode
+==============  ===========  ===========
+``sat_inc``     3            3
+``raw_out``     4            13
+``rot_out``     11           20
+==============  ===========  ===========
+
+Both outputs carry one set per accepted input set in normal mode and one per two in narrow
+mode, so the unit keeps up with one set every 3 cycles at the input. The derotation uses one
+complex multiplier (four 12 x 16 products) per chain, because four chains do not fit into one
+multiplier's three slots per set. The decimator adds four 13 x 16 products per chain.
+
+Verification
+------------
+
+The testbench ``dv/tb/fe`` drives strobes and codes cycle by cycle from ``gen.py`` and compares
+every set on both outputs bit for bit against a NumPy model of the rules on this page. It also
+checks the counter strobes and measures the figures below from the RTL outputs. The runs cover
+the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
+spacing, repeat placement, the slip handshake and the counter strobes. Run it with
+``python3 dv/run_tests.py fe``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Case
+     - Stimulus and check
+     - Measured
+   * - ``dc_large``, ``dc_small``
+     - Model packet at -20 dBFS after a 2,400-sample lead, DC offsets of 40 to 200 LSB,
+       ``dc_hold`` over the packet. Settling to 2 LSB within 10 % + 8 sets of
+       128 ln(d / 2.5), residual during hold constant and within 1.5 LSB.
+     - Settling within 31 sets of the formula for every offset, residual 0 or 1 LSB
+   * - ``dc_narrow``
+     - The same packet in narrow mode, bit-exact only
+     - Pass
+   * - ``sat_large``, ``sat_small``
+     - Clipped model packet at 0 dBFS with chain 1 disabled, exact count per chain
+     - 17, 0, 20, 200 (large) and 61, 0 (small), as the model
+   * - ``rot_large``, ``rot_narrow``, ``rot_small_narrow``
+     - Tone at 1.3 MHz and amplitude 1500, six frequency changes and resets. Phase error of
+       every sample against the exact phase within the bound above.
+     - Largest error 0.195 degrees, rms 0.083 degrees
+   * - ``decim_large``, ``decim_small``
+     - Tones of amplitude 1600 from 0 to 4.0625 MHz and from 5.9375 to 9.9 MHz. Passband gain
+       within 0.01 dB of the filter, ripple within the filter's plus 0.01 dB, rejection at
+       least 60 dB.
+     - Ripple 0.013 dB, rejection at least 62.4 dB
+   * - ``strobe_large``, ``strobe_small``
+     - Chain 0 disabled, other chains skewed by up to one cycle (5 % by two, 5 % missing),
+       gaps of 4 to 7 cycles, early reference strobes. Exact drop count.
+     - 178 and 196 drops, as the model
+   * - ``slip_large``, ``slip_narrow``, ``slip_small``
+     - Random drops and inserts. Set count, order and repeats.
+     - 55 drops and 52 inserts (large), all sets in order
+   * - ``restart_large``, ``restart_narrow``, ``restart_small``
+     - Random sets, then a chain mask change that disables chain 0 during an idle gap.
+       Bit-exact against the model started afresh after the change.
+     - Pass, the reference moves to chain 1
+   * - ``rate_large``, ``rate_narrow``, ``rate_small``
+     - Strobes every 3 cycles. Every set leaves, spaced exactly 3 (6) cycles.
+     - Latency 4 and 11 cycles (normal), 13 and 20 (narrow)

@@ -1,0 +1,95 @@
+// Front-end checks: output spacing, repeats, slip handshake and counter strobes
+module dvr_fe_chk
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  restart,
+    input logic                  cfg_narrow,
+    input logic [NUM_CHAINS-1:0] cfg_chain_mask,
+    input logic                  set_valid,
+    input logic                  raw_valid,
+    input logic                  rot_valid,
+    input logic                  slip_repeat,
+    input logic                  slip_valid,
+    input logic                  slip_ack,
+    input logic [NUM_CHAINS-1:0] sat_inc,
+    input logic                  drop_inc
+);
+
+  localparam int GAP_LIMIT = 255;
+
+  int raw_gap;
+  int rot_gap;
+  int spacing;
+
+  // Cycles since the last output, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      raw_gap <= GAP_LIMIT;
+      rot_gap <= GAP_LIMIT;
+    end else begin
+      raw_gap <= raw_valid ? 1 : (raw_gap < GAP_LIMIT ? raw_gap + 1 : raw_gap);
+      rot_gap <= rot_valid && !slip_repeat ? 1 : (rot_gap < GAP_LIMIT ? rot_gap + 1 : rot_gap);
+    end
+  end
+
+  assign spacing = cfg_narrow ? 2 * CYCLES_PER_SAMPLE : CYCLES_PER_SAMPLE;
+
+  // Output spacing
+  a_raw_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) raw_valid |-> raw_gap >= spacing);
+  a_rot_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    rot_valid && !slip_repeat |-> rot_gap >= spacing);
+
+  // Repeats follow their set directly
+  a_repeat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_repeat |-> rot_valid && rot_gap == 1);
+
+  // Slip handshake
+  a_ack_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n) slip_ack |-> slip_valid);
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n || restart)
+    slip_valid && !slip_ack |=> slip_valid);
+
+  // Counter strobes
+  a_sat_after_set :
+  assert property (@(posedge clk) disable iff (!rst_n) |sat_inc |-> $past(set_valid));
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
+    a_sat_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n) sat_inc[c] |-> $past(cfg_chain_mask[c]));
+  end
+  a_drop_near_set :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) drop_inc |-> set_valid || $past(
+      set_valid
+  ));
+
+  // Known control outputs
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {raw_valid, rot_valid, slip_ack, sat_inc, drop_inc}
+  ));
+
+endmodule
+
+bind dvr_fe dvr_fe_chk #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_dvr_fe_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .restart       (restart),
+    .cfg_narrow    (cfg_narrow),
+    .cfg_chain_mask(cfg_chain_mask),
+    .set_valid     (set_valid),
+    .raw_valid     (raw_out.valid),
+    .rot_valid     (rot_out.valid),
+    .slip_repeat   (slip_repeat),
+    .slip_valid    (slip_valid),
+    .slip_ack      (slip_ack),
+    .sat_inc       (sat_inc),
+    .drop_inc      (drop_inc)
+);

@@ -1,0 +1,463 @@
+#!/usr/bin/env python3
+"""Front-end stimulus and expected outputs, from an integer model of the documented rules."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "model"))
+
+from dvr_model import cases  # noqa: E402
+
+FULL_SCALE = 2048
+CODE_MIN = -2048
+CODE_MAX = 2047
+FREQ_W = 24
+DC_SHIFT = 7
+DC_FRAC = 12
+HB_TAPS = 39
+HB_FRAC = 16
+SINE_AMPLITUDE = 32767
+NCO_INDEX_W = 10
+ROT_SHIFT = 15
+FS = 20e6
+LATENCY_MAX = 30
+
+
+def adc(x):
+    """Transceiver codes at gain 64, halves away from zero."""
+    def one(v):
+        return np.clip(np.sign(v) * np.floor(np.abs(v) * FULL_SCALE + 0.5), CODE_MIN, CODE_MAX)
+    return one(x.real).astype(np.int64), one(x.imag).astype(np.int64)
+
+
+def halfband_taps():
+    """The integer taps of the decimator, read from the generated coefficient table."""
+    text = (ROOT / "rtl" / "dvr_fe_halfband_coef.sv").read_text()
+    values = {}
+    for line in text.splitlines():
+        line = line.strip()
+        if line.startswith("3'd"):
+            slot = int(line[3:line.index(":")])
+        elif line.startswith(("coef_a =", "coef_b =")) and "'sd" in line:
+            literal = line.split("=")[1].strip().rstrip(";")
+            value = int(literal.split("'sd")[1]) * (-1 if literal.startswith("-") else 1)
+            values[slot + (5 if line.startswith("coef_b") else 0)] = value
+    pairs = [values[j] for j in range(len(values))]
+    centre = HB_TAPS // 2
+    taps = np.zeros(HB_TAPS, dtype=np.int64)
+    taps[centre] = 1 << (HB_FRAC - 1)
+    for j, c in enumerate(pairs):
+        taps[centre + 2 * j + 1] = c
+        taps[centre - 2 * j - 1] = c
+    return taps
+
+
+# Integer model of the front end
+
+def take_sets(valid, data_i, data_q, mask, chains):
+    """Strobe rule: returns set values (sets x chains x 2), strobe cycles and drop count."""
+    reference = (mask & -mask).bit_length() - 1
+    held = np.zeros((chains, 2), dtype=np.int64)
+    since = 3
+    pending = None
+    sets, cycles = [], []
+    drops = 0
+    for t in range(valid.shape[0]):
+        latest = held.copy()
+        for c in range(chains):
+            if valid[t] >> c & 1:
+                latest[c] = (data_i[t, c], data_q[t, c])
+        if pending is not None:
+            values = np.zeros((chains, 2), dtype=np.int64)
+            for c in range(chains):
+                if mask >> c & 1:
+                    values[c] = latest[c]
+            sets.append(values)
+            cycles.append(pending)
+            pending = None
+        if valid[t] >> reference & 1:
+            if since >= 3:
+                pending = t
+                since = 1
+            else:
+                drops += 1
+                since = min(since + 1, 3)
+        else:
+            since = min(since + 1, 3)
+        held = latest
+    return np.array(sets).reshape(-1, chains, 2), np.array(cycles, dtype=np.int64), drops
+
+
+def remove_dc(sets, holds):
+    acc = np.zeros(sets.shape[1:], dtype=np.int64)
+    out = np.zeros_like(sets)
+    for n in range(sets.shape[0]):
+        estimate = (acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
+        out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
+        if not holds[n]:
+            acc = acc + (((sets[n] << DC_FRAC) - acc) >> DC_SHIFT)
+    return out
+
+
+def decimate(sets):
+    taps = halfband_taps()
+    n_out = sets.shape[0] // 2
+    padded = np.concatenate([np.zeros((HB_TAPS - 1,) + sets.shape[1:], dtype=np.int64), sets])
+    out = np.zeros((n_out,) + sets.shape[1:], dtype=np.int64)
+    for o in range(n_out):
+        newest = 2 * o + 1 + HB_TAPS - 1
+        window = padded[newest - HB_TAPS + 1:newest + 1][::-1]
+        acc = np.tensordot(taps, window, axes=(0, 0))
+        out[o] = np.clip((acc + (1 << (HB_FRAC - 1))) >> HB_FRAC, CODE_MIN, CODE_MAX)
+    return out
+
+
+def nco_phases(count, events):
+    freq = 0
+    phase = 0
+    phases = np.zeros(count, dtype=np.int64)
+    for k in range(count):
+        for kind, at, value in events:
+            if at == k and kind == "freq":
+                freq = value
+            if at == k and kind in ("reset", "restart"):
+                phase = 0
+        phases[k] = phase
+        phase = (phase + freq) % (1 << FREQ_W)
+    return phases
+
+
+def derotate(raw, phases):
+    shift = FREQ_W - NCO_INDEX_W
+    index = ((phases + (1 << (shift - 1))) >> shift) % (1 << NCO_INDEX_W)
+    angle = 2 * np.pi * index / (1 << NCO_INDEX_W)
+    cos = np.round(SINE_AMPLITUDE * np.cos(angle)).astype(np.int64)[:, None]
+    sin = np.round(SINE_AMPLITUDE * np.sin(angle)).astype(np.int64)[:, None]
+    re, im = raw[..., 0], raw[..., 1]
+    half = 1 << (ROT_SHIFT - 1)
+    out = np.zeros_like(raw)
+    out[..., 0] = np.clip((re * cos + im * sin + half) >> ROT_SHIFT, CODE_MIN, CODE_MAX)
+    out[..., 1] = np.clip((im * cos - re * sin + half) >> ROT_SHIFT, CODE_MIN, CODE_MAX)
+    return out
+
+
+def apply_slips(rot, slips):
+    out, source = [], []
+    commands = dict((k, kind) for kind, k in slips)
+    for k in range(rot.shape[0]):
+        kind = commands.get(k)
+        if kind == "drop":
+            continue
+        out.append(rot[k])
+        source.append(k)
+        if kind == "insert":
+            out.append(rot[k])
+            source.append(k)
+    return np.array(out).reshape(-1, *rot.shape[1:]), np.array(source, dtype=np.int64)
+
+
+# Stimulus building blocks
+
+def regular_valid(count, spacing, chains, lead=12):
+    valid = np.zeros(lead + count * spacing + 60, dtype=np.int64)
+    valid[lead:lead + count * spacing:spacing] = (1 << chains) - 1
+    return valid
+
+
+def codes_on_strobes(valid, wave_i, wave_q):
+    """Place sample n of each chain on the chain's n-th strobe and hold it between strobes."""
+    cycles, chains = valid.shape[0], wave_i.shape[1]
+    data_i = np.zeros((cycles, chains), dtype=np.int64)
+    data_q = np.zeros((cycles, chains), dtype=np.int64)
+    for c in range(chains):
+        n = -1
+        for t in range(cycles):
+            if valid[t] >> c & 1:
+                n = min(n + 1, wave_i.shape[0] - 1)
+            if n >= 0:
+                data_i[t, c] = wave_i[n, c]
+                data_q[t, c] = wave_q[n, c]
+    return data_i, data_q
+
+
+def freq_word(hz, fs):
+    return int(round(hz / fs * (1 << FREQ_W)))
+
+
+def case_dc(rng, chains, narrow):
+    built = cases.build("single", 11, [f"n_rx={chains}", "level=-20", "snr=30", "gap=2400",
+                                       f"narrow={int(narrow)}", "cfo=40e3"])
+    wave = built.samples.T
+    start = built.sent[0].start
+    end = start + built.sent[0].info.n_samples
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    wave_i, wave_q = adc(wave + (offsets[:, 0] + 1j * offsets[:, 1]) / FULL_SCALE)
+    valid = regular_valid(wave.shape[0], 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(wave.shape[0], dtype=bool)
+    hold_sets[start:end] = True
+    nco = [("freq", 0, -freq_word(40e3, FS / (2 if narrow else 1)))]
+    # The settling figures need the set inputs, so they are measured at 20 MS/s only
+    measure = [] if narrow else [f"dc_window {start} {end}"]
+    for c in range(chains if not narrow else 0):
+        for rail in range(2):
+            level = abs(int(offsets[c, rail]))
+            # a residual of 2 LSB after rounding is an estimate error below 2.5
+            settle = int(np.ceil(np.log(2.5 / level) / np.log(1 - 2.0 ** -DC_SHIFT)))
+            measure.append(f"dc_settle {c} {rail} {offsets[c, rail]} {settle}")
+    return valid, data_i, data_q, hold_sets, nco, [], measure
+
+
+def case_sat(rng, chains, narrow):
+    built = cases.build("single", 12, [f"n_rx={chains}", "level=0", "snr=30", "gap=300",
+                                       "clip=1"])
+    wave = built.samples.T
+    wave_i, wave_q = adc(wave)
+    valid = regular_valid(wave.shape[0], 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    return valid, data_i, data_q, np.zeros(wave.shape[0], bool), [], [], []
+
+
+def tone_wave(count, chains, freqs, amplitude, rng):
+    n = np.arange(count)
+    wave = np.zeros((count, chains), complex)
+    start = 0
+    for f, length in freqs:
+        phase = 2 * np.pi * rng.random(chains)
+        seg = n[start:start + length, None]
+        wave[start:start + length] = amplitude * np.exp(1j * (2 * np.pi * f / FS * seg + phase))
+        start += length
+    return wave[:start]
+
+
+def case_rot(rng, chains, narrow):
+    fs_out = FS / (2 if narrow else 1)
+    count = 2400 if not narrow else 4800
+    wave = tone_wave(count, chains, [(1.3e6, count)], 1500 / FULL_SCALE, rng)
+    wave_i, wave_q = adc(wave)
+    valid = regular_valid(count, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    sets_out = count // (2 if narrow else 1)
+    step = sets_out // 6
+    nco = [("freq", 0, freq_word(1.3e6, fs_out)),
+           ("freq", step, freq_word(1.25e6, fs_out)),
+           ("reset", 2 * step, 0),
+           ("freq", 3 * step, -freq_word(0.7e6, fs_out)),
+           ("freq", 4 * step, 5432109),
+           ("reset", 5 * step, 0)]
+    return valid, data_i, data_q, np.ones(count, bool), nco, [], ["phase_check"]
+
+
+def case_decim(rng, chains, narrow):
+    passband = [0.0, 0.3e6, -0.8e6, 1.5e6, -2.2e6, 3.0e6, -3.6e6, 4.0e6, -4.0625e6]
+    stopband = [5.9375e6, -6.5e6, 7.2e6, -8.0e6, 8.8e6, -9.5e6, 9.9e6]
+    length = 400
+    segments = [(f, length) for f in passband + stopband]
+    wave = tone_wave(length * len(segments), chains, segments, 1600 / FULL_SCALE, rng)
+    wave_i, wave_q = adc(wave)
+    valid = regular_valid(wave.shape[0], 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    taps = halfband_taps() / 2.0 ** HB_FRAC
+    measure = []
+    for s, f in enumerate(passband + stopband):
+        response = np.sum(taps * np.exp(-2j * np.pi * f / FS * np.arange(HB_TAPS)))
+        gain_db = 20 * np.log10(abs(response))
+        alias = ((f + 5e6) % 10e6) - 5e6
+        kind = "pass" if f in passband else "stop"
+        first = s * length // 2 + HB_TAPS
+        last = (s + 1) * length // 2
+        measure.append(f"tone {kind} {first} {last} {alias / 10e6:.9f} {1600} {gain_db:.6f}")
+    w = np.linspace(0, 0.5, 20001)
+    h = np.abs(np.exp(-2j * np.pi * np.outer(w, np.arange(HB_TAPS))) @ taps)
+    band = h[w <= 4.0625e6 / FS]
+    stop = h[w >= 5.9375e6 / FS]
+    measure.append(f"filter {20 * np.log10(band.max() / band.min()):.6f} "
+                   f"{-20 * np.log10(stop.max()):.3f}")
+    return valid, data_i, data_q, np.ones(wave.shape[0], bool), [], [], measure
+
+
+def case_strobe(rng, chains, narrow):
+    count = 3000
+    mask = ((1 << chains) - 1) & ~1
+    reference = 1
+    cycles = count * 5 + 100
+    valid = np.zeros(cycles, dtype=np.int64)
+    data_i = rng.integers(CODE_MIN, CODE_MAX + 1, (cycles, chains))
+    data_q = rng.integers(CODE_MIN, CODE_MAX + 1, (cycles, chains))
+    t = 20
+    for _ in range(count):
+        valid[t] |= 1 << reference
+        for c in range(chains):
+            if c == reference:
+                continue
+            roll = rng.random()
+            if roll < 0.9:
+                skew = int(rng.integers(-1, 2))
+            elif roll < 0.95:
+                skew = int(rng.choice([-2, 2]))
+            else:
+                continue
+            valid[t + skew] |= 1 << c
+        roll = rng.random()
+        if roll < 0.06:
+            valid[t + int(rng.integers(1, 3))] |= 1 << reference
+            t += 3
+        elif roll < 0.2:
+            t += int(rng.integers(4, 8))
+        else:
+            t += 3
+    valid = valid[:t + 60]
+    data_i, data_q = data_i[:t + 60], data_q[:t + 60]
+    return valid, data_i, data_q, np.zeros(count, bool), [("freq", 0, 123457)], [], \
+        [f"mask {mask}"]
+
+
+def case_slip(rng, chains, narrow):
+    count = 3000
+    data = rng.integers(-1500, 1501, (count, chains, 2))
+    valid = regular_valid(count, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, data[..., 0], data[..., 1])
+    sets_out = count // (2 if narrow else 1)
+    slips = []
+    k = 20
+    while k < sets_out - 40:
+        slips.append(("drop" if rng.random() < 0.5 else "insert", k))
+        k += int(rng.integers(1, 60))
+    return valid, data_i, data_q, np.zeros(count, bool), [("freq", 0, -777777)], slips, []
+
+
+def case_rate(rng, chains, narrow):
+    count = 2000
+    data = rng.integers(CODE_MIN, CODE_MAX + 1, (count, chains, 2))
+    valid = regular_valid(count, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, data[..., 0], data[..., 1])
+    return valid, data_i, data_q, np.zeros(count, bool), [("freq", 0, 2222222)], [], \
+        ["check_rate"]
+
+
+def case_restart(rng, chains, narrow):
+    """Two runs of random sets with a chain mask change between them."""
+    count = 600
+    data = rng.integers(CODE_MIN, CODE_MAX + 1, (2 * count, chains, 2))
+    first = regular_valid(count, 3, chains)
+    second = regular_valid(count, 3, chains, lead=20)
+    valid = np.concatenate([first, second])
+    data_i, data_q = codes_on_strobes(valid, data[..., 0], data[..., 1])
+    change = first.shape[0]
+    return valid, data_i, data_q, np.zeros(2 * count, bool), [("freq", 0, 3333333)], [], \
+        [f"mask_change {change} {((1 << chains) - 1) & ~1}"]
+
+
+CASES = dict(dc=case_dc, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
+             slip=case_slip, rate=case_rate, restart=case_restart)
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    args = dict(a.split("=", 1) for a in sys.argv[2:] if "=" in a)
+    name = args.get("case", "rate")
+    chains = int(args.get("chains", 4))
+    narrow = int(args.get("narrow", 0)) != 0
+    rng = np.random.default_rng(int(args.get("seed", 5)))
+
+    valid, data_i, data_q, hold_sets, nco, slips, measure = CASES[name](rng, chains, narrow)
+    mask = (1 << chains) - 1
+    for line in measure:
+        if line.startswith("mask "):
+            mask = int(line.split()[1])
+    if name == "sat":
+        mask = ((1 << chains) - 1) & ~2
+
+    # The mask may change once, which restarts the unit with the new mask
+    mask_wire = np.full(valid.shape[0], mask, dtype=np.int64)
+    bounds = [0, valid.shape[0]]
+    masks = [mask]
+    for line in measure:
+        if line.startswith("mask_change "):
+            at, new_mask = (int(v) for v in line.split()[1:])
+            mask_wire[at:] = new_mask
+            bounds = [0, at, valid.shape[0]]
+            masks = [mask, new_mask]
+
+    set_list, cycle_list, raw_list, clean_list = [], [], [], []
+    drops = 0
+    sat = [0] * chains
+    hold_wire = np.zeros(valid.shape[0], dtype=np.int64)
+    for segment, segment_mask in enumerate(masks):
+        a, b = bounds[segment], bounds[segment + 1]
+        sets, set_cycles, segment_drops = take_sets(valid[a:b], data_i[a:b], data_q[a:b],
+                                                    segment_mask, chains)
+        set_cycles = set_cycles + a
+        drops += segment_drops
+        for c in range(chains):
+            if segment_mask >> c & 1:
+                sat[c] += int(np.sum(np.any((sets[:, c] == CODE_MIN) | (sets[:, c] == CODE_MAX),
+                                            axis=1)))
+
+        # hold is sampled two cycles after the reference strobe of each set
+        first_set = sum(len(x) for x in set_list)
+        for n, t in enumerate(set_cycles):
+            if first_set + n < hold_sets.shape[0] and hold_sets[first_set + n]:
+                hold_wire[t:t + 3] = 1
+        holds = np.array([hold_wire[t + 2] for t in set_cycles], dtype=bool)
+
+        clean = remove_dc(sets, holds)
+        if narrow:
+            raw_list.append(decimate(clean))
+            cycle_list.append(set_cycles[1::2][:raw_list[-1].shape[0]])
+        else:
+            raw_list.append(clean)
+            cycle_list.append(set_cycles)
+        set_list.append(sets)
+        clean_list.append(clean)
+        if segment + 1 < len(masks):
+            nco.append(("restart", sum(x.shape[0] for x in raw_list), 0))
+
+    sets = np.concatenate(set_list)
+    raw = np.concatenate(raw_list)
+    raw_cycles = np.concatenate(cycle_list)
+    nco.sort(key=lambda item: item[1])
+    phases = nco_phases(raw.shape[0], nco)
+    rot, source = apply_slips(derotate(raw, phases), slips)
+
+    with open(out / "stim.txt", "w") as f:
+        f.write(f"{int(narrow)} {mask} {chains} {valid.shape[0]}\n")
+        for t in range(valid.shape[0]):
+            words = [str(valid[t]), str(hold_wire[t]), str(mask_wire[t])]
+            for c in range(chains):
+                words += [str(data_i[t, c]), str(data_q[t, c])]
+            f.write(" ".join(words) + "\n")
+    with open(out / "raw.txt", "w") as f:
+        f.write(f"{raw.shape[0]}\n")
+        for k in range(raw.shape[0]):
+            words = [str(raw_cycles[k]), str(phases[k])] + [str(v) for v in raw[k].ravel()]
+            words += [str(v) for v in (sets[k].ravel() if not narrow else raw[k].ravel())]
+            f.write(" ".join(words) + "\n")
+    with open(out / "rot.txt", "w") as f:
+        f.write(f"{rot.shape[0]}\n")
+        for k in range(rot.shape[0]):
+            f.write(" ".join([str(source[k])] + [str(v) for v in rot[k].ravel()]) + "\n")
+    with open(out / "events.txt", "w") as f:
+        for kind, at, value in nco:
+            f.write(f"{kind} {at} {value}\n")
+        for kind, at in slips:
+            f.write(f"{kind} {at} 0\n")
+        f.write("end 0 0\n")
+    with open(out / "expect.txt", "w") as f:
+        f.write("sat " + " ".join(str(v) for v in sat + [0] * (4 - chains)) + "\n")
+        f.write(f"drop {drops}\n")
+        f.write(f"latency {LATENCY_MAX}\n")
+        for line in measure:
+            if not line.startswith(("mask ", "mask_change ")):
+                f.write(line + "\n")
+        f.write("end\n")
+    print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "
+          f"{rot.shape[0]} rot, {drops} dropped, saturated {sat}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,234 @@
+// Chain front end. Sets taken by the strobe rule are checked for full-scale
+// codes, cleared of DC per chain and, in narrow mode, decimated by 2; that
+// raw stream goes to the AGC and detector. A copy is derotated by the shared
+// NCO and can drop or repeat one set on command before it goes to sync and
+// the window buffer.
+module dvr_fe
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4,
+    parameter int DC_SHIFT   = 7
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Live configuration
+    input logic                  cfg_enable,
+    input logic                  cfg_narrow,
+    input logic [NUM_CHAINS-1:0] cfg_chain_mask,
+
+    // Transceiver
+    input logic [NUM_CHAINS-1:0]               adc_valid,
+    input logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i,
+    input logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q,
+
+    // Control from AGC, acquisition, tracking and the window unit
+    input  logic                     dc_hold,
+    input  logic signed [FREQ_W-1:0] nco_freq,
+    input  logic                     nco_reset,
+    input  logic                     slip_valid,
+    input  logic                     slip_insert,
+    output logic                     slip_ack,
+
+    dvr_sample_if.src raw_out,
+    dvr_sample_if.src rot_out,
+
+    // Counter increments
+    output logic [NUM_CHAINS-1:0] sat_inc,
+    output logic                  drop_inc
+);
+
+  localparam int PRODUCT_SHIFT = 15;
+  localparam logic signed [SAMPLE_W-1:0] CODE_MAX = SAMPLE_W'((1 <<< (SAMPLE_W - 1)) - 1);
+  localparam logic signed [SAMPLE_W-1:0] CODE_MIN = SAMPLE_W'(1 <<< (SAMPLE_W - 1));
+
+  logic narrow_last;
+  logic [NUM_CHAINS-1:0] mask_last;
+  logic restart;
+
+  logic set_valid;
+  sample_t [NUM_CHAINS-1:0] set_data;
+  logic dc_valid;
+  sample_t [NUM_CHAINS-1:0] dc_data;
+  logic [NUM_CHAINS-1:0] halfband_valid;
+  sample_t [NUM_CHAINS-1:0] halfband_data;
+
+  logic raw_valid;
+  sample_t [NUM_CHAINS-1:0] raw_data;
+  logic [1:0] lookup_valid;
+  sample_t [NUM_CHAINS-1:0] lookup_data[2];
+  logic signed [15:0] cosine;
+  logic signed [15:0] sine;
+
+  logic [NUM_CHAINS-1:0] rotated_valid;
+  sample_t [NUM_CHAINS-1:0] rotated_data;
+  // Marks the second copy of an inserted set for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic slip_repeat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Restart on disable or a mode or mask change
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      narrow_last <= 1'b0;
+      mask_last   <= '0;
+    end else begin
+      narrow_last <= cfg_narrow;
+      mask_last   <= cfg_chain_mask;
+    end
+  end
+
+  assign restart = !rst_n || !cfg_enable || cfg_chain_mask == '0
+      || cfg_narrow != narrow_last || cfg_chain_mask != mask_last;
+
+  // Set capture
+  dvr_fe_strobe #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_strobe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .restart   (restart),
+      .chain_mask(cfg_chain_mask),
+      .adc_valid (adc_valid),
+      .adc_i     (adc_i),
+      .adc_q     (adc_q),
+      .set_valid (set_valid),
+      .set_data  (set_data),
+      .drop_inc  (drop_inc)
+  );
+
+  // Saturation increments
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_saturation
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sat_inc[c] <= 1'b0;
+      end else begin
+        sat_inc[c] <= set_valid && !restart && cfg_chain_mask[c]
+            && (set_data[c].re == CODE_MAX || set_data[c].re == CODE_MIN
+                || set_data[c].im == CODE_MAX || set_data[c].im == CODE_MIN);
+      end
+    end
+  end
+
+  // DC removal and decimation per chain
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      dc_valid <= 1'b0;
+    end else begin
+      dc_valid <= set_valid;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
+    dvr_fe_dc #(
+        .DC_SHIFT(DC_SHIFT)
+    ) u_dc (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (restart),
+        .hold      (dc_hold),
+        .in_valid  (set_valid),
+        .in_sample (set_data[c]),
+        .out_sample(dc_data[c])
+    );
+
+    dvr_fe_halfband u_halfband (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .clear     (restart),
+        .in_valid  (dc_valid && cfg_narrow),
+        .in_sample (dc_data[c]),
+        .out_valid (halfband_valid[c]),
+        .out_sample(halfband_data[c])
+    );
+  end
+
+  // Raw output
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      raw_valid <= 1'b0;
+    end else begin
+      raw_valid <= cfg_narrow ? &halfband_valid : dc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_narrow ? &halfband_valid : dc_valid) begin
+      raw_data <= cfg_narrow ? halfband_data : dc_data;
+    end
+  end
+
+  assign raw_out.valid = raw_valid;
+  assign raw_out.data  = raw_data;
+
+  // NCO and aligned samples
+  dvr_fe_nco u_nco (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (restart),
+      .step       (raw_valid),
+      .phase_reset(nco_reset),
+      .freq       (nco_freq),
+      .cosine     (cosine),
+      .sine       (sine)
+  );
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      lookup_valid <= '0;
+    end else begin
+      lookup_valid <= {lookup_valid[0], raw_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_data[0] <= raw_data;
+    lookup_data[1] <= lookup_data[0];
+  end
+
+  // Derotation, one multiplier set per chain because four chains do not fit
+  // three cycles on one
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_rotate
+    dvr_cmult #(
+        .A_W   (SAMPLE_W),
+        .B_W   (16),
+        .OUT_W (SAMPLE_W),
+        .SHIFT (PRODUCT_SHIFT),
+        .USER_W(1)
+    ) u_cmult (
+        .clk      (clk),
+        .rst_n    (!restart),
+        .in_valid (lookup_valid[1]),
+        .in_conj  (1'b1),
+        .in_a_re  (lookup_data[1][c].re),
+        .in_a_im  (lookup_data[1][c].im),
+        .in_b_re  (cosine),
+        .in_b_im  (sine),
+        .in_user  (1'b0),
+        .out_valid(rotated_valid[c]),
+        .out_re   (rotated_data[c].re),
+        .out_im   (rotated_data[c].im),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .out_user ()                       // no side data travels with the sample
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  // Drop or insert
+  dvr_fe_slip #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_slip (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (restart),
+      .in_valid   (&rotated_valid),
+      .in_data    (rotated_data),
+      .slip_valid (slip_valid),
+      .slip_insert(slip_insert),
+      .slip_ack   (slip_ack),
+      .out_valid  (rot_out.valid),
+      .out_repeat (slip_repeat),
+      .out_data   (rot_out.data)
+  );
+
+endmodule

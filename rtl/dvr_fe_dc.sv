@@ -1,0 +1,72 @@
+// DC removal for one chain with a first-order IIR estimate. Every set has the
+// rounded estimate subtracted and saturated to 12 bits, and unless hold is
+// high the estimate then moves 2^-DC_SHIFT of the way towards the set.
+module dvr_fe_dc
+  import dvr_pkg::*;
+#(
+    parameter int DC_SHIFT = 7
+) (
+    input  logic    clk,
+    input  logic    rst_n,
+    input  logic    clear,
+    input  logic    hold,
+    input  logic    in_valid,
+    input  sample_t in_sample,
+    output sample_t out_sample
+);
+
+  localparam int FRAC = 12;
+  localparam int ACC_W = SAMPLE_W + FRAC;
+  localparam int OFFSET_W = SAMPLE_W + 1;
+  localparam int DIFF_W = SAMPLE_W + 2;
+  localparam logic signed [ACC_W-1:0] HALF = ACC_W'(1) <<< (FRAC - 1);
+  localparam logic signed [DIFF_W-1:0] SAMPLE_MAX = DIFF_W'((1 <<< (SAMPLE_W - 1)) - 1);
+  localparam logic signed [DIFF_W-1:0] SAMPLE_MIN = -DIFF_W'(1 <<< (SAMPLE_W - 1));
+
+  function automatic logic signed [SAMPLE_W-1:0] clip(input logic signed [DIFF_W-1:0] value);
+    if (value > SAMPLE_MAX) return SAMPLE_MAX[SAMPLE_W-1:0];
+    if (value < SAMPLE_MIN) return SAMPLE_MIN[SAMPLE_W-1:0];
+    return value[SAMPLE_W-1:0];
+  endfunction
+
+  logic signed [ACC_W-1:0] acc_re;
+  logic signed [ACC_W-1:0] acc_im;
+  logic signed [OFFSET_W-1:0] offset_re;
+  logic signed [OFFSET_W-1:0] offset_im;
+  logic signed [ACC_W:0] error_re;
+  logic signed [ACC_W:0] error_im;
+
+  // Estimate update
+  assign error_re = (ACC_W + 1)'($signed({in_sample.re, FRAC'(0)})) - (ACC_W + 1)'(acc_re);
+  assign error_im = (ACC_W + 1)'($signed({in_sample.im, FRAC'(0)})) - (ACC_W + 1)'(acc_im);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      acc_re <= '0;
+      acc_im <= '0;
+    end else if (in_valid && !hold) begin
+      acc_re <= acc_re + ACC_W'(error_re >>> DC_SHIFT);
+      acc_im <= acc_im + ACC_W'(error_im >>> DC_SHIFT);
+    end
+  end
+
+  // Rounded offset, one cycle behind the estimate
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      offset_re <= '0;
+      offset_im <= '0;
+    end else begin
+      offset_re <= OFFSET_W'((acc_re + HALF) >>> FRAC);
+      offset_im <= OFFSET_W'((acc_im + HALF) >>> FRAC);
+    end
+  end
+
+  // Subtract and saturate
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      out_sample.re <= clip(DIFF_W'(in_sample.re) - DIFF_W'(offset_re));
+      out_sample.im <= clip(DIFF_W'(in_sample.im) - DIFF_W'(offset_im));
+    end
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+// Shared NCO. A 24-bit phase accumulator steps by the frequency once per set,
+// and the cosine and sine of its phase, rounded to 1/1024 of a turn, come from
+// a quarter-wave table two cycles after the set.
+module dvr_fe_nco
+  import dvr_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     clear,
+    input  logic                     step,
+    input  logic                     phase_reset,
+    input  logic signed [FREQ_W-1:0] freq,
+    output logic signed [      15:0] cosine,
+    output logic signed [      15:0] sine
+);
+
+  localparam int INDEX_W = 10;
+  localparam int QUARTER_W = INDEX_W - 2;
+  localparam logic [FREQ_W-1:0] INDEX_HALF = FREQ_W'(1) << (FREQ_W - INDEX_W - 1);
+  localparam logic [QUARTER_W:0] QUARTER = (QUARTER_W + 1)'(1) << QUARTER_W;
+
+  logic [FREQ_W-1:0] phase;
+  logic [FREQ_W-1:0] phase_now;
+  logic [INDEX_W-1:0] index;
+  logic [1:0] quadrant;
+  logic [QUARTER_W:0] offset;
+  logic signed [15:0] table_up;
+  logic signed [15:0] table_down;
+
+  // Phase accumulator
+  assign phase_now = phase_reset ? '0 : phase;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      phase <= '0;
+    end else if (step) begin
+      phase <= phase_now + freq;
+    end else begin
+      phase <= phase_now;
+    end
+  end
+
+  // Table index of the set's phase
+  always_ff @(posedge clk) begin
+    if (step) index <= INDEX_W'((phase_now + INDEX_HALF) >> (FREQ_W - INDEX_W));
+  end
+
+  // Quarter-wave lookup and quadrant signs
+  assign quadrant = index[INDEX_W-1-:2];
+  assign offset   = {1'b0, index[QUARTER_W-1:0]};
+
+  dvr_fe_sine_rom u_rom (
+      .index_a(offset),
+      .index_b(QUARTER - offset),
+      .value_a(table_up),
+      .value_b(table_down)
+  );
+
+  always_ff @(posedge clk) begin
+    case (quadrant)
+      2'd0: begin
+        cosine <= table_down;
+        sine   <= table_up;
+      end
+      2'd1: begin
+        cosine <= -table_up;
+        sine   <= table_down;
+      end
+      2'd2: begin
+        cosine <= -table_down;
+        sine   <= -table_up;
+      end
+      default: begin
+        cosine <= table_up;
+        sine   <= -table_down;
+      end
+    endcase
+  end
+
+endmodule
