@@ -12,6 +12,7 @@ dvr_bits_if.sv
 dvr_word_if.sv
 dvr_pkt_if.sv
 dvr_event_if.sv
+dvr_stat_if.sv
 dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
@@ -29,6 +30,7 @@ dvr_recip_rom.sv
 dvr_recip.sv
 dvr_rsqrt_rom.sv
 dvr_rsqrt.sv
+dvr_regs.sv
 dvr_rx.sv
 dvr_fft.sv
 dvr_fft_butterfly.sv
