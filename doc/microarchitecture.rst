@@ -181,8 +181,11 @@ of its 256 samples since the end of S1.
 FFT scaling
 ~~~~~~~~~~~
 
-The FFT scales every burst down by a block exponent. The exponent is chosen once per packet on
-T1 from the largest bin level over all enabled chains, and T1, T2 and the header use it. Stream
+The FFT scales every burst down by a block exponent. The exponent is chosen once per packet
+from the long-training level, before T1 enters the FFT, and T1, T2 and the header use it. The
+level is the energy of the first 32 samples of T1 on the strongest enabled chain, which by
+Parseval sets the rms bin level, and the exponent keeps the rms T1 bin at or below 8192 x
+2^exponent (the exact thresholds are given with the window unit). Stream
 training and data use that exponent plus one, which halves every bin and gives 6 dB of headroom
 for beamformed data and for stream-training covers that cancel on some chains. The noise
 variance is scaled by 1/4 to match. The first stream-training symbol is never used to choose a

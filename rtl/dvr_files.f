@@ -16,6 +16,10 @@ dvr_stat_if.sv
 dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
+dvr_fft_win_level.sv
+dvr_fft_win_reader.sv
+dvr_fft_win_timer.sv
+dvr_fft_win.sv
 dvr_cmult.sv
 dvr_fe_sine_rom.sv
 dvr_fe_halfband_coef.sv
