@@ -45,6 +45,15 @@ elab:
 	done; \
 	echo "elab: clean"
 
+# Mutants of the committed table, for the units whose own tests pass
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 4 > 0 ? $$(nproc) / 4 : 1 )))
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+	  $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+
 regs:
 	python3 sw/gen_regs.py
 
