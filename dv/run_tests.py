@@ -161,7 +161,9 @@ def main():
             concurrent.futures.ThreadPoolExecutor(args.jobs) as case_pool:
         builds = {}
         for tb, _, cargs, _ in jobs:
-            builds.setdefault(build_key(tb, cargs), pool.submit(build_tb, tb, cargs, build))
+            key = build_key(tb, cargs)
+            if key not in builds:
+                builds[key] = pool.submit(build_tb, tb, cargs, build)
         futures = [case_pool.submit(run_case, tb, name, cargs, rargs, build, args.seed,
                                     builds[build_key(tb, cargs)])
                    for tb, name, cargs, rargs in jobs]
