@@ -165,7 +165,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
         result.end = int(stop) * scale
         if result.hdr is not None:
             result.cfo, result.sco = packet.cfo_record, packet.sco_record
-            result.slips = packet.tracker.slips
+            result.slips = -packet.tracker.slips
         return result
 
     # legacy estimate
@@ -258,7 +258,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     result.payload = payload
     result.pay_crc_ok = phy.check_crc32(payload)
     result.cfo, result.sco = packet.cfo_record, packet.sco_record
-    result.slips = packet.tracker.slips
+    result.slips = -packet.tracker.slips
     return result
 
 

@@ -117,8 +117,9 @@ def test_long_payload_with_slips():
     capture, info, start = send(rng, params, cfo_hz=200e3, sco_ppm=40.0)
     result = check_decoded(rx.receive(capture, rx.RxConfig()), info, start)
 
-    # 40 ppm over about 110,000 samples moves the window by more than 4 samples
-    assert result.slips <= -4
+    # 40 ppm over about 110,000 samples moves the window by more than 4 samples,
+    # and a faster transmitter clock counts as inserted samples
+    assert result.slips >= 4
     assert result.cfo == pytest.approx(200e3 / phy.FS * 2**24, rel=0.01)
     assert result.sco == pytest.approx(40e-6 * 2**24, rel=0.15)
 
