@@ -7,12 +7,14 @@ interface dvr_coef_if #(
   import dvr_pkg::*;
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
+  localparam int FILTER_SHIFT_W = 6;
 
   typedef struct packed {
     logic [STREAM_W-1:0]                   stream;
     chan_t [NUM_CHAINS-1:0]                filter;
     chan_t [NUM_STREAMS-1:0]               cancel;
     logic [SINR_W-1:0]                     sinr;
+    logic [FILTER_SHIFT_W-1:0]             shift;
   } coef_row_t;
 
   logic                  wr_valid;

@@ -1,4 +1,5 @@
 dvr_pkg.sv
+dvr_mimo_prep_pkg.sv
 dvr_sample_if.sv
 dvr_burst_if.sv
 dvr_bin_if.sv
@@ -34,6 +35,11 @@ dvr_recip_rom.sv
 dvr_recip.sv
 dvr_rsqrt_rom.sv
 dvr_rsqrt.sv
+dvr_mimo_prep_step.sv
+dvr_mimo_prep_row.sv
+dvr_mimo_prep.sv
+dvr_coef_store.sv
+dvr_mimo_det.sv
 dvr_regs.sv
 dvr_rx.sv
 dvr_fft.sv

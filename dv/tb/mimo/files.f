@@ -1,0 +1,22 @@
+rtl/dvr_pkg.sv
+rtl/dvr_mimo_prep_pkg.sv
+rtl/dvr_chmat_if.sv
+rtl/dvr_coef_if.sv
+rtl/dvr_soft_if.sv
+rtl/dvr_ram_2p.sv
+rtl/dvr_fifo.sv
+rtl/dvr_cmult.sv
+rtl/dvr_cordic.sv
+rtl/dvr_recip_rom.sv
+rtl/dvr_recip.sv
+rtl/dvr_rsqrt_rom.sv
+rtl/dvr_rsqrt.sv
+rtl/dvr_mimo_prep_step.sv
+rtl/dvr_mimo_prep_row.sv
+rtl/dvr_mimo_prep.sv
+rtl/dvr_coef_store.sv
+rtl/dvr_mimo_det.sv
+dv/chk/dvr_fifo_chk.sv
+dv/chk/dvr_mimo_prep_chk.sv
+dv/chk/dvr_mimo_det_chk.sv
+dv/tb/mimo/tb_mimo.sv

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Stimulus and expected rows and soft symbols for the prep and detector bench."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "model"))
+
+from dvr_model import mimo, phy  # noqa: E402
+
+NUM_SC = 48
+NOISE_SHIFT = 4
+CH_MAX = 2**15 - 1
+SYMBOLS = 2
+BAND = range(12, 22)
+CANCEL_MAX = 32
+MODS = {1: "BPSK", 2: "QPSK", 4: "16-QAM", 6: "64-QAM"}
+
+
+def args():
+    opts = {"chains": 4, "streams": 4, "seed": 1, "packets": 8, "mode": "mixed"}
+    for word in sys.argv[2:]:
+        if "=" in word:
+            key, value = word.split("=", 1)
+            opts[key] = value
+    for key in ("chains", "streams", "seed", "packets"):
+        opts[key] = int(opts[key])
+    return opts
+
+
+def quantize(values, limit=CH_MAX):
+    return np.clip(np.round(values.real), -limit - 1, limit) + 1j * np.clip(
+        np.round(values.imag), -limit - 1, limit)
+
+
+def channel(rng, kind, n_rx, n_ss, beamformed):
+    level = 3000 / np.sqrt(n_ss)
+    H = np.zeros((NUM_SC, n_rx, n_ss), dtype=complex)
+    for k in range(NUM_SC):
+        while True:
+            h = (rng.standard_normal((n_rx, n_ss)) + 1j * rng.standard_normal((n_rx, n_ss))) / np.sqrt(2)
+            if beamformed:
+                u, s, vh = np.linalg.svd(h, full_matrices=False)
+                h = u * s + 0.05 * (rng.standard_normal(h.shape) + 1j * rng.standard_normal(h.shape))
+            if kind != "well" or np.linalg.cond(h) < 4:
+                break
+        if kind == "singular" and k in BAND:
+            if n_ss >= 2:
+                h[:, 1] = h[:, 0] * (0.8 + 0.3j) + 1e-3 * h[:, 1]
+            else:
+                h = h * 0.01
+        H[k] = h * level
+    return quantize(H)
+
+
+def prep(H, var, beamformed):
+    return mimo.prep_beamformed(H, var) if beamformed else mimo.prep_basic(H, var)
+
+
+def ambiguous_order(H, var, beamformed, rng, coef):
+    flags = np.zeros(NUM_SC, dtype=bool)
+    for _ in range(6):
+        jitter = 1 + 2e-3 * (rng.standard_normal(H.shape) + 1j * rng.standard_normal(H.shape))
+        other = prep(H * jitter, var, beamformed)
+        flags |= np.any(other.order != coef.order, axis=1)
+    return flags
+
+
+def main():
+    out = Path(sys.argv[1])
+    out.mkdir(parents=True, exist_ok=True)
+    o = args()
+    rng = np.random.default_rng(o["seed"])
+    n_rx, max_ss = o["chains"], o["streams"]
+    data_freq = np.where(phy.DATA_BINS >= 32, phy.DATA_BINS - 64, phy.DATA_BINS)
+
+    chmat, rows, ysym, soft = [], [], [], []
+    clipped = 0
+    for pkt in range(o["packets"]):
+        n_ss = 1 + pkt % max_ss
+        if o["mode"] == "mixed":
+            beamformed = (pkt // max_ss) % 2 == 1
+        else:
+            beamformed = o["mode"] == "beamformed"
+        kind = ["well", "random", "singular"][pkt % 3] if not beamformed else ["well", "random"][pkt % 2]
+        H = channel(rng, kind, n_rx, n_ss, beamformed)
+        snr_db = rng.uniform(18, 30)
+        signal = np.mean(np.sum(np.abs(H) ** 2, axis=2))
+        nv = int(np.clip(round(signal / 10 ** (snr_db / 10) / 2**NOISE_SHIFT), 1, 65535))
+        var = nv * 2**NOISE_SHIFT
+        coef = prep(H, var, beamformed)
+        amb = ambiguous_order(H, var, beamformed, rng, coef)
+        cond = np.array([np.linalg.cond(H[k]) for k in range(NUM_SC)])
+        well = (cond < 4) & ~amb
+        for k in range(NUM_SC):
+            words = [pkt, k, int(k == NUM_SC - 1), n_ss - 1, int(beamformed), nv]
+            for s in range(max_ss):
+                for c in range(n_rx):
+                    h = H[k, c, s] if s < n_ss else 0
+                    words += [int(h.real), int(h.imag)]
+            chmat.append(" ".join(map(str, words)))
+            for step in range(n_ss):
+                words = [pkt, k, step, int(coef.order[k, step]), int(amb[k]), int(well[k]),
+                         int(kind == "singular" and k in BAND), f"{coef.sinr[k, step]:.9e}"]
+                for c in range(n_rx):
+                    f = coef.filter[k, step, c]
+                    words += [f"{f.real:.9e}", f"{f.imag:.9e}"]
+                for s in range(max_ss):
+                    cc = coef.cancel[k, step, s] if s < n_ss else 0
+                    words += [f"{cc.real:.9e}", f"{cc.imag:.9e}"]
+                rows.append(" ".join(map(str, words)))
+
+        # data symbols through the channel, rotated by the common phase and ramp
+        nbpsc = [1, 2, 4, 6][pkt % 4]
+        scale = mimo.SCALE[nbpsc]
+        top = 1 if nbpsc <= 2 else (3 if nbpsc == 4 else 7)
+        for sym in range(SYMBOLS):
+            levels = np.arange(-top, top + 1, 2)
+            x = rng.choice(levels, (NUM_SC, n_ss)) + 1j * rng.choice(levels, (NUM_SC, n_ss))
+            if nbpsc == 1:
+                x = x.real.astype(complex)
+            x = x * scale
+            noise = np.sqrt(var / 2) * (rng.standard_normal((NUM_SC, n_rx)) + 1j * rng.standard_normal((NUM_SC, n_rx)))
+            y = np.einsum("krs,ks->kr", H, x) + noise
+            phase = int(rng.integers(0, 65536))
+            ramp = int(rng.integers(-300, 301))
+            angle = (phase + ramp * data_freq) % 65536
+            rot = np.exp(2j * np.pi * angle / 65536)
+            yq = quantize(y * rot[:, None])
+            z, sinr = mimo.detect(yq * np.conj(rot)[:, None], coef, MODS[nbpsc])
+            # a decision close to a boundary may go either way and changes every later stream
+            v = z / scale
+            dist = np.abs(v.real - np.round(v.real / 2) * 2)
+            if nbpsc > 1:
+                dist = np.minimum(dist, np.abs(v.imag - np.round(v.imag / 2) * 2))
+            for k in range(NUM_SC):
+                words = [pkt, sym, k, int(k == NUM_SC - 1), n_ss - 1, nbpsc, phase, ramp & 0xFFFF]
+                for c in range(n_rx):
+                    words += [int(yq[k, c].real), int(yq[k, c].imag)]
+                ysym.append(" ".join(map(str, words)))
+                risky = False
+                for step in range(n_ss):
+                    s = int(coef.order[k, step])
+                    soft.append(" ".join(map(str, [
+                        pkt, sym, k, step, s, int(risky or amb[k]), int(well[k]),
+                        int(kind == "singular" and k in BAND), f"{z[k, s].real:.9e}",
+                        f"{z[k, s].imag:.9e}", f"{sinr[k, s]:.9e}"])))
+                    risky = risky or dist[k, s] < 0.1
+                # cancellation terms beyond the row format saturate in the store
+                if np.any(np.abs(coef.cancel[k].real) >= CANCEL_MAX) or np.any(
+                        np.abs(coef.cancel[k].imag) >= CANCEL_MAX):
+                    clipped += 1
+                    for i in range(len(soft) - n_ss, len(soft)):
+                        fields = soft[i].split()
+                        fields[5] = "1"
+                        soft[i] = " ".join(fields)
+    (out / "chmat.txt").write_text("\n".join(chmat) + "\n")
+    (out / "rows.txt").write_text("\n".join(rows) + "\n")
+    (out / "ysym.txt").write_text("\n".join(ysym) + "\n")
+    (out / "soft.txt").write_text("\n".join(soft) + "\n")
+    print(f"{o['packets']} packets, {len(rows)} rows, {len(soft)} soft symbols, "
+          f"{clipped} subcarrier symbols with a cancellation term out of range")
+
+
+if __name__ == "__main__":
+    main()

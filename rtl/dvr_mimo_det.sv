@@ -1,0 +1,487 @@
+// MIMO detector, one stream row per cycle. For every data subcarrier we read
+// its coefficient rows in detection order once prep has written them, form
+// z = F y on NUM_CHAINS complex multipliers, remove the common phase and SCO
+// ramp on our own CORDIC, then subtract the sliced decisions of the streams
+// already detected. Soft symbols leave with their SINR through a FIFO whose
+// free space is reserved before a subcarrier starts.
+module dvr_mimo_det
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS  = MAX_CHAINS,
+    parameter int NUM_STREAMS = MAX_STREAMS
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         y_valid,
+    output logic                                         y_ready,
+    input  bin_t           [ NUM_CHAINS-1:0]             y_data,
+    input  logic           [   SC_IDX_W-1:0]             y_subcarrier,
+    input  logic                                         y_last,
+    input  logic           [      TAG_W-1:0]             y_tag,
+    input  logic           [   STREAM_W-1:0]             nss_m1,
+    input  modulation_e                                  modulation,
+    input  logic           [    PHASE_W-1:0]             phase,
+    input  logic           [    PHASE_W-1:0]             ramp,
+           dvr_coef_if.det                               coef,
+           dvr_soft_if.src                               soft_out,
+    output logic                                         sinr_mean_valid,
+    output logic           [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean,
+    output logic           [      TAG_W-1:0]             sinr_mean_tag
+);
+
+  localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
+  localparam int FIFO_DEPTH = 48;
+  localparam int CREDIT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int STORE_LATENCY = 2;
+  localparam int CMULT_LATENCY = 4;
+  localparam int PROD_W = 2 * BIN_W + 1;
+  localparam int SUM_W = PROD_W + 2;
+  localparam int CANCEL_FRAC = 10;
+  localparam int Z_W = SOFT_W + 6;
+  localparam int PRIME_FRAC = 14;
+  localparam int PRIME_W = CH_W + PRIME_FRAC - CANCEL_FRAC + 1;
+  localparam int WIDE_W = Z_W + 5;
+  localparam int PRIME_SHIFT = 15 + CANCEL_FRAC - PRIME_FRAC;
+  localparam int DECISION_W = 4;
+  localparam int MEAN_W = SINR_W + 6;
+  // 2^18 / 48, rounded
+  localparam int MEAN_SCALE = 5461;
+  localparam int MEAN_SHIFT = 18;
+
+  typedef struct packed {
+    bin_t [NUM_CHAINS-1:0] y;
+    logic [SC_IDX_W-1:0]   subcarrier;
+    logic [STREAM_W-1:0]   step;
+    logic [STREAM_W-1:0]   nss_m1;
+    logic                  last;
+    logic [TAG_W-1:0]      tag;
+    modulation_e           modulation;
+    logic [PHASE_W-1:0]    angle;
+  } ctx_t;
+
+  typedef struct packed {
+    logic signed [PRIME_W-1:0] re;
+    logic signed [PRIME_W-1:0] im;
+  } prime_t;
+
+  typedef struct packed {
+    prime_t [NUM_STREAMS-1:0] cancel;
+    logic [SINR_W-1:0]        sinr;
+    logic [STREAM_W-1:0]      stream;
+    logic [STREAM_W-1:0]      step;
+    logic [STREAM_W-1:0]      nss_m1;
+    logic [SC_IDX_W-1:0]      subcarrier;
+    logic                     last;
+    logic [TAG_W-1:0]         tag;
+    modulation_e              modulation;
+  } payload_t;
+
+  typedef struct packed {
+    soft_t               data;
+    logic [SINR_W-1:0]   sinr;
+    logic [STREAM_W-1:0] stream;
+    logic [SC_IDX_W-1:0] subcarrier;
+    modulation_e         modulation;
+    logic                last;
+    logic [TAG_W-1:0]    tag;
+  } out_t;
+
+  // Signed frequency index of a data subcarrier
+  function automatic logic signed [6:0] frequency_of(input logic [SC_IDX_W-1:0] subcarrier);
+    int sc;
+    sc = int'(subcarrier);
+    if (sc < NUM_DATA_SC / 2) return 7'(sc - 26 + int'(sc >= 5) + int'(sc >= 18));
+    return 7'(sc - 23 + int'(sc >= 30) + int'(sc >= 43));
+  endfunction
+
+  // Unit-power scale and decision thresholds at 2, 4 and 6, Q.12
+  function automatic logic [15:0] scale_of(input modulation_e mode);
+    case (mode)
+      MOD_BPSK:  return 16'd32767;
+      MOD_QPSK:  return 16'd23170;
+      MOD_QAM16: return 16'd10362;
+      default:   return 16'd5056;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] threshold_of(input modulation_e mode, input int level);
+    int unit;
+    case (mode)
+      MOD_BPSK:  unit = 4096;
+      MOD_QPSK:  unit = 2896;
+      MOD_QAM16: unit = 1295;
+      default:   unit = 632;
+    endcase
+    return 16'(unit * 2 * level);
+  endfunction
+
+  function automatic int top_level_of(input modulation_e mode);
+    case (mode)
+      MOD_QAM16: return 1;
+      MOD_QAM64: return 3;
+      default:   return 0;
+    endcase
+  endfunction
+
+  function automatic logic signed [DECISION_W-1:0] slice(input logic signed [WIDE_W-1:0] value,
+                                                         input modulation_e mode);
+    int level;
+    level = 0;
+    for (int m = 1; m <= 3; m++) begin
+      if (value >= 0 && value >= WIDE_W'(threshold_of(mode, m))) level = m;
+      if (value < 0 && value < -WIDE_W'(threshold_of(mode, m))) level = m;
+    end
+    if (level > top_level_of(mode)) level = top_level_of(mode);
+    return value < 0 ? -DECISION_W'(2 * level + 1) : DECISION_W'(2 * level + 1);
+  endfunction
+
+  // Issue: one row read per cycle once the rows and the FIFO space are there
+  logic issue_busy;
+  logic [STREAM_W-1:0] issue_step;
+  ctx_t issue_ctx;
+  logic [ROW_ADDR_W-1:0] issue_base;
+  logic [CREDIT_W-1:0] in_flight;
+  logic rows_ready;
+  logic room;
+  logic take;
+  logic read;
+  logic pop;
+
+  assign rows_ready = coef.wr_tag == y_tag &&
+      int'(coef.rows_written) >= (int'(y_subcarrier) + 1) * (int'(nss_m1) + 1);
+  assign room = int'(in_flight) + int'(nss_m1) + 1 <= FIFO_DEPTH;
+  assign y_ready = rst_n && rows_ready && room && (!issue_busy || issue_step == issue_ctx.nss_m1);
+  assign take = y_valid && y_ready;
+  assign read = issue_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_busy <= 1'b0;
+      issue_step <= '0;
+    end else if (take) begin
+      issue_busy <= 1'b1;
+      issue_step <= '0;
+    end else if (issue_busy) begin
+      issue_step <= issue_step + 1'b1;
+      if (issue_step == issue_ctx.nss_m1) issue_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      issue_ctx.y <= y_data;
+      issue_ctx.subcarrier <= y_subcarrier;
+      issue_ctx.nss_m1 <= nss_m1;
+      issue_ctx.step <= '0;
+      issue_ctx.last <= y_last;
+      issue_ctx.tag <= y_tag;
+      issue_ctx.modulation <= modulation;
+      issue_ctx.angle <= phase + PHASE_W'($signed(ramp) * frequency_of(y_subcarrier));
+      issue_base <= ROW_ADDR_W'(y_subcarrier) * (ROW_ADDR_W'(nss_m1) + 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_flight <= '0;
+    else in_flight <= in_flight + (take ? CREDIT_W'(nss_m1) + 1'b1 : '0) - CREDIT_W'(pop);
+  end
+
+  assign coef.rd_valid = read;
+  assign coef.rd_addr  = issue_base + ROW_ADDR_W'(issue_step);
+
+  // Row context lined up with the store output
+  ctx_t read_ctx[STORE_LATENCY];
+
+  always_ff @(posedge clk) begin
+    read_ctx[0] <= issue_ctx;
+    read_ctx[0].step <= issue_step;
+    for (int s = 1; s < STORE_LATENCY; s++) read_ctx[s] <= read_ctx[s-1];
+  end
+
+  // z = F y at full precision
+  logic prod_valid[NUM_CHAINS];
+  logic signed [PROD_W-1:0] prod_re[NUM_CHAINS];
+  logic signed [PROD_W-1:0] prod_im[NUM_CHAINS];
+  /* verilator lint_off UNUSEDSIGNAL */  // side data and status of the shared blocks
+  logic [0:0] prod_user[NUM_CHAINS];
+
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
+    dvr_cmult #(
+        .A_W(CH_W),
+        .B_W(BIN_W),
+        .OUT_W(PROD_W),
+        .SHIFT(0),
+        .USER_W(1)
+    ) u_cmult (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(coef.rd_data_valid),
+        .in_conj(1'b0),
+        .in_a_re(coef.rd_row.filter[c].re),
+        .in_a_im(coef.rd_row.filter[c].im),
+        .in_b_re(read_ctx[STORE_LATENCY-1].y[c].re),
+        .in_b_im(read_ctx[STORE_LATENCY-1].y[c].im),
+        .in_user(1'b0),
+        .out_valid(prod_valid[c]),
+        .out_re(prod_re[c]),
+        .out_im(prod_im[c]),
+        .out_user(prod_user[c])
+    );
+  end
+
+  // Row fields and cancellation terms scaled to the constellation, lined up
+  // with the products
+  payload_t row_pipe[CMULT_LATENCY];
+  logic [5:0] shift_pipe[CMULT_LATENCY];
+  logic [PHASE_W-1:0] angle_pipe[CMULT_LATENCY];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      row_pipe[0].cancel[s].re <= PRIME_W'((coef.rd_row.cancel[s].re * $signed(
+          {1'b0, scale_of(read_ctx[STORE_LATENCY-1].modulation)}
+      ) + (1 <<< (PRIME_SHIFT - 1))) >>> PRIME_SHIFT);
+      row_pipe[0].cancel[s].im <= PRIME_W'((coef.rd_row.cancel[s].im * $signed(
+          {1'b0, scale_of(read_ctx[STORE_LATENCY-1].modulation)}
+      ) + (1 <<< (PRIME_SHIFT - 1))) >>> PRIME_SHIFT);
+    end
+    row_pipe[0].sinr <= coef.rd_row.sinr;
+    row_pipe[0].stream <= coef.rd_row.stream;
+    row_pipe[0].step <= read_ctx[STORE_LATENCY-1].step;
+    row_pipe[0].nss_m1 <= read_ctx[STORE_LATENCY-1].nss_m1;
+    row_pipe[0].subcarrier <= read_ctx[STORE_LATENCY-1].subcarrier;
+    row_pipe[0].last <= read_ctx[STORE_LATENCY-1].last;
+    row_pipe[0].tag <= read_ctx[STORE_LATENCY-1].tag;
+    row_pipe[0].modulation <= read_ctx[STORE_LATENCY-1].modulation;
+    shift_pipe[0] <= coef.rd_row.shift;
+    angle_pipe[0] <= read_ctx[STORE_LATENCY-1].angle;
+    for (int s = 1; s < CMULT_LATENCY; s++) begin
+      row_pipe[s]   <= row_pipe[s-1];
+      shift_pipe[s] <= shift_pipe[s-1];
+      angle_pipe[s] <= angle_pipe[s-1];
+    end
+  end
+
+  // Sum over chains, then the row shift back to Q.12
+  logic sum_valid;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+  payload_t sum_row;
+  logic [5:0] sum_shift;
+  logic [PHASE_W-1:0] sum_angle;
+  logic z_valid;
+  logic signed [Z_W-1:0] z_re;
+  logic signed [Z_W-1:0] z_im;
+  payload_t z_row;
+  logic [PHASE_W-1:0] z_angle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+      z_valid   <= 1'b0;
+    end else begin
+      sum_valid <= prod_valid[0];
+      z_valid   <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [SUM_W-1:0] total_re;
+    logic signed [SUM_W-1:0] total_im;
+    total_re = '0;
+    total_im = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      total_re += SUM_W'(prod_re[c]);
+      total_im += SUM_W'(prod_im[c]);
+    end
+    sum_re <= total_re;
+    sum_im <= total_im;
+    sum_row <= row_pipe[CMULT_LATENCY-1];
+    sum_shift <= shift_pipe[CMULT_LATENCY-1];
+    sum_angle <= angle_pipe[CMULT_LATENCY-1];
+  end
+
+  function automatic logic signed [Z_W-1:0] shift_soft(input logic signed [SUM_W-1:0] value,
+                                                       input logic [5:0] shift);
+    logic signed [SUM_W:0] rounded;
+    logic signed [SUM_W:0] limit;
+    rounded = (shift == 0) ? (SUM_W + 1)'(value) :
+        ((SUM_W + 1)'(value) + ((SUM_W + 1)'(1) <<< (shift - 1))) >>> shift;
+    limit = (SUM_W + 1)'((1 << (Z_W - 1)) - 1);
+    if (rounded > limit) return Z_W'(limit);
+    if (rounded < -limit - 1) return Z_W'(-limit - 1);
+    return Z_W'(rounded);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    z_re <= shift_soft(sum_re, sum_shift);
+    z_im <= shift_soft(sum_im, sum_shift);
+    z_row <= sum_row;
+    z_angle <= sum_angle;
+  end
+
+  // Common phase and SCO ramp removed
+  logic rot_vector;
+  logic [PHASE_W-1:0] rot_phase;
+  logic fifo_in_ready;
+  logic fifo_full;
+  logic fifo_empty;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic rot_valid;
+  logic signed [Z_W:0] rot_x;
+  logic signed [Z_W:0] rot_y;
+  payload_t rot_row;
+
+  dvr_cordic #(
+      .DATA_W(Z_W),
+      .USER_W($bits(payload_t))
+  ) u_rotate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(z_valid),
+      .in_vector(1'b0),
+      .in_x(z_re),
+      .in_y(z_im),
+      .in_phase(-z_angle),
+      .in_user(z_row),
+      .out_valid(rot_valid),
+      .out_vector(rot_vector),
+      .out_x(rot_x),
+      .out_y(rot_y),
+      .out_phase(rot_phase),
+      .out_user(rot_row)
+  );
+
+  // Ordered cancellation and slicing. This stage closes the loop from one
+  // stream's decision to the next row, so it must stay a single cycle.
+  logic signed [DECISION_W-1:0] decision_re[NUM_STREAMS];
+  logic signed [DECISION_W-1:0] decision_im[NUM_STREAMS];
+  logic signed [WIDE_W-1:0] cancelled_re;
+  logic signed [WIDE_W-1:0] cancelled_im;
+  logic signed [DECISION_W-1:0] new_re;
+  logic signed [DECISION_W-1:0] new_im;
+
+  always_comb begin
+    logic signed [WIDE_W+2:0] known_re;
+    logic signed [WIDE_W+2:0] known_im;
+    known_re = (WIDE_W + 3)'(1) <<< (PRIME_FRAC - SOFT_FRAC - 1);
+    known_im = known_re;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      known_re += (WIDE_W + 3)'(rot_row.cancel[s].re) * (WIDE_W + 3)'(decision_re[s]) -
+          (WIDE_W + 3)'(rot_row.cancel[s].im) * (WIDE_W + 3)'(decision_im[s]);
+      known_im += (WIDE_W + 3)'(rot_row.cancel[s].re) * (WIDE_W + 3)'(decision_im[s]) +
+          (WIDE_W + 3)'(rot_row.cancel[s].im) * (WIDE_W + 3)'(decision_re[s]);
+    end
+    cancelled_re = WIDE_W'(rot_x) - WIDE_W'(known_re >>> (PRIME_FRAC - SOFT_FRAC));
+    cancelled_im = WIDE_W'(rot_y) - WIDE_W'(known_im >>> (PRIME_FRAC - SOFT_FRAC));
+    new_re = slice(cancelled_re, rot_row.modulation);
+    new_im = rot_row.modulation == MOD_BPSK ? '0 : slice(cancelled_im, rot_row.modulation);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        decision_re[s] <= '0;
+        decision_im[s] <= '0;
+      end
+    end else if (rot_valid) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (STREAM_W'(s) == rot_row.stream) begin
+          decision_re[s] <= new_re;
+          decision_im[s] <= new_im;
+        end else if (rot_row.step == '0) begin
+          decision_re[s] <= '0;
+          decision_im[s] <= '0;
+        end
+      end
+    end
+  end
+
+  function automatic logic signed [SOFT_W-1:0] saturate_soft(input logic signed [WIDE_W-1:0] value);
+    if (value > WIDE_W'((1 << (SOFT_W - 1)) - 1)) return SOFT_W'((1 << (SOFT_W - 1)) - 1);
+    if (value < -WIDE_W'(1 << (SOFT_W - 1))) return SOFT_W'(-(1 << (SOFT_W - 1)));
+    return SOFT_W'(value);
+  endfunction
+
+  // Output FIFO
+  logic out_push;
+  out_t out_entry;
+  out_t out_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) out_push <= 1'b0;
+    else out_push <= rot_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    out_entry.data.re <= saturate_soft(cancelled_re);
+    out_entry.data.im <= saturate_soft(cancelled_im);
+    out_entry.sinr <= rot_row.sinr;
+    out_entry.stream <= rot_row.stream;
+    out_entry.subcarrier <= rot_row.subcarrier;
+    out_entry.modulation <= rot_row.modulation;
+    out_entry.last <= rot_row.last && rot_row.step == rot_row.nss_m1;
+    out_entry.tag <= rot_row.tag;
+  end
+
+  dvr_fifo #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(out_push),
+      .in_ready(fifo_in_ready),
+      .in_data(out_entry),
+      .out_valid(soft_out.valid),
+      .out_ready(soft_out.ready),
+      .out_data(out_head),
+      .full(fifo_full),
+      .empty(fifo_empty),
+      .count(fifo_count)
+  );
+
+  assign pop = soft_out.valid && soft_out.ready;
+  assign soft_out.data = out_head.data;
+  assign soft_out.sinr = out_head.sinr;
+  assign soft_out.stream = out_head.stream;
+  assign soft_out.subcarrier = out_head.subcarrier;
+  assign soft_out.modulation = out_head.modulation;
+  assign soft_out.last = out_head.last;
+  assign soft_out.tag = out_head.tag;
+
+  // Mean SINR per stream over the symbol's 48 subcarriers
+  logic [MEAN_W-1:0] sinr_sum[NUM_STREAMS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sinr_mean_valid <= 1'b0;
+      for (int s = 0; s < NUM_STREAMS; s++) sinr_sum[s] <= '0;
+    end else begin
+      sinr_mean_valid <= 1'b0;
+      if (rot_valid) begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          if (STREAM_W'(s) == rot_row.stream) sinr_sum[s] <= sinr_sum[s] + MEAN_W'(rot_row.sinr);
+        end
+        if (rot_row.last && rot_row.step == rot_row.nss_m1) begin
+          sinr_mean_valid <= 1'b1;
+          for (int s = 0; s < NUM_STREAMS; s++) sinr_sum[s] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rot_valid && rot_row.last && rot_row.step == rot_row.nss_m1) begin
+      sinr_mean_tag <= rot_row.tag;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        logic [MEAN_W-1:0] total;
+        total = sinr_sum[s] + ((STREAM_W'(s) == rot_row.stream) ? MEAN_W'(rot_row.sinr) : '0);
+        sinr_mean[s] <= SINR_W'((64'(total) * MEAN_SCALE + (1 << (MEAN_SHIFT - 1))) >> MEAN_SHIFT);
+      end
+    end
+  end
+
+endmodule

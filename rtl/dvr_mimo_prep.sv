@@ -1,0 +1,242 @@
+// Detector preparation for one data subcarrier every 2 x N_ss cycles. In
+// basic mode we run a sorted modified Gram-Schmidt QR on [H; sigma I], one
+// pipeline stage per QR step, weakest column first. In beamformed mode the
+// same stages order the streams by power and project without updating, which
+// gives D^-2 M^H and the terms of M^H M. A row stage turns every step into a
+// coefficient row of the store.
+module dvr_mimo_prep
+  import dvr_pkg::*;
+  import dvr_mimo_prep_pkg::*;
+#(
+    parameter int NUM_CHAINS  = MAX_CHAINS,
+    parameter int NUM_STREAMS = MAX_STREAMS
+) (
+    input logic            clk,
+    input logic            rst_n,
+          dvr_chmat_if.dst chmat,
+          dvr_coef_if.prep coef
+);
+
+  localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
+  localparam int PACE_W = $clog2(2 * MAX_STREAMS);
+  localparam int FIFO_DEPTH = 8;
+
+  typedef chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] matrix_t;
+
+  typedef struct packed {
+    matrix_t h;
+    side_t   side;
+  } input_t;
+
+  // Input pacing, pilots are taken and dropped
+  logic [PACE_W-1:0] pace;
+  logic take;
+  input_t in_entry;
+
+  assign chmat.ready = rst_n && pace == '0;
+  assign take = chmat.valid && chmat.ready && !chmat.pilot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pace <= '0;
+    else if (take) pace <= PACE_W'(2 * (int'(chmat.nss_m1) + 1) - 1);
+    else if (pace != '0) pace <= pace - 1'b1;
+  end
+
+  always_comb begin
+    in_entry.h = chmat.data;
+    in_entry.side.subcarrier = chmat.subcarrier;
+    in_entry.side.tag = chmat.tag;
+    in_entry.side.last = chmat.last;
+    in_entry.side.nss_m1 = chmat.nss_m1;
+    in_entry.side.beamformed = chmat.beamformed;
+    in_entry.side.noise_var = chmat.noise_var;
+  end
+
+  // Sigma from the noise variance, matrix waits in a FIFO meanwhile
+  logic sigma_valid;
+  logic [MANT_W-1:0] sigma_mant;
+  logic signed [EXPO_W-1:0] sigma_exp;
+  logic sigma_zero;
+  input_t fifo_out;
+  /* verilator lint_off UNUSEDSIGNAL */  // the pacing keeps the FIFO from filling
+  logic [0:0] sigma_user;
+  logic fifo_in_ready;
+  logic fifo_out_valid;
+  logic fifo_full;
+  logic fifo_empty;
+  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dvr_rsqrt #(
+      .IN_W(NOISE_W),
+      .IN_FRAC(0),
+      .MANT_W(MANT_W),
+      .EXPONENT_W(EXPO_W),
+      .USER_W(1)
+  ) u_sigma (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(take),
+      .in_data(chmat.noise_var),
+      .in_user(1'b0),
+      .out_valid(sigma_valid),
+      .out_mant(sigma_mant),
+      .out_exp(sigma_exp),
+      .out_zero(sigma_zero),
+      .out_user(sigma_user)
+  );
+
+  dvr_fifo #(
+      .WIDTH($bits(input_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(take),
+      .in_ready(fifo_in_ready),
+      .in_data(in_entry),
+      .out_valid(fifo_out_valid),
+      .out_ready(sigma_valid),
+      .out_data(fifo_out),
+      .full(fifo_full),
+      .empty(fifo_empty),
+      .count(fifo_count)
+  );
+
+  // Column serializer
+  logic ser_busy;
+  logic [STREAM_W-1:0] ser_pos;
+  matrix_t ser_h;
+  side_t ser_side;
+  logic [NOISE_W+MANT_W-1:0] sigma_prod;
+  logic signed [EXPO_W-1:0] ser_sigma_exp;
+  logic signed [ENTRY_W-1:0] sigma;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ser_busy <= 1'b0;
+      ser_pos  <= '0;
+    end else if (sigma_valid) begin
+      ser_busy <= 1'b1;
+      ser_pos  <= '0;
+    end else if (ser_busy) begin
+      ser_pos <= ser_pos + 1'b1;
+      if (ser_pos == ser_side.nss_m1) ser_busy <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sigma_valid) begin
+      ser_h <= fifo_out.h;
+      ser_side <= fifo_out.side;
+      sigma_prod <= sigma_zero ? '0 : fifo_out.side.noise_var * sigma_mant;
+      ser_sigma_exp <= sigma_exp;
+    end
+  end
+
+  assign sigma = ENTRY_W'(saturate(
+      shift_round(
+          64'(sigma_prod), MANT_W - 1 - ENTRY_FRAC - NOISE_SHIFT / 2 - int'(ser_sigma_exp)
+      ),
+      ENTRY_W
+  ));
+
+  // Column words, then their norms
+  logic col_valid;
+  prep_word_t col_word;
+  logic sq_valid;
+  prep_word_t sq_word;
+  logic [NORM_W-1:0] square[NUM_ROWS];
+  logic first_valid;
+  prep_word_t first_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_valid <= 1'b0;
+      sq_valid <= 1'b0;
+      first_valid <= 1'b0;
+    end else begin
+      col_valid <= ser_busy;
+      sq_valid <= col_valid;
+      first_valid <= sq_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    col_word <= '0;
+    col_word.side <= ser_side;
+    col_word.first <= ser_pos == '0;
+    col_word.final_word <= ser_pos == ser_side.nss_m1;
+    col_word.stream <= ser_pos;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      col_word.entry[c].re <= ENTRY_W'(ser_h[ser_pos][c].re) <<< ENTRY_FRAC;
+      col_word.entry[c].im <= ENTRY_W'(ser_h[ser_pos][c].im) <<< ENTRY_FRAC;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (!ser_side.beamformed && STREAM_W'(s) == ser_pos) col_word.entry[MAX_CHAINS+s].re <= sigma;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sq_word <= col_word;
+    for (int k = 0; k < NUM_ROWS; k++) begin
+      square[k] <= NORM_W'(col_word.entry[k].re) * NORM_W'(col_word.entry[k].re) +
+          NORM_W'(col_word.entry[k].im) * NORM_W'(col_word.entry[k].im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [NORM_W-1:0] total;
+    total = '0;
+    for (int k = 0; k < NUM_ROWS; k++) total += square[k];
+    first_word <= sq_word;
+    first_word.norm <= total;
+  end
+
+  // QR steps
+  logic step_valid[NUM_STREAMS+1];
+  prep_word_t step_word[NUM_STREAMS+1];
+
+  assign step_valid[0] = first_valid;
+  assign step_word[0]  = first_word;
+
+  for (genvar i = 0; i < NUM_STREAMS; i++) begin : g_step
+    dvr_mimo_prep_step #(
+        .STEP(i)
+    ) u_step (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(step_valid[i]),
+        .in_word(step_word[i]),
+        .out_valid(step_valid[i+1]),
+        .out_word(step_word[i+1])
+    );
+  end
+
+  // Coefficient rows
+  logic [SHIFT_W-1:0] wr_shift;
+
+  dvr_mimo_prep_row #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS),
+      .ROW_ADDR_W (ROW_ADDR_W)
+  ) u_row (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(step_valid[NUM_STREAMS]),
+      .in_word(step_word[NUM_STREAMS]),
+      .wr_valid(coef.wr_valid),
+      .wr_addr(coef.wr_addr),
+      .wr_stream(coef.wr_row.stream),
+      .wr_filter(coef.wr_row.filter),
+      .wr_cancel(coef.wr_row.cancel),
+      .wr_sinr(coef.wr_row.sinr),
+      .wr_shift(wr_shift),
+      .wr_done(coef.wr_done),
+      .wr_tag(coef.wr_tag)
+  );
+
+  assign coef.wr_row.shift = wr_shift;
+
+endmodule

@@ -1,0 +1,436 @@
+// One step of the sorted QR, or of the beamformed ordering, for a stream of
+// subcarriers. The words of a subcarrier are written to a slot memory while
+// we pick the pivot column, and once 1/sqrt of its norm is known the other
+// words are read back one per cycle. Each column is projected on the pivot
+// and, in basic mode, has the projection removed. The finished step leaves
+// as a row word behind the forwarded words.
+module dvr_mimo_prep_step
+  import dvr_pkg::*;
+  import dvr_mimo_prep_pkg::*;
+#(
+    parameter int STEP = 0
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       in_valid,
+    input  prep_word_t in_word,
+    output logic       out_valid,
+    output prep_word_t out_word
+);
+
+  localparam int ADDR_W = SLOT_W + WORD_IDX_W;
+  localparam int DEPTH = SLOTS * WORDS_PER_SLOT;
+  localparam int LAST = 6;
+  localparam int PROD_W = ENTRY_W + MANT_W + 1;
+  localparam int DOT_W = ENTRY_W + MANT_W + 1;
+
+  typedef struct packed {
+    side_t                   side;
+    logic                    active;
+    logic [SLOT_W-1:0]       slot;
+    logic [WORD_IDX_W-1:0]   pivot;
+    logic [WORD_COUNT_W-1:0] words;
+    logic [STREAM_W-1:0]     stream;
+    logic [NORM_W-1:0]       norm;
+    entry_t [NUM_ROWS-1:0]   entry;
+  } job_t;
+
+  typedef struct packed {
+    logic valid;
+    logic token;
+    logic dot;
+    logic update;
+  } ctx_t;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  // Write side and pivot search
+  logic [SLOT_W-1:0] wr_slot;
+  logic [WORD_IDX_W-1:0] wr_next;
+  logic [SLOT_W-1:0] cur_slot;
+  logic [WORD_IDX_W-1:0] cur_index;
+  logic cand_found;
+  logic [WORD_IDX_W-1:0] cand_index;
+  logic [NORM_W-1:0] cand_norm;
+  logic [STREAM_W-1:0] cand_stream;
+  entry_t [NUM_ROWS-1:0] cand_entry;
+  logic eligible;
+  logic take;
+  logic win_found;
+  job_t job_in;
+
+  assign cur_slot  = in_word.first ? wr_slot + 1'b1 : wr_slot;
+  assign cur_index = in_word.first ? '0 : wr_next;
+  assign eligible  = !in_word.is_row && !(in_word.side.beamformed && in_word.picked);
+
+  always_comb begin
+    take = 1'b0;
+    if (eligible) begin
+      if (in_word.first || !cand_found) take = 1'b1;
+      else if (in_word.side.beamformed) take = in_word.norm > cand_norm;
+      else take = in_word.norm < cand_norm;
+    end
+  end
+
+  assign win_found = take || (cand_found && !in_word.first);
+
+  always_comb begin
+    job_in.side   = in_word.side;
+    job_in.active = win_found && (STEP <= int'(in_word.side.nss_m1));
+    job_in.slot   = cur_slot;
+    job_in.words  = WORD_COUNT_W'(cur_index) + 1'b1;
+    job_in.pivot  = take ? cur_index : cand_index;
+    job_in.stream = take ? in_word.stream : cand_stream;
+    job_in.norm   = take ? in_word.norm : cand_norm;
+    job_in.entry  = take ? in_word.entry : cand_entry;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_slot <= '0;
+      wr_next <= '0;
+      cand_found <= 1'b0;
+    end else if (in_valid) begin
+      wr_slot <= cur_slot;
+      wr_next <= cur_index + 1'b1;
+      cand_found <= win_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && take) begin
+      cand_index  <= cur_index;
+      cand_norm   <= in_word.norm;
+      cand_stream <= in_word.stream;
+      cand_entry  <= in_word.entry;
+    end
+  end
+
+  // 1/sqrt of the pivot norm
+  logic inv_valid;
+  logic [MANT_W-1:0] inv_mant;
+  logic signed [EXPO_W-1:0] inv_exp;
+  logic inv_zero;
+  job_t job_out;
+
+  dvr_rsqrt #(
+      .IN_W(NORM_W),
+      .IN_FRAC(NORM_FRAC),
+      .MANT_W(MANT_W),
+      .EXPONENT_W(EXPO_W),
+      .USER_W($bits(job_t))
+  ) u_rsqrt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid && in_word.final_word),
+      .in_data(job_in.norm),
+      .in_user(job_in),
+      .out_valid(inv_valid),
+      .out_mant(inv_mant),
+      .out_exp(inv_exp),
+      .out_zero(inv_zero),
+      .out_user(job_out)
+  );
+
+  // Pivot column scaled to unit norm. q is held for one job only and is
+  // overwritten two cycles after the next job starts. The basic-mode update of
+  // the last column still gets the right q, because a stage reads at most
+  // N_ss - 1 columns there, and beamformed mode uses q only for the projection.
+  typedef struct packed {
+    side_t                 side;
+    logic                  active;
+    logic [SLOT_W-1:0]     slot;
+    logic [WORD_IDX_W-1:0] pivot;
+    logic [STREAM_W-1:0]   stream;
+    logic [NORM_W-1:0]     norm;
+  } held_t;
+
+  held_t job;
+  logic [MANT_W-1:0] job_inv_mant;
+  logic signed [EXPO_W-1:0] job_inv_exp;
+  logic q_valid;
+  prod_t [NUM_ROWS-1:0] q_prod_re;
+  prod_t [NUM_ROWS-1:0] q_prod_im;
+  logic signed [EXPO_W-1:0] q_exp;
+  chan_t [NUM_ROWS-1:0] q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) q_valid <= 1'b0;
+    else q_valid <= inv_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (inv_valid) begin
+      job.side <= job_out.side;
+      job.active <= job_out.active;
+      job.slot <= job_out.slot;
+      job.pivot <= job_out.pivot;
+      job.stream <= job_out.stream;
+      job.norm <= job_out.norm;
+      job_inv_mant <= inv_zero ? '0 : inv_mant;
+      job_inv_exp <= inv_exp;
+      q_exp <= inv_exp;
+      for (int k = 0; k < NUM_ROWS; k++) begin
+        q_prod_re[k] <= job_out.entry[k].re * $signed({1'b0, inv_zero ? MANT_W'(0) : inv_mant});
+        q_prod_im[k] <= job_out.entry[k].im * $signed({1'b0, inv_zero ? MANT_W'(0) : inv_mant});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (q_valid) begin
+      for (int k = 0; k < NUM_ROWS; k++) begin
+        q[k].re <= CH_W'(saturate(shift_round(64'(q_prod_re[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
+        q[k].im <= CH_W'(saturate(shift_round(64'(q_prod_im[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
+      end
+    end
+  end
+
+  // Read sequence: the other words, then the row token
+  logic seq_busy;
+  logic [WORD_COUNT_W-1:0] seq_pos;
+  logic [WORD_COUNT_W-1:0] seq_end;
+  logic seq_basic;
+  logic seq_skip_pivot;
+  logic seq_first;
+  logic [WORD_IDX_W-1:0] seq_word;
+  logic seq_token;
+  logic seq_is_pivot;
+  logic rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+  prep_word_t rd_data;
+
+  // Basic mode mirrors the column swap of the reference QR, so the first
+  // column takes the place the pivot leaves.
+  always_comb begin
+    seq_token = seq_pos == seq_end;
+    seq_word  = seq_pos[WORD_IDX_W-1:0];
+    if (seq_basic && !seq_token && seq_word == job.pivot) seq_word = '0;
+    seq_is_pivot = job.active && seq_word == job.pivot;
+    rd_en = seq_busy && !seq_token;
+    rd_addr = {job.slot, seq_word};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_busy <= 1'b0;
+      seq_pos <= '0;
+      seq_end <= '0;
+      seq_basic <= 1'b0;
+      seq_skip_pivot <= 1'b0;
+      seq_first <= 1'b0;
+    end else if (inv_valid) begin
+      seq_busy <= 1'b1;
+      seq_basic <= job_out.active && !job_out.side.beamformed;
+      seq_skip_pivot <= job_out.active && job_out.side.beamformed &&
+          STEP == int'(job_out.side.nss_m1);
+      seq_pos <= ((job_out.active && !job_out.side.beamformed) ||
+                  (job_out.active && STEP == int'(job_out.side.nss_m1) && job_out.pivot == '0)) ?
+          WORD_COUNT_W'(1) : '0;
+      seq_end <= job_out.words;
+      seq_first <= 1'b1;
+    end else if (seq_busy) begin
+      seq_first <= 1'b0;
+      seq_pos   <= seq_pos + 1'b1;
+      if (seq_token) seq_busy <= 1'b0;
+      else if (seq_skip_pivot && seq_pos + 1'b1 == WORD_COUNT_W'(job.pivot))
+        seq_pos <= seq_pos + WORD_COUNT_W'(2);
+    end
+  end
+
+  dvr_ram_2p #(
+      .WIDTH  ($bits(prep_word_t)),
+      .DEPTH  (DEPTH),
+      .OUT_REG(1'b0)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_en(in_valid),
+      .wr_addr({cur_slot, cur_index}),
+      .wr_data(in_word),
+      .rd_en(rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // Read flags, lined up with the read data
+  logic rd_valid;
+  logic rd_token;
+  logic rd_first;
+  logic rd_pivot;
+  logic rd_bubble;
+  logic rd_final;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rd_valid <= 1'b0;
+    else rd_valid <= seq_busy;
+  end
+
+  always_ff @(posedge clk) begin
+    rd_token  <= seq_token;
+    rd_first  <= seq_first;
+    rd_pivot  <= seq_is_pivot;
+    rd_bubble <= seq_token && !job.active;
+    rd_final  <= job.active ? seq_token : (seq_pos + 1'b1 == seq_end);
+  end
+
+  // Pipeline X0 to X6
+  prep_word_t x_word[LAST+1];
+  ctx_t x_ctx[LAST+1];
+  prep_word_t token_word;
+  logic signed [DOT_W+2:0] dot_re[NUM_ROWS];
+  logic signed [DOT_W+2:0] dot_im[NUM_ROWS];
+  entry_t r2_r;
+  entry_t r3_r;
+  logic [NORM_W-1:0] r3_square;
+  prod_t upd_re[NUM_ROWS];
+  prod_t upd_im[NUM_ROWS];
+  logic [NORM_W-1:0] square[NUM_ROWS];
+
+  always_comb begin
+    token_word = '0;
+    token_word.side = job.side;
+    token_word.is_row = 1'b1;
+    token_word.stream = job.stream;
+    token_word.qr_index = STREAM_W'(STEP);
+    token_word.norm = job.norm;
+    token_word.inv_mant = job_inv_mant;
+    token_word.inv_exp = job_inv_exp;
+    for (int c = 0; c < MAX_CHAINS; c++) token_word.q_top[c] = q[c];
+  end
+
+  // Valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s <= LAST; s++) x_ctx[s].valid <= 1'b0;
+    end else begin
+      x_ctx[0].valid <= rd_valid && !rd_bubble;
+      for (int s = 1; s <= LAST; s++) x_ctx[s].valid <= x_ctx[s-1].valid;
+    end
+  end
+
+  // X0, read data registered
+  always_ff @(posedge clk) begin
+    x_word[0] <= rd_token ? token_word : rd_data;
+    x_word[0].first <= rd_first;
+    x_word[0].final_word <= rd_final;
+    if (!rd_token && rd_pivot) x_word[0].picked <= 1'b1;
+    x_ctx[0].token <= rd_token;
+    x_ctx[0].dot <= !rd_token && job.active && !rd_data.is_row && !rd_pivot;
+    x_ctx[0].update <= !rd_token && job.active && !rd_data.is_row && !job.side.beamformed;
+  end
+
+  // X1, products with the pivot
+  always_ff @(posedge clk) begin
+    x_word[1] <= x_word[0];
+    {x_ctx[1].token, x_ctx[1].dot, x_ctx[1].update} <= {
+      x_ctx[0].token, x_ctx[0].dot, x_ctx[0].update
+    };
+    for (int k = 0; k < NUM_ROWS; k++) begin
+      dot_re[k] <= q[k].re * x_word[0].entry[k].re + q[k].im * x_word[0].entry[k].im;
+      dot_im[k] <= q[k].re * x_word[0].entry[k].im - q[k].im * x_word[0].entry[k].re;
+    end
+  end
+
+  // X2, projection r = q^H a
+  always_ff @(posedge clk) begin
+    logic signed [63:0] sum_re;
+    logic signed [63:0] sum_im;
+    sum_re = '0;
+    sum_im = '0;
+    for (int k = 0; k < NUM_ROWS; k++) begin
+      sum_re += 64'(dot_re[k]);
+      sum_im += 64'(dot_im[k]);
+    end
+    x_word[2] <= x_word[1];
+    {x_ctx[2].token, x_ctx[2].dot, x_ctx[2].update} <= {
+      x_ctx[1].token, x_ctx[1].dot, x_ctx[1].update
+    };
+    r2_r.re <= ENTRY_W'(saturate(shift_round(sum_re, CH_W - 1), ENTRY_W));
+    r2_r.im <= ENTRY_W'(saturate(shift_round(sum_im, CH_W - 1), ENTRY_W));
+  end
+
+  // X3, r q for the update and |r|^2 for the residual
+  always_ff @(posedge clk) begin
+    x_word[3] <= x_word[2];
+    {x_ctx[3].token, x_ctx[3].dot, x_ctx[3].update} <= {
+      x_ctx[2].token, x_ctx[2].dot, x_ctx[2].update
+    };
+    r3_r <= r2_r;
+    r3_square <= NORM_W'(r2_r.re) * NORM_W'(r2_r.re) + NORM_W'(r2_r.im) * NORM_W'(r2_r.im);
+    for (int k = 0; k < NUM_ROWS; k++) begin
+      upd_re[k] <= r2_r.re * q[k].re - r2_r.im * q[k].im;
+      upd_im[k] <= r2_r.re * q[k].im + r2_r.im * q[k].re;
+    end
+  end
+
+  // X4, column update and the row accumulator
+  entry_t [MAX_STREAMS-1:0] acc_cancel;
+  logic [MAX_STREAMS-1:0] acc_valid;
+  logic [NORM_W-1:0] acc_resid;
+
+  always_ff @(posedge clk) begin
+    x_word[4] <= x_word[3];
+    {x_ctx[4].token, x_ctx[4].dot, x_ctx[4].update} <= {
+      x_ctx[3].token, x_ctx[3].dot, x_ctx[3].update
+    };
+    if (x_ctx[3].update) begin
+      for (int k = 0; k < NUM_ROWS; k++) begin
+        x_word[4].entry[k].re <= ENTRY_W'(saturate(
+            64'(x_word[3].entry[k].re) - shift_round(64'(upd_re[k]), CH_W - 1), ENTRY_W
+        ));
+        x_word[4].entry[k].im <= ENTRY_W'(saturate(
+            64'(x_word[3].entry[k].im) - shift_round(64'(upd_im[k]), CH_W - 1), ENTRY_W
+        ));
+      end
+    end
+    if (x_ctx[3].token) begin
+      x_word[4].cancel <= acc_cancel;
+      x_word[4].cancel_valid <= acc_valid;
+      x_word[4].resid <= acc_resid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (x_ctx[3].valid && x_ctx[3].token)) begin
+      acc_cancel <= '0;
+      acc_valid  <= '0;
+      acc_resid  <= '0;
+    end else if (x_ctx[3].valid && x_ctx[3].dot) begin
+      if (!x_word[3].side.beamformed || x_word[3].picked) begin
+        acc_cancel[x_word[3].stream] <= r3_r;
+        acc_valid[x_word[3].stream]  <= 1'b1;
+      end else begin
+        acc_resid <= acc_resid + r3_square;
+      end
+    end
+  end
+
+  // X5, squares of the updated entries
+  always_ff @(posedge clk) begin
+    x_word[5] <= x_word[4];
+    {x_ctx[5].token, x_ctx[5].dot, x_ctx[5].update} <= {
+      x_ctx[4].token, x_ctx[4].dot, x_ctx[4].update
+    };
+    for (int k = 0; k < NUM_ROWS; k++) begin
+      square[k] <= NORM_W'(x_word[4].entry[k].re) * NORM_W'(x_word[4].entry[k].re) +
+          NORM_W'(x_word[4].entry[k].im) * NORM_W'(x_word[4].entry[k].im);
+    end
+  end
+
+  // X6, new norm
+  always_ff @(posedge clk) begin
+    logic [NORM_W-1:0] total;
+    total = '0;
+    for (int k = 0; k < NUM_ROWS; k++) total += square[k];
+    x_word[6] <= x_word[5];
+    {x_ctx[6].token, x_ctx[6].dot, x_ctx[6].update} <= {
+      x_ctx[5].token, x_ctx[5].dot, x_ctx[5].update
+    };
+    if (x_ctx[5].update) x_word[6].norm <= total;
+  end
+
+  assign out_valid = x_ctx[LAST].valid;
+  assign out_word  = x_word[LAST];
+
+endmodule
