@@ -61,6 +61,9 @@ def run(cmd, cwd, log, timeout):
         except subprocess.TimeoutExpired:
             out.write(f"TIMEOUT after {timeout} s\n")
             return False
+        except OSError as error:
+            out.write(f"could not start: {error}\n")
+            return False
     return proc.returncode == 0
 
 
