@@ -23,17 +23,19 @@ UNIT_TESTS = {
     "dvr_cmult": "common_cmult.mixed",
     "dvr_coef_store": "mimo.large_stall",
     "dvr_cordic": "common_cordic",
-    "dvr_deint": "deint.stalls",
-    "dvr_demap": "demap.stalls",
+    "dvr_deint": "deint.stream deint.stalls deint.resets",
+    "dvr_demap": "demap.stalls demap.reset",
     "dvr_fdbuf": "fdbuf.traffic_large",
-    "dvr_fe": "fe.rate_large",
-    "dvr_fft": "fft.random",
-    "dvr_fft_win": "fft_win.streams_large",
+    "dvr_fe": ("fe.rate_large fe.dc_large fe.sat_large fe.rot_large fe.decim_large fe.strobe_large "
+               "fe.slip_large fe.restart_large"),
+    "dvr_fft": "fft.random fft.saturate fft.exponent fft.backpressure",
+    "dvr_fft_win": ("fft_win.streams_large fft_win.header_large fft_win.slip_large fft_win.level_large "
+                    "fft_win.overrun_large fft_win.flush_large fft_win.backpressure_large"),
     "dvr_fifo": "common_fifo.flops_d5 common_fifo.ram_d3",
-    "dvr_hdr": "hdr.large",
+    "dvr_hdr": "hdr.large hdr.reset",
     "dvr_mimo_det": "mimo.large_stall",
     "dvr_mimo_prep": "mimo.large_stall",
-    "dvr_payload": "payload.large",
+    "dvr_payload": "payload.large payload.fast",
     "dvr_ram_1p": "common_ram.w24_d256_outreg common_ram.w5_d6",
     "dvr_ram_2p": "common_ram.w24_d256_outreg common_ram.w5_d6",
     "dvr_recip": "common_recip.q16_8",
@@ -41,7 +43,7 @@ UNIT_TESTS = {
     "dvr_rsqrt": "common_recip.q16_8",
     "dvr_sync": "sync.mp10",
     "dvr_track": "track.large_4ss_phase",
-    "dvr_viterbi": "viterbi.backpressure",
+    "dvr_viterbi": "viterbi.backpressure viterbi.rate34 viterbi.short_blocks viterbi.resets",
 }
 
 CONTROL_WORDS = re.compile(
