@@ -17,6 +17,8 @@ dvr_stat_if.sv
 dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
+dvr_outbuf_stream.sv
+dvr_outbuf.sv
 dvr_fft_win_level.sv
 dvr_fft_win_reader.sv
 dvr_fft_win_timer.sv
