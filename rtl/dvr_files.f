@@ -17,6 +17,10 @@ dvr_stat_if.sv
 dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
+dvr_fdbuf.sv
+dvr_track_pilots.sv
+dvr_track_measure.sv
+dvr_track.sv
 dvr_outbuf_stream.sv
 dvr_outbuf.sv
 dvr_fft_win_level.sv

@@ -1,0 +1,302 @@
+dvr_track
+=========
+
+``dvr_track`` is the pilot tracker. Every header and data symbol that completes in the FD
+buffer is measured on its four pilots, and a second-order loop turns the measurement into a
+common phase and an SCO ramp for the detector, a residual frequency for the NCO and, when the
+window has drifted by more than half a sample, a slip request for the window unit.
+
+The tracker keeps a small queue of completed symbols and works on one at a time. For the
+symbol at the head it reads the pilot bins 43, 57, 7 and 21 (k = -21, -7, 7, 21) on all
+chains, correlates each bin with the expected pilot of its chain and sums over chains. The
+four sums go through the one CORDIC of the unit, which gives an angle and a magnitude per
+pilot. We subtract the predicted phase and ramp from the angles and fit a common phase and a
+slope, with the pilot magnitudes as weights. The loop then updates its phase, frequency,
+drift and rate. A symbol takes at most 59 cycles from its last bin to the detector output,
+against a symbol period of at least 216 cycles, so one symbol in work is enough.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``NUM_CHAINS``, ``NUM_STREAMS``
+     - param
+     - Chains and streams of the build
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset
+   * - ``slot_done``
+     - in
+     - ``dvr_event_if.dst``: the FD buffer's completion events, ``{slot, tag, kind, index,
+       slips, exponent}`` in bits 30 to 0
+   * - ``fd_rd``
+     - out
+     - ``dvr_fdrd_if.reader``: pilot reads from the FD buffer
+   * - ``pilot_chan``
+     - in
+     - ``dvr_chmat_if.dst``: pilot channels from the channel estimator (see below)
+   * - ``pkt``
+     - in
+     - ``dvr_pkt_if.unit``: ``num_ltf`` and ``short_gi`` by tag, flushes
+   * - ``nco_clear``
+     - in
+     - Pulse at packet start (the NCO reset), forces ``nco_correction`` to 0
+   * - ``corr_valid``, ``corr_tag``, ``corr_kind``, ``corr_index``
+     - out
+     - One-cycle strobe per tracked symbol and the symbol it belongs to
+   * - ``corr_phase``
+     - out
+     - Common phase, 2^16 per turn
+   * - ``corr_ramp``
+     - out
+     - Signed phase step per subcarrier index, 2^16 per turn
+   * - ``slip_request``
+     - out
+     - ``dvr_event_if.src``: one-cycle request with the tag, ``data[0]`` 1 to insert a sample
+       and 0 to drop one
+   * - ``nco_correction``
+     - out
+     - Signed loop frequency in units of fs / 2^24, to be added to the acquisition frequency
+   * - ``figure_valid``, ``figure_tag``
+     - out
+     - Record figures after every tracked symbol, the last one of a packet is final
+   * - ``figure_cfo``
+     - out
+     - Tracked part of the CFO, fs / 2^24, the same value as ``nco_correction``
+   * - ``figure_sco``
+     - out
+     - Tracked clock offset in units of 2^-24, saturated to 16 bits
+   * - ``figure_slips``
+     - out
+     - Record SLIPS: +1 per insert and -1 per drop carried by the symbol's tag
+
+The detector removes ``corr_phase + corr_ramp x k`` from subcarrier k. Because the tracker
+finishes a symbol while the detector still works on the one before, the strobe is one cycle
+long and the integration must hold the values per symbol (a two-entry FIFO is enough).
+
+Pilot channels
+--------------
+
+The channel estimator sends a pilot set per estimate on ``pilot_chan`` with ``pilot`` high,
+four transfers per set in any order, ``subcarrier`` holding the pilot index p (0 to 3 for
+k = -21, -7, 7, 21) and ``data[s][c]`` the channel of stream s on chain c. ``ready`` is always
+high, so the same transfers can go to the prep unit. The first set of a tag is taken as the
+legacy estimate, of which only stream 0 is used, and the second as the MIMO estimate, whose
+``nss_m1`` gives the number of streams. Header symbols wait for the legacy set and data
+symbols for the MIMO set. The T1 slot of a tag and a flush of the tag clear both sets.
+
+Measurement
+-----------
+
+For pilot p of symbol n (n = 0 and 1 on the header, 2 onwards on data) the expected value on
+chain c is ``E = sum_s H[c][s][p] x c_n x P[s][(p + n) mod 4]``, which is a signed sum of the
+stored 16-bit channels (18 bits). ``c_n`` comes from a 127-bit table, and n mod 127 is the sum
+of the 7-bit digits of n with one conditional subtraction.
+
+.. list-table:: Datapath formats
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Quantity
+     - Format
+     - Rule
+   * - ``u_p = sum_c conj(E) x Y``
+     - 37-bit signed parts
+     - ``dvr_cmult`` with ``SHIFT`` 0, exact
+   * - CORDIC input
+     - 16-bit signed parts
+     - All four ``u_p`` are shifted right (arithmetic, truncating) by one common amount, the
+       smallest that fits the largest part into 16 bits
+   * - Angle ``a_p``, magnitude ``w_p``
+     - 16 bits each
+     - ``dvr_cordic`` in vectoring, ``ITER`` = 12, latency 16
+   * - Residual angle ``t_p``
+     - 16-bit signed, wraps
+     - ``a_p - phase_pred - round(k_p x r_pred / 1024)``
+   * - Phase error ``e``
+     - 16-bit signed
+     - ``sum w t / sum w``, rounded half up
+   * - Drift error ``d``
+     - 23-bit signed, 2^-20 samples
+     - ``1024 x sum w k (t - e) / sum w k^2``, rounded half up, limited to about 1 to 2 samples
+       by clamping the scaled quotient to 22 bits
+
+Both divisions use one ``dvr_recip``. The numerator is scaled by the reciprocal's exponent
+with 4 guard bits before the 22 x 16-bit product, so the quotient keeps 4 more bits than the
+result needs. When every pilot magnitude is 0 the errors are taken as 0.
+
+The common phase is the magnitude-weighted mean of the residual angles. The reference model
+takes the angle of the weighted vector sum instead. The two agree to the third order in the
+spread of the residual angles, which after the first symbol is a few hundredths of a radian.
+
+Loop
+----
+
+The loop runs in samples from the start of T1. Window starts are 32 for the legacy estimate
+(the mean of T1 and T2), 144 + 80i for header symbol i, 304 + 80j for training symbol j and
+288 + 80 N_LTF + GI + i (64 + GI) for data symbol i. The MIMO estimate sits at the mean of
+its training windows, 264 + 40 N_LTF.
+
+.. list-table:: Loop state
+   :header-rows: 1
+   :widths: 22 28 50
+
+   * - Register
+     - Format
+     - Meaning
+   * - ``phase``
+     - 16 bits, 2^16 per turn
+     - Common phase against the estimate in use
+   * - ``freq``
+     - 40-bit signed, 2^-40 turns per sample
+     - Residual CFO, the NCO gets ``round(freq / 2^16)``
+   * - ``drift``
+     - 32-bit signed, 2^-20 samples
+     - How late the window sits against the symbol, before slips
+   * - ``rate``
+     - 28-bit signed, 2^-36 samples per sample
+     - Clock offset, the record gets ``round(rate / 2^12)``
+   * - ``epoch``
+     - 32-bit signed, 2^-20 samples
+     - Timing of the estimate in use, 0 for the legacy one
+   * - ``requested``
+     - 8-bit signed
+     - Slip count asked for, in the sign of the tags
+
+For a symbol at window start x with tag slip count s, after a symbol at x0:
+
+#. ``drift_pred = drift + floor(rate x (x - x0) / 2^16)`` and the residual
+   ``r_pred = drift_pred + s x 2^20 - epoch``.
+#. The predicted phase is ``phase``. The NCO already removes ``freq``, so the phase does not
+   advance between symbols.
+#. ``phase += e``, ``drift = drift_pred + d``.
+#. ``freq += e x 2^21 / T`` (gain 1/8 on the phase error per sample) and
+   ``rate += d x 2^11 / T`` (gain 1/32), with T the distance to the previous symbol in
+   samples. ``1/T`` comes from a second ``dvr_recip``, and both increments are rounded half up.
+#. The detector gets ``phase`` and ``ramp = round((drift + s x 2^20 - epoch) / 2^10)``.
+
+On the first data symbol the loop switches to the MIMO estimate. It keeps ``freq``, ``drift``
+and ``rate``, predicts the phase as 0 and sets ``epoch`` to the predicted drift at the MIMO
+epoch plus the slips of the last training symbol. T of the frequency update is then measured
+from the MIMO epoch. A header symbol with index 0, or a symbol of a tag other than the loop's,
+starts a new packet with every register at 0 and both origins at 32.
+
+Slips
+-----
+
+After each update the tracker compares ``drift + requested`` with half a sample. Above +0.5
+it asks for an insert and ``requested`` goes down by one, below -0.5 it asks for a drop and
+``requested`` goes up by one. A new request waits until the tags carry the previous one
+(``requested`` equals the symbol's slip count). A slip in the opposite direction to the one
+before needs 0.75 samples, because right after a slip the residual sits near the other
+threshold and measurement noise would otherwise undo it. The ramp always uses the slip count
+of the symbol's own tag, so it stays right however late the window unit executes the slip.
+
+At +40 ppm the window drifts by 0.0032 samples per 80-sample symbol, which gives an insert
+about every 156 symbols, the first one near data symbol 150.
+
+NCO and record
+--------------
+
+``nco_correction`` follows ``freq`` while the loop owns the NCO. ``nco_clear`` sets it to 0
+until the next packet's first header symbol, so a new packet acquires with only its own
+coarse and fine estimate. A flush of the loop's tag does the same. The record's CFO is the
+acquisition frequency plus ``figure_cfo``, in fs / 2^24 as the Interface page gives it.
+``figure_slips`` counts +1 per insert, which is the record's sign, while the tags count -1
+per insert. Note that the reference model counts slips with the sign of the tags.
+
+Flush
+-----
+
+A flush of a tag marks its queued symbols dead, clears its pilot sets and, if the symbol in
+work belongs to it, stops the reads, waits for the reads already granted and drops the
+result. No slot of a flushed tag is released, because the FD buffer frees it itself.
+
+Latency and throughput
+----------------------
+
+From the cycle the last bin of a symbol is written, the tracker needs 3 cycles until its
+first read is granted, 4 reads, 2 cycles of read latency, 5 for the correlation, 4 CORDIC
+issues and 16 of CORDIC, 3 for the weights, 7 for the reciprocal and 6 for the two divisions
+and the update, about 51 cycles in all. The FD buffer arbitrates round robin among three
+readers, so each read can wait up to 2 cycles, which adds at most 8. The bench measured at
+most 54 cycles with the detector stand-in reading the buffer at the same time. One symbol is
+in work at a time, and the queue holds 8 symbols, as many as the FD buffer has slots.
+
+Verification
+------------
+
+The ``track`` bench runs the FD buffer, the tracker and its checker with stand-ins for the
+window unit, the channel estimator and the detector. ``gen.py`` builds the pilots of a packet
+from random channels, a residual CFO, an SCO and noise, feeds back the NCO setting of each
+symbol two symbols later, and runs the model's ``Tracker.update`` with the prediction and
+epoch rules above as the reference. The window stand-in executes each slip request two
+symbols after the symbol that caused it, and the bench rotates the pilots by the slips the
+design asked for.
+
+Each correction is checked against the reference within these tolerances:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Output
+     - Tolerance
+     - Reason
+   * - Phase
+     - 12 LSB
+     - CORDIC residual of at most 5.1 LSB after 12 iterations, 0.5 LSB of ramp rounding,
+       the division and the weighted-mean form, with margin
+   * - Ramp
+     - 3 LSB
+     - The slope error is at most the angle error times ``sum w |k| / sum w k^2``, at most
+       1/7, plus 0.5 LSB of output rounding. The bench adds 1024 per slip when the design
+       slipped on another symbol than the reference
+   * - NCO
+     - 24
+     - Up to 5.3 per symbol from a 12 LSB phase difference, accumulating as a random walk
+   * - SCO
+     - 10
+     - Up to 9 per symbol from a 1.3 LSB ramp difference
+   * - Slips
+     - 1 symbol
+     - Same direction and count, at most one symbol from the reference
+
+Cases with many symbols also check the mean of the last quarter of the packet against the
+applied offsets, within 20 units (24 Hz) for the CFO and 25 units (1.5 ppm) for the SCO. The
+reference itself jitters by 25 to 38 units per symbol in these cases. Every case checks the
+latency, the tags of each correction, the record slip count, that the NCO output equals the
+frequency figure and that all slots are free at the end. The two flush cases flush the tag
+while a symbol is in work, once during its pilot reads and once during the measurement, and
+then run the whole packet again on the next tag. They check that the flushed symbol gives no
+correction, that no slot stays held, that the NCO output returns to 0 and that the new
+packet matches the reference from its first symbol.
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Content
+   * - ``large_4ss_phase``
+     - 4 chains, 4 streams, 80 symbols, 1.5 kHz, 20 ppm, 0.3 rad offset, no noise
+   * - ``large_4ss_noise``
+     - 4 streams, 120 symbols, -0.8 kHz, -25 ppm, 20 dB
+   * - ``large_2ss_sgi``
+     - 2 streams, short guard, 100 symbols, 2.5 kHz, 10 ppm, 30 dB
+   * - ``large_1ss_cfo``
+     - 1 stream, 300 symbols, 5 kHz, convergence of the frequency
+   * - ``large_4ss_sco_plus40``, ``large_3ss_sco_minus40``
+     - 480 symbols at +40 and -40 ppm, two inserts and two drops
+   * - ``small_1ss``, ``small_2ss_sgi``
+     - 2 chains, 1 and 2 streams, 100 and 120 symbols
+   * - ``small_2ss_sco_plus40``, ``small_1ss_sco_minus40``
+     - 2 chains, 480 symbols at +40 and -40 ppm
+   * - ``large_4ss_flush_reads``, ``small_2ss_flush_measure``
+     - Flush 5 cycles after data symbol 4 lands, and 30 cycles after data symbol 7 lands

@@ -1,0 +1,94 @@
+// Bound checker for dvr_track
+module dvr_track_chk
+  import dvr_pkg::*;
+#(
+    parameter int QUEUE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] state,
+    input logic [QUEUE_W:0] queue_write,
+    input logic [QUEUE_W:0] queue_read,
+    input logic queue_push,
+    input logic [2:0] read_count,
+    input logic [2:0] response_count,
+
+    input logic req_valid,
+    input logic req_ready,
+    input logic [BIN_IDX_W-1:0] req_bin,
+    input logic req_release,
+    input logic rsp_valid,
+
+    input logic corr_valid,
+    input logic slip_valid,
+    input logic signed [SLIP_W-1:0] requested,
+    input logic signed [SLIP_W-1:0] job_slips,
+    input logic nco_enable,
+    input logic signed [FREQ_W-1:0] nco_correction
+);
+
+  localparam logic [1:0] JOB_IDLE = 2'd0;
+  localparam logic [1:0] JOB_RUN = 2'd1;
+  localparam logic [1:0] JOB_UPDATE = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Pilot reads
+  a_read_in_run :
+  assert property (req_valid |-> state == JOB_RUN);
+  a_pilot_bin :
+  assert property (req_valid |-> req_bin inside {6'd43, 6'd57, 6'd7, 6'd21});
+  a_release_last :
+  assert property (req_valid |-> req_release == (req_bin == 6'd21));
+  a_four_reads :
+  assert property (req_valid && req_ready |-> read_count < 3'd4);
+  a_responses_follow :
+  assert property (response_count <= read_count || state == JOB_IDLE);
+  a_response_expected :
+  assert property (rsp_valid |-> state != JOB_IDLE);
+
+  // Queue never overflows, the FD buffer has only eight slots
+  a_queue_room :
+  assert property (queue_push |-> (QUEUE_W + 1)'(queue_write - queue_read) != (QUEUE_W + 1)'(
+                   1 << QUEUE_W));
+
+  // Outputs
+  a_corr_pulse :
+  assert property (corr_valid |=> !corr_valid);
+  a_slip_pulse :
+  assert property (slip_valid |=> !slip_valid);
+  a_one_slip_ahead :
+  assert property (state == JOB_UPDATE |-> requested - job_slips <= 1 &&
+                   requested - job_slips >= -1);
+  a_nco_quiet :
+  assert property (!nco_enable |=> nco_correction == '0);
+
+endmodule
+
+bind dvr_track dvr_track_chk #(
+    .QUEUE_W(QUEUE_W)
+) u_dvr_track_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .queue_write(queue_write),
+    .queue_read(queue_read),
+    .queue_push(queue_push),
+    .read_count(read_count),
+    .response_count(response_count),
+    .req_valid(fd_rd.req_valid),
+    .req_ready(fd_rd.req_ready),
+    .req_bin(fd_rd.req_bin),
+    .req_release(fd_rd.req_release),
+    .rsp_valid(fd_rd.rsp_valid),
+    .corr_valid(corr_valid),
+    .slip_valid(slip_request.valid),
+    .requested(requested),
+    .job_slips(job.slips),
+    .nco_enable(nco_enable),
+    .nco_correction(nco_correction)
+);
