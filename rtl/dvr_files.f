@@ -46,6 +46,9 @@ dvr_mimo_prep_row.sv
 dvr_mimo_prep.sv
 dvr_coef_store.sv
 dvr_mimo_det.sv
+dvr_pkt_ctrl_watchdog.sv
+dvr_pkt_ctrl_sinr.sv
+dvr_pkt_ctrl.sv
 dvr_regs.sv
 dvr_rx.sv
 dvr_fft.sv
