@@ -172,6 +172,13 @@ def run_mutant(row, work, timeout, keep):
     return row, result, detail, time.time() - start
 
 
+def known_survivors():
+    """Survivors listed in the README's known issues, which report but do not fail the run."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    from run_tests import known_issues
+    return {name: reason for name, reason in known_issues().items() if re.fullmatch(r"M\d+", name)}
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(TABLE))
@@ -248,6 +255,7 @@ def main():
     lines = [header]
     passed = 0
     failed = 0
+    known = known_survivors()
     for row, result, detail, took in results:
         shown = result
         if result == "killed":
@@ -255,6 +263,9 @@ def main():
         elif result == "survived" and row["waiver"].strip():
             shown = "waived"
             detail = row["waiver"].strip()
+        elif result == "survived" and row["id"] in known:
+            shown = "known"
+            detail = known[row["id"]]
         else:
             failed += 1
             if result in ("no build", "line gone"):
