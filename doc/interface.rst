@@ -218,10 +218,11 @@ transceiver settles as given on the Air interface page. While ``CTRL.ENABLE`` is
 follows ``AGC.SEARCH_GAIN`` from the cycle after a write. While the receiver searches it starts
 from the search gain and steps down by ``AGC.SAT_STEP`` (limited at 0) after every settled set
 in which a chain saturates. If no plateau qualifies within 160 sample sets of the last step,
-the gain returns to the search gain. On detection the AGC sets the gain for ``AGC.TARGET``, and
-the gain is then locked to the end of the packet on air. After an abort, or once the packet has
-left the air, it returns to the search gain, and after a preemption it steps down from its
-current value by the measured power rise.
+the gain returns to the search gain. On detection the AGC sets the gain so that the strongest
+enabled chain sits at ``AGC.TARGET``, and the gain is then locked to the end of the packet on
+air. After an acquisition timeout the gain is unlocked and stays where it is. After any other
+abort, or once the packet has left the air, it returns to the search gain, and after a
+preemption it steps down from its current value by the measured power rise.
 
 APB4 register interface
 -----------------------

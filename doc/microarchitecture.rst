@@ -138,9 +138,11 @@ power rises by more than the margin. A false trigger on noise therefore cannot h
 packet that starts during its acquisition window, and a continuous tone produces one record
 and one rejected plateau instead of a record every few microseconds.
 
-When any other cause closes the packet on air, detection re-arms within 2 us (unless
-``CTRL.ENABLE`` was cleared). The AGC returns to the search gain, and its 0.8 us of settling
-is part of that time.
+After an acquisition timeout the gain is unlocked but stays where it is, so a plateau
+already in progress can be taken at its level, and the 160-sample rule of the AGC brings it
+back to the search gain if nothing qualifies. When any other cause closes the packet on air,
+detection re-arms within 2 us (unless ``CTRL.ENABLE`` was cleared). The AGC returns to the
+search gain, and its 0.8 us of settling is part of that time.
 
 Preemption
 ~~~~~~~~~~
@@ -166,8 +168,10 @@ earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak. 
 boundary is found within ``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with
 cause 1 (acquisition timeout).
 
-The matched-filter search around the end of T1 finishes during T2, so T1 is read from the
-window buffer while T2 arrives.
+The matched-filter search runs around the expected end of T1, so every searched sample already
+carries the coarse frequency correction. It finishes about 194 samples after the coarse
+boundary, during the header, when T1 lies about 164 samples back in the 256-sample window
+buffer. T1 and T2 are then read from the buffer.
 
 Symbol timing and the window buffer
 -----------------------------------

@@ -1,5 +1,6 @@
 dvr_pkg.sv
 dvr_mimo_prep_pkg.sv
+dvr_sync_ltf_pkg.sv
 dvr_sample_if.sv
 dvr_burst_if.sv
 dvr_bin_if.sv
@@ -17,6 +18,14 @@ dvr_stat_if.sv
 dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
+dvr_agc_det_log2.sv
+dvr_agc_det_corr.sv
+dvr_agc_det.sv
+dvr_sync_mf.sv
+dvr_sync.sv
+dvr_chest_noise.sv
+dvr_chest_smooth.sv
+dvr_chest.sv
 dvr_fdbuf.sv
 dvr_track_pilots.sv
 dvr_track_measure.sv

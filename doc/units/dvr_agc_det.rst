@@ -1,0 +1,219 @@
+dvr_agc_det
+===========
+
+``dvr_agc_det`` watches the raw sample sets of the front end, sets the transceiver gain and
+finds packets. A correlator turns every settled set into a threshold decision and the base-2
+logarithms of the correlation, the summed power and each chain's power. Control logic on top
+of it runs plateau qualification, the arming and re-arm rules, the gain law, RSSI, the coarse
+boundary and the power monitors. Everything is pipelined at one set per three cycles, and the
+unit has no divider.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 68
+
+   * - Port
+     - Dir
+     - Description
+   * - ``cfg``
+     - in
+     - Live configuration (``cfg_t``). The unit uses ``enable``, ``narrow``, ``chain_mask``,
+       ``det_*``, ``agc_*``, ``sat_step``, ``preempt_margin``, ``loss_threshold`` and
+       ``loss_time``
+   * - ``raw_in``
+     - in
+     - ``dvr_sample_if.dst``, raw sets at most one per 3 cycles
+   * - ``room``
+     - in
+     - A table entry and record space are free
+   * - ``acq_timeout``
+     - in
+     - Strobe, the packet on air closed with cause 1
+   * - ``air_done``
+     - in
+     - Strobe, the packet on air closed for any other cause or left the air
+   * - ``rf_gain``
+     - out
+     - Gain index, a register, 64 after reset
+   * - ``det_valid``, ``det_index``
+     - out
+     - Detection strobe and the index of the set that qualified it
+   * - ``det_preempt``
+     - out
+     - With ``det_valid``, the detection preempts the packet on air
+   * - ``det_gain``, ``det_rssi``
+     - out
+     - With ``det_valid``, the gain set for the packet and the RSSI of chains 0 to 3
+   * - ``coarse_valid``, ``coarse_index``
+     - out
+     - Coarse boundary strobe and the estimated index of the first set after the short
+       training
+   * - ``coarse_corr_re``, ``coarse_corr_im``
+     - out
+     - With ``coarse_valid``, the coarse CFO correlation (32-bit signed)
+   * - ``lost_det``, ``long_plateau``, ``signal_loss``
+     - out
+     - Event strobes for ``CNT_LOST_DET``, ``CNT_LONG_PLATEAU`` and cause 5
+
+Set indices count every set that arrives while ``CTRL.ENABLE`` is set, from 0, and wrap at
+2^32. ``dvr_sync`` counts the derotated sets the same way, so an index means the same set in
+both units.
+
+Correlator
+----------
+
+For every settled set n the correlator forms the delay-16 product
+p(n) = sum over enabled chains of r(n) conj(r(n - 16)) and the chain powers |r(n)|^2. It keeps
+32-set moving sums C(n) of p and P_c(n) of each chain's power, and E(n) is the sum of the P_c.
+Products are exact (25 bits per chain) and the sums are 32 bits wide. A third moving sum of p
+over 128 sets is kept for the coarse CFO, and its value from 16 sets earlier leaves with every
+set, shifted right by 2.
+
+The threshold test needs no divider. E and C are shifted right together until E fits in 16
+bits (C saturates at 18 bits), and the set is above the threshold when
+
+   Re(C')^2 + Im(C')^2 >= round(THRESHOLD x E' / 256)^2.
+
+The logarithms use a leading-one detector and a 64-entry table of the six bits below it, so
+they are in units of 1/32 with an error below 0.012 (0.04 dB). All levels below are compared
+in this log domain.
+
+After every gain change the correlator drops the sets in flight, ignores the next 16 sets, and
+refills its sums from zero. A product counts only once both of its sets arrived after the
+restart, and the power of a set counts only when its product does, so C and E always cover the
+same sets. A set is ready once 8 products are in the sums, and full once 32 are. Only ready
+sets take part in plateau decisions, and only full sets in the power monitors.
+
+Plateaus and detection
+----------------------
+
+A plateau is a run of ready sets above the threshold. It qualifies when its length reaches
+``DET.PLATEAU`` (a value of 0 counts as 1). The refill after a gain change holds a plateau
+instead of ending it, so a packet whose gain is changed at detection keeps one plateau. Once a
+plateau has qualified, a set whose power is more than ``PKT.PREEMPT_MARGIN`` dB above the
+plateau's qualifying power ends it and starts a new one at that set. When a plateau passes 160
+sets, ``long_plateau`` is pulsed once. It is not pulsed again for the same plateau, even across
+a gain change, until the correlation falls below the threshold or the power rises.
+
+A qualified plateau is taken when all of these hold: ``CTRL.ENABLE`` is set, a chain is
+enabled, no packet is on air and detection is not waiting to re-arm. With ``room`` low it is a
+lost detection instead. While a packet is on air, a qualifying plateau whose power is more than
+``PKT.PREEMPT_MARGIN`` dB above the locked level is taken as a preempting detection
+(``det_preempt``), or counted as lost without ``room``.
+
+The unit keeps its own on-air flag from each detection until ``acq_timeout`` or
+``air_done``. During that time it latches whether a ready set fell below the threshold, or a
+full set rose more than the preemption margin above the locked level. On ``acq_timeout``:
+
+* with the latch set, detection re-arms at once, and at the next ready set a plateau that has
+  qualified, is still above the threshold and has not passed 160 sets is taken,
+* without it, detection waits until a ready set falls below the threshold or a full set shows
+  the power rise.
+
+For example, a false trigger on noise is followed by a packet whose short training starts while
+the acquisition still runs. The noise burst ends first, so the latch is set, and at the timeout
+the packet's running plateau becomes the next detection. A continuous tone never falls, so it
+gives one detection, one ``long_plateau`` and then nothing until it ends.
+
+Gain control
+------------
+
+While a packet is not on air, every settled set in which an enabled chain shows a full-scale
+code (-2048 or 2047 on I or Q) steps the gain down by ``AGC.SAT_STEP``, limited at 0. When 160
+settled sets pass after the last change, or after the end of the last packet on air, without a
+plateau qualifying, the gain returns to ``AGC.SEARCH_GAIN``. Because the correlator ignores the
+16 sets after every change, no decision of the unit can change the gain again within 16 sets.
+
+At detection the gain is set so that the strongest enabled chain sits ``AGC.TARGET`` dB below
+full scale:
+
+   g_new = clamp(g + round(-TARGET - L), 0, 127),
+
+where L is the strongest chain's 32-set power in dB relative to a full-scale complex tone,
+measured at the current gain g. The 6 dB of headroom for beamformed data is part of the default
+target of 20 dB. A preempting detection uses the same law, which steps down by the measured
+rise when the old packet sat at the target. The gain is then locked while the packet is on air.
+``air_done`` returns it to the search gain, while ``acq_timeout`` unlocks it where it is, so a
+packet that arrives during the timed-out acquisition keeps a suitable gain. ``rf_gain`` follows
+``AGC.SEARCH_GAIN`` while ``CTRL.ENABLE`` is 0, and a change of ``CTRL.NARROW`` or
+``CTRL.CHAIN_MASK`` restarts the search at the search gain.
+
+RSSI of chain c is round(L_c - (g - 64)), saturated to -127..127, with L_c measured like L at
+the gain g in use before the detection. Absent and disabled chains report 0x80. The locked
+level for the power monitors is the summed power at detection, moved by the gain step.
+
+Coarse boundary and CFO correlation
+-----------------------------------
+
+At detection the unit stores the level |C|^2 / E^2 of the qualifying set. From then on, the
+first ready set n_f whose level is below a quarter of it (the correlation average below half
+its plateau value) is the falling edge, and the coarse boundary is n_f - 15. The search gives
+up after 320 sets, and no boundary is given if the plateau had lasted more than 200 sets when
+it fell. ``coarse_corr`` is the 128-set correlation ending at n_f - 16, which covers the end
+of the short training up to the refill after the detection's gain change. Its angle is
+2 pi x 16 x CFO.
+
+Monitors
+--------
+
+The power-rise monitor is the preemption rule above. The loss monitor counts full sets on air
+whose summed power is more than ``PKT.LOSS_THRESHOLD`` dB below the locked level, and pulses
+``signal_loss`` when ``PKT.LOSS_TIME`` x 16 consecutive sets have done so (a value of 0 turns
+it off). It pulses once per packet.
+
+Latency
+-------
+
+A set's decision is made 13 cycles after it arrives. ``det_valid`` follows 2 cycles later, and
+``rf_gain`` changes on the next edge. ``coarse_valid`` and the loss and long-plateau strobes
+come 1 cycle after the deciding set.
+
+Verification
+------------
+
+The testbench ``dv/tb/agc_det`` plays model waveforms through a transceiver model (the gain
+ramp, rounding and clipping of the Air interface page) and stands in for packet control. It
+ends a real packet with ``air_done`` at its last sample and times any other detection out 384
+sets after it. Expected values come from ``gen.py``:
+
+* the number of detections from the model receiver, or one per packet sent,
+* the saturation steps from the clipping of the short training at each gain,
+* the detection gain from the law above on the short training's power, within 1 (2 at 3 dB
+  SNR, where a 32-set power estimate spreads by about 0.8 dB),
+* RSSI from the capture's short-training power, within 1 dB (2 dB at 3 dB SNR),
+* rejected long plateaus from the model's plateau rule.
+
+The coarse boundary must be within 8 sets of the true end of the short training. The model's
+falling-edge estimate falls between 3 sets early and 8 late on 50 ns multipath from 3 to 30 dB,
+and the design's estimate between 2 early and 4 late in the runs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Content
+   * - ``weak``
+     - One packet at -60 dBFS, gain raised at detection
+   * - ``strong``
+     - One packet at 0 dBFS, one saturation step
+   * - ``saturate``
+     - One packet at +30 dBFS that clips the whole short training at the search gain, two
+       steps, then detection
+   * - ``mp10``, ``mp30``
+     - Four packets in 50 ns multipath at 10 and 30 dB
+   * - ``noise``
+     - 100,000 sets of noise, no detection
+   * - ``stray``
+     - The model's ``stray_trigger`` case at 3 dB: two detections, the packet's plateau
+       qualifies just after the false trigger times out
+   * - ``stray_late``
+     - The same at 10 dB with 60 sets of short training left at the timeout, so the
+       packet's plateau has already qualified and must be taken in progress
+   * - ``tone``
+     - The model's ``tone`` case: two detections and one long plateau
+   * - ``small_*``
+     - ``mp10``, ``tone``, ``stray`` and ``stray_late`` with two chains

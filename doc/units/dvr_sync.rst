@@ -1,0 +1,152 @@
+dvr_sync
+========
+
+``dvr_sync`` turns a detection into a symbol boundary and a carrier estimate. It takes the
+coarse boundary and the coarse CFO correlation from ``dvr_agc_det``, sets the NCO frequency
+from the correlation's angle, searches a 1-bit matched filter on the derotated sets for the
+start of the long training, and corrects the frequency from the T2 against T1 correlation at
+the boundary it found. One ``dvr_cordic`` in vectoring mode serves both angles. The unit
+works on one set per 3 cycles (6 in narrow mode), and every search runs on values as they
+arrive, with no pass over stored data.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Description
+   * - ``cfg``
+     - in
+     - Live configuration. The unit uses ``enable``, ``chain_mask``, ``acq_window`` and
+       ``fine_fraction``
+   * - ``rot_in``
+     - in
+     - ``dvr_sample_if.dst``, derotated sets from the front end
+   * - ``det_valid``, ``det_index``
+     - in
+     - Detection from ``dvr_agc_det``, starts an acquisition
+   * - ``coarse_valid``, ``coarse_index``, ``coarse_corr_re``, ``coarse_corr_im``
+     - in
+     - Coarse boundary and correlation from ``dvr_agc_det``
+   * - ``acq_abort``
+     - in
+     - Stops the acquisition without a timeout, when packet control closes the packet
+   * - ``nco_freq``
+     - out
+     - NCO frequency, signed ``FREQ_W`` bits in units of fs / 2^24
+   * - ``nco_update``, ``fine_valid``
+     - out
+     - ``nco_freq`` changed, and the change was the fine correction
+   * - ``boundary_valid``, ``boundary_index``
+     - out
+     - Symbol boundary strobe and the index of the first set of the T1 window
+   * - ``acq_timeout``
+     - out
+     - No boundary was found within ``ACQ.WINDOW`` x 16 sets of the detection
+
+Indices count derotated sets from 0 while ``CTRL.ENABLE`` is set, like the raw set count of
+``dvr_agc_det``. The front end must give one derotated set for every raw set during
+acquisition (it slips samples only later), so both counts name the same sets.
+
+Coarse frequency
+----------------
+
+The coarse correlation is shifted right until its larger part fits in 14 bits, and the CORDIC
+(16 iterations, 22 cycles) returns its angle a in units of 2^-16 of a turn. The angle of the
+delay-16 correlation is 2 pi x 16 x CFO, so ``nco_freq`` is set to 16 a, which is the CFO in
+units of fs / 2^24 (range +-625 kHz in normal mode). The coarse estimate replaces the previous
+NCO frequency, because it is measured on raw sets. It reaches the front end about 25 cycles
+after the coarse boundary, which is some 20 sets after the end of the short training.
+
+Fine timing
+-----------
+
+The matched filter takes the signs of the real and imaginary parts of the last 64 derotated
+sets of each chain and correlates them with the signs of the long-training body (the
+generated package ``dvr_sync_ltf_pkg``, from ``rtl/gen_sync_ltf.py``, where three exactly zero
+parts are masked). Each correlation is a count of sign disagreements, its magnitude is
+approximated as max(8 M, 7 M + 4 m) of its larger and smaller parts M and m, and the chains'
+magnitudes are summed. A clean match gives 1,024 per chain and noise about 80.
+
+The search runs over the positions around the expected end of T1, which is the expected start
+of T2, 96 sets after the coarse boundary. Positions from 20 before to 35 after it are taken in
+order. For each of the 41 windows of 16 positions, starting 20 before to 20 after, the unit
+forms the window's energy (the moving sum of squared outputs), its peak, and the earliest
+position whose output reaches ``ACQ.FINE_FRACTION`` / 16 of that peak. The window with the
+largest energy wins (the first one on a tie), and its earliest position is the first path of
+T2. The boundary is 64 + 2 sets before it, so the T1 window starts 2 sets inside the guard.
+Searching T2 instead of T1 means every searched set was derotated with the coarse frequency
+already. The last output of the search arrives about 194 sets after the coarse boundary,
+during the header.
+
+The result is only taken when the winning window's peak reaches 300 per enabled chain.
+Otherwise, and when no coarse boundary arrives, ``acq_timeout`` is pulsed at the set
+``det_index`` + ``ACQ.WINDOW`` x 16 of the derotated stream, and any later search result for
+that detection is ignored.
+
+Fine frequency
+--------------
+
+For every set m the unit keeps the moving sum over 64 sets of
+sum over enabled chains of r(m) conj(r(m - 64)), and stores it for 64 sets. Once the boundary
+t is found, the sum ending at t + 127 (T2 against T1, 2 sets shifted into the guard) is read
+back, and its angle a gives the fine correction 4 a, which is added to ``nco_freq``. Its range
+is +-156 kHz in normal mode. Both halves of that window lie after the coarse frequency reached
+the front end, with about 10 sets of margin.
+
+Verification
+------------
+
+The testbench ``dv/tb/sync`` runs ``dvr_agc_det`` and ``dvr_sync`` together on model bursts
+of packets in 50 ns multipath. It models the transceiver and a front end that derotates with
+``nco_freq`` 10 sets after the raw set. In narrow mode it plays the capture after the model's
+half-band decimator at one set per 6 cycles. ``gen.py`` gives the true T1 start, a NumPy
+implementation of the matched-filter rule above on the ideally derotated capture, and the
+model's own acquisition on the same capture. The tolerances are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - Tolerance
+   * - Boundary
+     - 6 sets early to 0 late against the true T1 start (the guard is 16), and within 1 of
+       the NumPy rule
+   * - Coarse CFO
+     - 12 kHz at 10 dB and 4 kHz at 30 dB with four chains, times sqrt(4 / chains)
+   * - Fine CFO at 30 dB
+     - 0.5 kHz from the model's estimate, times sqrt(4 / chains)
+   * - Fine CFO at 10 dB
+     - 4 kHz from the applied offset, times sqrt(4 / chains)
+
+The coarse tolerance only has to keep the residual well inside the fine range. On 60 packets
+at 10 dB with four chains the model's coarse-plus-fine error has a spread of 1.0 kHz and
+reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Content
+   * - ``mp10``, ``mp30``
+     - Four packets at 10 and 30 dB with +120 and -180 kHz
+   * - ``mp10_zero``
+     - Four packets at 10 dB without offset
+   * - ``narrow10``, ``narrow30``
+     - Three narrow-mode packets at 10 and 30 dB
+   * - ``noltf``
+     - A packet with its long training cut out: one detection, no boundary, a timeout
+   * - ``small_*``
+     - ``mp10``, ``narrow30`` and ``noltf`` with two chains
+
+In these runs every boundary was 2 sets ahead of the true T1 start (one was 1 ahead) and
+matched the NumPy rule. The fine estimate at 30 dB was within 60 units (0.07 kHz) of the
+model's. Note that the model's receiver finds a boundary on the header for the ``noltf``
+packet and closes it with a header CRC failure, because its coherent full-precision filter and
+its 0.2 peak bound accept the header. The design's 1-bit filter with its bound does not.

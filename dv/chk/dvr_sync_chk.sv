@@ -1,0 +1,78 @@
+// Acquisition checks: one outcome per detection, boundary inside the search range
+module dvr_sync_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        enable,
+    input logic        set_valid,
+    input logic        det_valid,
+    input logic        acq_abort,
+    input logic        coarse_valid,
+    input logic [31:0] coarse_index,
+    input logic        boundary_valid,
+    input logic [31:0] boundary_index,
+    input logic        acq_timeout,
+    input logic        cordic_in_valid
+);
+
+  localparam int GAP_LIMIT = 255;
+
+  // Boundary range from the coarse boundary: the search covers T2 positions
+  // 12 ahead to 35 after the expected start, less a body and the backoff
+  localparam int EARLIEST = 32 + 64 - 20 - 66;
+  localparam int LATEST = 32 + 64 + 35 - 66;
+
+  int set_gap;
+  int cordic_gap;
+  logic open;
+  logic [31:0] last_coarse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      set_gap <= GAP_LIMIT;
+      cordic_gap <= GAP_LIMIT;
+      open <= 1'b0;
+    end else begin
+      set_gap <= set_valid ? 1 : (set_gap < GAP_LIMIT ? set_gap + 1 : set_gap);
+      cordic_gap <= cordic_in_valid ? 1 : (cordic_gap < GAP_LIMIT ? cordic_gap + 1 : cordic_gap);
+      if (det_valid) open <= 1'b1;
+      else if (boundary_valid || acq_timeout || acq_abort) open <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coarse_valid) last_coarse <= coarse_index;
+  end
+
+  sample_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) set_valid && enable |-> set_gap >= 3);
+
+  one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) !(boundary_valid && acq_timeout));
+
+  outcome_needs_detection :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) boundary_valid || acq_timeout |-> open);
+
+  boundary_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary_valid |-> boundary_index - last_coarse >= 32'(EARLIEST) &&
+                         boundary_index - last_coarse <= 32'(LATEST));
+
+  cordic_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) cordic_in_valid |-> cordic_gap > 1);
+
+endmodule
+
+bind dvr_sync dvr_sync_chk u_dvr_sync_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable         (cfg.enable),
+    .set_valid      (rot_in.valid),
+    .det_valid      (det_valid),
+    .acq_abort      (acq_abort),
+    .coarse_valid   (coarse_valid),
+    .coarse_index   (coarse_index),
+    .boundary_valid (boundary_valid),
+    .boundary_index (boundary_index),
+    .acq_timeout    (acq_timeout),
+    .cordic_in_valid(cordic_in_valid)
+);

@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the AGC and detection bench, from the reference model."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "model"))
+from dvr_model import cases, phy, sync  # noqa: E402
+
+FULL_SCALE = 2048
+SEARCH_GAIN = 64
+SAT_STEP = 20
+TARGET = 20
+TIMEOUT = sync.SyncConfig().window
+
+# name: model case, settings, seed
+CASES = {
+    "weak": ("single", ["level=-60", "snr=30"], 11),
+    "strong": ("single", ["level=0", "snr=30"], 12),
+    "saturate": ("single", ["level=30", "snr=50"], 13),
+    "mp10": ("burst", ["snr=10", "count=4", "cfo=80000"], 21),
+    "mp30": ("burst", ["snr=30", "count=4", "cfo=-120000"], 22),
+    "noise": ("noise", ["duration=100000"], 31),
+    "stray": ("stray_trigger", [], 41),
+    "stray_late": ("stray_trigger", ["snr=10", "left=60"], 42),
+    "tone": ("tone", [], 51),
+}
+
+
+def codes(x, gain):
+    scaled = FULL_SCALE * x * 10 ** ((gain - SEARCH_GAIN) / 20)
+    def quantize(v):
+        return np.clip(np.sign(v) * np.floor(np.abs(v) + 0.5), -FULL_SCALE, FULL_SCALE - 1)
+    return quantize(scaled.real), quantize(scaled.imag)
+
+
+def clips(x, gain):
+    re, im = codes(x, gain)
+    return bool(np.any(np.abs(re) >= FULL_SCALE - 1) or np.any(np.abs(im) >= FULL_SCALE - 1)
+                or np.any(re == -FULL_SCALE) or np.any(im == -FULL_SCALE))
+
+
+def expected_packet(capture, start):
+    """Saturation steps, detection gain and RSSI for a packet whose STF starts at start."""
+    stf = capture[:, start + phy.STF_PERIOD:start + phy.STF_LEN]
+    steps = []
+    gain = SEARCH_GAIN
+    while clips(stf, gain) and gain > 0:
+        gain = max(gain - SAT_STEP, 0)
+        steps.append(gain)
+    power = np.mean(np.abs(stf) ** 2, axis=1)
+    strongest = 10 * np.log10(np.max(power)) + (gain - SEARCH_GAIN)
+    target = int(np.clip(gain + np.round(-TARGET - strongest), 0, 127))
+    rssi = [int(np.clip(np.round(10 * np.log10(p)), -127, 127)) for p in power]
+    return steps, target, rssi
+
+
+def long_plateaus(capture):
+    cfg = sync.SyncConfig()
+    metric, _ = sync.delay_correlation(capture, cfg.corr_length)
+    power = sync.moving_power(capture, cfg.corr_length)
+    return sum(1 for p in sync.plateaus(metric, power, cfg) if p.stop - p.start + 1 > phy.STF_LEN)
+
+
+def main(argv):
+    out = Path(argv[1])
+    options = dict(arg.split("=", 1) for arg in argv[2:] if "=" in arg)
+    name = options.get("case", "mp10")
+    chains = int(options.get("chains", "4"))
+    kind, settings, seed = CASES[name]
+    case = cases.build(kind, seed, settings + [f"n_rx={chains}"])
+    capture = case.samples
+
+    # Records the model receiver gives, one per detection
+    if kind in ("stray_trigger", "tone", "noise"):
+        detections = len(cases.expected_from_receiver(case))
+    else:
+        detections = len(case.sent)
+
+    packets = [sent for sent in case.sent if sent.info is not None]
+    # Level tolerance in dB: a 32-set power estimate spreads by about 0.8 dB at 3 dB SNR
+    snr = float(dict(item.split("=") for item in settings).get("snr", cases.EXTRA.get(kind, {}).get(
+        "snr", cases.COMMON["snr"])))
+    tolerance = 1 if snr >= 10 else 2
+
+    lines = [f"chains {chains}", f"samples {capture.shape[1]}", f"timeout {TIMEOUT}", f"tolerance {tolerance}",
+             f"detections {detections}", f"long {long_plateaus(capture)}", f"packets {len(packets)}"]
+    for sent in packets:
+        steps, target, rssi = expected_packet(capture, sent.start)
+        end = sent.start + sent.info.n_samples
+        rssi += [-128] * (4 - len(rssi))
+        lines.append(f"packet {sent.start} {end} {target} " + " ".join(str(v) for v in rssi))
+        lines.append(f"steps {len(steps)}")
+        lines += [f"step {value}" for value in steps]
+
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "expect.txt").write_text("\n".join(lines) + "\n")
+    table = np.empty((capture.shape[1], 2 * chains))
+    table[:, 0::2] = capture.real.T
+    table[:, 1::2] = capture.imag.T
+    np.savetxt(out / "wave.txt", table, fmt="%.7e")
+    print(f"{name}: {capture.shape[1]} samples, {len(packets)} packets, {detections} detections expected")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,336 @@
+// AGC and detection bench: model waveforms through a transceiver model, checked against gen.py
+module tb_agc_det;
+  import dvr_pkg::*;
+  import dvr_tb_pkg::*;
+
+  parameter int NUM_CHAINS = 4;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int FULL_SCALE = 2048;
+  localparam int RAMP_SETS = 16;
+
+  // Coarse boundary tolerance against the true end of the short training
+  localparam int COARSE_EARLY = 8;
+  localparam int COARSE_LATE = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t cfg;
+  logic room = 1'b1;
+  logic acq_timeout = 1'b0;
+  logic air_done = 1'b0;
+  logic [GAIN_W-1:0] rf_gain;
+  logic det_valid;
+  logic [31:0] det_index;
+  logic det_preempt;
+  logic [GAIN_W-1:0] det_gain;
+  logic [MAX_CHAINS-1:0][7:0] det_rssi;
+  logic coarse_valid;
+  logic [31:0] coarse_index;
+  logic signed [31:0] coarse_corr_re;
+  logic signed [31:0] coarse_corr_im;
+  logic lost_det;
+  logic long_plateau;
+  logic signal_loss;
+
+  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+
+  dvr_agc_det #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .raw_in        (raw),
+      .room          (room),
+      .acq_timeout   (acq_timeout),
+      .air_done      (air_done),
+      .rf_gain       (rf_gain),
+      .det_valid     (det_valid),
+      .det_index     (det_index),
+      .det_preempt   (det_preempt),
+      .det_gain      (det_gain),
+      .det_rssi      (det_rssi),
+      .coarse_valid  (coarse_valid),
+      .coarse_index  (coarse_index),
+      .coarse_corr_re(coarse_corr_re),
+      .coarse_corr_im(coarse_corr_im),
+      .lost_det      (lost_det),
+      .long_plateau  (long_plateau),
+      .signal_loss   (signal_loss)
+  );
+
+  dvr_watchdog #(.DEFAULT_CYCLES(WATCHDOG_CYCLES)) watchdog (.clk(clk));
+
+  // Expected values
+  int chains;
+  int total;
+  int timeout;
+  int level_tolerance;
+  int want_detections;
+  int want_long;
+  int num_packets;
+  int packet_start[$];
+  int packet_end[$];
+  int packet_gain[$];
+  int packet_rssi[$][MAX_CHAINS];
+  int packet_steps[$][$];
+  real wave_re[][];
+  real wave_im[][];
+
+  task automatic load();
+    int fd;
+    int count;
+    fd = $fopen({outdir(), "/expect.txt"}, "r");
+    if (fd == 0) test_fail("expect.txt missing");
+    void'($fscanf(fd, "chains %d\n", chains));
+    void'($fscanf(fd, "samples %d\n", total));
+    void'($fscanf(fd, "timeout %d\n", timeout));
+    void'($fscanf(fd, "tolerance %d\n", level_tolerance));
+    void'($fscanf(fd, "detections %d\n", want_detections));
+    void'($fscanf(fd, "long %d\n", want_long));
+    void'($fscanf(fd, "packets %d\n", num_packets));
+    for (int p = 0; p < num_packets; p++) begin
+      int start, stop, gain;
+      int rssi[MAX_CHAINS];
+      int steps[$];
+      void'($fscanf(
+          fd, "packet %d %d %d %d %d %d %d\n", start, stop, gain, rssi[0], rssi[1], rssi[2], rssi[3]
+      ));
+      void'($fscanf(fd, "steps %d\n", count));
+      for (int s = 0; s < count; s++) begin
+        int value;
+        void'($fscanf(fd, "step %d\n", value));
+        steps.push_back(value);
+      end
+      packet_start.push_back(start);
+      packet_end.push_back(stop);
+      packet_gain.push_back(gain);
+      packet_rssi.push_back(rssi);
+      packet_steps.push_back(steps);
+    end
+    $fclose(fd);
+    if (chains != NUM_CHAINS)
+      test_fail($sformatf("stimulus has %0d chains, build %0d", chains, NUM_CHAINS));
+
+    fd = $fopen({outdir(), "/wave.txt"}, "r");
+    if (fd == 0) test_fail("wave.txt missing");
+    wave_re = new[NUM_CHAINS];
+    wave_im = new[NUM_CHAINS];
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      wave_re[c] = new[total];
+      wave_im[c] = new[total];
+    end
+    for (int n = 0; n < total; n++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if ($fscanf(fd, "%f %f", wave_re[c][n], wave_im[c][n]) != 2) test_fail("short wave.txt");
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Transceiver: gain ramp, 12-bit quantization with clipping
+  real applied_gain = 64.0;
+  real ramp_from = 64.0;
+  int  ramp_target = 64;
+  int  ramp_step = RAMP_SETS;
+
+  function automatic logic [SAMPLE_W-1:0] quantize(real value);
+    real scaled;
+    longint code;
+    scaled = value * FULL_SCALE * (10.0 ** ((applied_gain - 64.0) / 20.0));
+    code   = (scaled >= 0.0) ? longint'($floor(scaled + 0.5)) : -longint'($floor(-scaled + 0.5));
+    if (code > FULL_SCALE - 1) code = FULL_SCALE - 1;
+    if (code < -FULL_SCALE) code = -FULL_SCALE;
+    return SAMPLE_W'(code);
+  endfunction
+
+  // Observed events
+  int sent = 0;
+  int det_at[$];
+  int det_gains[$];
+  logic [MAX_CHAINS-1:0][7:0] det_rssis[$];
+  int coarse_at[$];
+  int coarse_after[$];
+  int gain_changes[$];
+  int gain_change_det[$];
+  int long_count = 0;
+  int lost_count = 0;
+  int timeout_due = -1;
+  int done_due = -1;
+  logic [GAIN_W-1:0] last_gain = 7'd64;
+  logic det_last = 1'b0;
+
+  function automatic int packet_of(int index);
+    for (int p = 0; p < num_packets; p++) begin
+      if (index >= packet_start[p] && index < packet_start[p] + STF_LEN) return p;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (det_valid) begin
+        int p;
+        det_at.push_back(int'(det_index));
+        det_gains.push_back(int'(det_gain));
+        det_rssis.push_back(det_rssi);
+        p = packet_of(int'(det_index));
+        if (p < 0) timeout_due = int'(det_index) + timeout;
+        else done_due = packet_end[p];
+        $display("detection at %0d gain %0d preempt %0d packet %0d", det_index, det_gain,
+                 det_preempt, p);
+      end
+      if (coarse_valid) begin
+        coarse_at.push_back(int'(coarse_index));
+        coarse_after.push_back(det_at.size() - 1);
+        $display("coarse boundary %0d", coarse_index);
+      end
+      if (long_plateau) long_count++;
+      if (lost_det) lost_count++;
+      det_last <= det_valid;
+      if (rf_gain != last_gain && !det_last) begin
+        gain_changes.push_back(int'(rf_gain));
+        gain_change_det.push_back(det_at.size());
+        $display("gain %0d at set %0d", rf_gain, sent);
+      end
+      last_gain <= rf_gain;
+    end
+  end
+
+  // Per-set trace with +trace
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && dut.tick) begin
+      $display(
+          "set %0d ready %0d full %0d above %0d sat %0d log_corr %0d log_power %0d run %0d long %0d air %0d wait %0d gain %0d",
+          dut.index, dut.ready, dut.full, dut.above, dut.saturated, dut.log_corr, dut.log_power,
+          dut.run, dut.long_done, dut.on_air, dut.wait_rearm, rf_gain);
+    end
+  end
+
+  // Sample sets every three cycles, packet control stand-in for timeouts and ends
+  task automatic play();
+    for (int n = 0; n < total; n++) begin
+      @(posedge clk);
+      if (int'(rf_gain) != ramp_target) begin
+        ramp_from   = applied_gain;
+        ramp_target = int'(rf_gain);
+        ramp_step   = 0;
+      end
+      if (ramp_step < RAMP_SETS) begin
+        applied_gain = ramp_from + (real'(ramp_target) - ramp_from) * real'(ramp_step + 1) / RAMP_SETS;
+        ramp_step++;
+      end else begin
+        applied_gain = real'(ramp_target);
+      end
+      raw.valid <= 1'b1;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        raw.data[c].re <= quantize(wave_re[c][n]);
+        raw.data[c].im <= quantize(wave_im[c][n]);
+      end
+      acq_timeout <= (n == timeout_due);
+      air_done <= (n == done_due);
+      if (n == timeout_due) timeout_due = -1;
+      if (n == done_due) done_due = -1;
+      sent = n + 1;
+      @(posedge clk);
+      raw.valid <= 1'b0;
+      acq_timeout <= 1'b0;
+      air_done <= 1'b0;
+      @(posedge clk);
+    end
+    repeat (60) @(posedge clk);
+  endtask
+
+  task automatic check();
+    if (det_at.size() != want_detections) begin
+      test_fail($sformatf("%0d detections, expected %0d", det_at.size(), want_detections));
+    end
+    if (long_count != want_long)
+      test_fail($sformatf("%0d long plateaus, expected %0d", long_count, want_long));
+    if (lost_count != 0) test_fail($sformatf("%0d lost detections with room", lost_count));
+
+    for (int p = 0; p < num_packets; p++) begin
+      int hits = 0;
+      int d = -1;
+      for (int i = 0; i < det_at.size(); i++) begin
+        if (packet_of(det_at[i]) == p) begin
+          hits++;
+          d = i;
+        end
+      end
+      if (hits != 1) test_fail($sformatf("packet %0d detected %0d times", p, hits));
+
+      // Gain steps after the previous detection and before this one
+      begin
+        int steps[$];
+        for (int i = 0; i < gain_changes.size(); i++) begin
+          if (gain_change_det[i] == d && gain_changes[i] != int'(cfg.agc_search_gain)) begin
+            steps.push_back(gain_changes[i]);
+          end
+        end
+        if (steps != packet_steps[p]) begin
+          test_fail($sformatf(
+                    "packet %0d saturation steps %p, expected %p", p, steps, packet_steps[p]));
+        end
+      end
+
+      if (det_gains[d] - packet_gain[p] > level_tolerance || packet_gain[p] - det_gains[d] > level_tolerance) begin
+        test_fail($sformatf("packet %0d gain %0d, expected %0d", p, det_gains[d], packet_gain[p]));
+      end
+      for (int c = 0; c < MAX_CHAINS; c++) begin
+        int got = int'($signed(det_rssis[d][c]));
+        int want = (c < NUM_CHAINS) ? packet_rssi[p][c] : -128;
+        if (got - want > level_tolerance || want - got > level_tolerance) begin
+          test_fail($sformatf("packet %0d chain %0d RSSI %0d, expected %0d", p, c, got, want));
+        end
+      end
+
+      begin
+        int found = 0;
+        for (int i = 0; i < coarse_at.size(); i++) begin
+          if (coarse_after[i] == d) begin
+            int error = coarse_at[i] - (packet_start[p] + STF_LEN);
+            found++;
+            $display("packet %0d: detection %0d gain %0d coarse error %0d", p,
+                     det_at[d] - packet_start[p], det_gains[d], error);
+            if (error < -COARSE_EARLY || error > COARSE_LATE) begin
+              test_fail($sformatf("packet %0d coarse boundary off by %0d", p, error));
+            end
+          end
+        end
+        if (found != 1) test_fail($sformatf("packet %0d has %0d coarse boundaries", p, found));
+      end
+    end
+  endtask
+
+  initial begin
+    load();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+    cfg.det_threshold = 8'h80;
+    cfg.det_plateau = 8'h20;
+    cfg.agc_target = 8'h14;
+    cfg.agc_search_gain = 7'h40;
+    cfg.sat_step = 8'h14;
+    cfg.acq_window = 8'h18;
+    cfg.fine_fraction = 4'h8;
+    cfg.preempt_margin = 8'h06;
+    cfg.loss_threshold = 8'h0A;
+    cfg.loss_time = 8'h0A;
+    raw.valid = 1'b0;
+    raw.data = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    play();
+    check();
+    test_pass();
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+rtl/dvr_pkg.sv
+rtl/dvr_sample_if.sv
+rtl/dvr_ram_2p.sv
+rtl/dvr_cordic.sv
+rtl/dvr_agc_det_log2.sv
+rtl/dvr_agc_det_corr.sv
+rtl/dvr_agc_det.sv
+dv/chk/dvr_agc_det_chk.sv
+rtl/dvr_sync_ltf_pkg.sv
+rtl/dvr_sync_mf.sv
+rtl/dvr_sync.sv
+dv/chk/dvr_sync_chk.sv
+dv/lib/dvr_tb_pkg.sv
+dv/lib/dvr_watchdog.sv
+dv/tb/sync/tb_sync.sv

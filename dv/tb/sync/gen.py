@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Stimulus and expected values for the acquisition bench, from the reference model."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "model"))
+from dvr_model import cases, channel, phy, sync  # noqa: E402
+from dvr_model.tx import TxParams, transmit  # noqa: E402
+
+TIMEOUT = sync.SyncConfig().window
+
+# CFO tolerances in Hz with four chains, growing with the square root of
+# 4 / chains. The coarse estimate is held to the applied offset. At 30 dB the
+# fine estimate is held to the model's own estimate on the same capture, and at
+# 10 dB, where the noise of the two windows differs, to the applied offset at
+# about four times the model's spread.
+COARSE_TOLERANCE = {10: 12e3, 30: 4e3}
+FINE_TOLERANCE = {10: 4e3, 30: 0.5e3}
+
+# name: settings of the model's burst case, seed
+CASES = {
+    "mp10": (["snr=10", "count=4", "cfo=120000", "length=60"], 61),
+    "mp30": (["snr=30", "count=4", "cfo=-180000", "length=60"], 62),
+    "mp10_zero": (["snr=10", "count=4", "cfo=0", "length=60"], 63),
+    "narrow30": (["snr=30", "count=3", "cfo=90000", "length=60", "narrow=1"], 64),
+    "narrow10": (["snr=10", "count=3", "cfo=-70000", "length=60", "narrow=1"], 65),
+}
+
+
+# Fine timing rule of the design, written independently in NumPy
+HALF_WIDTH = 20
+WINDOW = 16
+PARTS = 1
+BACKOFF = 2
+NOISE_BOUND = 300
+FRACTION = 8
+
+
+def one_bit(values):
+    return np.where(values.real < 0, -1, 1) + 1j * np.where(values.imag < 0, -1, 1)
+
+
+def part_magnitude(value):
+    major = np.maximum(np.abs(value.real), np.abs(value.imag))
+    minor = np.minimum(np.abs(value.real), np.abs(value.imag))
+    return np.maximum(8 * major, 7 * major + 4 * minor)
+
+
+def fine_rule(samples, stf_end, chains):
+    """Boundary from the 1-bit matched filter rule, or None when the peak is below the bound."""
+    template = np.conj(sync.ltf_template())
+    first = stf_end + phy.LTF_GI + phy.FFT_SIZE - HALF_WIDTH
+    count = 2 * HALF_WIDTH + WINDOW
+    mf = np.zeros(count)
+    for i in range(count):
+        k = first + i
+        block = one_bit(samples[:, k:k + phy.FFT_SIZE]) * template
+        parts = block.reshape(chains, PARTS, -1).sum(axis=2)
+        mf[i] = part_magnitude(parts).sum()
+    energy = np.convolve(mf ** 2, np.ones(WINDOW), mode="valid")[:2 * HALF_WIDTH + 1]
+    best = int(np.argmax(energy))
+    window = mf[best:best + WINDOW]
+    peak = window.max()
+    if peak < NOISE_BOUND * chains:
+        return None
+    earliest = int(np.flatnonzero(16 * window >= FRACTION * peak)[0])
+    return first + best + earliest - phy.FFT_SIZE - BACKOFF
+
+
+def model_cfo(capture, starts):
+    """The model's coarse plus fine CFO in cycles per sample for the packet at each start."""
+    cfg = sync.SyncConfig()
+    metric, products = sync.delay_correlation(capture, cfg.corr_length)
+    power = sync.moving_power(capture, cfg.corr_length)
+    found = sync.plateaus(metric, power, cfg)
+    out = []
+    for start in starts:
+        detection = sync.next_detection(found, start - 50, cfg)
+        acq = None if detection is None else sync.acquire(capture, detection, metric, products, cfg)
+        out.append(None if acq is None else acq.cfo)
+    return out
+
+
+def no_ltf_case(chains, seed):
+    """A packet with its long training cut out, followed by a normal packet."""
+    rng = np.random.default_rng(seed)
+    wave, info = transmit(TxParams(length=60, mcs=2), rng=rng)
+    cut = np.concatenate([wave[:, :phy.STF_LEN], wave[:, phy.STF_LEN + phy.LTF_LEN:]], axis=1)
+    capture, _, start = channel.simulate(cut, rng, n_rx=chains, snr_db=30.0, cfo_hz=50e3)
+    return capture, [(start, cut.shape[1], False)]
+
+
+def main(argv):
+    out = Path(argv[1])
+    options = dict(arg.split("=", 1) for arg in argv[2:] if "=" in arg)
+    name = options.get("case", "mp10")
+    chains = int(options.get("chains", "4"))
+
+    if name == "noltf":
+        capture, packets = no_ltf_case(chains, 71)
+        narrow = False
+        cfo_hz = 50e3
+        snr = 30
+    else:
+        settings, seed = CASES[name]
+        case = cases.build("burst", seed, settings + [f"n_rx={chains}"])
+        capture = case.samples
+        narrow = case.narrow
+        keys = dict(item.split("=") for item in settings)
+        cfo_hz = float(keys["cfo"])
+        snr = int(float(keys["snr"]))
+        packets = [(sent.start, sent.info.n_samples, True) for sent in case.sent]
+
+    # The bench feeds the processing rate, so narrow captures go through the model's decimator
+    scale = 1
+    fs = phy.FS
+    if narrow:
+        capture = sync.decimate(capture)
+        scale = 2
+        fs = phy.FS_NARROW
+    cfo = int(round(cfo_hz / fs * 2 ** 24))
+    widen = np.sqrt(4 / chains)
+    coarse_tolerance = int(round(widen * COARSE_TOLERANCE[snr] / fs * 2 ** 24))
+    fine_tolerance = int(round(widen * FINE_TOLERANCE[snr] / fs * 2 ** 24))
+    estimates = model_cfo(capture, [start // scale for start, _, _ in packets])
+
+    lines = [f"chains {chains}", f"samples {capture.shape[1]}", f"narrow {int(narrow)}",
+             f"timeout {TIMEOUT}", f"cfo {cfo}", f"tolerance {coarse_tolerance} {fine_tolerance}",
+             f"packets {len(packets)}"]
+    for start, length, has_ltf in packets:
+        first = start // scale
+        stf_end = first + phy.STF_LEN
+        segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], cfo_hz / fs, stf_end - 64)
+        rule = fine_rule(segment, 64, chains)
+        rule = -1 if rule is None else rule + stf_end - 64
+        estimate = estimates.pop(0)
+        estimate = cfo if estimate is None or snr < 30 else int(round(estimate * 2 ** 24))
+        lines.append(f"packet {first} {first + length // scale} {stf_end + phy.LTF_GI} {rule} {estimate}")
+
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "expect.txt").write_text("\n".join(lines) + "\n")
+    table = np.empty((capture.shape[1], 2 * chains))
+    table[:, 0::2] = capture.real.T
+    table[:, 1::2] = capture.imag.T
+    np.savetxt(out / "wave.txt", table, fmt="%.7e")
+    print(f"{name}: {capture.shape[1]} samples, {len(packets)} packets, cfo {cfo}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,385 @@
+// Acquisition bench: detector and sync on model waveforms, with a transceiver and NCO stand-in
+module tb_sync;
+  import dvr_pkg::*;
+  import dvr_tb_pkg::*;
+
+  parameter int NUM_CHAINS = 4;
+
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int FULL_SCALE = 2048;
+  localparam int RAMP_SETS = 16;
+  localparam int FE_DELAY = 10;
+  localparam real PI = 3.14159265358979;
+
+  // Fine boundary against the true start of T1, and against the NumPy rule
+  localparam int FINE_EARLY = 6;
+  localparam int FINE_LATE = 0;
+  localparam int RULE_TOLERANCE = 1;
+
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t cfg;
+  logic air_done = 1'b0;
+  logic [GAIN_W-1:0] rf_gain;
+  logic det_valid;
+  logic [31:0] det_index;
+  logic det_preempt;
+  logic [GAIN_W-1:0] det_gain;
+  logic [MAX_CHAINS-1:0][7:0] det_rssi;
+  logic coarse_valid;
+  logic [31:0] coarse_index;
+  logic signed [31:0] coarse_corr_re;
+  logic signed [31:0] coarse_corr_im;
+  logic lost_det;
+  logic long_plateau;
+  logic signal_loss;
+  logic signed [FREQ_W-1:0] nco_freq;
+  logic nco_update;
+  logic fine_valid;
+  logic boundary_valid;
+  logic [31:0] boundary_index;
+  logic acq_timeout;
+
+  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) rot ();
+
+  dvr_agc_det #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) detector (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .raw_in        (raw),
+      .room          (1'b1),
+      .acq_timeout   (acq_timeout),
+      .air_done      (air_done),
+      .rf_gain       (rf_gain),
+      .det_valid     (det_valid),
+      .det_index     (det_index),
+      .det_preempt   (det_preempt),
+      .det_gain      (det_gain),
+      .det_rssi      (det_rssi),
+      .coarse_valid  (coarse_valid),
+      .coarse_index  (coarse_index),
+      .coarse_corr_re(coarse_corr_re),
+      .coarse_corr_im(coarse_corr_im),
+      .lost_det      (lost_det),
+      .long_plateau  (long_plateau),
+      .signal_loss   (signal_loss)
+  );
+
+  dvr_sync #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .rot_in        (rot),
+      .det_valid     (det_valid),
+      .det_index     (det_index),
+      .coarse_valid  (coarse_valid),
+      .coarse_index  (coarse_index),
+      .coarse_corr_re(coarse_corr_re),
+      .coarse_corr_im(coarse_corr_im),
+      .acq_abort     (1'b0),
+      .nco_freq      (nco_freq),
+      .nco_update    (nco_update),
+      .fine_valid    (fine_valid),
+      .boundary_valid(boundary_valid),
+      .boundary_index(boundary_index),
+      .acq_timeout   (acq_timeout)
+  );
+
+  dvr_watchdog #(.DEFAULT_CYCLES(WATCHDOG_CYCLES)) watchdog (.clk(clk));
+
+  // Expected values
+  int chains;
+  int total;
+  int narrow;
+  int timeout;
+  int cfo;
+  int coarse_tolerance;
+  int fine_tolerance;
+  int num_packets;
+  int packet_start[$];
+  int packet_end[$];
+  int packet_t1[$];
+  int packet_rule[$];
+  int packet_model[$];
+  real wave_re[][];
+  real wave_im[][];
+
+  task automatic load();
+    int fd;
+    fd = $fopen({outdir(), "/expect.txt"}, "r");
+    if (fd == 0) test_fail("expect.txt missing");
+    void'($fscanf(fd, "chains %d\n", chains));
+    void'($fscanf(fd, "samples %d\n", total));
+    void'($fscanf(fd, "narrow %d\n", narrow));
+    void'($fscanf(fd, "timeout %d\n", timeout));
+    void'($fscanf(fd, "cfo %d\n", cfo));
+    void'($fscanf(fd, "tolerance %d %d\n", coarse_tolerance, fine_tolerance));
+    void'($fscanf(fd, "packets %d\n", num_packets));
+    for (int p = 0; p < num_packets; p++) begin
+      int start, stop, t1, rule, model;
+      void'($fscanf(fd, "packet %d %d %d %d %d\n", start, stop, t1, rule, model));
+      packet_model.push_back(model);
+      packet_start.push_back(start);
+      packet_end.push_back(stop);
+      packet_t1.push_back(t1);
+      packet_rule.push_back(rule);
+    end
+    $fclose(fd);
+    if (chains != NUM_CHAINS)
+      test_fail($sformatf("stimulus has %0d chains, build %0d", chains, NUM_CHAINS));
+
+    fd = $fopen({outdir(), "/wave.txt"}, "r");
+    if (fd == 0) test_fail("wave.txt missing");
+    wave_re = new[NUM_CHAINS];
+    wave_im = new[NUM_CHAINS];
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      wave_re[c] = new[total];
+      wave_im[c] = new[total];
+    end
+    for (int n = 0; n < total; n++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if ($fscanf(fd, "%f %f", wave_re[c][n], wave_im[c][n]) != 2) test_fail("short wave.txt");
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Transceiver: gain ramp, 12-bit quantization with clipping
+  real applied_gain = 64.0;
+  real ramp_from = 64.0;
+  int  ramp_target = 64;
+  int  ramp_step = RAMP_SETS;
+
+  function automatic int round_code(real value);
+    longint code;
+    code = (value >= 0.0) ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
+    if (code > FULL_SCALE - 1) code = FULL_SCALE - 1;
+    if (code < -FULL_SCALE) code = -FULL_SCALE;
+    return int'(code);
+  endfunction
+
+  // NCO and derotation stand-in: a 24-bit phase steps by nco_freq per set
+  localparam int RING = 32;
+  int ring_re[RING][NUM_CHAINS];
+  int ring_im[RING][NUM_CHAINS];
+  longint nco_phase = 0;
+
+  // Observed events
+  int sent = 0;
+  int det_at[$];
+  int boundaries[$];
+  int timeouts[$];
+  int coarse_freq[$];
+  int fine_freq[$];
+  int done_due = -1;
+  bit coarse_seen = 1'b0;
+
+  function automatic int packet_of(int index);
+    for (int p = 0; p < num_packets; p++) begin
+      if (index >= packet_start[p] && index < packet_start[p] + STF_LEN) return p;
+    end
+    return -1;
+  endfunction
+
+  function automatic int packet_around(int index);
+    for (int p = 0; p < num_packets; p++) begin
+      if (index >= packet_start[p] && index < packet_end[p]) return p;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (det_valid) begin
+        det_at.push_back(int'(det_index));
+        coarse_seen = 1'b0;
+        $display("detection at %0d", det_index);
+      end
+      if (nco_update && !fine_valid) begin
+        coarse_freq.push_back(int'(nco_freq));
+        $display("coarse frequency %0d (applied %0d) at set %0d", nco_freq, cfo, sent);
+      end
+      if (fine_valid) begin
+        fine_freq.push_back(int'(nco_freq));
+        $display("fine frequency %0d (applied %0d)", nco_freq, cfo);
+      end
+      if (boundary_valid) begin
+        int p;
+        boundaries.push_back(int'(boundary_index));
+        p = packet_around(int'(boundary_index));
+        if (p >= 0) done_due = packet_end[p];
+        $display("boundary at %0d", boundary_index);
+      end
+      if (acq_timeout) begin
+        timeouts.push_back(det_at.size() - 1);
+        $display("acquisition timeout at set %0d", sent);
+      end
+    end
+  end
+
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && dut.decide) begin
+      $display("search end: peak %0d bound %0d first path %0d", dut.best_peak, dut.bound,
+               dut.best_position);
+    end
+  end
+
+  task automatic play();
+    int cycles_per_set;
+    cycles_per_set = narrow ? 6 : 3;
+    for (int n = 0; n < total + FE_DELAY; n++) begin
+      int codes_re[NUM_CHAINS];
+      int codes_im[NUM_CHAINS];
+      @(posedge clk);
+      if (int'(rf_gain) != ramp_target) begin
+        ramp_from   = applied_gain;
+        ramp_target = int'(rf_gain);
+        ramp_step   = 0;
+      end
+      if (ramp_step < RAMP_SETS) begin
+        applied_gain = ramp_from + (real'(ramp_target) - ramp_from) * real'(ramp_step + 1) / RAMP_SETS;
+        ramp_step++;
+      end else begin
+        applied_gain = real'(ramp_target);
+      end
+
+      // Raw set n to the detector
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        real scale;
+        scale = FULL_SCALE * (10.0 ** ((applied_gain - 64.0) / 20.0));
+        codes_re[c] = (n < total) ? round_code(wave_re[c][n] * scale) : 0;
+        codes_im[c] = (n < total) ? round_code(wave_im[c][n] * scale) : 0;
+        raw.data[c].re <= SAMPLE_W'(codes_re[c]);
+        raw.data[c].im <= SAMPLE_W'(codes_im[c]);
+      end
+      raw.valid <= 1'b1;
+      ring_re[n%RING] = codes_re;
+      ring_im[n%RING] = codes_im;
+
+      // Derotated set n - FE_DELAY to sync, with the frequency in force now
+      if (n >= FE_DELAY) begin
+        int  old_re[NUM_CHAINS];
+        int  old_im[NUM_CHAINS];
+        real angle;
+        old_re = ring_re[(n-FE_DELAY)%RING];
+        old_im = ring_im[(n-FE_DELAY)%RING];
+        angle  = -2.0 * PI * real'(nco_phase) / real'(1 << 24);
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          rot.data[c].re <= SAMPLE_W'(round_code(
+              old_re[c] * $cos(angle) - old_im[c] * $sin(angle)
+          ));
+          rot.data[c].im <= SAMPLE_W'(round_code(
+              old_re[c] * $sin(angle) + old_im[c] * $cos(angle)
+          ));
+        end
+        rot.valid <= 1'b1;
+        nco_phase = (nco_phase + longint'(nco_freq)) & ((64'd1 << 24) - 1);
+      end
+
+      air_done <= (n == done_due);
+      if (n == done_due) done_due = -1;
+      sent = n + 1;
+      @(posedge clk);
+      raw.valid <= 1'b0;
+      rot.valid <= 1'b0;
+      air_done  <= 1'b0;
+      repeat (cycles_per_set - 2) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+  endtask
+
+  function automatic int distance(int a, int b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
+  task automatic check();
+    int used = 0;
+    if (det_at.size() != num_packets) begin
+      test_fail($sformatf("%0d detections, expected %0d", det_at.size(), num_packets));
+    end
+    for (int p = 0; p < num_packets; p++) begin
+      if (packet_of(det_at[p]) != p)
+        test_fail($sformatf("detection %0d outside packet %0d", det_at[p], p));
+      if (packet_rule[p] < 0) begin
+        if (!(p inside {timeouts}))
+          test_fail($sformatf("packet %0d without long training did not time out", p));
+        foreach (boundaries[i]) begin
+          if (packet_around(boundaries[i]) == p)
+            test_fail($sformatf("packet %0d has a boundary", p));
+        end
+      end else begin
+        int error;
+        int hits = 0;
+        int found = 0;
+        if (p inside {timeouts}) test_fail($sformatf("packet %0d timed out", p));
+        foreach (boundaries[i]) begin
+          if (packet_around(boundaries[i]) == p) begin
+            hits++;
+            found = boundaries[i];
+          end
+        end
+        if (hits != 1) test_fail($sformatf("packet %0d has %0d boundaries", p, hits));
+        error = found - packet_t1[p];
+        $display(
+            "packet %0d: boundary error %0d, rule %0d, coarse error %0d, fine error %0d, reference %0d",
+            p, error, found - packet_rule[p], coarse_freq[p] - cfo, fine_freq[p] - cfo,
+            packet_model[p] - cfo);
+        if (error < -FINE_EARLY || error > FINE_LATE)
+          test_fail($sformatf("packet %0d boundary off by %0d", p, error));
+        if (distance(found, packet_rule[p]) > RULE_TOLERANCE) begin
+          test_fail($sformatf("packet %0d boundary %0d, NumPy rule %0d", p, found, packet_rule[p]));
+        end
+      end
+      if (p >= coarse_freq.size()) test_fail($sformatf("packet %0d has no coarse CFO", p));
+      if (distance(coarse_freq[p], cfo) > coarse_tolerance) begin
+        test_fail($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[p], cfo));
+      end
+      if (packet_rule[p] >= 0) begin
+        if (p >= fine_freq.size()) test_fail($sformatf("packet %0d has no fine CFO", p));
+        if (distance(fine_freq[p], packet_model[p]) > fine_tolerance) begin
+          test_fail($sformatf(
+                    "packet %0d fine CFO %0d, reference %0d", p, fine_freq[p], packet_model[p]));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    load();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.narrow = narrow[0];
+    cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
+    cfg.det_threshold = 8'h80;
+    cfg.det_plateau = 8'h20;
+    cfg.agc_target = 8'h14;
+    cfg.agc_search_gain = 7'h40;
+    cfg.sat_step = 8'h14;
+    cfg.acq_window = 8'h18;
+    cfg.fine_fraction = 4'h8;
+    cfg.preempt_margin = 8'h06;
+    cfg.loss_threshold = 8'h0A;
+    cfg.loss_time = 8'h0A;
+    raw.valid = 1'b0;
+    raw.data = '0;
+    rot.valid = 1'b0;
+    rot.data = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    play();
+    check();
+    test_pass();
+  end
+
+endmodule

@@ -1,0 +1,421 @@
+// AGC and packet detection. The correlator turns every settled sample set into
+// a threshold decision and base-2 logarithms of |C|^2, the summed power and each
+// chain's power; this module runs plateau qualification, the arming and re-arm
+// rules, the gain law, RSSI, the coarse boundary from the falling edge of the
+// correlation, and the power-rise and signal-loss monitors. Every gain change
+// restarts the correlator, so a plateau never spans two gains.
+module dvr_agc_det
+  import dvr_pkg::*;
+#(
+    parameter  int NUM_CHAINS = 4,
+    localparam int CORR_W     = 32,
+    localparam int LOG_W      = 12
+) (
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */  // the acquisition and packet fields belong to other units
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dvr_sample_if.dst raw_in,
+
+    input logic room,
+    input logic acq_timeout,
+    input logic air_done,
+
+    output logic [GAIN_W-1:0] rf_gain,
+
+    output logic                       det_valid,
+    output logic [          31:0]      det_index,
+    output logic                       det_preempt,
+    output logic [    GAIN_W-1:0]      det_gain,
+    output logic [MAX_CHAINS-1:0][7:0] det_rssi,
+
+    output logic                     coarse_valid,
+    output logic        [      31:0] coarse_index,
+    output logic signed [CORR_W-1:0] coarse_corr_re,
+    output logic signed [CORR_W-1:0] coarse_corr_im,
+
+    output logic lost_det,
+    output logic long_plateau,
+    output logic signal_loss
+);
+
+  localparam int LEVEL_W = LOG_W + 2;
+  localparam int RUN_W = 9;
+  localparam int AGE_W = 9;
+  localparam int LOSS_W = 12;
+  localparam int DB_W = 16;
+  localparam int GAIN_MAX = (1 << GAIN_W) - 1;
+  localparam int FALL_LIMIT = 320;
+  localparam int PLATEAU_LIMIT = 200;
+  localparam int SEARCH_HOLD = STF_LEN;
+  localparam int WINDOW_HALF = 15;
+
+  // 32 / (10 log10 2) and 10 log10 2 / 2, both scaled by 2^10
+  localparam int LOG_PER_DB = 10885;
+  localparam int DB16_PER_LOG = 1541;
+
+  // 16 x 10 log10(32 x 2048^2): a 32-set sum of full-scale codes in 1/16 dB
+  localparam int FULL_SCALE_DB16 = 1300;
+
+  logic tick;
+  logic [31:0] index;
+  logic ready;
+  logic full;
+  logic above;
+  logic saturated;
+  logic [LOG_W-1:0] log_corr;
+  logic [LOG_W-1:0] log_power;
+  logic [NUM_CHAINS-1:0][LOG_W-1:0] log_chain;
+  logic signed [CORR_W-1:0] history_re;
+  logic signed [CORR_W-1:0] history_im;
+  logic restart;
+
+  dvr_agc_det_corr #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) corr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (cfg.enable),
+      .chain_mask   (cfg.chain_mask[NUM_CHAINS-1:0]),
+      .threshold    (cfg.det_threshold),
+      .restart      (restart),
+      .raw_in       (raw_in),
+      .out_valid    (tick),
+      .out_index    (index),
+      .out_ready    (ready),
+      .out_full     (full),
+      .out_above    (above),
+      .out_saturated(saturated),
+      .out_log_corr (log_corr),
+      .out_log_power(log_power),
+      .out_log_chain(log_chain),
+      .out_corr_re  (history_re),
+      .out_corr_im  (history_im)
+  );
+
+  // Margins in log units
+  logic [LOG_W-1:0] preempt_log;
+  logic [LOG_W-1:0] loss_log;
+
+  always_ff @(posedge clk) begin
+    preempt_log <= LOG_W'((22'(cfg.preempt_margin) * 22'(LOG_PER_DB) + 22'd512) >> 10);
+    loss_log <= LOG_W'((22'(cfg.loss_threshold) * 22'(LOG_PER_DB) + 22'd512) >> 10);
+  end
+
+  // Search restart on a mode or chain change
+  logic [MAX_CHAINS-1:0] mask_seen;
+  logic narrow_seen;
+  logic mode_change;
+
+  always_ff @(posedge clk) begin
+    mask_seen   <= cfg.chain_mask;
+    narrow_seen <= cfg.narrow;
+  end
+
+  assign mode_change = rst_n && (mask_seen != cfg.chain_mask || narrow_seen != cfg.narrow);
+
+  // Per-set conditions
+  logic signed [LEVEL_W-1:0] level_now;
+  logic signed [LEVEL_W-1:0] level_det;
+  logic [LOG_W:0] locked_log;
+  logic [LOG_W:0] plateau_log;
+  logic fell;
+  logic rise_locked;
+  logic rise_plateau;
+  logic below_loss;
+
+  assign level_now = LEVEL_W'(log_corr) - LEVEL_W'({log_power, 1'b0});
+  assign fell = ready && !above;
+  assign rise_locked = full && (LOG_W + 1)'(log_power) > locked_log + (LOG_W + 1)'(preempt_log);
+  assign rise_plateau = full && (LOG_W + 1)'(log_power) > plateau_log + (LOG_W + 1)'(preempt_log);
+  assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(loss_log) < locked_log;
+
+  // Plateau tracking
+  logic [RUN_W-1:0] run;
+  logic [RUN_W-1:0] run_next;
+  logic qualified;
+  logic long_done;
+  logic plateau_restart;
+  logic qualify_now;
+  logic [RUN_W-1:0] plateau_length;
+
+  assign plateau_length  = (cfg.det_plateau == 0) ? RUN_W'(1) : RUN_W'(cfg.det_plateau);
+  assign plateau_restart = above && qualified && rise_plateau;
+
+  always_comb begin
+    if (!above) run_next = '0;
+    else if (plateau_restart) run_next = RUN_W'(1);
+    else if (run == '1) run_next = run;
+    else run_next = run + 1'b1;
+  end
+
+  assign qualify_now = above && !(qualified && !plateau_restart) && run_next == plateau_length;
+
+  // Detection decisions
+  logic on_air;
+  logic latch;
+  logic wait_rearm;
+  logic pending_take;
+  logic searching;
+  logic take_new;
+  logic take_progress;
+  logic take_preempt;
+  logic held;
+
+  assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0];
+  assign take_new = qualify_now && !on_air && !wait_rearm;
+  assign take_progress = pending_take && above && qualified && !plateau_restart && !long_done;
+  assign take_preempt = qualify_now && on_air && rise_locked;
+  assign held = tick && ready && searching && (take_new || take_progress || take_preempt);
+
+  // Gain law and RSSI, two cycles after the deciding set
+  logic decide1;
+  logic preempt1;
+  logic [31:0] index1;
+  logic [NUM_CHAINS-1:0][LOG_W-1:0] log_chain1;
+  logic [LOG_W-1:0] strongest1;
+  logic [LOG_W:0] power_log1;
+  logic signed [DB_W-1:0] gain_db16_2;
+  logic signed [DB_W-1:0] delta16_2;
+  logic signed [DB_W-1:0] delta2;
+  logic signed [DB_W-1:0] gain_sum2;
+  logic [GAIN_W-1:0] gain_target2;
+  logic signed [DB_W-1:0] delta_hold;
+
+  function automatic logic [LOG_W:0] log_step(input logic signed [DB_W-1:0] step_db);
+    return (LOG_W + 1)'((32'(step_db) * 32'(LOG_PER_DB) + 32'sd512) >>> 10);
+  endfunction
+
+  function automatic logic signed [DB_W-1:0] to_db16(input logic [LOG_W-1:0] value);
+    return DB_W'((24'(value) * 24'(DB16_PER_LOG) + 24'd512) >> 10);
+  endfunction
+
+  always_comb begin
+    strongest1 = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (cfg.chain_mask[c] && log_chain[c] > strongest1) strongest1 = log_chain[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decide1 <= 1'b0;
+    end else begin
+      decide1 <= held && room;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held) begin
+      preempt1 <= take_preempt;
+      index1 <= index;
+      log_chain1 <= log_chain;
+      gain_db16_2 <= to_db16(strongest1) - DB_W'(FULL_SCALE_DB16);
+      power_log1 <= (LOG_W + 1)'(log_power);
+    end
+  end
+
+  assign delta16_2 = -DB_W'({cfg.agc_target, 4'd0}) - gain_db16_2;
+  assign delta2 = (delta16_2 + DB_W'(8)) >>> 4;
+  assign gain_sum2 = DB_W'(rf_gain) + delta2;
+
+  always_comb begin
+    if (gain_sum2 < 0) gain_target2 = '0;
+    else if (gain_sum2 > DB_W'(GAIN_MAX)) gain_target2 = GAIN_W'(GAIN_MAX);
+    else gain_target2 = GAIN_W'(gain_sum2);
+  end
+
+  function automatic logic [7:0] rssi_of(input logic [LOG_W-1:0] value,
+                                         input logic [GAIN_W-1:0] gain);
+    logic signed [DB_W-1:0] level16;
+    logic signed [DB_W-1:0] level;
+    level16 = to_db16(value) - DB_W'(FULL_SCALE_DB16) - DB_W'({gain, 4'd0}) + DB_W'(64 * 16);
+    level   = (level16 + DB_W'(8)) >>> 4;
+    if (level > 127) return 8'sd127;
+    if (level < -127) return -8'sd127;
+    return level[7:0];
+  endfunction
+
+  // Output of the detection, with RSSI at the gain the powers were measured with
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_valid   <= 1'b0;
+      det_preempt <= 1'b0;
+    end else begin
+      det_valid   <= decide1;
+      det_preempt <= decide1 && preempt1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide1) begin
+      det_index  <= index1;
+      det_gain   <= gain_target2;
+      delta_hold <= DB_W'(gain_target2) - DB_W'(rf_gain);
+      det_rssi   <= {MAX_CHAINS{RSSI_ABSENT}};
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (cfg.chain_mask[c]) det_rssi[c] <= rssi_of(log_chain1[c], rf_gain);
+      end
+    end
+  end
+
+  // Search and packet state
+  logic [AGE_W-1:0] det_age;
+  logic [RUN_W-1:0] run_at_det;
+  logic coarse_active;
+  logic [LOSS_W-1:0] loss_count;
+  logic loss_done;
+  logic gain_change;
+  logic [GAIN_W-1:0] gain_next;
+  logic [7:0] since_change;
+  logic falling_edge;
+
+  assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !searching || mode_change) begin
+      run <= '0;
+      qualified <= 1'b0;
+      long_done <= 1'b0;
+      on_air <= 1'b0;
+      latch <= 1'b0;
+      wait_rearm <= 1'b0;
+      pending_take <= 1'b0;
+      coarse_active <= 1'b0;
+      det_age <= '0;
+      run_at_det <= '0;
+      level_det <= '0;
+      locked_log <= '0;
+      plateau_log <= '0;
+      loss_count <= '0;
+      loss_done <= 1'b0;
+    end else begin
+      // A plateau is held, not ended, while the correlator refills after a gain change
+      if (tick && ready) begin
+        run <= run_next;
+        if (!above || plateau_restart) qualified <= 1'b0;
+        if (qualify_now) begin
+          qualified   <= 1'b1;
+          plateau_log <= (LOG_W + 1)'(log_power);
+        end
+        if (fell || plateau_restart) long_done <= 1'b0;
+        if (above && run_next > RUN_W'(STF_LEN) && !long_done) long_done <= 1'b1;
+      end
+      if (gain_change && !(tick && ready && qualify_now)) begin
+        plateau_log <= plateau_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
+      end
+
+      if (tick) begin
+        if (on_air && (fell || rise_locked)) latch <= 1'b1;
+        if (wait_rearm && (fell || rise_locked)) wait_rearm <= 1'b0;
+        pending_take <= 1'b0;
+
+        // Falling edge search
+        if (coarse_active) begin
+          det_age <= det_age + 1'b1;
+          if (falling_edge || det_age == AGE_W'(FALL_LIMIT)) coarse_active <= 1'b0;
+        end
+
+        // Signal loss
+        if (on_air && below_loss) begin
+          if (loss_count != '1) loss_count <= loss_count + 1'b1;
+        end else begin
+          loss_count <= '0;
+        end
+        if (!on_air) loss_done <= 1'b0;
+        else if (signal_loss) loss_done <= 1'b1;
+      end
+
+      // A taken plateau
+      if (held && room) begin
+        on_air <= 1'b1;
+        latch <= 1'b0;
+        wait_rearm <= 1'b0;
+        coarse_active <= 1'b1;
+        det_age <= '0;
+        run_at_det <= run_next;
+        level_det <= level_now;
+        loss_count <= '0;
+        loss_done <= 1'b0;
+      end
+
+      // The reference power follows the gain set at detection
+      if (det_valid) begin
+        locked_log <= power_log1 + log_step(delta_hold);
+      end
+
+      if (acq_timeout && on_air) begin
+        on_air <= 1'b0;
+        coarse_active <= 1'b0;
+        pending_take <= latch;
+        wait_rearm <= !latch;
+      end
+      if (air_done && on_air) begin
+        on_air <= 1'b0;
+        coarse_active <= 1'b0;
+        wait_rearm <= 1'b0;
+      end
+    end
+  end
+
+  // Event strobes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_det <= 1'b0;
+      long_plateau <= 1'b0;
+      signal_loss <= 1'b0;
+      coarse_valid <= 1'b0;
+    end else begin
+      lost_det <= held && !room;
+      long_plateau <= tick && ready && searching && !mode_change && above && run_next > RUN_W'(STF_LEN) &&
+          !long_done;
+      signal_loss <= tick && on_air && !loss_done && loss_count == LOSS_W'({cfg.loss_time, 4'd0}) - 1'b1 &&
+          below_loss && cfg.loss_time != 0;
+      coarse_valid <= falling_edge && det_age + AGE_W'(run_at_det) <= AGE_W'(PLATEAU_LIMIT) &&
+          det_age < AGE_W'(FALL_LIMIT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (falling_edge) begin
+      coarse_index   <= index - WINDOW_HALF;
+      coarse_corr_re <= history_re;
+      coarse_corr_im <= history_im;
+    end
+  end
+
+  // Gain control
+  always_comb begin
+    gain_next = rf_gain;
+    if (!cfg.enable || mode_change || (air_done && on_air)) begin
+      gain_next = cfg.agc_search_gain;
+    end else if (det_valid) begin
+      gain_next = det_gain;
+    end else if (tick && !on_air && saturated) begin
+      gain_next = (rf_gain > GAIN_W'(cfg.sat_step)) ? rf_gain - GAIN_W'(cfg.sat_step) : '0;
+    end else if (tick && !on_air && since_change == 8'(SEARCH_HOLD) && !held) begin
+      gain_next = cfg.agc_search_gain;
+    end
+  end
+
+  assign gain_change = gain_next != rf_gain;
+
+  // Restart in the cycle of the change, so no set taken at the old gain is
+  // decided on after it
+  assign restart = rst_n && ((gain_change && cfg.enable) || mode_change);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rf_gain <= 7'd64;
+      since_change <= '0;
+    end else begin
+      rf_gain <= gain_next;
+      if (gain_change || on_air || qualify_now && tick && ready) since_change <= '0;
+      else if (tick && since_change != 8'(SEARCH_HOLD)) since_change <= since_change + 1'b1;
+    end
+  end
+
+endmodule

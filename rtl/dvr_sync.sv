@@ -1,0 +1,558 @@
+// Timing and frequency acquisition. The coarse correlation from the detector
+// goes through the CORDIC and sets the NCO, the T2 against T1 correlation at
+// the found boundary gives the fine correction through the same CORDIC, and the
+// 1-bit matched filter is searched for the 16-position window of maximum energy
+// around the expected end of T1. Inside that window the earliest position that
+// reaches ACQ.FINE_FRACTION/16 of the window peak is the first path of T2, and
+// the boundary is placed one body and a small backoff ahead of it.
+module dvr_sync
+  import dvr_pkg::*;
+#(
+    parameter  int NUM_CHAINS = 4,
+    localparam int CORR_W     = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */  // the detector, AGC and packet fields belong to other units
+    input cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dvr_sample_if.dst rot_in,
+
+    input logic        det_valid,
+    input logic [31:0] det_index,
+
+    input logic                     coarse_valid,
+    input logic        [      31:0] coarse_index,
+    input logic signed [CORR_W-1:0] coarse_corr_re,
+    input logic signed [CORR_W-1:0] coarse_corr_im,
+
+    input logic acq_abort,
+
+    output logic signed [FREQ_W-1:0] nco_freq,
+    output logic                     nco_update,
+    output logic                     fine_valid,
+
+    output logic        boundary_valid,
+    output logic [31:0] boundary_index,
+    output logic        acq_timeout
+);
+
+  localparam int MF_W = 14;
+  localparam int SQUARE_W = 2 * MF_W;
+  localparam int ENERGY_W = SQUARE_W + 4;
+  localparam int WINDOW = 16;
+  localparam int HALF_WIDTH = 20;
+  localparam int LAST_COUNT = 2 * HALF_WIDTH + WINDOW - 1;
+  localparam int COUNT_W = 6;
+  localparam int FINE_DELAY = FFT_SIZE;
+  localparam int FINE_LEN = FFT_SIZE;
+  localparam int HISTORY = 64;
+  localparam int FINE_W = CORR_W + 2;
+
+  // The boundary is placed this far ahead of the first path, inside the guard
+  localparam int BACKOFF = 2;
+
+  // Peak needed per enabled chain, in the matched filter's units (8 per unit of
+  // correlation); a clean match gives 1,024 and noise about 80
+  localparam int NOISE_BOUND = 300;
+
+  localparam int PROD_W = 2 * SAMPLE_W + 1;
+  localparam int PSUM_W = PROD_W + CHAIN_W;
+  localparam int NORM_W = 16;
+  localparam int LEAD_W = 5;
+  localparam int FILL_W = 7;
+
+  logic enable;
+  logic accept;
+  logic [31:0] index;
+
+  assign enable = cfg.enable;
+  assign accept = rot_in.valid && enable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) index <= '0;
+    else if (rot_in.valid) index <= index + 1'b1;
+  end
+
+  // Matched filter
+  logic mf_valid;
+  logic [31:0] mf_position;
+  logic [MF_W-1:0] mf_value;
+
+  dvr_sync_mf #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) mf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .chain_mask  (cfg.chain_mask[NUM_CHAINS-1:0]),
+      .in_valid    (accept),
+      .in_data     (rot_in.data[NUM_CHAINS-1:0]),
+      .in_index    (index),
+      .out_valid   (mf_valid),
+      .out_position(mf_position),
+      .out_value   (mf_value)
+  );
+
+  // Delay-64 correlation over 64 products
+  logic [FILL_W-1:0] fill;
+  logic [5:0] delay_ptr;
+  logic [5:0] window_ptr;
+  sample_t [NUM_CHAINS-1:0] delayed1;
+  sample_t [NUM_CHAINS-1:0] sample1;
+  logic [5:0] index1;
+  logic product_on1;
+  logic subtract_on1;
+  logic [4:1] fine_stage;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      fill <= '0;
+      delay_ptr <= '0;
+      window_ptr <= '0;
+      fine_stage <= '0;
+    end else begin
+      fine_stage <= {fine_stage[3:1], accept};
+      if (accept) begin
+        delay_ptr <= delay_ptr + 1'b1;
+        if (fill != '1) fill <= fill + 1'b1;
+      end
+      if (fine_stage[3]) window_ptr <= window_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      sample1 <= rot_in.data[NUM_CHAINS-1:0];
+      index1 <= index[5:0];
+      product_on1 <= fill >= FILL_W'(FINE_DELAY);
+      subtract_on1 <= fill >= FILL_W'(FINE_LEN);
+    end
+  end
+
+  // A macro in the large build, so its output is registered
+  dvr_ram_2p #(
+      .WIDTH  (NUM_CHAINS * 2 * SAMPLE_W),
+      .DEPTH  (FINE_DELAY),
+      .OUT_REG(1'b1)
+  ) delay_line (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (accept),
+      .wr_addr(delay_ptr),
+      .wr_data(rot_in.data[NUM_CHAINS-1:0]),
+      .rd_en  (accept),
+      .rd_addr(delay_ptr),
+      .rd_data(delayed1)
+  );
+
+  logic signed [PSUM_W-1:0] product_re1;
+  logic signed [PSUM_W-1:0] product_im1;
+  logic signed [PSUM_W-1:0] product_re2;
+  logic signed [PSUM_W-1:0] product_im2;
+  logic [5:0] index2;
+  logic subtract_on2;
+  logic [2*PSUM_W-1:0] old3;
+  logic signed [FINE_W-1:0] fine_re;
+  logic signed [FINE_W-1:0] fine_im;
+  logic [5:0] index3;
+  logic fine_ready;
+
+  always_comb begin
+    product_re1 = '0;
+    product_im1 = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (cfg.chain_mask[c]) begin
+        product_re1 = product_re1 + PSUM_W'(PROD_W'(sample1[c].re * delayed1[c].re) +
+                                            PROD_W'(sample1[c].im * delayed1[c].im));
+        product_im1 = product_im1 + PSUM_W'(PROD_W'(sample1[c].im * delayed1[c].re) -
+                                            PROD_W'(sample1[c].re * delayed1[c].im));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fine_stage[2]) begin
+      product_re2 <= product_on1 ? product_re1 : '0;
+      product_im2 <= product_on1 ? product_im1 : '0;
+      index2 <= index1;
+      subtract_on2 <= subtract_on1;
+    end
+  end
+
+  dvr_ram_2p #(
+      .WIDTH(2 * PSUM_W),
+      .DEPTH(FINE_LEN)
+  ) product_line (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (fine_stage[3]),
+      .wr_addr(window_ptr),
+      .wr_data({product_re2, product_im2}),
+      .rd_en  (fine_stage[3]),
+      .rd_addr(window_ptr),
+      .rd_data(old3)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      fine_re <= '0;
+      fine_im <= '0;
+      fine_ready <= 1'b0;
+    end else begin
+      fine_ready <= fine_stage[4];
+      if (fine_stage[4]) begin
+        fine_re <= fine_re + FINE_W'(product_re2) - (subtract_on2 ? FINE_W'($signed(
+            old3[2*PSUM_W-1:PSUM_W]
+        )) : '0);
+        fine_im <= fine_im + FINE_W'(product_im2) - (subtract_on2 ? FINE_W'($signed(
+            old3[PSUM_W-1:0]
+        )) : '0);
+        index3 <= index2[5:0];
+      end
+    end
+  end
+
+  // The fine correlation of each set is kept for 64 sets, so the one ending at
+  // the last sample of T2 can be read once the boundary is known
+  logic found;
+  logic fine_take;
+  logic [31:0] best_position;
+  logic [5:0] fine_end;
+  logic [2*CORR_W-1:0] fine_history;
+
+  assign fine_end = best_position[5:0] + 6'(FFT_SIZE - 1 - BACKOFF);
+
+  dvr_ram_2p #(
+      .WIDTH(2 * CORR_W),
+      .DEPTH(HISTORY)
+  ) fine_line (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (fine_ready),
+      .wr_addr(index3),
+      .wr_data({CORR_W'(fine_re >>> (FINE_W - CORR_W)), CORR_W'(fine_im >>> (FINE_W - CORR_W))}),
+      .rd_en  (found),
+      .rd_addr(fine_end),
+      .rd_data(fine_history)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fine_take <= 1'b0;
+    else fine_take <= found;
+  end
+
+  // Acquisition state
+  logic acquiring;
+  logic searching;
+  logic [31:0] deadline;
+  logic [31:0] search_first;
+  logic decide;
+
+  // CORDIC input, coarse ahead of fine
+  logic norm_valid;
+  logic norm_fine;
+  logic signed [CORR_W-1:0] norm_re;
+  logic signed [CORR_W-1:0] norm_im;
+  logic [LEAD_W-1:0] lead;
+  logic [LEAD_W-1:0] shift;
+  logic [CORR_W-1:0] spread;
+  logic cordic_in_valid;
+  logic cordic_in_fine;
+  logic signed [NORM_W-1:0] cordic_x;
+  logic signed [NORM_W-1:0] cordic_y;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      norm_valid <= 1'b0;
+      cordic_in_valid <= 1'b0;
+    end else begin
+      norm_valid <= (coarse_valid && acquiring) || fine_take;
+      cordic_in_valid <= norm_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coarse_valid && acquiring) begin
+      norm_re   <= coarse_corr_re;
+      norm_im   <= coarse_corr_im;
+      norm_fine <= 1'b0;
+    end else if (fine_take) begin
+      norm_re   <= fine_history[2*CORR_W-1:CORR_W];
+      norm_im   <= fine_history[CORR_W-1:0];
+      norm_fine <= 1'b1;
+    end
+  end
+
+  // Shift both parts until the larger fits in 14 bits and a sign
+  always_comb begin
+    spread = (norm_re ^ (norm_re <<< 1)) | (norm_im ^ (norm_im <<< 1));
+    lead   = '0;
+    for (int i = 0; i < CORR_W; i++) begin
+      if (spread[i]) lead = LEAD_W'(i);
+    end
+    shift = (lead > LEAD_W'(NORM_W - 3)) ? lead - LEAD_W'(NORM_W - 3) : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (norm_valid) begin
+      cordic_x <= NORM_W'(norm_re >>> shift);
+      cordic_y <= NORM_W'(norm_im >>> shift);
+      cordic_in_fine <= norm_fine;
+    end
+  end
+
+  logic cordic_valid;
+  logic cordic_fine;
+  logic [PHASE_W-1:0] cordic_phase;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // only the angle is used
+  dvr_cordic #(
+      .DATA_W(NORM_W),
+      .ITER  (16),
+      .USER_W(1)
+  ) cordic (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (cordic_in_valid),
+      .in_vector (1'b1),
+      .in_x      (cordic_x),
+      .in_y      (cordic_y),
+      .in_phase  ('0),
+      .in_user   (cordic_in_fine),
+      .out_valid (cordic_valid),
+      .out_vector(),
+      .out_x     (),
+      .out_y     (),
+      .out_phase (cordic_phase),
+      .out_user  (cordic_fine)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Angle of the delay-16 correlation is 16 x 2 pi x CFO, of the delay-64 one 64 x 2 pi x CFO
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nco_freq   <= '0;
+      nco_update <= 1'b0;
+      fine_valid <= 1'b0;
+    end else begin
+      nco_update <= 1'b0;
+      fine_valid <= 1'b0;
+      if (cordic_valid && !cordic_fine) begin
+        nco_freq   <= FREQ_W'($signed(cordic_phase)) <<< 4;
+        nco_update <= 1'b1;
+      end else if (cordic_valid && cordic_fine) begin
+        nco_freq   <= nco_freq + (FREQ_W'($signed(cordic_phase)) <<< 2);
+        nco_update <= 1'b1;
+        fine_valid <= 1'b1;
+      end
+    end
+  end
+
+  // Search input: value, its square, shifted into the 16-position line
+  logic take0;
+  logic [MF_W-1:0] value0;
+  logic [SQUARE_W-1:0] square0;
+  logic [31:0] position0;
+  logic [31:0] offset;
+  logic [COUNT_W-1:0] count0;
+
+  assign offset = mf_position - search_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take0 <= 1'b0;
+    end else begin
+      take0 <= mf_valid && searching && offset <= 32'(LAST_COUNT);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mf_valid) begin
+      value0 <= mf_value;
+      square0 <= mf_value * mf_value;
+      position0 <= mf_position;
+      count0 <= COUNT_W'(offset);
+    end
+  end
+
+  logic [WINDOW-1:0][MF_W-1:0] line;
+  logic [WINDOW-1:0][SQUARE_W-1:0] square_line;
+  logic [ENERGY_W-1:0] energy;
+  logic eval1;
+  logic last1;
+  logic [31:0] position1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || coarse_valid) begin
+      line <= '0;
+      square_line <= '0;
+      energy <= '0;
+      eval1 <= 1'b0;
+      last1 <= 1'b0;
+    end else begin
+      eval1 <= take0 && count0 >= COUNT_W'(WINDOW - 1);
+      last1 <= take0 && count0 == COUNT_W'(LAST_COUNT);
+      if (take0) begin
+        line <= {line[WINDOW-2:0], value0};
+        square_line <= {square_line[WINDOW-2:0], square0};
+        energy <= energy + ENERGY_W'(square0) - ENERGY_W'(square_line[WINDOW-1]);
+        position1 <= position0;
+      end
+    end
+  end
+
+  // Window peak, then the earliest position at the fraction of it
+  logic [MF_W-1:0] peak_now;
+  logic [MF_W-1:0] peak2;
+  logic [ENERGY_W-1:0] energy2;
+  logic [31:0] position2;
+  logic eval2;
+  logic last2;
+
+  // Pairwise maximum tree, four levels
+  logic [WINDOW-1:0][MF_W-1:0] tree;
+
+  always_comb begin
+    tree = line;
+    for (int width = WINDOW / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
+      end
+    end
+    peak_now = tree[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval2 <= 1'b0;
+      last2 <= 1'b0;
+    end else begin
+      eval2 <= eval1 && searching;
+      last2 <= last1 && searching;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eval1) begin
+      peak2 <= peak_now;
+      energy2 <= energy;
+      position2 <= position1;
+    end
+  end
+
+  logic [MF_W+3:0] level2;
+  logic [3:0] earliest2;
+  logic [3:0] earliest3;
+  logic [MF_W-1:0] peak3;
+  logic [ENERGY_W-1:0] energy3;
+  logic [31:0] position3;
+  logic eval3;
+  logic last3;
+
+  assign level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(cfg.fine_fraction);
+
+  always_comb begin
+    earliest2 = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      if ({line[i], 4'd0} >= level2) earliest2 = 4'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval3 <= 1'b0;
+      last3 <= 1'b0;
+    end else begin
+      eval3 <= eval2 && searching;
+      last3 <= last2 && searching;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eval2) begin
+      earliest3 <= earliest2;
+      peak3 <= peak2;
+      energy3 <= energy2;
+      position3 <= position2;
+    end
+  end
+
+  // Running best window
+  logic [ENERGY_W-1:0] best_energy;
+  logic [MF_W-1:0] best_peak;
+  logic [MF_W-1:0] bound;
+  logic [2:0] chains_on;
+
+  always_comb begin
+    chains_on = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) chains_on = chains_on + 3'(cfg.chain_mask[c]);
+  end
+
+  always_ff @(posedge clk) begin
+    bound <= MF_W'(chains_on * 12'(NOISE_BOUND));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || coarse_valid) begin
+      best_energy <= '0;
+      best_peak <= '0;
+      best_position <= '0;
+    end else if (eval3 && (energy3 > best_energy || best_energy == '0)) begin
+      best_energy <= energy3;
+      best_peak <= peak3;
+      best_position <= position3 - 32'(earliest3);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) decide <= 1'b0;
+    else decide <= last3 && searching;
+  end
+
+  assign found = decide && best_peak >= bound;
+
+  // Acquisition window from the detection
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      acquiring <= 1'b0;
+      searching <= 1'b0;
+      deadline <= '0;
+      search_first <= '0;
+      acq_timeout <= 1'b0;
+      boundary_valid <= 1'b0;
+    end else begin
+      acq_timeout <= 1'b0;
+      boundary_valid <= 1'b0;
+      if (det_valid) begin
+        acquiring <= 1'b1;
+        searching <= 1'b0;
+        deadline  <= det_index + {20'd0, cfg.acq_window, 4'd0};
+      end else if (acq_abort) begin
+        acquiring <= 1'b0;
+        searching <= 1'b0;
+      end else if (acquiring) begin
+        if (coarse_valid) begin
+          searching <= 1'b1;
+          search_first <= coarse_index + 32'(LTF_GI + FFT_SIZE - HALF_WIDTH);
+        end
+        if (decide) searching <= 1'b0;
+        if (found) begin
+          acquiring <= 1'b0;
+          boundary_valid <= 1'b1;
+        end else if (accept && index == deadline) begin
+          acquiring   <= 1'b0;
+          searching   <= 1'b0;
+          acq_timeout <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (found) boundary_index <= best_position - 32'(FFT_SIZE + BACKOFF);
+  end
+
+endmodule
