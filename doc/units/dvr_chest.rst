@@ -1,0 +1,239 @@
+dvr_chest
+=========
+
+``dvr_chest`` turns the training symbols in the FD buffer into channel estimates. For every
+packet it first makes the legacy estimate from T1 and T2, together with the noise variance and
+an SNR estimate, and streams it to prep as a one-stream channel so that the header can be
+equalized. Once the header parameters and every stream-training slot are in, it removes the
+cover, smooths across subcarriers when the SNR calls for it, and streams one channel matrix
+per subcarrier. The pilot subcarriers always come first.
+
+Packet flow
+-----------
+
+We learn about slots from the FD buffer's ``done`` stream. A T1 completion queues its tag,
+and packets are handled in that order, one at a time. The T2 slot, the training slots (by
+their symbol index, 0 to 3) and the parameters from ``pkt.param_valid`` are recorded per tag
+as they arrive, so a packet's symbols may come in while the previous packet is still being
+estimated. A flush of a tag clears its record and removes it from the queue, and if it is the
+packet in progress we drop everything in flight and go back to idle without releasing
+anything (the buffer frees the slots itself).
+
+The work for one packet runs in these steps:
+
+#. Sum pass. T1 and T2 are read at the 52 used bins (104 reads) and we accumulate
+   ``D``, the sum of ``|T1 - T2|^2``, and ``S``, the sum of ``|T1 + T2|^2``, over all enabled
+   chains.
+#. Noise variance, SNR and kernel choice, from ``D`` and ``S``.
+#. Legacy pass. T1 and T2 are read again in output order and the estimate goes out with
+   ``nss_m1 = 0``. The last reads release T1 and T2.
+#. Wait until the parameters and all N_LTF training slots of the tag are in.
+#. Estimate pass. Every used bin of the N_LTF training slots is read, the cover is removed
+   and the matrix goes out. The last reads release the training slots. With smoothing, this
+   pass runs in ascending subcarrier order into the smoothing store instead, and the output
+   comes from the store.
+
+Output order and rate
+---------------------
+
+Each pass sends 52 beats on ``chmat``: the pilots p = 0 to 3 (``pilot`` set,
+``subcarrier = p``), then the data subcarriers d = 0 to 47 (``subcarrier = d``), with ``last``
+on d = 47. Pilot beats go out as soon as they are ready. Data beats are paced to exactly one
+per 2 x N_ss cycles while ``chmat.ready`` stays high, and later when it does not. The legacy
+pass counts as N_ss = 1. Streams at or above N_ss carry zero, and so do disabled chains.
+
+Every pilot beat is also shown to the tracker on the pilot port in the cycle of its
+handshake. ``pilot_legacy`` tells the header's estimate from the packet's MIMO estimate.
+
+An output queue of four beats sits in front of ``chmat``. We only start the reads of a
+subcarrier when it has a free place reserved, so backpressure from prep stops the reads and
+never loses a beat.
+
+Fixed-point rules
+-----------------
+
+All bins and estimates are 16-bit integers (``bin_t``, ``chan_t``). ``>>`` is an arithmetic
+shift to the right, ``sat16`` clamps to -32768 to 32767, and L[k] is the long-training value
+of the air interface (+1 or -1).
+
+Legacy estimate
+~~~~~~~~~~~~~~~
+
+For every chain and used bin, on real and imaginary parts alike::
+
+   H = sat16((L[k] (T1 + T2) + 1) >> 1)
+
+Cover removal
+~~~~~~~~~~~~~
+
+With Y_n the n-th training symbol, P the cover of the air interface and
+s0 = 0, 1, 2 for N_LTF = 1, 2, 4::
+
+   H[s] = sat16((L[k] sum_n P[s][n] Y_n + (2^s0 >> 1)) >> s0)
+
+Only additions and subtractions are used, and the sum needs 19 bits. With one to four streams
+the result is exact, since there is no other rounding.
+
+Noise variance
+~~~~~~~~~~~~~~
+
+The noise variance per bin is D / (2 x 52 x N_c), where N_c is the number of enabled chains.
+It leaves as a 16-bit value whose LSB is 16 squared ``chan_t`` LSBs, the format prep expects.
+We compute it without a divider. ``D`` is cut to a 16-bit mantissa ``m`` by dropping
+``r`` low bits (r = 0 when D < 2^16), and then::
+
+   noise_var = min((m R + 2^(t-1)) >> t, 65535),   t = Q + 2 e - r
+
+where e is the exponent step below and R and Q depend on N_c.
+
+==========  =======  ====
+N_c         R        Q
+==========  =======  ====
+1           40330    26
+2           40330    27
+3           53773    28
+4           40330    28
+==========  =======  ====
+
+The legacy beats use e = 0. The estimate pass uses e = exponent of the training slots minus
+exponent of T1, which is 1 under the scaling rule of the FFT, so the noise variance drops by
+a factor 4 with the bins it describes. A negative t shifts left instead. Note that the output
+saturates at a noise variance of 1,048,560 squared LSBs (a noise level of about 1,000 LSB rms).
+
+SNR and smoothing choice
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SNR of the model, the mean of ``|H|^2`` over the noise variance, is S / 2D. We take base-2
+logarithms of ``S`` and ``D`` in units of 1/32 with ``dvr_agc_det_log2`` and form::
+
+   snr_log = log2(S) - log2(D) - 32
+   snr_db  = (385 snr_log + 128) >> 8          (1/16 dB)
+
+A threshold of T dB becomes ``(680 T + 32) >> 6`` in the same units. The kernel is chosen as
+follows, with T = ``smooth_snr``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Condition
+     - Kernel
+     - ``smooth_kernel``
+   * - snr_log >= threshold(T)
+     - none
+     - 0
+   * - threshold(T - 10) <= snr_log < threshold(T)
+     - 1, 2, 1
+     - 1
+   * - snr_log < threshold(T - 10)
+     - 1, 2, 2, 2, 1
+     - 2
+
+With the reset value T = 20 these are the 20 dB and 10 dB steps of the reference model. The
+logarithms are good to about 0.1 dB each. The kernel is reported with ``snr_valid`` after the
+sum pass, and beamformed packets are never smoothed.
+
+Smoothing
+~~~~~~~~~
+
+Smoothing works on the 52 used subcarriers in ascending order of k, with the DC gap closed.
+Each stream's estimate first has its known cyclic shift taken out, because a shift of 12
+samples turns the phase by more than a radian per subcarrier. With q = 0, -2, -1, -3 for
+streams 0 to 3 (the stream shift divided by 4), C[m] = round(16384 exp(2 pi j m / 16)) and
+``rot(x, m) = (x C[m] + 8192) >> 14`` on each part, every raw estimate becomes::
+
+   v[i] = rot(H[i], (k_i q) mod 16)
+
+For every centre i we add the weighted neighbours that exist, divide by the sum W of their
+weights through a reciprocal, and put the ramp back::
+
+   u = sum_j w_j v[i + j]
+   t = (u Rw + 32768) >> 16,   Rw = 21845, 16384, 13107, 9362, 8192 for W = 3, 4, 5, 7, 8
+   H'[i] = sat16(rot(t, (-k_i q) mod 16))
+
+Stream 0 has no rotation (C[0] = 16384). On the same integers the result stays within 2 LSB
+per part of the reference model's floating-point smoothing.
+
+The smoothing store is a ``dvr_ram_2p`` of 52 words of NUM_STREAMS x NUM_CHAINS x 34 bits
+(28.3 kbit in the large build). After the raw pass we sweep a five-entry window over it, once
+around each pilot and then once across all positions, so the pilots still go first.
+
+Latency
+-------
+
+Measured from the completion of the last training slot (or the parameters, if later), in
+cycles, with ``chmat.ready`` high:
+
+=============  ================  ===========  ===========
+Build          Smoothing         4th pilot    Last beat
+=============  ================  ===========  ===========
+4 x 4          off               24           404
+4 x 4          on                244          625
+2 x 2          off               16           206
+2 x 2          on                140          333
+=============  ================  ===========  ===========
+
+Without smoothing the pilots meet the 32-cycle budget. With smoothing they wait for the raw
+pass over all 52 subcarriers, which takes 52 x N_LTF reads.
+
+Ports
+-----
+
+=======================  ===============================  ========================================
+Port                     Type                             Meaning
+=======================  ===============================  ========================================
+``clk``, ``rst_n``       in                               clock, synchronous active-low reset
+``chain_mask``           in, ``NUM_CHAINS`` bits          enabled chains from the snapshot
+``smooth_snr``           in, 8 bits                       ``CHEST.SMOOTH_SNR`` of the snapshot, dB
+``fd_done``              ``dvr_event_if.dst``             slot completions from ``dvr_fdbuf``
+``pkt``                  ``dvr_pkt_if.unit``              parameters and flushes
+``fd``                   ``dvr_fdrd_if.reader``           chest port of the FD buffer
+``chmat``                ``dvr_chmat_if.src``             channel matrices to prep
+``pilot_valid``          out                              a pilot beat was handed over on ``chmat``
+``pilot_index``          out, 2 bits                      pilot p
+``pilot_tag``            out                              packet tag
+``pilot_legacy``         out                              the beat belongs to the legacy estimate
+``pilot_nss_m1``         out                              streams of the estimate, minus one
+``pilot_data``           out, ``chan_t`` matrix           pilot channel, streams by chains
+``snr_valid``            out                              one cycle per packet after the sum pass
+``snr_tag``              out                              packet tag
+``snr_db``               out, signed 12 bits              SNR estimate in 1/16 dB
+``smooth_kernel``        out, 2 bits                      kernel chosen by SNR (table above)
+=======================  ===============================  ========================================
+
+Verification
+------------
+
+``dv/chk/dvr_chest_chk.sv`` is bound to the unit. It checks valid/ready stability on
+``chmat`` and on the read port, that every response lines up with a request we made, that
+the output queue never overflows, the pilot-first order and ``last`` flag of every pass, and
+that data beats are at least 2 x N_ss cycles apart.
+
+The testbench in ``dv/tb/chest`` runs the chest on the real ``dvr_fdbuf``. ``gen.py`` builds
+random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, quantizes T1, T2 and
+the training symbols to 16-bit bins, and writes the expected beats from the integer rules
+above. Before writing them it checks the rules against the reference model on the same
+integers: the legacy estimate and the cover removal within half an LSB per part, the noise
+variance within half an LSB plus 2^-14 relative, the SNR within 0.3 dB, the kernel equal to
+the model's choice (SNRs within 0.3 dB of a threshold are skipped), and the smoothing within
+2 LSB of ``chest.smooth`` with the same kernel. The bench compares every beat, noise variance,
+flag and the SNR report exactly, checks the pilot port, measures the data cadence and fails
+on any gap other than 2 x N_ss when ``chmat.ready`` stays high.
+
+Results of ``python3 dv/run_tests.py chest``:
+
+=================  ===========  ========  ==========================  ====================  ============
+Case               Build        Packets   Kernels none / 3 / 5        Data cadence          Smoothing
+                                                                      (cycles, by N_ss)     error (LSB)
+=================  ===========  ========  ==========================  ====================  ============
+random_large       4 x 4        24        12 / 7 / 5                  2, 4, 6, 8            1.41
+mask_large         3 of 4 x 4   24        11 / 5 / 8                  2, 4, 6, 8            1.41
+smooth_large       4 x 4        16        4 / 9 / 3                   2, 4, 6, 8            1.44
+stall_large        4 x 4        24        12 / 7 / 5                  at least 2, 4, 6, 8   1.41
+random_small       2 x 2        24        12 / 6 / 6                  2, 4                  1.14
+smooth_small       2 x 2        16        4 / 9 / 3                   2, 4                  1.21
+=================  ===========  ========  ==========================  ====================  ============
+
+The cadence is the measured spacing of data beats for N_ss = 1 to 4, and ``stall_large`` holds
+``chmat.ready`` low 40 % of the time. The smoothing error is the largest difference, per part,
+between the integer rule and ``chest.smooth`` over the smoothed packets of the case.

@@ -1,0 +1,132 @@
+// Bound checker for dvr_chest
+module dvr_chest_chk
+  import dvr_pkg::*;
+#(
+    parameter int CREDIT_W = 3,
+    parameter int OUT_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 chmat_valid,
+    input logic                 chmat_ready,
+    input logic                 chmat_pilot,
+    input logic                 chmat_last,
+    input logic [SC_IDX_W-1:0]  chmat_subcarrier,
+    input logic [TAG_W-1:0]     chmat_tag,
+    input logic [STREAM_W-1:0]  chmat_nss_m1,
+    input logic [NOISE_W-1:0]   chmat_noise_var,
+
+    input logic                 req_valid,
+    input logic                 req_ready,
+    input logic [2:0]           req_slot,
+    input logic [BIN_IDX_W-1:0] req_bin,
+    input logic                 req_release,
+    input logic                 rsp_valid,
+    input logic                 context_valid,
+
+    input logic                 queue_push,
+    input logic                 queue_in_ready,
+    input logic [CREDIT_W-1:0]  credits,
+    input logic                 abort
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic out_fire;
+  assign out_fire = chmat_valid && chmat_ready;
+
+  // Handshake rules on both sides
+  a_chmat_hold :
+  assert property (chmat_valid && !chmat_ready && !abort |=> chmat_valid &&
+                   $stable({chmat_pilot, chmat_last, chmat_subcarrier, chmat_tag, chmat_nss_m1,
+                            chmat_noise_var}));
+  a_request_hold :
+  assert property (req_valid && !req_ready && !abort |=> req_valid &&
+                   $stable({req_slot, req_bin, req_release}));
+
+  // Responses line up with the requests we made
+  a_response_aligned :
+  assert property (context_valid |-> rsp_valid);
+
+  // The queue never overflows and credits stay in range
+  a_queue_room :
+  assert property (queue_push |-> queue_in_ready);
+  a_credit_range :
+  assert property (credits <= CREDIT_W'(OUT_DEPTH));
+
+  // Pilots 0 to 3, then data 0 to 47, one step at a time
+  logic [SC_IDX_W-1:0] expect_subcarrier;
+  logic expect_pilot;
+  logic [STREAM_W-1:0] pass_nss;
+  int since_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      expect_subcarrier <= '0;
+      expect_pilot <= 1'b1;
+    end else if (out_fire) begin
+      if (chmat_last) begin
+        expect_subcarrier <= '0;
+        expect_pilot <= 1'b1;
+      end else if (chmat_pilot && chmat_subcarrier == SC_IDX_W'(NUM_PILOT_SC - 1)) begin
+        expect_subcarrier <= '0;
+        expect_pilot <= 1'b0;
+      end else begin
+        expect_subcarrier <= chmat_subcarrier + 1'b1;
+      end
+    end
+  end
+
+  a_order :
+  assert property (out_fire |-> chmat_pilot == expect_pilot && chmat_subcarrier == expect_subcarrier);
+  a_last :
+  assert property (out_fire |-> chmat_last == (!chmat_pilot &&
+                                               chmat_subcarrier == SC_IDX_W'(NUM_DATA_SC - 1)));
+
+  // Data subcarriers leave at most one per 2 x N_ss cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_data <= 1 << 20;
+    else if (out_fire && !chmat_pilot) since_data <= 1;
+    else if (since_data < (1 << 20)) since_data <= since_data + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_fire && !chmat_pilot) pass_nss <= chmat_nss_m1;
+  end
+
+  a_cadence :
+  assert property (out_fire && !chmat_pilot && chmat_subcarrier != '0 |->
+                   since_data >= 2 * (int'(pass_nss) + 1));
+
+endmodule
+
+bind dvr_chest dvr_chest_chk #(
+    .CREDIT_W (CREDIT_W),
+    .OUT_DEPTH(OUT_DEPTH)
+) u_dvr_chest_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chmat_valid(chmat.valid),
+    .chmat_ready(chmat.ready),
+    .chmat_pilot(chmat.pilot),
+    .chmat_last(chmat.last),
+    .chmat_subcarrier(chmat.subcarrier),
+    .chmat_tag(chmat.tag),
+    .chmat_nss_m1(chmat.nss_m1),
+    .chmat_noise_var(chmat.noise_var),
+    .req_valid(fd.req_valid),
+    .req_ready(fd.req_ready),
+    .req_slot(fd.req_slot),
+    .req_bin(fd.req_bin),
+    .req_release(fd.req_release),
+    .rsp_valid(fd.rsp_valid),
+    .context_valid(context_pipe[1].valid),
+    .queue_push(queue_push),
+    .queue_in_ready(queue_in_ready),
+    .credits(credits),
+    .abort(abort)
+);

@@ -1,0 +1,420 @@
+// Channel estimator testbench: bins from gen.py through the FD buffer, estimates against gen.py
+module tb_chest;
+  import dvr_pkg::*;
+
+  parameter int NUM_CHAINS = 4;
+  parameter int NUM_STREAMS = 4;
+
+  localparam int PIPES = NUM_CHAINS / 2;
+  localparam int SLOTS = 8;
+  localparam int DESC_W = TAG_W + 3 + SYM_W + SLIP_W + EXP_W;
+  localparam int MAX_PACKETS = 32;
+  localparam int MAX_SYMS = 6;
+  localparam longint WATCHDOG = 1_000_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) fail($sformatf("watchdog at cycle %0d", cycle));
+  end
+
+  // Stimulus and expectations
+  int num_packets;
+  int mask_value;
+  int pk_tag[MAX_PACKETS];
+  int pk_nss[MAX_PACKETS];
+  int pk_bf[MAX_PACKETS];
+  int pk_e1[MAX_PACKETS];
+  int pk_e2[MAX_PACKETS];
+  int pk_smooth[MAX_PACKETS];
+  int pk_noise_legacy[MAX_PACKETS];
+  int pk_noise_mimo[MAX_PACKETS];
+  int pk_snr[MAX_PACKETS];
+  int pk_kernel[MAX_PACKETS];
+  int bin_re[MAX_PACKETS][MAX_SYMS][NUM_CHAINS][FFT_SIZE];
+  int bin_im[MAX_PACKETS][MAX_SYMS][NUM_CHAINS][FFT_SIZE];
+  int legacy_re[MAX_PACKETS][NUM_USED_SC][NUM_CHAINS];
+  int legacy_im[MAX_PACKETS][NUM_USED_SC][NUM_CHAINS];
+  int mimo_re[MAX_PACKETS][NUM_USED_SC][NUM_STREAMS][NUM_CHAINS];
+  int mimo_im[MAX_PACKETS][NUM_USED_SC][NUM_STREAMS][NUM_CHAINS];
+  int stall_percent = 0;
+
+  function automatic int ltf_symbols(input int nss);
+    return nss == 1 ? 1 : nss == 2 ? 2 : 4;
+  endfunction
+
+  initial begin
+    string outdir;
+    int fd;
+    int count;
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    void'($value$plusargs("stall=%d", stall_percent));
+    fd = $fopen({outdir, "/stim.txt"}, "r");
+    if (fd == 0) fail("no stim.txt");
+    count = $fscanf(fd, "%d %d", num_packets, mask_value);
+    if (count != 2 || num_packets < 1 || num_packets > MAX_PACKETS) fail("bad packet count");
+    for (int p = 0; p < num_packets; p++) begin
+      count = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", pk_tag[p], pk_nss[p], pk_bf[p], pk_e1[p],
+                      pk_e2[p], pk_smooth[p], pk_noise_legacy[p], pk_noise_mimo[p], pk_snr[p],
+                      pk_kernel[p]);
+      if (count != 10) fail($sformatf("bad header of packet %0d", p));
+      if (pk_nss[p] > NUM_STREAMS) fail("more streams than the build");
+      for (int n = 0; n < 2 + ltf_symbols(pk_nss[p]); n++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          for (int k = 0; k < FFT_SIZE; k++) begin
+            count = $fscanf(fd, "%d %d", bin_re[p][n][c][k], bin_im[p][n][c][k]);
+            if (count != 2) fail($sformatf("bad bin of packet %0d", p));
+          end
+        end
+      end
+      for (int i = 0; i < NUM_USED_SC; i++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          count = $fscanf(fd, "%d %d", legacy_re[p][i][c], legacy_im[p][i][c]);
+          if (count != 2) fail("bad legacy expectation");
+        end
+      end
+      for (int i = 0; i < NUM_USED_SC; i++) begin
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          for (int c = 0; c < NUM_CHAINS; c++) begin
+            count = $fscanf(fd, "%d %d", mimo_re[p][i][s][c], mimo_im[p][i][s][c]);
+            if (count != 2) fail("bad estimate expectation");
+          end
+        end
+      end
+    end
+    $fclose(fd);
+  end
+
+  // FD buffer and chest
+  logic [NUM_CHAINS-1:0] chain_mask;
+  logic [7:0] smooth_snr;
+  logic [SLOTS-1:0] slot_full;
+  logic [SLOTS-1:0][DESC_W-1:0] slot_desc;
+  logic [3:0] free_count;
+  logic slot_available;
+  logic pilot_valid;
+  logic [1:0] pilot_index;
+  logic [TAG_W-1:0] pilot_tag;
+  logic pilot_legacy;
+  logic [STREAM_W-1:0] pilot_nss_m1;
+  chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] pilot_data;
+  logic snr_valid;
+  logic [TAG_W-1:0] snr_tag;
+  logic signed [11:0] snr_db;
+  logic [1:0] smooth_kernel;
+
+  dvr_bin_if spectrum[PIPES] ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) track_rd ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) det_rd ();
+  dvr_pkt_if pkt ();
+  dvr_event_if done ();
+  dvr_event_if overrun ();
+  dvr_chmat_if #(.NUM_CHAINS(NUM_CHAINS), .NUM_STREAMS(NUM_STREAMS)) chmat ();
+
+  assign chain_mask = NUM_CHAINS'(mask_value);
+
+  dvr_fdbuf #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_fdbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chain_mask(chain_mask),
+      .spectrum(spectrum),
+      .chest_rd(chest_rd),
+      .track_rd(track_rd),
+      .det_rd(det_rd),
+      .pkt(pkt),
+      .done(done),
+      .overrun(overrun),
+      .slot_full(slot_full),
+      .slot_desc(slot_desc),
+      .free_count(free_count),
+      .slot_available(slot_available)
+  );
+
+  dvr_chest #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chain_mask(chain_mask),
+      .smooth_snr(smooth_snr),
+      .fd_done(done),
+      .pkt(pkt),
+      .fd(chest_rd),
+      .chmat(chmat),
+      .pilot_valid(pilot_valid),
+      .pilot_index(pilot_index),
+      .pilot_tag(pilot_tag),
+      .pilot_legacy(pilot_legacy),
+      .pilot_nss_m1(pilot_nss_m1),
+      .pilot_data(pilot_data),
+      .snr_valid(snr_valid),
+      .snr_tag(snr_tag),
+      .snr_db(snr_db),
+      .smooth_kernel(smooth_kernel)
+  );
+
+  assign track_rd.req_valid = 1'b0;
+  assign track_rd.req_slot = '0;
+  assign track_rd.req_bin = '0;
+  assign track_rd.req_release = 1'b0;
+  assign det_rd.req_valid = 1'b0;
+  assign det_rd.req_slot = '0;
+  assign det_rd.req_bin = '0;
+  assign det_rd.req_release = 1'b0;
+
+  logic param_valid = 1'b0;
+  logic [TAG_W-1:0] param_tag = '0;
+  pkt_param_t param = '0;
+
+  assign pkt.param_valid = param_valid;
+  assign pkt.param_tag = param_tag;
+  assign pkt.param = param;
+  assign pkt.flush_valid = 1'b0;
+  assign pkt.flush_tag = '0;
+
+  // FFT side
+  logic bin_valid[PIPES];
+  bin_t bin_data[PIPES];
+  logic [BIN_IDX_W-1:0] bin_index[PIPES];
+  logic bin_last[PIPES];
+  burst_tag_t bin_tag[PIPES];
+  logic [EXP_W-1:0] bin_exponent[PIPES];
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_pipe_if
+    assign spectrum[p].valid = bin_valid[p];
+    assign spectrum[p].data = bin_data[p];
+    assign spectrum[p].index = bin_index[p];
+    assign spectrum[p].last = bin_last[p];
+    assign spectrum[p].tag = bin_tag[p];
+    assign spectrum[p].exponent = bin_exponent[p];
+    assign spectrum[p].overflow = 1'b0;
+  end
+
+  function automatic int bitrev(input int value);
+    int result = 0;
+    for (int b = 0; b < BIN_IDX_W; b++) if (value[b]) result |= 1 << (BIN_IDX_W - 1 - b);
+    return result;
+  endfunction
+
+  // One symbol on every pipeline, chains in turn
+  task automatic send_symbol(input int p, input int n, input sym_kind_e kind, input int index,
+                             input int exponent);
+    for (int slot = 0; slot < 2; slot++) begin
+      for (int i = 0; i < FFT_SIZE; i++) begin
+        for (int q = 0; q < PIPES; q++) begin
+          int c;
+          int k;
+          c = 2 * q + slot;
+          k = bitrev(i);
+          bin_valid[q] = mask_value[c];
+          bin_data[q] = '{re: 16'(bin_re[p][n][c][k]), im: 16'(bin_im[p][n][c][k])};
+          bin_index[q] = BIN_IDX_W'(k);
+          bin_last[q] = i == FFT_SIZE - 1;
+          bin_tag[q] = '{
+              tag: TAG_W'(pk_tag[p]),
+              kind: kind,
+              index: SYM_W'(index),
+              chain: CHAIN_W'(c),
+              slips: '0
+          };
+          bin_exponent[q] = EXP_W'(exponent);
+        end
+        @(posedge clk);
+        #1;
+      end
+    end
+    for (int q = 0; q < PIPES; q++) bin_valid[q] = 1'b0;
+  endtask
+
+  // Output checks
+  int packet = -1;
+  int beats = 0;
+  bit legacy_phase = 1'b1;
+  bit ready_random;
+  longint last_data_cycle;
+  longint start_cycle;
+  int pilot_latency_max[2] = '{0, 0};
+  int last_latency_max[2] = '{0, 0};
+  int interval_min[5];
+  int interval_max[5];
+  int checked_matrices = 0;
+  int pilots_seen = 0;
+  int snr_checked = 0;
+  int kernel_count[3];
+
+  always @(posedge clk) begin
+    #1 chmat.ready = stall_percent == 0 || $urandom_range(0, 99) >= stall_percent;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && snr_valid) begin
+      if (packet < 0) fail("SNR before any packet");
+      if (int'(snr_db) != pk_snr[packet])
+        fail($sformatf("packet %0d: SNR %0d/16 dB, want %0d/16", packet, snr_db, pk_snr[packet]));
+      if (int'(smooth_kernel) != pk_kernel[packet])
+        fail($sformatf("packet %0d: kernel %0d, want %0d", packet, smooth_kernel, pk_kernel[packet]));
+      if (int'(snr_tag) != pk_tag[packet]) fail("SNR tag");
+      snr_checked++;
+      kernel_count[pk_kernel[packet]]++;
+    end
+    if (rst_n && pilot_valid != (chmat.valid && chmat.ready && chmat.pilot))
+      fail("pilot port out of step with the channel output");
+    if (rst_n && pilot_valid && pilot_legacy != legacy_phase) fail("pilot legacy flag");
+    if (rst_n && chmat.valid && chmat.ready) begin
+      int position;
+      int nss;
+      int want_noise;
+      if (packet < 0) fail("output before any packet");
+      position = beats;
+      nss = legacy_phase ? 1 : pk_nss[packet];
+      want_noise = legacy_phase ? pk_noise_legacy[packet] : pk_noise_mimo[packet];
+      if (chmat.pilot != (position < NUM_PILOT_SC)) fail($sformatf("pilot flag at beat %0d", position));
+      if (int'(chmat.subcarrier) != (position < NUM_PILOT_SC ? position : position - NUM_PILOT_SC))
+        fail($sformatf("subcarrier %0d at beat %0d", chmat.subcarrier, position));
+      if (chmat.last != (position == NUM_USED_SC - 1)) fail("last flag");
+      if (int'(chmat.tag) != pk_tag[packet]) fail("tag");
+      if (int'(chmat.nss_m1) != nss - 1) fail("stream count");
+      if (chmat.beamformed != (!legacy_phase && pk_bf[packet] != 0)) fail("beamformed flag");
+      if (int'(chmat.noise_var) != want_noise)
+        fail($sformatf("packet %0d %s noise %0d, want %0d", packet, legacy_phase ? "legacy" : "MIMO",
+                       chmat.noise_var, want_noise));
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          int want_re;
+          int want_im;
+          if (legacy_phase) begin
+            want_re = s == 0 ? legacy_re[packet][position][c] : 0;
+            want_im = s == 0 ? legacy_im[packet][position][c] : 0;
+          end else begin
+            want_re = mimo_re[packet][position][s][c];
+            want_im = mimo_im[packet][position][s][c];
+          end
+          if (int'(chmat.data[s][c].re) != want_re || int'(chmat.data[s][c].im) != want_im)
+            fail($sformatf("packet %0d %s beat %0d stream %0d chain %0d: %0d %0d, want %0d %0d",
+                           packet, legacy_phase ? "legacy" : "MIMO", position, s, c,
+                           chmat.data[s][c].re, chmat.data[s][c].im, want_re, want_im));
+        end
+      end
+      checked_matrices++;
+      if (chmat.pilot) pilots_seen++;
+
+      // Cadence of data beats and latency from the last training symbol
+      if (!chmat.pilot && position > NUM_PILOT_SC) begin
+        int gap;
+        gap = int'(cycle - last_data_cycle);
+        if (gap < interval_min[nss]) interval_min[nss] = gap;
+        if (gap > interval_max[nss]) interval_max[nss] = gap;
+        if (gap < 2 * nss) fail($sformatf("data beats %0d cycles apart with %0d streams", gap, nss));
+        if (stall_percent == 0 && gap != 2 * nss)
+          fail($sformatf("data beats %0d cycles apart with %0d streams and no stall", gap, nss));
+      end
+      if (!chmat.pilot) last_data_cycle = cycle;
+      if (!legacy_phase) begin
+        int smoothed;
+        smoothed = pk_kernel[packet] != 0 && pk_bf[packet] == 0;
+        if (position == NUM_PILOT_SC - 1 && int'(cycle - start_cycle) > pilot_latency_max[smoothed])
+          pilot_latency_max[smoothed] = int'(cycle - start_cycle);
+        if (position == NUM_USED_SC - 1 && int'(cycle - start_cycle) > last_latency_max[smoothed])
+          last_latency_max[smoothed] = int'(cycle - start_cycle);
+      end
+      beats++;
+    end
+  end
+
+  // Latency starts when the last training slot is complete
+  always @(negedge clk) begin
+    if (rst_n && done.valid && done.data[DESC_W-TAG_W-1-:3] == 3'(SYM_TRAIN) && packet >= 0 &&
+        int'(done.data[SYM_W+SLIP_W+EXP_W-1-:SYM_W]) == ltf_symbols(pk_nss[packet]) - 1)
+      start_cycle = cycle;
+  end
+
+  // Packets one after another
+  initial begin
+    for (int i = 0; i < 5; i++) begin
+      interval_min[i] = 1 << 30;
+      interval_max[i] = 0;
+    end
+    for (int i = 0; i < 3; i++) kernel_count[i] = 0;
+    for (int q = 0; q < PIPES; q++) bin_valid[q] = 1'b0;
+    smooth_snr = 8'd20;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+    #1;
+    for (int p = 0; p < num_packets; p++) begin
+      bit param_first;
+      smooth_snr = 8'(pk_smooth[p]);
+      packet = p;
+      beats = 0;
+      legacy_phase = 1'b1;
+      send_symbol(p, 0, SYM_T1, 0, pk_e1[p]);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      #1;
+      send_symbol(p, 1, SYM_T2, 0, pk_e1[p]);
+      while (beats < NUM_USED_SC) begin
+        @(posedge clk);
+        #1;
+      end
+      param_first = $urandom_range(0, 1) != 0;
+      param.nss_m1 = STREAM_W'(pk_nss[p] - 1);
+      param.beamformed = pk_bf[p] != 0;
+      param.num_ltf = 3'(ltf_symbols(pk_nss[p]));
+      param_tag = TAG_W'(pk_tag[p]);
+      if (param_first) begin
+        param_valid = 1'b1;
+        @(posedge clk);
+        #1 param_valid = 1'b0;
+      end
+      legacy_phase = 1'b0;
+      beats = 0;
+      for (int n = 0; n < ltf_symbols(pk_nss[p]); n++) begin
+        repeat ($urandom_range(0, 30)) @(posedge clk);
+        #1;
+        send_symbol(p, 2 + n, SYM_TRAIN, n, pk_e2[p]);
+      end
+      if (!param_first) begin
+        repeat ($urandom_range(0, 30)) @(posedge clk);
+        #1 param_valid = 1'b1;
+        start_cycle = cycle;
+        @(posedge clk);
+        #1 param_valid = 1'b0;
+      end
+      while (beats < NUM_USED_SC) begin
+        @(posedge clk);
+        #1;
+      end
+      repeat (10) @(posedge clk);
+      #1;
+      if (free_count != SLOTS) fail($sformatf("packet %0d left %0d slots held", p, SLOTS - free_count));
+    end
+    if (snr_checked != num_packets) fail("SNR reports missing");
+    $display("packets %0d, matrices checked %0d, pilots %0d, kernels none %0d, 3-tap %0d, 5-tap %0d",
+             num_packets, checked_matrices, pilots_seen, kernel_count[0], kernel_count[1],
+             kernel_count[2]);
+    for (int s = 1; s <= NUM_STREAMS; s++) begin
+      if (interval_max[s] > 0)
+        $display("data cadence with %0d streams: %0d to %0d cycles", s, interval_min[s], interval_max[s]);
+    end
+    $display("from the last training slot, unsmoothed: 4th pilot after %0d cycles, last after %0d",
+             pilot_latency_max[0], last_latency_max[0]);
+    $display("from the last training slot, smoothed: 4th pilot after %0d cycles, last after %0d",
+             pilot_latency_max[1], last_latency_max[1]);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

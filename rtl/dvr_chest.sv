@@ -1,0 +1,796 @@
+// Channel estimator. For each packet we first sum the T1 - T2 and T1 + T2
+// powers over the used bins to get the noise variance and SNR, then stream
+// the legacy estimate (T1 + T2) / 2 times L as a one-stream channel for the
+// header. Once the header parameters and every stream-training slot are in,
+// we remove the cover with additions only, smooth across subcarriers when the
+// SNR is low, and stream one channel matrix per subcarrier, pilots first and
+// data at one per 2 x N_ss cycles.
+module dvr_chest
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS  = MAX_CHAINS,
+    parameter int NUM_STREAMS = MAX_STREAMS
+) (
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic              [ NUM_CHAINS-1:0]                 chain_mask,
+    input  logic              [            7:0]                 smooth_snr,
+           dvr_event_if.dst                                     fd_done,
+           dvr_pkt_if.unit                                      pkt,
+           dvr_fdrd_if.reader                                   fd,
+           dvr_chmat_if.src                                     chmat,
+    output logic                                                pilot_valid,
+    output logic              [            1:0]                 pilot_index,
+    output logic              [      TAG_W-1:0]                 pilot_tag,
+    output logic                                                pilot_legacy,
+    output logic              [   STREAM_W-1:0]                 pilot_nss_m1,
+    output chan_t             [NUM_STREAMS-1:0][NUM_CHAINS-1:0] pilot_data,
+    output logic                                                snr_valid,
+    output logic              [      TAG_W-1:0]                 snr_tag,
+    output logic signed       [           11:0]                 snr_db,
+    output logic              [            1:0]                 smooth_kernel
+);
+
+  localparam int SLOT_W = 3;
+  localparam int TAGS = 1 << TAG_W;
+  localparam int POSITIONS = NUM_USED_SC;
+  localparam int POS_W = $clog2(POSITIONS);
+  localparam int ACC_W = BIN_W + 3;
+  localparam int SQ_W = 2 * (BIN_W + 1) + 1;
+  localparam int SUM_W = 42;
+  localparam int LOG_W = $clog2(SUM_W) + 6;
+  localparam int OUT_DEPTH = 4;
+  localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
+  localparam int PACE_W = $clog2(2 * MAX_STREAMS);
+  localparam int NOISE_STEP_W = 5;
+
+  localparam logic [1:0] KERNEL_NONE = 2'd0;
+  localparam logic [1:0] KERNEL_THREE = 2'd1;
+  localparam logic [1:0] KERNEL_FIVE = 2'd2;
+
+  // Bin of each output position: pilots k = -21, -7, 7, 21, then data k = -26 to 26
+  localparam logic [BIN_IDX_W-1:0] POS_BIN[POSITIONS] = '{
+      6'd43,
+      6'd57,
+      6'd7,
+      6'd21,
+      6'd38,
+      6'd39,
+      6'd40,
+      6'd41,
+      6'd42,
+      6'd44,
+      6'd45,
+      6'd46,
+      6'd47,
+      6'd48,
+      6'd49,
+      6'd50,
+      6'd51,
+      6'd52,
+      6'd53,
+      6'd54,
+      6'd55,
+      6'd56,
+      6'd58,
+      6'd59,
+      6'd60,
+      6'd61,
+      6'd62,
+      6'd63,
+      6'd1,
+      6'd2,
+      6'd3,
+      6'd4,
+      6'd5,
+      6'd6,
+      6'd8,
+      6'd9,
+      6'd10,
+      6'd11,
+      6'd12,
+      6'd13,
+      6'd14,
+      6'd15,
+      6'd16,
+      6'd17,
+      6'd18,
+      6'd19,
+      6'd20,
+      6'd22,
+      6'd23,
+      6'd24,
+      6'd25,
+      6'd26
+  };
+
+  // Bin of each position in ascending order, k = -26 to 26, for the smoothing pass
+  localparam logic [BIN_IDX_W-1:0] ASC_BIN[POSITIONS] = '{
+      6'd38,
+      6'd39,
+      6'd40,
+      6'd41,
+      6'd42,
+      6'd43,
+      6'd44,
+      6'd45,
+      6'd46,
+      6'd47,
+      6'd48,
+      6'd49,
+      6'd50,
+      6'd51,
+      6'd52,
+      6'd53,
+      6'd54,
+      6'd55,
+      6'd56,
+      6'd57,
+      6'd58,
+      6'd59,
+      6'd60,
+      6'd61,
+      6'd62,
+      6'd63,
+      6'd1,
+      6'd2,
+      6'd3,
+      6'd4,
+      6'd5,
+      6'd6,
+      6'd7,
+      6'd8,
+      6'd9,
+      6'd10,
+      6'd11,
+      6'd12,
+      6'd13,
+      6'd14,
+      6'd15,
+      6'd16,
+      6'd17,
+      6'd18,
+      6'd19,
+      6'd20,
+      6'd21,
+      6'd22,
+      6'd23,
+      6'd24,
+      6'd25,
+      6'd26
+  };
+
+  // Bins where the long training sends -1
+  localparam logic [FFT_SIZE-1:0] LTF_NEGATIVE = 64'h3ac4d2c0077cff02;
+
+  // Cover rows, bit n set where P[s][n] = -1
+  localparam logic [3:0] COVER_NEGATIVE[MAX_STREAMS] = '{4'b0000, 4'b1010, 4'b1100, 4'b0110};
+
+  typedef chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] matrix_t;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_SUM,
+    ST_SUM_WAIT,
+    ST_NOISE,
+    ST_LEGACY,
+    ST_LEGACY_DRAIN,
+    ST_TRAIN_WAIT,
+    ST_MIMO_NOISE,
+    ST_MIMO,
+    ST_MIMO_DRAIN,
+    ST_RAW,
+    ST_RAW_DRAIN,
+    ST_SWEEP
+  } state_e;
+
+  state_e state;
+  logic [TAG_W-1:0] current;
+
+  // Slot records per tag, filled from completions
+  logic [TAGS-1:0] have_t1;
+  logic [TAGS-1:0] have_t2;
+  logic [TAGS-1:0] have_param;
+  logic [SLOT_W-1:0] t1_slot[TAGS];
+  logic [SLOT_W-1:0] t2_slot[TAGS];
+  logic [EXP_W-1:0] t1_exponent[TAGS];
+  logic [EXP_W-1:0] train_exponent[TAGS];
+  logic [3:0] train_have[TAGS];
+  logic [SLOT_W-1:0] train_slot[TAGS][4];
+  logic [STREAM_W-1:0] nss_of[TAGS];
+  logic [TAGS-1:0] beamformed_of;
+
+  logic [SLOT_W-1:0] done_slot;
+  sym_kind_e done_kind;
+  logic [1:0] done_index;
+  logic [EXP_W-1:0] done_exponent;
+  logic finish;
+
+  assign done_exponent = fd_done.data[EXP_W-1:0];
+  assign done_index = fd_done.data[SLIP_W+EXP_W+:2];
+  assign done_kind = sym_kind_e'(fd_done.data[SYM_W+SLIP_W+EXP_W+:3]);
+  assign done_slot = fd_done.data[TAG_W+3+SYM_W+SLIP_W+EXP_W+:SLOT_W];
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TAGS; t++) begin
+      if (!rst_n) begin
+        have_t1[t] <= 1'b0;
+        have_t2[t] <= 1'b0;
+        have_param[t] <= 1'b0;
+        train_have[t] <= '0;
+      end else begin
+        if (fd_done.valid && fd_done.tag == TAG_W'(t)) begin
+          case (done_kind)
+            SYM_T1: have_t1[t] <= 1'b1;
+            SYM_T2: have_t2[t] <= 1'b1;
+            SYM_TRAIN: train_have[t][done_index[1:0]] <= 1'b1;
+            default: ;
+          endcase
+        end
+        if (pkt.param_valid && pkt.param_tag == TAG_W'(t)) have_param[t] <= 1'b1;
+        if ((pkt.flush_valid && pkt.flush_tag == TAG_W'(t)) || (finish && current == TAG_W'(t)))
+        begin
+          have_t1[t] <= 1'b0;
+          have_t2[t] <= 1'b0;
+          have_param[t] <= 1'b0;
+          train_have[t] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < TAGS; t++) begin
+      if (fd_done.valid && fd_done.tag == TAG_W'(t)) begin
+        case (done_kind)
+          SYM_T1: begin
+            t1_slot[t] <= done_slot;
+            t1_exponent[t] <= done_exponent;
+          end
+          SYM_T2:  t2_slot[t] <= done_slot;
+          SYM_TRAIN: begin
+            train_slot[t][done_index[1:0]] <= done_slot;
+            train_exponent[t] <= done_exponent;
+          end
+          default: ;
+        endcase
+      end
+      if (pkt.param_valid && pkt.param_tag == TAG_W'(t)) begin
+        nss_of[t] <= pkt.param.nss_m1;
+        beamformed_of[t] <= pkt.param.beamformed;
+      end
+    end
+  end
+
+  // Packet order from T1 completions, flushed tags drop out
+  logic [TAGS-1:0] order_valid;
+  logic [TAG_W-1:0] order_tag[TAGS];
+  logic [TAG_W:0] order_count;
+  logic order_push;
+  logic order_pop;
+
+  assign order_push = fd_done.valid && done_kind == SYM_T1;
+  assign order_pop  = order_count != '0 && (!order_valid[0] || finish);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_count <= '0;
+      order_valid <= '0;
+    end else begin
+      logic [TAGS-1:0] valid_next;
+      logic [TAG_W-1:0] tag_next[TAGS];
+      logic [TAG_W:0] count_next;
+      valid_next = order_valid;
+      tag_next   = order_tag;
+      count_next = order_count;
+      for (int i = 0; i < TAGS; i++) begin
+        if (pkt.flush_valid && order_tag[i] == pkt.flush_tag) valid_next[i] = 1'b0;
+      end
+      if (order_pop) begin
+        for (int i = 0; i < TAGS - 1; i++) begin
+          valid_next[i] = valid_next[i+1];
+          tag_next[i]   = tag_next[i+1];
+        end
+        valid_next[TAGS-1] = 1'b0;
+        count_next = count_next - 1'b1;
+      end
+      if (order_push && count_next < (TAG_W + 1)'(TAGS)) begin
+        valid_next[count_next[TAG_W-1:0]] = 1'b1;
+        tag_next[count_next[TAG_W-1:0]] = fd_done.tag;
+        count_next = count_next + 1'b1;
+      end
+      order_valid <= valid_next;
+      order_tag   <= tag_next;
+      order_count <= count_next;
+    end
+  end
+
+  // Pass settings
+  logic sum_pass;
+  logic [2:0] reads_per_pos;
+  logic [1:0] ltf_shift;
+  logic [STREAM_W-1:0] out_nss;
+  logic out_beamformed;
+  logic out_legacy;
+  logic [NOISE_W-1:0] out_noise;
+  logic [SLOT_W-1:0] pass_slot[4];
+  logic smooth_on;
+  logic five_taps;
+  logic smooth_start;
+  logic smooth_take;
+  logic smooth_valid;
+  logic [POS_W-1:0] smooth_position;
+  matrix_t smooth_data;
+  logic smooth_busy;
+  logic acc_ready;
+  logic [POS_W-1:0] acc_pos;
+  logic raw_phase;
+  logic abort;
+
+  assign raw_phase = state == ST_RAW || state == ST_RAW_DRAIN;
+
+  assign abort = pkt.flush_valid && pkt.flush_tag == current && state != ST_IDLE;
+
+  // Read issue
+  logic [POS_W-1:0] issue_pos;
+  logic [1:0] issue_read;
+  logic issuing;
+  logic issue_fire;
+  logic issue_last_read;
+  logic issue_done;
+  logic [CREDIT_W-1:0] credits;
+  logic out_fire;
+
+  assign issuing = (state == ST_SUM) || (state == ST_RAW) ||
+      ((state == ST_LEGACY || state == ST_MIMO) && (issue_read != '0 || credits != '0));
+  assign issue_last_read = issue_read == 2'(reads_per_pos - 1'b1);
+  assign issue_done = issue_fire && issue_last_read && issue_pos == POS_W'(POSITIONS - 1);
+
+  assign fd.req_valid = issuing;
+  assign fd.req_slot = pass_slot[issue_read];
+  assign fd.req_bin = state == ST_RAW ? ASC_BIN[issue_pos] : POS_BIN[issue_pos];
+  assign fd.req_release = !sum_pass && issue_pos == POS_W'(POSITIONS - 1);
+  assign issue_fire = fd.req_valid && fd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(state == ST_SUM || state == ST_LEGACY || state == ST_MIMO || state == ST_RAW))
+    begin
+      issue_pos  <= '0;
+      issue_read <= '0;
+    end else if (issue_fire) begin
+      if (issue_last_read) begin
+        issue_read <= '0;
+        issue_pos  <= issue_pos + 1'b1;
+      end else begin
+        issue_read <= issue_read + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == ST_IDLE || abort) credits <= CREDIT_W'(OUT_DEPTH);
+    else begin
+      case ({
+        (issue_fire && !sum_pass && !raw_phase && issue_read == '0) || smooth_take, out_fire
+      })
+        2'b10:   credits <= credits - 1'b1;
+        2'b01:   credits <= credits + 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  // Read context, aligned with the buffer's two-cycle response
+  typedef struct packed {
+    logic                 valid;
+    logic                 sum;
+    logic [1:0]           read;
+    logic                 last;
+    logic [BIN_IDX_W-1:0] bin;
+    logic [POS_W-1:0]     pos;
+  } context_t;
+
+  context_t context_pipe[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) begin
+      context_pipe[0].valid <= 1'b0;
+      context_pipe[1].valid <= 1'b0;
+    end else begin
+      context_pipe[0] <= '{
+          valid: issue_fire,
+          sum: sum_pass,
+          read: issue_read,
+          last: issue_last_read,
+          bin: fd.req_bin,
+          pos: issue_pos
+      };
+      context_pipe[1] <= context_pipe[0];
+    end
+  end
+
+  context_t response;
+  bin_t [NUM_CHAINS-1:0] response_data;
+
+  assign response = context_pipe[1];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) response_data[c] = chain_mask[c] ? fd.rsp_data[c] : '0;
+  end
+
+  // Power sums over T1 and T2
+  bin_t [NUM_CHAINS-1:0] first_bin;
+  logic signed [BIN_W:0] diff_re[NUM_CHAINS];
+  logic signed [BIN_W:0] diff_im[NUM_CHAINS];
+  logic signed [BIN_W:0] add_re[NUM_CHAINS];
+  logic signed [BIN_W:0] add_im[NUM_CHAINS];
+  logic [SQ_W-1:0] diff_sq[NUM_CHAINS];
+  logic [SQ_W-1:0] add_sq[NUM_CHAINS];
+  logic [SUM_W-1:0] diff_chain_sum;
+  logic [SUM_W-1:0] add_chain_sum;
+  logic [SUM_W-1:0] noise_sum;
+  logic [SUM_W-1:0] signal_sum;
+  logic [2:0] power_valid;
+  logic power_busy;
+
+  always_ff @(posedge clk) begin
+    if (response.valid && response.sum && response.read == '0) first_bin <= response_data;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      diff_re[c] <= (BIN_W + 1)'(response_data[c].re) - (BIN_W + 1)'(first_bin[c].re);
+      diff_im[c] <= (BIN_W + 1)'(response_data[c].im) - (BIN_W + 1)'(first_bin[c].im);
+      add_re[c]  <= (BIN_W + 1)'(response_data[c].re) + (BIN_W + 1)'(first_bin[c].re);
+      add_im[c]  <= (BIN_W + 1)'(response_data[c].im) + (BIN_W + 1)'(first_bin[c].im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      diff_sq[c] <= SQ_W'(diff_re[c] * diff_re[c]) + SQ_W'(diff_im[c] * diff_im[c]);
+      add_sq[c]  <= SQ_W'(add_re[c] * add_re[c]) + SQ_W'(add_im[c] * add_im[c]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [SUM_W-1:0] diff_total;
+    logic [SUM_W-1:0] add_total;
+    diff_total = '0;
+    add_total  = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      diff_total = diff_total + SUM_W'(diff_sq[c]);
+      add_total  = add_total + SUM_W'(add_sq[c]);
+    end
+    diff_chain_sum <= diff_total;
+    add_chain_sum  <= add_total;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) power_valid <= '0;
+    else power_valid <= {power_valid[1:0], response.valid && response.sum && response.read == 2'd1};
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_IDLE) begin
+      noise_sum  <= '0;
+      signal_sum <= '0;
+    end else if (power_valid[2]) begin
+      noise_sum  <= noise_sum + diff_chain_sum;
+      signal_sum <= signal_sum + add_chain_sum;
+    end
+  end
+
+  assign power_busy = context_pipe[0].valid || context_pipe[1].valid || power_valid != '0;
+
+  // Noise variance, SNR and kernel choice
+  logic noise_start;
+  logic noise_valid;
+  logic [NOISE_W-1:0] noise_value;
+  logic signed [NOISE_STEP_W-1:0] noise_step;
+  logic [2:0] enabled_chains;
+  logic [LOG_W-1:0] signal_log;
+  logic [LOG_W-1:0] noise_log;
+
+  always_comb begin
+    enabled_chains = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) enabled_chains = enabled_chains + 3'(chain_mask[c]);
+  end
+
+  assign noise_start = (state == ST_SUM_WAIT && !power_busy) ||
+      (state == ST_TRAIN_WAIT && have_param[current] &&
+       (train_have[current] & ltf_mask(
+      nss_of[current]
+  )) == ltf_mask(
+      nss_of[current]
+  ));
+  assign noise_step = state == ST_SUM_WAIT ? '0 :
+      NOISE_STEP_W'(train_exponent[current]) - NOISE_STEP_W'(t1_exponent[current]);
+
+  function automatic logic [3:0] ltf_mask(input logic [STREAM_W-1:0] nss_m1);
+    case (nss_m1)
+      2'd0: return 4'b0001;
+      2'd1: return 4'b0011;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  dvr_chest_noise #(
+      .SUM_W(SUM_W)
+  ) u_noise (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(noise_start),
+      .in_sum(noise_sum),
+      .in_chains(enabled_chains),
+      .in_step(noise_step),
+      .out_valid(noise_valid),
+      .out_noise(noise_value)
+  );
+
+  dvr_agc_det_log2 #(
+      .IN_W (SUM_W),
+      .OUT_W(LOG_W)
+  ) u_signal_log (
+      .clk(clk),
+      .in_valid(noise_start),
+      .in_data(signal_sum),
+      .out_log(signal_log)
+  );
+
+  dvr_agc_det_log2 #(
+      .IN_W (SUM_W),
+      .OUT_W(LOG_W)
+  ) u_noise_log (
+      .clk(clk),
+      .in_valid(noise_start),
+      .in_data(noise_sum),
+      .out_log(noise_log)
+  );
+
+  // SNR in 1/32 of a factor 2: log2(S) - log2(D) - 1, since SNR = S / 2D
+  logic signed [ LOG_W+1:0] snr_log;
+  logic signed [ LOG_W+1:0] threshold_off;
+  logic signed [ LOG_W+1:0] threshold_three;
+  logic signed [LOG_W+12:0] snr_scaled;
+
+  // 680 / 64 approximates 32 / (10 log10 2)
+  function automatic logic signed [LOG_W+1:0] db_to_log(input logic signed [9:0] db);
+    logic signed [LOG_W+11:0] product;
+    product = (LOG_W + 12)'(db) * 680 + 32;
+    return (LOG_W + 2)'(product >>> 6);
+  endfunction
+
+  assign snr_log = (LOG_W + 2)'(signal_log) - (LOG_W + 2)'(noise_log) - 32;
+  assign threshold_off = db_to_log(10'(smooth_snr));
+  assign threshold_three = db_to_log(10'(smooth_snr) - 10'sd10);
+  assign snr_scaled = (LOG_W + 13)'(snr_log) * 385 + 128;
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      snr_valid <= 1'b0;
+    end else begin
+      snr_valid <= 1'b0;
+      if (abort) begin
+        state <= ST_IDLE;
+      end else begin
+        case (state)
+          ST_IDLE:
+          if (order_count != '0 && order_valid[0] && have_t1[order_tag[0]] && have_t2[order_tag[0]])
+            state <= ST_SUM;
+          ST_SUM: if (issue_done) state <= ST_SUM_WAIT;
+          ST_SUM_WAIT: if (!power_busy) state <= ST_NOISE;
+          ST_NOISE: if (noise_valid) state <= ST_LEGACY;
+          ST_LEGACY: if (issue_done) state <= ST_LEGACY_DRAIN;
+          ST_LEGACY_DRAIN: if (credits == CREDIT_W'(OUT_DEPTH)) state <= ST_TRAIN_WAIT;
+          ST_TRAIN_WAIT: if (noise_start) state <= ST_MIMO_NOISE;
+          ST_MIMO_NOISE: if (noise_valid) state <= smooth_on ? ST_RAW : ST_MIMO;
+          ST_RAW: if (issue_done) state <= ST_RAW_DRAIN;
+          ST_RAW_DRAIN: if (smooth_start) state <= ST_SWEEP;
+          ST_SWEEP: if (!smooth_busy && credits == CREDIT_W'(OUT_DEPTH)) state <= ST_IDLE;
+          ST_MIMO: if (issue_done) state <= ST_MIMO_DRAIN;
+          ST_MIMO_DRAIN: if (credits == CREDIT_W'(OUT_DEPTH)) state <= ST_IDLE;
+          default: state <= ST_IDLE;
+        endcase
+        if (state == ST_NOISE && noise_valid) snr_valid <= 1'b1;
+      end
+    end
+  end
+
+  assign finish = (state == ST_MIMO_DRAIN || (state == ST_SWEEP && !smooth_busy)) &&
+      credits == CREDIT_W'(OUT_DEPTH) && !abort;
+  assign smooth_start = state == ST_RAW_DRAIN && !power_busy && !acc_ready && !smooth_busy;
+
+  always_ff @(posedge clk) begin
+    case (state)
+      ST_IDLE: begin
+        current <= order_tag[0];
+        sum_pass <= 1'b1;
+        reads_per_pos <= 3'd2;
+        pass_slot[0] <= t1_slot[order_tag[0]];
+        pass_slot[1] <= t2_slot[order_tag[0]];
+      end
+      ST_NOISE:
+      if (noise_valid) begin
+        sum_pass <= 1'b0;
+        ltf_shift <= 2'd1;
+        out_nss <= '0;
+        out_beamformed <= 1'b0;
+        out_legacy <= 1'b1;
+        out_noise <= noise_value;
+        snr_tag <= current;
+        snr_db <= 12'(snr_scaled >>> 8);
+        smooth_kernel <= snr_log >= threshold_off ? KERNEL_NONE :
+            snr_log >= threshold_three ? KERNEL_THREE : KERNEL_FIVE;
+      end
+      ST_TRAIN_WAIT:
+      if (noise_start) begin
+        reads_per_pos <= ltf_count(nss_of[current]);
+        ltf_shift <= nss_of[current] == '0 ? 2'd0 : nss_of[current] == 2'd1 ? 2'd1 : 2'd2;
+        out_nss <= nss_of[current];
+        out_beamformed <= beamformed_of[current];
+        out_legacy <= 1'b0;
+        smooth_on <= !beamformed_of[current] && smooth_kernel != KERNEL_NONE;
+        five_taps <= smooth_kernel == KERNEL_FIVE;
+        for (int n = 0; n < 4; n++) pass_slot[n] <= train_slot[current][n];
+      end
+      ST_MIMO_NOISE: if (noise_valid) out_noise <= noise_value;
+      default: ;
+    endcase
+  end
+
+  // Cover removal, one add or subtract per stream and chain on every response
+  logic signed [ACC_W-1:0] acc_re[NUM_STREAMS][NUM_CHAINS];
+  logic signed [ACC_W-1:0] acc_im[NUM_STREAMS][NUM_CHAINS];
+
+  always_ff @(posedge clk) begin
+    if (response.valid && !response.sum) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          logic signed [ACC_W-1:0] base_re;
+          logic signed [ACC_W-1:0] base_im;
+          base_re = response.read == '0 ? '0 : acc_re[s][c];
+          base_im = response.read == '0 ? '0 : acc_im[s][c];
+          if (COVER_NEGATIVE[s][response.read] ^ LTF_NEGATIVE[response.bin]) begin
+            acc_re[s][c] <= base_re - ACC_W'(response_data[c].re);
+            acc_im[s][c] <= base_im - ACC_W'(response_data[c].im);
+          end else begin
+            acc_re[s][c] <= base_re + ACC_W'(response_data[c].re);
+            acc_im[s][c] <= base_im + ACC_W'(response_data[c].im);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) acc_ready <= 1'b0;
+    else acc_ready <= response.valid && !response.sum && response.last;
+  end
+
+  always_ff @(posedge clk) begin
+    if (response.valid) acc_pos <= response.pos;
+  end
+
+  // Divide by N_LTF with rounding half up, saturate, drop unused streams
+  function automatic logic signed [CH_W-1:0] scale_entry(input logic signed [ACC_W-1:0] value,
+                                                         input logic [1:0] shift);
+    logic signed [ACC_W:0] rounded;
+    rounded = ((ACC_W + 1)'(value) + ((ACC_W + 1)'(1) <<< shift >>> 1)) >>> shift;
+    if (rounded > (ACC_W + 1)'(2 ** (CH_W - 1) - 1)) return CH_W'(2 ** (CH_W - 1) - 1);
+    if (rounded < -(ACC_W + 1)'(2 ** (CH_W - 1))) return CH_W'(-(2 ** (CH_W - 1)));
+    return CH_W'(rounded);
+  endfunction
+
+  matrix_t estimate;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (STREAM_W'(s) <= out_nss) begin
+          estimate[s][c].re = scale_entry(acc_re[s][c], ltf_shift);
+          estimate[s][c].im = scale_entry(acc_im[s][c], ltf_shift);
+        end else begin
+          estimate[s][c] = '0;
+        end
+      end
+    end
+  end
+
+  // Smoothing
+  dvr_chest_smooth #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_smooth (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(abort),
+      .five_taps(five_taps),
+      .raw_valid(acc_ready && raw_phase),
+      .raw_position(acc_pos),
+      .raw_data(estimate),
+      .start(smooth_start),
+      .credit(credits != '0),
+      .take(smooth_take),
+      .out_valid(smooth_valid),
+      .out_position(smooth_position),
+      .out_data(smooth_data),
+      .busy(smooth_busy)
+  );
+
+  // Output queue and pacing
+  typedef struct packed {
+    matrix_t          data;
+    logic [POS_W-1:0] pos;
+  } beat_t;
+
+  beat_t queue_in;
+  beat_t queue_out;
+  logic queue_out_valid;
+  // Credits keep the queue from filling, so its status goes unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_in_ready;
+  logic queue_full;
+  logic queue_empty;
+  logic [$clog2(OUT_DEPTH+1)-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PACE_W-1:0] pace;
+  logic out_pilot;
+
+  logic queue_push;
+
+  assign queue_push = state == ST_SWEEP ? smooth_valid : acc_ready && !raw_phase;
+  assign queue_in = state == ST_SWEEP ?
+      '{data: smooth_data, pos: smooth_position} :
+      '{data: estimate, pos: acc_pos};
+
+  dvr_fifo #(
+      .WIDTH  ($bits(beat_t)),
+      .DEPTH  (OUT_DEPTH),
+      .USE_RAM(1'b0)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(abort),
+      .in_valid(queue_push),
+      .in_ready(queue_in_ready),
+      .in_data(queue_in),
+      .out_valid(queue_out_valid),
+      .out_ready(out_fire),
+      .out_data(queue_out),
+      .full(queue_full),
+      .empty(queue_empty),
+      .count(queue_count)
+  );
+
+  assign out_pilot = queue_out.pos < POS_W'(NUM_PILOT_SC);
+  assign out_fire  = chmat.valid && chmat.ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort) pace <= '0;
+    else if (out_fire && !out_pilot) pace <= PACE_W'(2 * (int'(out_nss) + 1) - 1);
+    else if (pace != '0) pace <= pace - 1'b1;
+  end
+
+  assign chmat.valid = queue_out_valid && (out_pilot || pace == '0);
+  assign chmat.data = queue_out.data;
+  assign chmat.subcarrier = out_pilot ? SC_IDX_W'(queue_out.pos) :
+      SC_IDX_W'(queue_out.pos - POS_W'(NUM_PILOT_SC));
+  assign chmat.pilot = out_pilot;
+  assign chmat.last = queue_out.pos == POS_W'(POSITIONS - 1);
+  assign chmat.tag = current;
+  assign chmat.nss_m1 = out_nss;
+  assign chmat.beamformed = out_beamformed;
+  assign chmat.noise_var = out_noise;
+
+  // Pilot channels for the tracker, as they are handed over
+  assign pilot_valid = out_fire && out_pilot;
+  assign pilot_index = queue_out.pos[1:0];
+  assign pilot_tag = current;
+  assign pilot_legacy = out_legacy;
+  assign pilot_nss_m1 = out_nss;
+  assign pilot_data = queue_out.data;
+
+endmodule
