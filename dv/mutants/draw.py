@@ -18,14 +18,14 @@ COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test
 # Unit and the bench case that must catch its mutants. Several cases are
 # separated by spaces and a mutant is killed when any of them fails.
 UNIT_TESTS = {
-    "dvr_agc_det": "agc_det.mp10",
-    "dvr_chest": "chest.stall_large",
+    "dvr_agc_det": "agc_det.mp10 agc_det.saturate agc_det.stray_late agc_det.tone agc_det.noise",
+    "dvr_chest": "chest.stall_large chest.smooth_large chest.mask_large",
     "dvr_cmult": "common_cmult.mixed",
     "dvr_coef_store": "mimo.large_stall",
     "dvr_cordic": "common_cordic",
     "dvr_deint": "deint.stream deint.stalls deint.resets",
     "dvr_demap": "demap.stalls demap.reset",
-    "dvr_fdbuf": "fdbuf.traffic_large",
+    "dvr_fdbuf": "fdbuf.traffic_large fdbuf.flush_large fdbuf.overrun_large",
     "dvr_fe": ("fe.rate_large fe.dc_large fe.sat_large fe.rot_large fe.decim_large fe.strobe_large "
                "fe.slip_large fe.restart_large"),
     "dvr_fft": "fft.random fft.saturate fft.exponent fft.backpressure",
@@ -34,6 +34,8 @@ UNIT_TESTS = {
     "dvr_fifo": "common_fifo.flops_d5 common_fifo.ram_d3",
     "dvr_hdr": "hdr.large hdr.reset",
     "dvr_mimo_det": "mimo.large_stall",
+    "dvr_outbuf": "outbuf.random outbuf.order outbuf.stall outbuf.reset",
+    "dvr_pkt_ctrl": "pkt_ctrl.large",
     "dvr_mimo_prep": "mimo.large_stall",
     "dvr_payload": "payload.large payload.fast",
     "dvr_ram_1p": "common_ram.w24_d256_outreg common_ram.w5_d6",
@@ -41,8 +43,8 @@ UNIT_TESTS = {
     "dvr_recip": "common_recip.q16_8",
     "dvr_regs": "regs.large",
     "dvr_rsqrt": "common_recip.q16_8",
-    "dvr_sync": "sync.mp10",
-    "dvr_track": "track.large_4ss_phase",
+    "dvr_sync": "sync.mp10 sync.mp30 sync.narrow30 sync.noltf",
+    "dvr_track": "track.large_4ss_phase track.large_4ss_sco_plus40 track.large_4ss_flush_reads",
     "dvr_viterbi": "viterbi.backpressure viterbi.rate34 viterbi.short_blocks viterbi.resets",
 }
 
