@@ -5,8 +5,8 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below). The table keeps the
-result. None of the top-level tests named here has run yet. The Viterbi bench exists and is
-part of the test suite.
+result. None of the top-level tests named here has run yet. Where a unit bench covers the case
+at unit level it is named too, and those benches are part of the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -25,16 +25,16 @@ part of the test suite.
      - high
      - A packet table takes one entry per detection in detection order. Records that close
        early wait in record staging and enter the output buffer strictly in detection order.
-     - dv/tb/top_order
-     - planned
+     - dv/tb/top_order; at unit level dv/tb/pkt_ctrl and dv/tb/outbuf (order)
+     - unit tests pass, top level planned
    * - 2
      - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
        16-record queue fills with only 1 KiB of the buffer used, and detection stops.
      - high
      - Records are stored with the payload in the 8 KiB buffer. Record space is reserved at
        detection, and detection is armed only while a table entry and record space are free.
-     - dv/tb/top_host_stall
-     - planned
+     - dv/tb/top_host_stall; at unit level dv/tb/outbuf (burst, stall)
+     - unit tests pass, top level planned
    * - 3
      - A packet 10 dB stronger arrives mid-payload. The abort sent the AGC back to the search
        gain and re-armed detection, so the stronger packet was lost in re-acquisition or
@@ -42,8 +42,8 @@ part of the test suite.
      - high
      - The preempting plateau is the new packet's detection. The old tag is flushed and the
        AGC steps down from its current gain by the measured rise.
-     - dv/tb/top_preempt
-     - planned
+     - dv/tb/top_preempt; at unit level dv/tb/pkt_ctrl
+     - unit tests pass, top level planned
    * - 4
      - 4 streams, MCS 7, short guard, 4,095 bytes. With two deinterleaver buffers each swap
        costs the decoder 16 cycles, which gives 25.8 us latency, and a busy buffer aborted the
@@ -51,8 +51,8 @@ part of the test suite.
      - high
      - Three buffers per stream with valid/ready to the detector. The deinterleaver is no
        longer an abort cause.
-     - dv/tb/top_max_packet
-     - planned
+     - dv/tb/top_max_packet; at unit level dv/tb/deint (no idle decoder cycle)
+     - unit tests pass, top level planned
    * - 5
      - A one-symbol packet with 4 streams and the short guard. The tracker needed pilot
        channels that the estimator sent last, so the latency came to about 1,150 of the
@@ -85,8 +85,8 @@ part of the test suite.
      - After an acquisition timeout detection re-arms only on a correlation fall or a power
        rise (refined in S2), and a plateau longer than the short training is rejected and
        counted.
-     - dv/tb/top_tone
-     - planned
+     - dv/tb/top_tone; at unit level dv/tb/agc_det (tone)
+     - unit tests pass, top level planned
    * - 9
      - The header result time of 520 cycles left out the front end and the header's tracker
        pass.
@@ -103,8 +103,8 @@ part of the test suite.
      - The exponent is chosen once per packet on T1 over all enabled chains. T1, T2 and the
        header use it, training and data use it plus one, and the noise variance is scaled to
        match. S1 never chooses a scale.
-     - dv/tb/top_cover_cancel
-     - planned
+     - dv/tb/top_cover_cancel; at unit level dv/tb/fft_win (level: exponent from T1 only)
+     - unit tests pass, top level planned
    * - S2
      - A false trigger on noise is still in its acquisition window when a real packet starts.
        After the timeout detection waited for the correlation to fall, which happened only
@@ -113,8 +113,8 @@ part of the test suite.
      - During each detection we latch a correlation fall and a power rise beyond the
        preemption margin. If either is latched at the timeout, detection re-arms at once and
        may accept a plateau already in progress.
-     - dv/tb/top_stray_trigger
-     - planned
+     - dv/tb/top_stray_trigger; at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
+     - unit tests pass, top level planned
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

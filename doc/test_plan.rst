@@ -85,16 +85,60 @@ Unit tests
      - prep and detector
      - coefficient rows and SINR against the model within 0.5 dB on well-conditioned channels,
        near-singular band, both modes, 1 to 4 streams
-     - planned
+     - exists
    * - regs
      - ``dvr_regs``
      - reset values, RW, RO and unmapped errors, ``pstrb``, W1C and clear races, counter
        saturation, ``irq`` level
-     - planned
+     - exists
    * - outbuf
      - ``dvr_outbuf``
      - stream order, record staging, reservation, truncation, long backpressure
-     - planned
+     - exists
+
+   * - common_cordic, common_recip
+     - ``dvr_cordic``, ``dvr_recip``, ``dvr_rsqrt``
+     - angle, magnitude and relative error bounds against NumPy, exhaustive 16-bit inputs
+     - exists
+   * - fe
+     - ``dvr_fe``
+     - integer model of DC removal, saturation counts, derotation phase, half-band response,
+       strobe rule, drop and insert, restart, rate and latency, both builds
+     - exists
+   * - agc_det
+     - ``dvr_agc_det``
+     - gain sequence from weak, strong and saturating starts, detection in multipath at 10 and
+       30 dB, none on noise, coarse boundary, stray trigger and tone re-arm rules, both builds
+     - exists
+   * - sync
+     - ``dvr_sync``
+     - coarse and fine CFO and fine boundary in multipath, normal and narrow mode, acquisition
+       timeout without long training
+     - exists
+   * - fft_win
+     - ``dvr_fft_win``
+     - window placement for every symbol, late and early header result, slips, exponent
+       choice, overrun, flush, backpressure, latency
+     - exists
+   * - fdbuf
+     - ``dvr_fdbuf``
+     - slot ownership, three readers with random release order, flush, overrun, both builds
+     - exists
+   * - chest
+     - ``dvr_chest``
+     - legacy estimate, noise variance, SNR, cover removal, smoothing choice and output,
+       pilot-first order and cadence
+     - exists
+   * - track
+     - ``dvr_track``
+     - phase, ramp, NCO frequency and SCO against the model's tracker, slips at plus and minus
+       40 ppm, latency, flush, 1 to 4 streams
+     - exists
+   * - pkt_ctrl
+     - ``dvr_pkt_ctrl``
+     - records for every cause, ordering, flushes, parameters, watchdog, table full, lost
+       detections, reset
+     - exists
 
 The reference model has its own pytest suite in ``model/tests`` (air-interface functions,
 transmitter, channel, MIMO detection, demapper, Viterbi decoder and a transmit-receive round

@@ -62,9 +62,12 @@ top-level tests are the next step.
 | common blocks | RAM wrappers, FIFO, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*` |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt; wired in `dvr_rx` | `regs`, `top_reset` |
 | `dvr_fe` | strobe rule, DC removal, saturation count, half-band decimator, NCO, slip | `fe` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection, plateau rules, re-arm rule, preemption and loss monitors | `agc_det` |
+| `dvr_sync` | coarse and fine CFO through one CORDIC, 1-bit matched filter boundary, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
 | `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf` |
+| `dvr_chest` | legacy estimate, noise variance and SNR, cover removal, smoothing by SNR, pilots first | `chest` |
 | `dvr_track` | pilot phase and SCO ramp, second-order loop, NCO correction, slips | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store`, `dvr_mimo_det` | sorted MMSE QR and D^-2 M^H, ordered cancellation, SINR | `mimo` |
 | `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
@@ -87,6 +90,9 @@ Measured figures, each from the bench named (`make test` runs them all):
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
 | prep input rate | one subcarrier per 2 x N_ss cycles | exactly 2 x N_ss | `mimo` |
 | detector output rate with four streams | 192 cycles per symbol | 192 | `mimo` |
+| fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window (6 samples early to 0 late) | 1 to 2 samples early in 25 packets | `sync` |
+| coarse CFO error at 10 dB, four chains | within 12 kHz (the unit's documented bound) | at most 5.7 kHz | `sync` |
+| channel matrix cadence into prep | one subcarrier per 2 x N_ss cycles | exactly 2, 4, 6, 8 cycles for 1 to 4 streams | `chest` |
 | Viterbi final traceback | at most 150 cycles | 69 cycles (depth 64), 101 (depth 96) | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged with 3,968 bytes, next complete | `outbuf` |
@@ -136,8 +142,6 @@ Integration and features not built yet:
   latency) are not written, and `make coverage`, `make formal`, `make synth` and `make pnr`
   do not exist yet. No unit has been synthesized or timed, so 60 MHz rests on how the
   pipelines are split, not on a timing report.
-- `dvr_agc_det` and `dvr_sync` (AGC, detection, acquisition) and `dvr_chest` (channel
-  estimation) are not in the tree yet.
 - `dvr_mimo_det` takes the received vector on plain ports, not through the FD-buffer read
   interface, and `dvr_hdr` takes the chain mask from the live configuration rather than the
   packet's snapshot.
@@ -151,6 +155,13 @@ Missed budgets, measured by the bench named:
   and windows queued behind a late header result take up to 381 cycles (`fft_win`).
 - The prep step stages and `dvr_rsqrt` use 24 x 24 and 18 x 22 multipliers, above the one
   16 x 16 multiplier per stage that the clock allows, and are untimed.
+
+- With smoothing on, `dvr_chest` sends the pilot channels only after its whole smoothing
+  pass, 244 cycles after the last training slot in the large build against the 32-cycle
+  budget (`chest`). The 16-bit noise variance saturates below roughly 12 to 17 dB SNR.
+- If a detection comes within about 40 samples of the end of the short training, the
+  coarse boundary can come out late, because the correlator refills after the detection's
+  gain change (found by reasoning in `dvr_agc_det`, no test yet).
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 4
