@@ -96,7 +96,7 @@ Measured figures, each from the bench named (`make test` runs them all):
 | Viterbi final traceback | at most 150 cycles | 69 cycles (depth 64), 101 (depth 96) | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged with 3,968 bytes, next complete | `outbuf` |
-| mutants killed | every row, or a listed reason | 23 of 30 (see known issues) | `make mutants` |
+| mutants killed | every row, or a listed reason | 26 of 40 (see known issues) | `make mutants` |
 
 ## Build and test
 
@@ -181,6 +181,13 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
 - `M020`: a one-LSB change in one CORDIC arctangent entry stays inside the bench's angle bound; the bench needs a bit-exact check against an integer model.
 - `M023`: likely equivalent (a buffer's drop flag is cleared when it fills), not yet proved.
 - `M029`: a 1/16384 change of the BPSK gain does not move any rounded LLR in the bench; the bench needs BPSK inputs on rounding boundaries.
+- `M032`: equivalent by inspection (training indices never exceed 3, so the wider index selects the same entry), not yet proved.
+- `M033`: equivalent by inspection (a sum whose only set bit is bit 0 gives a leading-one position of 0 either way), not yet proved.
+- `M034`: equivalent by inspection (the wider part-select is truncated by the 3-bit cast), not yet proved.
+- `M036`: starting the tracker's imaginary pilot sum at -1 moves it by one LSB, inside the bench's phase tolerance; the bench needs a bit-exact check of the correlation.
+- `M037`: clearing a new entry's header fields to ones instead of zeros is not seen, most likely because records without a header mask the field; not yet analysed.
+- `M038`: starting the chest's noise sum at -1 moves it by one LSB, which the SNR and noise checks do not resolve; the bench needs a check of the raw sum.
+- `M039`: the tracker's block shift default only matters for a pilot correlation with no bit above the CORDIC width, which the bench never produces.
 
 Other weaknesses:
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire; a missing
