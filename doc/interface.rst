@@ -3,8 +3,8 @@ Interface
 
 This page gives everything that can be seen at the ports of ``dvr_rx``: the transceiver
 side, the APB4 register interface, the AXI4-Stream output with its status records, the
-interrupt and reset. A verifier should be able to write the host-side models and checks from
-it alone. The air-interface rules are on the Air interface page.
+interrupt and reset. The host-side models and checks of the testbench are written from this
+page alone. The air-interface rules are on the Air interface page.
 
 Parameters
 ----------
