@@ -87,7 +87,7 @@ module dvr_mimo_prep_row
   logic r2_valid;
   prep_word_t r2;
   logic [DEN_W-1:0] r2_den;
-  logic [2*MANT_W-1:0] r2_mse_raw;
+  logic [NOISE_W+MANT_W-1:0] r2_mse_raw;
   logic [MANT_W-1:0] r2_norm_mant;
   logic signed [EXPO_W-1:0] r2_norm_exp;
 

@@ -35,7 +35,8 @@ package dvr_pkg;
   localparam int CH_W = 16;
   localparam int SOFT_W = 16;
   localparam int SINR_W = 16;
-  localparam int NOISE_W = 16;
+  // Noise variance in units of 16 chan_t LSB squared
+  localparam int NOISE_W = 24;
   localparam int PHASE_W = 16;
   localparam int FREQ_W = 24;
   localparam int LLR_W = 5;

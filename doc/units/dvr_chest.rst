@@ -78,11 +78,12 @@ Noise variance
 ~~~~~~~~~~~~~~
 
 The noise variance per bin is D / (2 x 52 x N_c), where N_c is the number of enabled chains.
-It leaves as a 16-bit value whose LSB is 16 squared ``chan_t`` LSBs, the format prep expects.
+It leaves as a 24-bit value (``NOISE_W``) whose LSB is 16 squared ``chan_t`` LSBs, the format
+prep expects.
 We compute it without a divider. ``D`` is cut to a 16-bit mantissa ``m`` by dropping
 ``r`` low bits (r = 0 when D < 2^16), and then::
 
-   noise_var = min((m R + 2^(t-1)) >> t, 65535),   t = Q + 2 e - r
+   noise_var = min((m R + 2^(t-1)) >> t, 2^24 - 1),   t = Q + 2 e - r
 
 where e is the exponent step below and R and Q depend on N_c.
 
@@ -97,8 +98,12 @@ N_c         R        Q
 
 The legacy beats use e = 0. The estimate pass uses e = exponent of the training slots minus
 exponent of T1, which is 1 under the scaling rule of the FFT, so the noise variance drops by
-a factor 4 with the bins it describes. A negative t shifts left instead. Note that the output
-saturates at a noise variance of 1,048,560 squared LSBs (a noise level of about 1,000 LSB rms).
+a factor 4 with the bins it describes. A negative t shifts left instead.
+
+The output saturates at 268,435,440 squared LSBs, a noise level of 16,384 LSB rms. The FFT
+exponent keeps the rms T1 bin at or below 8192 LSB, so even a packet of pure noise stays 6 dB
+under the limit. For example, a packet at 5 dB SNR with T1 bins at 4,000 LSB rms has a noise
+variance near 5,000,000 squared LSBs, which is sent as about 316,000.
 
 SNR and smoothing choice
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,7 +223,9 @@ variance within half an LSB plus 2^-14 relative, the SNR within 0.3 dB, the kern
 the model's choice (SNRs within 0.3 dB of a threshold are skipped), and the smoothing within
 2 LSB of ``chest.smooth`` with the same kernel. The bench compares every beat, noise variance,
 flag and the SNR report exactly, checks the pilot port, measures the data cadence and fails
-on any gap other than 2 x N_ss when ``chmat.ready`` stays high.
+on any gap other than 2 x N_ss when ``chmat.ready`` stays high. The ``lowsnr`` cases use
+strong bins (4,000 to 5,000 LSB rms) at 3 to 7 dB SNR, and ``gen.py`` keeps only packets whose
+legacy noise variance is above 65,535, so the upper byte of ``noise_var`` is always in use.
 
 Results of ``python3 dv/run_tests.py chest``:
 
@@ -232,6 +239,8 @@ smooth_large       4 x 4        16        4 / 9 / 3                   2, 4, 6, 8
 stall_large        4 x 4        24        12 / 7 / 5                  at least 2, 4, 6, 8   1.41
 random_small       2 x 2        24        12 / 6 / 6                  2, 4                  1.14
 smooth_small       2 x 2        16        4 / 9 / 3                   2, 4                  1.21
+lowsnr_large       4 x 4        16        0 / 3 / 13                  2, 4, 6, 8            1.42
+lowsnr_small       2 x 2        16        0 / 2 / 14                  2, 4                  1.15
 =================  ===========  ========  ==========================  ====================  ============
 
 The cadence is the measured spacing of data beats for N_ss = 1 to 4, and ``stall_large`` holds

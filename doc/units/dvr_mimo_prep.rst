@@ -82,13 +82,17 @@ Input formats
    * - Channel ``h``
      - ``chan_t``, in the LSB of the FD bins (``y = h x`` for unit-power ``x``)
    * - Noise variance
-     - Unsigned 16 bits, ``sigma^2 = noise_var * 16`` bin LSB squared. Zero is taken as no
-       noise, which makes the SINR saturate.
+     - Unsigned 24 bits (``NOISE_W``), ``sigma^2 = noise_var * 16`` bin LSB squared. Zero is
+       taken as no noise, which makes the SINR saturate.
 
 Inside, column entries are signed 24 bits with 6 fraction bits, norms are unsigned 50 bits
 with 12 fraction bits and ``q`` is Q1.15. Sigma is ``noise_var * m >> (7 - e)`` from the
-``dvr_rsqrt`` result ``(m, e)`` and rounded half up. Every rounding in the unit is half up, and
-every narrowing saturates.
+``dvr_rsqrt`` result ``(m, e)`` and rounded half up. Every rounding in the unit is half up,
+and every narrowing saturates.
+
+The rsqrt takes all 24 bits of the noise variance, and both of its products (sigma and the
+MSE ``noise_var * 16 / r_ii^2``) are kept at 40 bits, so any variance up to 2^24 - 1 (sigma
+up to 16,384 LSB) is used without clipping.
 
 Row format
 ----------
@@ -164,10 +168,12 @@ The bench ``dv/tb/mimo`` drives prep, the store and ``dvr_mimo_det`` together. `
 draws the channels, quantizes them to ``chan_t`` and the noise variance to its format, and
 runs ``prep_basic`` or ``prep_beamformed`` on exactly these values. Each case has 16 packets
 with 1 to ``NUM_STREAMS`` streams in both modes, with well-conditioned (condition number below
-4) and random channels, and in basic mode also near-singular ones. In the near-singular
-packets, subcarriers 12 to 21
-have two nearly parallel columns (or, with one stream, a channel 40 dB weaker). Four pilot
-transfers open every packet and must leave no row.
+4) and random channels, and in basic mode also near-singular ones. The SNR of a packet is
+drawn from 18 to 30 dB. The cases ``large_lowsnr`` and ``small_lowsnr`` draw it from 4 to 6 dB
+instead, which puts every noise variance above 65,535 (110,000 to 240,000 with the seeds in
+``runs``), and ``gen.py`` stops if one is not. In the near-singular packets, subcarriers 12
+to 21 have two nearly parallel columns (or, with one stream, a channel 40 dB weaker). Four
+pilot transfers open every packet and must leave no row.
 
 .. list-table:: Row checks
    :header-rows: 1
@@ -210,3 +216,11 @@ asserts the input spacing, room in the wait FIFO and the row address range.
    * - Largest cancellation error
      - 9.9e-4
      - 9.5e-4
+   * - Largest SINR error, low-SNR cases (seeds 5 and 6)
+     - 0.109 dB
+     - 0.115 dB
+
+The larger SINR error of the low-SNR cases comes from the row format. Many SINRs there are
+close to 1, where the 1/16 step of ``sinr`` is worth up to 0.13 dB. Their largest filter
+errors are 1.3e-4 (large) and 1.1e-4 (small), and their largest cancellation errors 9.6e-4
+and 9.5e-4.

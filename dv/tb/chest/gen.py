@@ -2,6 +2,7 @@
 """Channel estimator stimulus: integer T1, T2 and stream-training bins with expected
 estimates from the reference model and from the integer rules of the design note."""
 
+import math
 import sys
 from pathlib import Path
 
@@ -24,6 +25,8 @@ SHIFT_QUARTER = [s // 4 for s in phy.STREAM_SHIFTS]
 KERNELS = {1: [1, 2, 1], 2: [1, 2, 2, 2, 1]}
 WEIGHT_RECIP = {3: 21845, 4: 16384, 5: 13107, 7: 9362, 8: 8192}
 SMOOTH_TOLERANCE = 2.0
+NOISE_MAX = 2**24 - 1
+NOISE_MAX_16 = 2**16 - 1
 
 
 def options(args):
@@ -51,7 +54,7 @@ def noise_rule(total, chains, step):
         value = (product + (1 << (shift_total - 1))) >> shift_total
     else:
         value = product << -shift_total
-    return min(value, 65535)
+    return min(value, NOISE_MAX)
 
 
 def log2_rule(x):
@@ -146,6 +149,52 @@ def make_packet(rng, chains, mask, nss, beamformed, snr_target, level):
     return t1, t2, train, enabled
 
 
+def land_on_boundary(t1, t2, chain, slack=40):
+    """Move the T1 + T2 power sum to at most slack above a step of its log2 rule.
+
+    T1 and T2 move together on six parts of one chain, so the difference sum stays as it was.
+    A sum that is short by even one LSB per bin then reads one mantissa step lower.
+    """
+    used = phy.USED_BINS
+    parts = [(b, attr) for b in used[:3] for attr in ("real", "imag")]
+
+    def value(array, b, attr):
+        return int(getattr(array[chain, b], attr))
+
+    total = int((np.abs(t1[:, used] + t2[:, used]) ** 2).round().sum())
+    rest = total - sum((value(t1, b, a) + value(t2, b, a)) ** 2 for b, a in parts)
+    step = 1 << max(total.bit_length() - 7, 0)
+    target = -(-total // step) * step
+    for _ in range(256):
+        if log2_rule(target) == log2_rule(target - 1):
+            target += step
+            continue
+        remain = target + slack - 1 - rest
+        sums = []
+        for b, a in parts:
+            diff = value(t1, b, a) - value(t2, b, a)
+            root = math.isqrt(max(remain, 0))
+            if (root - diff) % 2:
+                root -= 1
+            root = max(root, abs(diff) % 2)
+            sums.append(root)
+            remain -= root * root
+        if 0 <= remain < slack:
+            break
+        target += step
+    else:
+        raise RuntimeError("no mantissa step reachable")
+    for (b, a), total_part in zip(parts, sums):
+        diff = value(t1, b, a) - value(t2, b, a)
+        first, second = (total_part + diff) // 2, (total_part - diff) // 2
+        if a == "real":
+            t1[chain, b] = first + 1j * t1[chain, b].imag
+            t2[chain, b] = second + 1j * t2[chain, b].imag
+        else:
+            t1[chain, b] = t1[chain, b].real + 1j * first
+            t2[chain, b] = t2[chain, b].real + 1j * second
+
+
 def main():
     outdir = Path(sys.argv[1])
     opts = options(sys.argv[2:])
@@ -164,14 +213,18 @@ def main():
             # SNRs either side of both thresholds
             side = [-2.0, -0.6, 0.6, 2.0][index % 4]
             snr_target = (smooth_snr if index % 8 < 4 else smooth_snr - 10) + side
+        elif case == "lowsnr":
+            snr_target = float(rng.uniform(3, 7))
         else:
             snr_target = float(rng.uniform(0, 40))
         beamformed = int(case == "random" and index % 5 == 4)
-        level = float(rng.uniform(1500, 5000))
+        level = float(rng.uniform(4000, 5000) if case == "lowsnr" else rng.uniform(1500, 5000))
         e1 = int(rng.integers(0, 4))
         e2 = e1 + int(rng.integers(0, 2))
         index += 1
         t1, t2, train, enabled = make_packet(rng, chains, mask, nss, beamformed, snr_target, level)
+        if index % 3 == 1:
+            land_on_boundary(t1, t2, enabled[0])
 
         # reference model on the identical integer bins
         model = chest.legacy_estimate(t1[enabled], t2[enabled])
@@ -194,15 +247,18 @@ def main():
         nc = len(enabled)
         noise_legacy = noise_rule(diff_total, nc, 0)
         noise_mimo = noise_rule(diff_total, nc, e2 - e1)
+        # low-SNR packets must overflow a 16-bit noise variance
+        if case == "lowsnr" and noise_legacy <= NOISE_MAX_16:
+            continue
         snr_log = log2_rule(add_total) - log2_rule(diff_total) - 32
         snr_q4 = (snr_log * 385 + 128) >> 8
         kernel = 0 if snr_log >= db_to_log(smooth_snr) else 1 if snr_log >= db_to_log(smooth_snr - 10) else 2
         assert kernel == kernel_model, f"log rule picks {kernel}, model {kernel_model} at {model.snr_db:.2f} dB"
         assert abs(snr_q4 / 16 - model.snr_db) < 0.3, "SNR rule"
-        legacy_ref = min(model.noise_var / 16, 65535)
+        legacy_ref = min(model.noise_var / 16, NOISE_MAX)
         assert abs(noise_legacy - legacy_ref) <= 0.5 + legacy_ref * 2 ** -14, "noise rule"
         mimo_ref = model.noise_var / 4 ** (e2 - e1) / 16
-        assert abs(noise_mimo - min(mimo_ref, 65535)) <= 0.5 + mimo_ref * 2 ** -14, "noise step rule"
+        assert abs(noise_mimo - min(mimo_ref, NOISE_MAX)) <= 0.5 + mimo_ref * 2 ** -14, "noise step rule"
 
         legacy_re, legacy_im = complex_rule(np.array([t1, t2]), [[1, 1]], 1)
         rows = [phy.P_MATRIX[s][: phy.n_ltf(nss)] for s in range(nss)]

@@ -12,6 +12,8 @@ from dvr_model import mimo, phy  # noqa: E402
 
 NUM_SC = 48
 NOISE_SHIFT = 4
+NOISE_MAX = 2**24 - 1
+NOISE_MAX_16 = 2**16 - 1
 CH_MAX = 2**15 - 1
 SYMBOLS = 2
 BAND = range(12, 22)
@@ -20,7 +22,7 @@ MODS = {1: "BPSK", 2: "QPSK", 4: "16-QAM", 6: "64-QAM"}
 
 
 def args():
-    opts = {"chains": 4, "streams": 4, "seed": 1, "packets": 8, "mode": "mixed"}
+    opts = {"chains": 4, "streams": 4, "seed": 1, "packets": 8, "mode": "mixed", "snr": "18:30"}
     for word in sys.argv[2:]:
         if "=" in word:
             key, value = word.split("=", 1)
@@ -74,6 +76,7 @@ def main():
     o = args()
     rng = np.random.default_rng(o["seed"])
     n_rx, max_ss = o["chains"], o["streams"]
+    snr_low, snr_high = (float(v) for v in o["snr"].split(":"))
     data_freq = np.where(phy.DATA_BINS >= 32, phy.DATA_BINS - 64, phy.DATA_BINS)
 
     chmat, rows, ysym, soft = [], [], [], []
@@ -86,9 +89,12 @@ def main():
             beamformed = o["mode"] == "beamformed"
         kind = ["well", "random", "singular"][pkt % 3] if not beamformed else ["well", "random"][pkt % 2]
         H = channel(rng, kind, n_rx, n_ss, beamformed)
-        snr_db = rng.uniform(18, 30)
+        snr_db = rng.uniform(snr_low, snr_high)
         signal = np.mean(np.sum(np.abs(H) ** 2, axis=2))
-        nv = int(np.clip(round(signal / 10 ** (snr_db / 10) / 2**NOISE_SHIFT), 1, 65535))
+        nv = int(np.clip(round(signal / 10 ** (snr_db / 10) / 2**NOISE_SHIFT), 1, NOISE_MAX))
+        if snr_high < 10:
+            # a low-SNR case is only useful past the range of a 16-bit noise variance
+            assert nv > NOISE_MAX_16, f"noise variance {nv} fits 16 bits"
         var = nv * 2**NOISE_SHIFT
         coef = prep(H, var, beamformed)
         amb = ambiguous_order(H, var, beamformed, rng, coef)
