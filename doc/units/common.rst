@@ -226,6 +226,8 @@ the magnitude and angle of ``(x, y)``. Rotation mode turns ``(x, y)`` by ``in_ph
 stage rotates the input by half a turn when that brings it within 90 degrees of the x axis
 (vectoring) or brings the angle within a quarter turn (rotation). ``ITER`` micro-rotations
 follow, one per stage, and a constant multiply by 1/K = 0.6072529 removes the CORDIC gain.
+The micro-rotation angles are atan(2^-i) at 2^24 per turn, rounded half up and then rounded
+half up again to the angle accumulator, and 1/K is held as the 16-bit fraction 39797 / 2^16.
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -408,7 +410,8 @@ the arithmetic blocks come from NumPy in the bench's ``gen.py``.
        modes, and 20,000 random inputs, bit-exact, in five width and shift settings
    * - ``common_cordic``
      - Random vectors at many magnitudes and random angles in both modes, axes, extremes and
-       quadrant edges, against the bounds above
+       quadrant edges, against the bounds above and bit-exact against an integer model of the
+       rules in this section
    * - ``common_recip``
      - Both blocks on every input of the 10-bit and 16-bit settings, and on powers of two,
        their neighbours, the smallest and largest input and 40,000 log-uniform inputs of the

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Stimulus, NumPy expected values and error bounds for the CORDIC bench."""
+"""CORDIC bench stimulus, NumPy values with error bounds and an integer model."""
 
 import sys
 from pathlib import Path
@@ -15,6 +15,53 @@ NUM_RANDOM = 30000
 XY_TOL = 1.0
 PHASE_TOL = 1.0
 PHASE_TOL_SCALE = 0.25 * 2**PHASE_W / (2 * np.pi)
+
+
+# Integer model formats. The unit note gives the guard bits and 1/K; the 24-bit
+# arctangent table and the 16-bit gain fraction are the design's constants.
+ITER = 18
+GUARD = 5
+Z_GUARD = 6
+Z_W = PHASE_W + Z_GUARD
+TABLE_W = 24
+GAIN_FRAC = 16
+GAIN = round(0.6072529 * 2**GAIN_FRAC)
+
+
+def atan_steps():
+    """atan(2^-i) in 2^24 per turn, then rounded half up to the angle accumulator."""
+    table = [int(np.floor(np.arctan(2.0**-i) / (2 * np.pi) * 2**TABLE_W + 0.5)) for i in range(ITER)]
+    drop = TABLE_W - Z_W
+    return [(t + (1 << (drop - 1))) >> drop for t in table]
+
+
+def cordic_model(mode, x, y, phase):
+    """Bit-exact outputs (x, y, angle) of the pipeline for int64 arrays."""
+    z_mask = (1 << Z_W) - 1
+    half_turn = 1 << (Z_W - 1)
+    vec = mode == 1
+
+    # Half-turn pre-rotation
+    top = (phase >> (PHASE_W - 1)) & 1
+    next_bit = (phase >> (PHASE_W - 2)) & 1
+    flip = np.where(vec, x < 0, top != next_bit)
+    xs = np.where(flip, -(x << GUARD), x << GUARD)
+    ys = np.where(flip, -(y << GUARD), y << GUARD)
+    z = np.where(vec, 0, phase << Z_GUARD) ^ np.where(flip, half_turn, 0)
+
+    # Micro-rotations
+    for i, step in enumerate(atan_steps()):
+        up = np.where(vec, ys < 0, z < half_turn)
+        dx, dy = ys >> i, xs >> i
+        xs, ys = np.where(up, xs - dx, xs + dx), np.where(up, ys + dy, ys - dy)
+        z = np.where(up, z - step, z + step) & z_mask
+
+    # Gain and rounding
+    drop = GAIN_FRAC + GUARD
+    out_x = (xs * GAIN + (1 << (drop - 1))) >> drop
+    out_y = (ys * GAIN + (1 << (drop - 1))) >> drop
+    out_phase = ((z + (1 << (Z_GUARD - 1))) & z_mask) >> Z_GUARD
+    return out_x, out_y, out_phase
 
 
 def main():
@@ -68,9 +115,16 @@ def main():
     exp_phase = np.where(vec, angle, 0.0)
     tol_phase = np.where(vec, angle_tol, PHASE_TOL)
 
+    # The integer model must itself meet the bounds before it is trusted
+    int_x, int_y, int_phase = cordic_model(mode, x, y, phase)
+    model_phase_error = np.abs((int_phase - exp_phase + turn / 2) % turn - turn / 2)
+    if (np.abs(int_x - exp_x).max() > XY_TOL or np.abs(int_y - exp_y).max() > XY_TOL or
+            np.any(model_phase_error > tol_phase)):
+        sys.exit("integer model outside the documented bounds")
+
     with open(outdir / "cordic.txt", "w") as f:
-        for row in zip(mode, x, y, phase, exp_x, exp_y, exp_phase, tol_phase):
-            f.write("%d %d %d %d %.6f %.6f %.6f %.6f\n" % row)
+        for row in zip(mode, x, y, phase, exp_x, exp_y, exp_phase, tol_phase, int_x, int_y, int_phase):
+            f.write("%d %d %d %d %.6f %.6f %.6f %.6f %d %d %d\n" % row)
     with open(outdir / "cordic_tol.txt", "w") as f:
         f.write("%.6f\n" % XY_TOL)
 

@@ -1,4 +1,4 @@
-// CORDIC in both modes against NumPy with error bounds
+// CORDIC in both modes against NumPy with error bounds and an integer model
 module tb_common_cordic;
 
   import dvr_pkg::*;
@@ -55,6 +55,9 @@ module tb_common_cordic;
     real y;
     real phase;
     real phase_tol;
+    int  exact_x;
+    int  exact_y;
+    int  exact_phase;
     int  index;
     int  cycle;
   } result_t;
@@ -67,6 +70,7 @@ module tb_common_cordic;
   int cycle = 0;
   int num_vectors = 0;
   int checked = 0;
+  int mismatches = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -110,6 +114,14 @@ module tb_common_cordic;
             want.phase, xy_tol, want.phase_tol);
         $fatal(1);
       end
+      if (out_x != want.exact_x || out_y != want.exact_y || out_phase != want.exact_phase) begin
+        $display(
+            "TEST FAILED: vector %0d mode %0d gave (%0d, %0d, %0d), integer model (%0d, %0d, %0d)",
+            want.index, want.vector, out_x, out_y, out_phase, want.exact_x, want.exact_y,
+            want.exact_phase);
+        mismatches++;
+        if (mismatches >= 10) $fatal(1);
+      end
       checked++;
     end
   end
@@ -118,6 +130,7 @@ module tb_common_cordic;
     string outdir;
     int fd;
     int mode, x, y, phase;
+    int exact_x, exact_y, exact_phase;
     real exp_x, exp_y, exp_phase, tol_phase;
 
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
@@ -138,8 +151,20 @@ module tb_common_cordic;
     rst_n = 1'b1;
 
     while ($fscanf(
-        fd, "%d %d %d %d %f %f %f %f", mode, x, y, phase, exp_x, exp_y, exp_phase, tol_phase
-    ) == 8) begin
+        fd,
+        "%d %d %d %d %f %f %f %f %d %d %d",
+        mode,
+        x,
+        y,
+        phase,
+        exp_x,
+        exp_y,
+        exp_phase,
+        tol_phase,
+        exact_x,
+        exact_y,
+        exact_phase
+    ) == 11) begin
       while ($urandom_range(
           4
       ) == 0) begin
@@ -153,7 +178,8 @@ module tb_common_cordic;
       in_phase  = PHASE_W'(phase);
       in_user   = USER_W'(num_vectors);
       expected.push_back('{vector: mode[0], x: exp_x, y: exp_y, phase: exp_phase,
-                         phase_tol: tol_phase, index: num_vectors, cycle: cycle});
+                         phase_tol: tol_phase, exact_x: exact_x, exact_y: exact_y,
+                         exact_phase: exact_phase, index: num_vectors, cycle: cycle});
       num_vectors++;
       @(negedge clk);
     end
@@ -164,6 +190,10 @@ module tb_common_cordic;
     $display("%0d vectors, %0d checked", num_vectors, checked);
     $display("worst x/y error %f LSB, worst angle error %f of its bound, %f LSB for |v| >= 16384",
              worst_xy, worst_phase, worst_phase_big);
+    if (mismatches != 0) begin
+      $display("TEST FAILED: %0d results differ from the integer model", mismatches);
+      $fatal(1);
+    end
     if (num_vectors < 1000 || checked != num_vectors || expected.size() != 0) begin
       $display("TEST FAILED: %0d of %0d results seen", checked, num_vectors);
       $fatal(1);

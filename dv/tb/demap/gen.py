@@ -84,6 +84,17 @@ def main():
                 for sinr in sinr_corner:
                     add(re, im, sinr, nbpsc)
 
+        # Final rounding edges, from either side, where a change of one LSB in w flips the LLR
+        if nbpsc == 1:
+            level, sinr = np.meshgrid(np.r_[-40:0, 1:41], np.arange(16, 16384))
+            level, sinr = level.ravel(), sinr.ravel()
+            weight = np.minimum((sinr * GAIN[nbpsc] + (1 << 9)) >> 10, (1 << 18) - 1)
+            residue = (level * weight + (1 << 13)) % (1 << 14)
+            near_edge = (residue < np.abs(level)) | (residue >= (1 << 14) - np.abs(level))
+            keep = np.flatnonzero(near_edge & (np.abs(level * weight) < 15 << 14))
+            for index in rng.choice(keep, min(400, len(keep)), replace=False):
+                add(16 * level[index], rng.integers(-32768, 32768), sinr[index], nbpsc)
+
         # Noisy points with SINR spread over 0..36 dB
         for _ in range(1500):
             levels = points(nbpsc)

@@ -15,7 +15,6 @@ LEGACY_EPOCH = 32
 HDR_FIRST = 144
 TRAIN_START = 288
 FS = 20e6
-LEVEL = 3000.0
 # An NCO setting made after tracked symbol m acts from the interval that ends at symbol m + 2,
 # and a slip requested after symbol m moves symbol m + 2 and every later one.
 LAG = 2
@@ -23,14 +22,14 @@ LAG = 2
 
 def args():
     opts = {"chains": 4, "streams": 4, "seed": 1, "symbols": 60, "cfo": 0.0, "sco": 0.0,
-            "snr": 100.0, "sgi": 0, "phase": 0.0}
+            "snr": 100.0, "sgi": 0, "phase": 0.0, "level": 3000.0}
     for word in sys.argv[2:]:
         if "=" in word:
             key, value = word.split("=", 1)
             opts[key] = value
     for key in ("chains", "streams", "seed", "symbols", "sgi"):
         opts[key] = int(opts[key])
-    for key in ("cfo", "sco", "snr", "phase"):
+    for key in ("cfo", "sco", "snr", "phase", "level"):
         opts[key] = float(opts[key])
     return opts
 
@@ -46,6 +45,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(opts["seed"])
     n_rx, nss = opts["chains"], opts["streams"]
+    level = opts["level"]
     n_ltf = phy.n_ltf(nss)
     gi = phy.GI_SHORT if opts["sgi"] else phy.GI_LONG
     k = phy.PILOT_K.astype(float)
@@ -63,9 +63,9 @@ def main():
     def draw(shape):
         return (rng.standard_normal(shape) + 1j * rng.standard_normal(shape)) / np.sqrt(2)
 
-    h_legacy = quantize(draw((n_rx, 4)) * LEVEL)
-    h_true = draw((n_rx, nss, 4)) * LEVEL / np.sqrt(nss)
-    noise_sigma = LEVEL * 10 ** (-opts["snr"] / 20)
+    h_legacy = quantize(draw((n_rx, 4)) * level)
+    h_true = draw((n_rx, nss, 4)) * level / np.sqrt(nss)
+    noise_sigma = level * 10 ** (-opts["snr"] / 20)
 
     # reference loop state
     phase = freq = drift = rate = tau = 0.0
