@@ -52,7 +52,14 @@ MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 4 > 0 ? $$(nproc) / 4 : 1 )))
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
+	  $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+	  $(if $(strip $(EQUIV_IDS)),--equivalent $(EQUIV_IDS))
+
+# Survivors proved equivalent to the original RTL
+EQUIV_IDS ?= M002 M003 M015 M033
+.PHONY: equiv
+equiv:
+	python3 dv/mutants/equiv.py --work $(BUILD)/equiv $(EQUIV_IDS)
 
 regs:
 	python3 sw/gen_regs.py

@@ -188,6 +188,8 @@ def main():
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for one mutant")
     parser.add_argument("--keep", action="store_true", help="keep the Verilator objects")
+    parser.add_argument("--equivalent", nargs="*", default=[],
+                        help="survivors proved equivalent by eqy (make equiv)")
     args = parser.parse_args()
 
     table = Path(args.table).resolve()
@@ -256,6 +258,7 @@ def main():
     passed = 0
     failed = 0
     known = known_survivors()
+    equivalent = {i for word in args.equivalent for i in word.split(",") if i}
     for row, result, detail, took in results:
         shown = result
         if result == "killed":
@@ -263,6 +266,9 @@ def main():
         elif result == "survived" and row["waiver"].strip():
             shown = "waived"
             detail = row["waiver"].strip()
+        elif result == "survived" and row["id"] in equivalent:
+            shown = "equivalent (eqy)"
+            detail = "see make equiv"
         elif result == "survived" and row["id"] in known:
             shown = "known"
             detail = known[row["id"]]

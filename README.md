@@ -96,14 +96,14 @@ Measured figures, each from the bench named (`make test` runs them all):
 | Viterbi final traceback | at most 150 cycles | 69 cycles (depth 64), 101 (depth 96) | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged with 3,968 bytes, next complete | `outbuf` |
-| mutants killed | every row, or a listed reason | 26 of 40 (see known issues) | `make mutants` |
+| mutants killed or proved equivalent | every row, or a listed reason | 31 of 40 killed, 4 proved equivalent, 5 listed below | `make mutants`, `make equiv` |
 
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
 
 ```
-make lint test elab mutants
+make lint test elab mutants equiv
 ```
 
 | target | what it does |
@@ -112,6 +112,7 @@ make lint test elab mutants
 | `make test` | every testbench under `dv/tb` on fixed seeds with assertions on, and the model's pytest suite; ends with `N passed, N failed` |
 | `make elab` | Yosys (`read_slang`) on both builds and every unit, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make mutants` | applies every row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the bench case named in the row, which must fail |
+| `make equiv` | proves with eqy that each surviving mutant in `EQUIV_IDS` is equivalent to the original RTL; ends with `N passed, N failed` |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
 One test or a group of tests runs with `python3 dv/run_tests.py NAME...`, where a name
@@ -158,7 +159,7 @@ Missed budgets, measured by the bench named:
 
 - With smoothing on, `dvr_chest` sends the pilot channels only after its whole smoothing
   pass, 244 cycles after the last training slot in the large build against the 32-cycle
-  budget (`chest`). The 16-bit noise variance saturates below roughly 12 to 17 dB SNR.
+  budget (`chest`).
 - If a detection comes within about 40 samples of the end of the short training, the
   coarse boundary can come out late, because the correlator refills after the detection's
   gain change (found by reasoning in `dvr_agc_det`, no test yet).
@@ -174,20 +175,11 @@ Model:
   real packet.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
-- `M002`: equivalent by inspection (`<` and `<=` pick the same count when both sides are equal), not yet proved with eqy.
-- `M003`: equivalent by inspection (the widened slice is truncated back to the same bits), not yet proved with eqy.
-- `M005`: equivalent by inspection (the extra loop pass writes past the array and is dropped), not yet proved with eqy.
-- `M015`: equivalent by inspection (the pointer width is the same for every delay), not yet proved with eqy.
-- `M020`: a one-LSB change in one CORDIC arctangent entry stays inside the bench's angle bound; the bench needs a bit-exact check against an integer model.
-- `M023`: likely equivalent (a buffer's drop flag is cleared when it fills), not yet proved.
-- `M029`: a 1/16384 change of the BPSK gain does not move any rounded LLR in the bench; the bench needs BPSK inputs on rounding boundaries.
-- `M032`: equivalent by inspection (training indices never exceed 3, so the wider index selects the same entry), not yet proved.
-- `M033`: equivalent by inspection (a sum whose only set bit is bit 0 gives a leading-one position of 0 either way), not yet proved.
-- `M034`: equivalent by inspection (the wider part-select is truncated by the 3-bit cast), not yet proved.
-- `M036`: starting the tracker's imaginary pilot sum at -1 moves it by one LSB, inside the bench's phase tolerance; the bench needs a bit-exact check of the correlation.
-- `M037`: clearing a new entry's header fields to ones instead of zeros is not seen, most likely because records without a header mask the field; not yet analysed.
-- `M038`: starting the chest's noise sum at -1 moves it by one LSB, which the SNR and noise checks do not resolve; the bench needs a check of the raw sum.
-- `M039`: the tracker's block shift default only matters for a pilot correlation with no bit above the CORDIC width, which the bench never produces.
+- `M005`: equivalent by inspection (the extra loop pass writes past the array and is dropped); eqy did not finish within 3 minutes.
+- `M023`: likely equivalent (a buffer's drop flag is cleared when it fills), but eqy compares the flag register by register and reports the different reset value, so the argument needs a proof from reset.
+- `M032`: equivalent by inspection (training indices never exceed 3, so the wider index selects the same entry); eqy did not finish within 3 minutes.
+- `M034`: equivalent by inspection (the wider part-select is truncated by the 3-bit cast); eqy did not finish within 3 minutes.
+- `M037`: clearing a new entry's header fields to ones instead of zeros is not seen, most likely because records without a header mask the field; not yet analysed, and eqy did not finish within 3 minutes.
 
 Other weaknesses:
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire; a missing
