@@ -118,15 +118,15 @@ make lint test elab mutants equiv
 One test or a group of tests runs with `python3 dv/run_tests.py NAME...`, where a name
 is matched as a prefix. Logs go to `build/tests/<case>/log.txt`.
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11 with NumPy,
-SciPy and pytest.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, eqy with SymbiYosys, Verible, Python
+3.11 with NumPy, SciPy and pytest.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, one module per file, with `dvr_large.f` and `dvr_small.f` |
-| `dv/` | testbenches (`dv/tb`), bound checkers (`dv/chk`), testbench library (`dv/lib`), test inputs (`dv/tests/cases`) |
+| `dv/` | testbenches (`dv/tb`, each generating its inputs into the build folder), bound checkers (`dv/chk`), testbench library (`dv/lib`), mutant table and scripts (`dv/mutants`) |
 | `model/` | the floating-point reference model (`dvr_model`) and its tests |
 | `doc/` | the specification in reStructuredText, `doc/interface.rst` for ports and registers |
 | `sw/` | the register header for software and its generator |
