@@ -404,72 +404,154 @@ Status record
    :start-after: .. record-start
    :end-before: .. record-end
 
-The fields are filled as follows.
+For a packet that decodes to its end the fields hold the following.
 
 - SEQ counts every record, so a gap in the sequence numbers means lost stream data.
 - DET_TIME is the value of a free-running 32-bit cycle counter in the cycle the detection
   took its table entry.
-- Word 2 holds header bits 0 to 29 as decoded, also when the CRC failed. It is 0 when the
-  packet closed before its header was decoded.
-- BYTES is the number of payload bytes sent on the stream for this packet. DATA_SYMS is the
-  number of data symbols whose window was taken, which is N_SYM for a complete packet.
+- Word 2 holds header bits 0 to 29 as decoded.
+- BYTES is the number of payload bytes sent on the stream for this packet, and DATA_SYMS is
+  the number of data symbols whose window was taken.
 - RSSI is the per-chain power that the AGC measured to set the locked gain, referred to the
-  antenna as given on the Air interface page.
+  antenna as given on the Air interface page. A chain that is absent, or disabled in the
+  packet's snapshot of ``CTRL.CHAIN_MASK``, reads 0x80.
 - SINR of stream s is 4 x 10 log10 of the mean over the 48 data subcarriers of the linear
-  post-detection SINR, rounded to the nearest integer and limited to 0 to 255. Streams not in
-  the packet, and packets that closed before the data, report 0.
-- CFO is the total estimate (coarse, fine and tracked) when the record closes, in units of
-  fs / 2^24 with fs = 20 MHz, or 10 MHz in narrow mode. It is positive when the transmitter's
-  carrier is above ours. For example, +200 kHz in normal mode reads 167,772.
+  post-detection SINR, rounded to the nearest integer and limited to 0 to 255. Streams that
+  the packet does not use read 0.
+- CFO is the acquisition frequency plus the tracked frequency after the last tracked symbol,
+  in units of fs / 2^24 with fs = 20 MHz, or 10 MHz in narrow mode. The acquisition frequency
+  is the last coarse or fine estimate before the header result. CFO is positive when the
+  transmitter's carrier is above ours. For example, +200 kHz in normal mode reads 167,772.
 - SCO is the tracked relative clock offset in units of 2^-24, positive when the transmitter's
   sample clock is faster than ours (+40 ppm reads 671). SLIPS counts +1 for every sample
   inserted (repeated, which moves later windows one sample earlier) and -1 for every sample
-  dropped, so a positive SCO gives a positive count.
+  dropped, so a positive SCO gives a positive count. Both come from the last tracked symbol.
 - GAIN is the gain index that was locked for the packet.
-- CFO, SCO and SLIPS are 0 for a packet that closed before the figure existed.
 
-The flags depend on how far the packet got.
+A packet that closes early keeps what it had collected by the cycle of its close, and the
+table below gives every field for every cause. In the table, "with a header" means that the
+header result arrived no later than the close, "tracked" means that the pilot tracker
+reported at least one symbol of the packet (header symbols included), and N_SS is the
+packet's number of streams.
 
 .. list-table::
    :header-rows: 1
-   :widths: 23 11 16 11 21 18
+   :widths: 16 18 16 16 16 18
 
-   * - Cause
-     - HDR_CRC_OK
-     - PAY_CRC_CHECKED
-     - PAY_CRC_OK
-     - Word 2
-     - BYTES
-   * - 0 none
+   * - Field
+     - 0 none
+     - 1 acquisition timeout
+     - 2 header CRC
+     - 3 unsupported
+     - 4 to 8
+   * - MARK
+     - 0xA
+     - 0xA
+     - 0xA
+     - 0xA
+     - 0xA
+   * - SEQ
+     - record count
+     - record count
+     - record count
+     - record count
+     - record count
+   * - CAUSE
+     - 0
      - 1
+     - 2
+     - 3
+     - the cause
+   * - HDR_CRC_OK
      - 1
-     - CRC result
-     - fields
-     - LENGTH, less if truncated
-   * - 1 acquisition timeout
+     - 0
+     - 0
+     - 1
+     - 1 with a header, else 0
+   * - PAY_CRC_OK
+     - CRC-32 passed
      - 0
      - 0
      - 0
      - 0
+   * - PAY_CRC_CHECKED
+     - 1
      - 0
-   * - 2 header CRC
      - 0
      - 0
+     - 0
+   * - TRUNCATED
+     - 1 if payload was dropped
+     - 0
+     - 0
+     - 0
+     - 1 if payload was dropped
+   * - DET_TIME
+     - detection cycle
+     - detection cycle
+     - detection cycle
+     - detection cycle
+     - detection cycle
+   * - Word 2
+     - header fields
      - 0
      - bits as decoded
-     - 0
-   * - 3 unsupported
-     - 1
-     - 0
-     - 0
-     - fields
-     - 0
-   * - 4 to 8
-     - 1 if the header passed
+     - header fields
+     - header fields with a header, else 0
+   * - BYTES
+     - LENGTH, or the bytes written if truncated
      - 0
      - 0
-     - fields, or 0 before the header
-     - whole words sent
+     - 0
+     - bytes of the whole words sent
+   * - DATA_SYMS
+     - N_SYM
+     - 0
+     - 0
+     - 0
+     - data windows taken
+   * - RSSI0 to RSSI3
+     - RSSI, or 0x80
+     - RSSI, or 0x80
+     - RSSI, or 0x80
+     - RSSI, or 0x80
+     - RSSI, or 0x80
+   * - SINR s, s < N_SS
+     - SINR code
+     - 0
+     - 0
+     - 0
+     - SINR code once the detector has reported it, else 0
+   * - SINR s, s >= N_SS
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - CFO
+     - acquisition plus tracked
+     - acquisition frequency, 0 without an estimate
+     - acquisition plus tracked
+     - acquisition plus tracked
+     - acquisition frequency (0 without an estimate) plus tracked (0 if not tracked)
+   * - SCO, SLIPS
+     - last tracked symbol
+     - 0
+     - last tracked symbol, 0 if not tracked
+     - last tracked symbol, 0 if not tracked
+     - last tracked symbol, 0 if not tracked
+   * - GAIN
+     - locked gain
+     - locked gain
+     - locked gain
+     - locked gain
+     - locked gain
 
-TRUNCATED can be set with any cause that sends payload. The mark in bits 31:28 of word 0 is
-always 0xA.
+For causes 4 to 8 a header result that arrived before the close always passed, because a
+failed or unsupported header closes the packet at once with cause 2 or 3. A header that
+arrives in the same cycle as the close still fills word 2 and HDR_CRC_OK, but its packet
+gets no SINR. For example, a packet preempted after a good header and two data windows
+reports its header fields, HDR_CRC_OK 1, DATA_SYMS 2, the bytes of the whole words it sent,
+and the SINR codes if the detector had reported them.
+
+TRUNCATED can be set with any cause that sends payload.
