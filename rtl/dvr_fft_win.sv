@@ -11,6 +11,9 @@ module dvr_fft_win
     input logic clk,
     input logic rst_n,
 
+    // Sample count restarts with the sync unit's count while disabled
+    input logic index_clear,
+
     dvr_sample_if.dst samples,
     dvr_event_if.dst  boundary,
     dvr_pkt_if.unit   pkt,
@@ -22,6 +25,7 @@ module dvr_fft_win
 
     input logic            fd_slot_free,
           dvr_event_if.src overrun,
+          dvr_event_if.src data_window,
 
     dvr_burst_if.src bursts[NUM_CHAINS/2]
 );
@@ -37,7 +41,7 @@ module dvr_fft_win
   logic [INDEX_W-1:0] write_index;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || index_clear) begin
       write_index <= '0;
     end else if (samples.valid) begin
       write_index <= write_index + 1'b1;
@@ -124,6 +128,18 @@ module dvr_fft_win
     overrun.data = '0;
     overrun.data[1:0] = overrun_reason;
   end
+
+  // Data windows queued, counted by packet control
+  always_ff @(posedge clk) begin
+    if (!rst_n) data_window.valid <= 1'b0;
+    else data_window.valid <= push && push_tag.kind == SYM_DATA;
+  end
+
+  always_ff @(posedge clk) begin
+    data_window.tag <= push_tag.tag;
+  end
+
+  assign data_window.data = '0;
 
   // Level pass over T1, all chains at once
   logic              level_rd_en;

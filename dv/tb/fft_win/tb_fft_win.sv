@@ -138,6 +138,7 @@ module tb_fft_win;
   dvr_event_if #(.DATA_W(16)) boundary ();
   dvr_event_if #(.DATA_W(1)) slip_request ();
   dvr_event_if #(.DATA_W(2)) overrun ();
+  dvr_event_if #(.DATA_W(1)) data_window ();
   dvr_pkt_if pkt ();
   dvr_burst_if bursts[NUM_PIPES] ();
   dvr_bin_if spectrum[NUM_PIPES] ();
@@ -152,6 +153,7 @@ module tb_fft_win;
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .index_clear (1'b0),
       .samples     (samples),
       .boundary    (boundary),
       .pkt         (pkt),
@@ -161,6 +163,7 @@ module tb_fft_win;
       .slip_ack    (slip_ack),
       .fd_slot_free(fd_slot_free),
       .overrun     (overrun),
+      .data_window (data_window),
       .bursts      (bursts)
   );
 
@@ -452,6 +455,18 @@ module tb_fft_win;
 
   always @(posedge clk) if (rst_n && slip_ack) slips_done++;
 
+  // Data windows reported to packet control, one per data window queued
+  int data_windows_seen = 0;
+  int data_windows_read = 0;
+
+  always @(posedge clk) if (rst_n && data_window.valid) data_windows_seen++;
+
+  always @(posedge clk) begin
+    if (rst_n && bursts[0].valid && bursts[0].ready && bursts[0].last &&
+        bursts[0].tag.kind == SYM_DATA && bursts[0].tag.chain == '0)
+      data_windows_read++;
+  end
+
   initial begin
     wait (loaded && rst_n);
     wait (delivered >= total_counts || air >= num_samples - 1);
@@ -465,6 +480,23 @@ module tb_fft_win;
     if (overruns_seen != num_overruns) begin
       test_fail($sformatf("%0d overrun events of %0d", overruns_seen, num_overruns));
     end
+    // Flushed windows are reported when queued but never read
+    begin
+      bit flush_case = 0;
+      int data_windows_sent = 0;
+      for (int k = 0; k < num_packets; k++) begin
+        if (packet_flush[k] >= 0) flush_case = 1;
+        data_windows_sent += packet_sym[k];
+      end
+      if (data_windows_seen < data_windows_read ||
+          (num_overruns == 0 && !flush_case &&
+           (data_windows_seen != data_windows_read || data_windows_seen != data_windows_sent))) begin
+        test_fail($sformatf(
+                  "%0d data window events for %0d data windows read of %0d sent",
+                  data_windows_seen, data_windows_read, data_windows_sent));
+      end
+    end
+    $display("data window events %0d, data windows read %0d", data_windows_seen, data_windows_read);
     $display("bursts %0d per pipe, %0d overruns, slips executed %0d", num_bursts[0], overruns_seen,
              slips_done);
     $display(
