@@ -11,39 +11,57 @@ UNITS := $(filter-out dvr_rx %_pkg %_if,$(basename $(notdir $(wildcard rtl/dvr_*
 
 all: lint test elab
 
+# Lint and elaboration run one check per build and per unit, CHECK_JOBS at a
+# time, each with its own log under BUILD. -k lets every check finish before
+# the target fails, and a failing check prints its log.
+CHECK_JOBS ?= $(JOBS)
+LINT_CHECKS := $(addprefix lint-,$(BUILDS) $(UNITS))
+ELAB_CHECKS := $(addprefix elab-,$(BUILDS) $(UNITS))
+.PHONY: $(LINT_CHECKS) $(ELAB_CHECKS)
+
+define check
+start=$$(date +%s); log=$(BUILD)/$(1)/$(2).log; \
+if ( $(3) ) > $$log 2>&1; then \
+  echo "$(1): $(2) ($$(( $$(date +%s) - start )) s)"; \
+else \
+  cat $$log; echo "$(1): $(2) FAILED, see $$log"; exit 1; \
+fi
+endef
+
 # Verilator -Wall and slang on both builds and on every unit
 lint:
-	@set -e; \
-	for b in $(BUILDS); do \
-	  echo "lint: verilator $$b"; verilator --lint-only -Wall -F rtl/dvr_$$b.f --top-module dvr_rx; \
-	  echo "lint: slang $$b"; slang -q -F rtl/dvr_$$b.f --top dvr_rx; \
-	done; \
-	for u in $(UNITS); do \
-	  echo "lint: $$u"; \
-	  verilator --lint-only -Wall rtl/dvr_unit_lint.vlt -F rtl/dvr_files.f --top-module $$u; \
-	  slang -q --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $$u; \
-	done; \
-	echo "lint: clean"
+	@mkdir -p $(BUILD)/lint
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(LINT_CHECKS) || { echo "lint: failed"; exit 1; }
+	@echo "lint: clean"
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@$(call check,lint,$*,verilator --lint-only -Wall -F rtl/dvr_$*.f --top-module dvr_rx && \
+	  slang -q -F rtl/dvr_$*.f --top dvr_rx)
+
+$(addprefix lint-,$(UNITS)): lint-%:
+	@$(call check,lint,$*,verilator --lint-only -Wall rtl/dvr_unit_lint.vlt -F rtl/dvr_files.f --top-module $* && \
+	  slang -q --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $*)
 
 test:
 	python3 dv/run_tests.py --build $(BUILD)/tests --jobs $(JOBS)
 
-# Yosys elaboration: no latch, loop, undriven or multiply driven net
+# Yosys elaboration: no latch, loop, undriven or multiply driven net. Yosys
+# keeps its full log next to the check's, and a failure shows the end of it.
+ELAB = yosys -q -l $(BUILD)/elab/$(1).yosys.log -p "$(2); hierarchy -check -top $(3); proc; \
+  flatten; opt_clean; check -assert; \
+  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" || \
+  { tail -n 40 $(BUILD)/elab/$(1).yosys.log; false; }
+
 elab:
-	@mkdir -p $(BUILD)/elab; set -e; \
-	for b in $(BUILDS); do \
-	  echo "elab: $$b"; \
-	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang -F rtl/dvr_$$b.f --top dvr_rx; \
-	    hierarchy -check -top dvr_rx; proc; flatten; opt_clean; check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
-	done; \
-	for u in $(UNITS); do \
-	  echo "elab: $$u"; \
-	  yosys -q -l $(BUILD)/elab/$$u.log -p "read_slang --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $$u; \
-	    hierarchy -check -top $$u; proc; flatten; opt_clean; check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
-	done; \
-	echo "elab: clean"
+	@mkdir -p $(BUILD)/elab
+	@$(MAKE) --no-print-directory -k -j$(CHECK_JOBS) $(ELAB_CHECKS) || { echo "elab: failed"; exit 1; }
+	@echo "elab: clean"
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@$(call check,elab,$*,$(call ELAB,$*,read_slang -F rtl/dvr_$*.f --top dvr_rx,dvr_rx))
+
+$(addprefix elab-,$(UNITS)): elab-%:
+	@$(call check,elab,$*,$(call ELAB,$*,read_slang --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $*,$*))
 
 # Mutants of the committed table, for the units whose own tests pass
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
