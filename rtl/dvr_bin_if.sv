@@ -9,7 +9,10 @@ interface dvr_bin_if;
   logic                 last;
   burst_tag_t           tag;
   logic [EXP_W-1:0]     exponent;
+  // Per-bin saturation flag for the checkers, the FD buffer keeps only the exponent
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport src(
       output valid,

@@ -7,7 +7,10 @@ interface dvr_soft_if;
   soft_t                 data;
   logic [SINR_W-1:0]     sinr;
   logic [STREAM_W-1:0]   stream;
+  // The deinterleaver counts subcarriers itself, so only the checkers read this
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [SC_IDX_W-1:0]   subcarrier;
+  /* verilator lint_on UNUSEDSIGNAL */
   modulation_e           modulation;
   logic                  last;
   logic [TAG_W-1:0]      tag;

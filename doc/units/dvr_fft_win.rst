@@ -208,6 +208,10 @@ Ports
    * - ``clk``, ``rst_n``
      - in
      - Clock and synchronous active-low reset
+   * - ``index_clear``
+     - in
+     - Holds the write index at 0, driven while ``CTRL.ENABLE`` is clear so that the index
+       restarts together with the sync unit's count
    * - ``samples``
      - ``dvr_sample_if.dst``
      - Derotated sample sets, with the front end's drops and repeats applied
@@ -232,6 +236,10 @@ Ports
    * - ``overrun``
      - ``dvr_event_if.src``
      - Packet stopped, ``data[1:0]`` the reason
+   * - ``data_window``
+     - ``dvr_event_if.src``
+     - One pulse with the tag, one cycle after each data window is queued, for packet
+       control's count of data windows
    * - ``bursts[p]``
      - ``dvr_burst_if.src``
      - Bursts for FFT pipeline p, p = 0 to NUM_CHAINS/2 - 1
@@ -247,7 +255,9 @@ the air interface, and predicts where each slip lands and which exponent each pa
 Every sample carries its own air index and chain (``re`` = index mod 4096, ``im`` = chain x
 1024 + index / 4096, as 12-bit codes), except the first 32 samples of T1 in the level case,
 which have exactly chosen energies. The testbench checks the tag, exponent and every sample of
-every burst, the overrun events and their order, and that no burst is missing or extra.
+every burst, the overrun events and their order, and that no burst is missing or extra. It
+also counts the ``data_window`` pulses, which must equal the data windows of the packets and
+the data bursts read, in every case without a flush or an overrun.
 
 Latency is taken from the arrival of a window's last sample to the FFT's last bin of the
 window's second burst. With ``+check_latency`` every window except T1, T2 and the header

@@ -283,8 +283,8 @@ Ports
      - out
      - ``dvr_stat_if.src``
 
-``data_window`` is not yet raised by ``dvr_fft_win``. It must pulse with the tag in the cycle a
-data window is complete and queued, which is the cycle the timer advances past it.
+``data_window`` comes from ``dvr_fft_win``, one cycle after the window unit queues a data
+window.
 
 Reset
 -----
