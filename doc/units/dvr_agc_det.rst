@@ -174,8 +174,8 @@ come 1 cycle after the deciding set.
 Verification
 ------------
 
-The testbench ``dv/tb/agc_det`` plays model waveforms through a transceiver model (the gain
-ramp, rounding and clipping of the Air interface page) and stands in for packet control. It
+The testbench ``dv/tb/agc_det`` plays model waveforms through the library's ``dvr_wave`` and
+``dvr_xcvr_model``, the same path as the top-level tests, and stands in for packet control. It
 ends a real packet with ``air_done`` at its last sample and times any other detection out 384
 sets after it. Expected values come from ``gen.py``:
 

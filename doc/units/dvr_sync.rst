@@ -102,9 +102,10 @@ Verification
 ------------
 
 The testbench ``dv/tb/sync`` runs ``dvr_agc_det`` and ``dvr_sync`` together on model bursts
-of packets in 50 ns multipath. It models the transceiver and a front end that derotates with
-``nco_freq`` 10 sets after the raw set. In narrow mode it plays the capture after the model's
-half-band decimator at one set per 6 cycles. ``gen.py`` gives the true T1 start, a NumPy
+of packets in 50 ns multipath. The waves go through the library's ``dvr_wave`` and
+``dvr_xcvr_model``, and a front-end stand-in derotates each set with ``nco_freq`` 10 sets
+after the raw set. In narrow mode the wave is the capture after the model's half-band
+decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, a NumPy
 implementation of the matched-filter rule above on the ideally derotated capture, and the
 model's own acquisition on the same capture. The tolerances are:
 

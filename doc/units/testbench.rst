@@ -88,6 +88,16 @@ the last reset.
 Transceiver model
 -----------------
 
+A wave is read from a ``wave.txt`` by ``dvr_wave``. The file starts with the line
+``chains N samples M`` and then holds M lines of 2N numbers, the real and imaginary parts of
+chains 0 to N-1 for one sample set, in units of ADC full scale at gain 64 (the Air interface
+page gives the levels). The model writes it with ``cases.write_wave``, and every bench that
+plays model waveforms reads it through ``dvr_wave`` and plays it through this model, so the
+benches and the top-level tests share one reader and one gain law. ``dvr_wave.read`` rejects a
+file without the first line. Set n of the wave is the n-th set the model launches after
+``play`` starts, so a bench that numbers the sets of its unit from reset finds the wave's set
+0 as the set launched while ``play_index`` is 0.
+
 The model plays queued sources one after the other and fills the gaps with silence, or with
 noise when ``idle_sigma`` is set, so the air never stops. A sample set is launched every third
 cycle with the strobes of all chains in the same cycle. For every chain and sample it computes
@@ -116,6 +126,10 @@ is.
    * - ``skew[c]``, ``jitter``
      - strobe cycle of chain c within the three-cycle slot (0 to 2), and a random offset of
        up to ``jitter`` cycles added per set and chain, limited to the slot
+   * - ``set_cycles``
+     - cycles per set, 3 by default. A unit bench that feeds the narrow-mode rate after an
+       ideal decimator sets 6 before it plays, and the gain ramp then takes 8 sets, which is
+       still 0.8 us.
    * - ``clipped[c]``
      - sets in which I or Q was clipped
    * - ``railed[c]``
@@ -271,7 +285,10 @@ Tests
      - the transceiver model against codes from ``gen.py`` (NumPy): 480 sets of 4 chains at
        gains 0, 40, 58, 64, 70, 76 and 127, gain steps down, up twice, and during a ramp, every
        code exact, clipped and railed counts, gain history, strobes every 3 cycles on all
-       chains, fixed skew, jitter, noise mean and power, silence
+       chains, fixed skew, jitter, noise mean and power, silence. Then a 400-set wave written
+       by the model's ``cases.write_wave`` (short training, a stretch through full scale,
+       noise) is read by ``dvr_wave`` and played at gain 58 with a step to 76 at set 150 and
+       at gain 70, and every code is compared with codes computed from the same file.
      - passes
    * - host
      - 300 random packets of 1 to 64 bytes under 60% ready and stalls, payload and every

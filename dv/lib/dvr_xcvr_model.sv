@@ -52,6 +52,10 @@ module dvr_xcvr_model
   // Idle air between playbacks
   real idle_sigma = 0.0;
 
+  // Cycles between sets. A bench that feeds the narrow-mode rate directly sets
+  // 6 before playing, and the gain ramp then keeps its 0.8 us in 8 sets.
+  int set_cycles = CYCLES_PER_SAMPLE;
+
   // Strobe placement per chain within the three-cycle slot
   int skew[NUM_CHAINS];
   int jitter = 0;
@@ -64,6 +68,7 @@ module dvr_xcvr_model
   real gain_now = 0.0;
   real ramp_from = 0.0;
   int ramp_step = SETTLE_SAMPLES;
+  int ramp_sets = SETTLE_SAMPLES;
 
   // Statistics
   longint cycle = 0;
@@ -190,14 +195,17 @@ module dvr_xcvr_model
   endfunction
 
   // The gain is taken at the falling edge that launches a sample set. A new
-  // index starts a 16-sample ramp from the gain applied to the previous set, so
-  // the first set after the change has moved 1/16 of the way and the 16th is settled.
+  // index starts a 0.8 us ramp (16 sets at 20 MS/s) from the gain applied to the
+  // previous set, so the first set after the change has moved 1/16 of the way
+  // and the 16th is settled.
   function automatic void update_gain();
+    ramp_sets = SETTLE_SAMPLES * CYCLES_PER_SAMPLE / set_cycles;
+    if (ramp_sets < 1) ramp_sets = 1;
     if (!gain_known) begin
       gain_known  = 1;
       gain_target = int'(rf_gain);
       gain_now    = real'(gain_target);
-      ramp_step   = SETTLE_SAMPLES;
+      ramp_step   = ramp_sets;
       gain_history.push_back('{cycle, samples_launched, gain_target});
     end else if (int'(rf_gain) != gain_target) begin
       ramp_from   = gain_now;
@@ -205,9 +213,9 @@ module dvr_xcvr_model
       ramp_step   = 0;
       gain_history.push_back('{cycle, samples_launched, gain_target});
     end
-    if (ramp_step < SETTLE_SAMPLES) begin
+    if (ramp_step < ramp_sets) begin
       ramp_step++;
-      gain_now = ramp_from + (real'(gain_target) - ramp_from) * real'(ramp_step) / real'(SETTLE_SAMPLES);
+      gain_now = ramp_from + (real'(gain_target) - ramp_from) * real'(ramp_step) / real'(ramp_sets);
     end else begin
       gain_now = real'(gain_target);
     end
@@ -241,7 +249,7 @@ module dvr_xcvr_model
     position = skew[chain];
     if (jitter > 0) position += jitter_random.range(-jitter, jitter);
     if (position < 0) position = 0;
-    if (position > CYCLES_PER_SAMPLE - 1) position = CYCLES_PER_SAMPLE - 1;
+    if (position > set_cycles - 1) position = set_cycles - 1;
     return position;
   endfunction
 
@@ -285,7 +293,7 @@ module dvr_xcvr_model
         end
       end
 
-      phase = (phase + 1) % CYCLES_PER_SAMPLE;
+      phase = (phase + 1) % set_cycles;
     end
   end
 

@@ -38,9 +38,9 @@ def codes(x, gain):
 
 
 def clips(x, gain):
-    re, im = codes(x, gain)
-    return bool(np.any(np.abs(re) >= FULL_SCALE - 1) or np.any(np.abs(im) >= FULL_SCALE - 1)
-                or np.any(re == -FULL_SCALE) or np.any(im == -FULL_SCALE))
+    """A full-scale code on I or Q, which the unit counts as saturation."""
+    rails = (-FULL_SCALE, FULL_SCALE - 1)
+    return any(bool(np.isin(part, rails).any()) for part in codes(x, gain))
 
 
 def expected_packet(capture, start):
@@ -86,7 +86,7 @@ def main(argv):
         "snr", cases.COMMON["snr"])))
     tolerance = 1 if snr >= 10 else 2
 
-    lines = [f"chains {chains}", f"samples {capture.shape[1]}", f"timeout {TIMEOUT}", f"tolerance {tolerance}",
+    lines = [f"chains {chains}", f"timeout {TIMEOUT}", f"tolerance {tolerance}",
              f"detections {detections}", f"long {long_plateaus(capture)}", f"packets {len(packets)}"]
     for sent in packets:
         steps, target, rssi = expected_packet(capture, sent.start)
@@ -98,10 +98,7 @@ def main(argv):
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "expect.txt").write_text("\n".join(lines) + "\n")
-    table = np.empty((capture.shape[1], 2 * chains))
-    table[:, 0::2] = capture.real.T
-    table[:, 1::2] = capture.imag.T
-    np.savetxt(out / "wave.txt", table, fmt="%.7e")
+    cases.write_wave(out / "wave.txt", capture)
     print(f"{name}: {capture.shape[1]} samples, {len(packets)} packets, {detections} detections expected")
     return 0
 

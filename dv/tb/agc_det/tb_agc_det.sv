@@ -1,13 +1,12 @@
-// AGC and detection bench: model waveforms through a transceiver model, checked against gen.py
+// AGC and detection bench: model waveforms through the library transceiver, checked against gen.py
 module tb_agc_det;
   import dvr_pkg::*;
   import dvr_tb_pkg::*;
 
   parameter int NUM_CHAINS = 4;
 
-  localparam int WATCHDOG_CYCLES = 2_000_000;
-  localparam int FULL_SCALE = 2048;
-  localparam int RAMP_SETS = 16;
+  localparam time HALF_PERIOD = 8333ps;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
 
   // Coarse boundary tolerance against the true end of the short training
   localparam int COARSE_EARLY = 8;
@@ -15,7 +14,7 @@ module tb_agc_det;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #5 clk = ~clk;
+  always #HALF_PERIOD clk = ~clk;
 
   cfg_t cfg;
   logic room = 1'b1;
@@ -35,7 +34,29 @@ module tb_agc_det;
   logic long_plateau;
   logic signal_loss;
 
+  logic [NUM_CHAINS-1:0] adc_valid;
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i;
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q;
+
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+
+  dvr_xcvr_model #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) xcvr (
+      .clk      (clk),
+      .adc_valid(adc_valid),
+      .adc_i    (adc_i),
+      .adc_q    (adc_q),
+      .rf_gain  (rf_gain)
+  );
+
+  // The transceiver strobes all chains together
+  assign raw.valid = adc_valid[0];
+
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
+    assign raw.data[c].re = adc_i[c];
+    assign raw.data[c].im = adc_q[c];
+  end
 
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -66,7 +87,6 @@ module tb_agc_det;
 
   // Expected values
   int chains;
-  int total;
   int timeout;
   int level_tolerance;
   int want_detections;
@@ -77,16 +97,15 @@ module tb_agc_det;
   int packet_gain[$];
   int packet_rssi[$][MAX_CHAINS];
   int packet_steps[$][$];
-  real wave_re[][];
-  real wave_im[][];
+  dvr_wave wave = new();
 
   task automatic load();
     int fd;
     int count;
+    string error;
     fd = $fopen({outdir(), "/expect.txt"}, "r");
     if (fd == 0) test_fail("expect.txt missing");
     void'($fscanf(fd, "chains %d\n", chains));
-    void'($fscanf(fd, "samples %d\n", total));
     void'($fscanf(fd, "timeout %d\n", timeout));
     void'($fscanf(fd, "tolerance %d\n", level_tolerance));
     void'($fscanf(fd, "detections %d\n", want_detections));
@@ -112,43 +131,24 @@ module tb_agc_det;
       packet_steps.push_back(steps);
     end
     $fclose(fd);
-    if (chains != NUM_CHAINS)
-      test_fail($sformatf("stimulus has %0d chains, build %0d", chains, NUM_CHAINS));
 
-    fd = $fopen({outdir(), "/wave.txt"}, "r");
-    if (fd == 0) test_fail("wave.txt missing");
-    wave_re = new[NUM_CHAINS];
-    wave_im = new[NUM_CHAINS];
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      wave_re[c] = new[total];
-      wave_im[c] = new[total];
-    end
-    for (int n = 0; n < total; n++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        if ($fscanf(fd, "%f %f", wave_re[c][n], wave_im[c][n]) != 2) test_fail("short wave.txt");
-      end
-    end
-    $fclose(fd);
+    error = wave.read({outdir(), "/wave.txt"});
+    if (error != "") test_fail(error);
+    if (chains != NUM_CHAINS || wave.chains != NUM_CHAINS)
+      test_fail($sformatf("stimulus has %0d chains, build %0d", wave.chains, NUM_CHAINS));
   endtask
 
-  // Transceiver: gain ramp, 12-bit quantization with clipping
-  real applied_gain = 64.0;
-  real ramp_from = 64.0;
-  int  ramp_target = 64;
-  int  ramp_step = RAMP_SETS;
+  // Wave sample of every set the unit counts: the unit numbers the sets it
+  // sees from reset, and the wave starts some sets later
+  int sets_seen = 0;
+  int wave_first = -1;
+  int sent = 0;
 
-  function automatic logic [SAMPLE_W-1:0] quantize(real value);
-    real scaled;
-    longint code;
-    scaled = value * FULL_SCALE * (10.0 ** ((applied_gain - 64.0) / 20.0));
-    code   = (scaled >= 0.0) ? longint'($floor(scaled + 0.5)) : -longint'($floor(-scaled + 0.5));
-    if (code > FULL_SCALE - 1) code = FULL_SCALE - 1;
-    if (code < -FULL_SCALE) code = -FULL_SCALE;
-    return SAMPLE_W'(code);
+  function automatic int wave_sample(int index);
+    return index - wave_first;
   endfunction
 
-  // Observed events
-  int sent = 0;
+  // Observed events, in wave samples
   int det_at[$];
   int det_gains[$];
   logic [MAX_CHAINS-1:0][7:0] det_rssis[$];
@@ -163,30 +163,36 @@ module tb_agc_det;
   logic [GAIN_W-1:0] last_gain = 7'd64;
   logic det_last = 1'b0;
 
-  function automatic int packet_of(int index);
+  function automatic int packet_of(int sample);
     for (int p = 0; p < num_packets; p++) begin
-      if (index >= packet_start[p] && index < packet_start[p] + STF_LEN) return p;
+      if (sample >= packet_start[p] && sample < packet_start[p] + STF_LEN) return p;
     end
     return -1;
   endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (raw.valid) begin
+        if (wave_first < 0 && xcvr.playing && xcvr.play_index == 0) wave_first = sets_seen;
+        sets_seen++;
+        if (wave_first >= 0) sent = sets_seen - wave_first;
+      end
       if (det_valid) begin
         int p;
-        det_at.push_back(int'(det_index));
+        int at;
+        at = wave_sample(int'(det_index));
+        det_at.push_back(at);
         det_gains.push_back(int'(det_gain));
         det_rssis.push_back(det_rssi);
-        p = packet_of(int'(det_index));
-        if (p < 0) timeout_due = int'(det_index) + timeout;
+        p = packet_of(at);
+        if (p < 0) timeout_due = at + timeout;
         else done_due = packet_end[p];
-        $display("detection at %0d gain %0d preempt %0d packet %0d", det_index, det_gain,
-                 det_preempt, p);
+        $display("detection at %0d gain %0d preempt %0d packet %0d", at, det_gain, det_preempt, p);
       end
       if (coarse_valid) begin
-        coarse_at.push_back(int'(coarse_index));
+        coarse_at.push_back(wave_sample(int'(coarse_index)));
         coarse_after.push_back(det_at.size() - 1);
-        $display("coarse boundary %0d", coarse_index);
+        $display("coarse boundary %0d", wave_sample(int'(coarse_index)));
       end
       if (long_plateau) long_count++;
       if (lost_det) lost_count++;
@@ -200,6 +206,30 @@ module tb_agc_det;
     end
   end
 
+  // Packet control stand-in: a timeout or an end strobe in the cycle after the set
+  bit timeout_now = 1'b0;
+  bit done_now = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && raw.valid && wave_first >= 0) begin
+      if (sent - 1 == timeout_due) begin
+        timeout_now = 1'b1;
+        timeout_due = -1;
+      end
+      if (sent - 1 == done_due) begin
+        done_now = 1'b1;
+        done_due = -1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    acq_timeout = timeout_now;
+    air_done = done_now;
+    timeout_now = 1'b0;
+    done_now = 1'b0;
+  end
+
   // Per-set trace with +trace
   bit trace = 1'b0;
   initial trace = $test$plusargs("trace");
@@ -208,44 +238,10 @@ module tb_agc_det;
     if (trace && dut.tick) begin
       $display(
           "set %0d ready %0d full %0d above %0d sat %0d log_corr %0d log_power %0d run %0d long %0d air %0d wait %0d gain %0d",
-          dut.index, dut.ready, dut.full, dut.above, dut.saturated, dut.log_corr, dut.log_power,
-          dut.run, dut.long_done, dut.on_air, dut.wait_rearm, rf_gain);
+          wave_sample(int'(dut.index)), dut.ready, dut.full, dut.above, dut.saturated, dut.log_corr,
+          dut.log_power, dut.run, dut.long_done, dut.on_air, dut.wait_rearm, rf_gain);
     end
   end
-
-  // Sample sets every three cycles, packet control stand-in for timeouts and ends
-  task automatic play();
-    for (int n = 0; n < total; n++) begin
-      @(posedge clk);
-      if (int'(rf_gain) != ramp_target) begin
-        ramp_from   = applied_gain;
-        ramp_target = int'(rf_gain);
-        ramp_step   = 0;
-      end
-      if (ramp_step < RAMP_SETS) begin
-        applied_gain = ramp_from + (real'(ramp_target) - ramp_from) * real'(ramp_step + 1) / RAMP_SETS;
-        ramp_step++;
-      end else begin
-        applied_gain = real'(ramp_target);
-      end
-      raw.valid <= 1'b1;
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        raw.data[c].re <= quantize(wave_re[c][n]);
-        raw.data[c].im <= quantize(wave_im[c][n]);
-      end
-      acq_timeout <= (n == timeout_due);
-      air_done <= (n == done_due);
-      if (n == timeout_due) timeout_due = -1;
-      if (n == done_due) done_due = -1;
-      sent = n + 1;
-      @(posedge clk);
-      raw.valid <= 1'b0;
-      acq_timeout <= 1'b0;
-      air_done <= 1'b0;
-      @(posedge clk);
-    end
-    repeat (60) @(posedge clk);
-  endtask
 
   task automatic check();
     if (det_at.size() != want_detections) begin
@@ -324,11 +320,10 @@ module tb_agc_det;
     cfg.preempt_margin = 8'h06;
     cfg.loss_threshold = 8'h0A;
     cfg.loss_time = 8'h0A;
-    raw.valid = 1'b0;
-    raw.data = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    play();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    xcvr.play(wave);
+    repeat (60) @(negedge clk);
     check();
     test_pass();
   end

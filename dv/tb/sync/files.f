@@ -11,5 +11,6 @@ rtl/dvr_sync_mf.sv
 rtl/dvr_sync.sv
 dv/chk/dvr_sync_chk.sv
 dv/lib/dvr_tb_pkg.sv
+dv/lib/dvr_xcvr_model.sv
 dv/lib/dvr_watchdog.sv
 dv/tb/sync/tb_sync.sv

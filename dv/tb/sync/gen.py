@@ -128,7 +128,7 @@ def main(argv):
     fine_tolerance = int(round(widen * FINE_TOLERANCE[snr] / fs * 2 ** 24))
     estimates = model_cfo(capture, [start // scale for start, _, _ in packets])
 
-    lines = [f"chains {chains}", f"samples {capture.shape[1]}", f"narrow {int(narrow)}",
+    lines = [f"chains {chains}", f"narrow {int(narrow)}",
              f"timeout {TIMEOUT}", f"cfo {cfo}", f"tolerance {coarse_tolerance} {fine_tolerance}",
              f"packets {len(packets)}"]
     for start, length, has_ltf in packets:
@@ -143,10 +143,7 @@ def main(argv):
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "expect.txt").write_text("\n".join(lines) + "\n")
-    table = np.empty((capture.shape[1], 2 * chains))
-    table[:, 0::2] = capture.real.T
-    table[:, 1::2] = capture.imag.T
-    np.savetxt(out / "wave.txt", table, fmt="%.7e")
+    cases.write_wave(out / "wave.txt", capture)
     print(f"{name}: {capture.shape[1]} samples, {len(packets)} packets, cfo {cfo}")
     return 0
 

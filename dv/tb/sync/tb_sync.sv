@@ -1,13 +1,13 @@
-// Acquisition bench: detector and sync on model waveforms, with a transceiver and NCO stand-in
+// Acquisition bench: detector and sync on model waveforms through the library transceiver
 module tb_sync;
   import dvr_pkg::*;
   import dvr_tb_pkg::*;
 
   parameter int NUM_CHAINS = 4;
 
-  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam time HALF_PERIOD = 8333ps;
+  localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int FULL_SCALE = 2048;
-  localparam int RAMP_SETS = 16;
   localparam int FE_DELAY = 10;
   localparam real PI = 3.14159265358979;
 
@@ -19,7 +19,7 @@ module tb_sync;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #5 clk = ~clk;
+  always #HALF_PERIOD clk = ~clk;
 
   cfg_t cfg;
   logic air_done = 1'b0;
@@ -43,8 +43,30 @@ module tb_sync;
   logic [31:0] boundary_index;
   logic acq_timeout;
 
+  logic [NUM_CHAINS-1:0] adc_valid;
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i;
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q;
+
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) rot ();
+
+  dvr_xcvr_model #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) xcvr (
+      .clk      (clk),
+      .adc_valid(adc_valid),
+      .adc_i    (adc_i),
+      .adc_q    (adc_q),
+      .rf_gain  (rf_gain)
+  );
+
+  // The transceiver strobes all chains together
+  assign raw.valid = adc_valid[0];
+
+  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
+    assign raw.data[c].re = adc_i[c];
+    assign raw.data[c].im = adc_q[c];
+  end
 
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -97,7 +119,6 @@ module tb_sync;
 
   // Expected values
   int chains;
-  int total;
   int narrow;
   int timeout;
   int cfo;
@@ -109,15 +130,14 @@ module tb_sync;
   int packet_t1[$];
   int packet_rule[$];
   int packet_model[$];
-  real wave_re[][];
-  real wave_im[][];
+  dvr_wave wave = new();
 
   task automatic load();
     int fd;
+    string error;
     fd = $fopen({outdir(), "/expect.txt"}, "r");
     if (fd == 0) test_fail("expect.txt missing");
     void'($fscanf(fd, "chains %d\n", chains));
-    void'($fscanf(fd, "samples %d\n", total));
     void'($fscanf(fd, "narrow %d\n", narrow));
     void'($fscanf(fd, "timeout %d\n", timeout));
     void'($fscanf(fd, "cfo %d\n", cfo));
@@ -133,30 +153,12 @@ module tb_sync;
       packet_rule.push_back(rule);
     end
     $fclose(fd);
-    if (chains != NUM_CHAINS)
-      test_fail($sformatf("stimulus has %0d chains, build %0d", chains, NUM_CHAINS));
 
-    fd = $fopen({outdir(), "/wave.txt"}, "r");
-    if (fd == 0) test_fail("wave.txt missing");
-    wave_re = new[NUM_CHAINS];
-    wave_im = new[NUM_CHAINS];
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      wave_re[c] = new[total];
-      wave_im[c] = new[total];
-    end
-    for (int n = 0; n < total; n++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        if ($fscanf(fd, "%f %f", wave_re[c][n], wave_im[c][n]) != 2) test_fail("short wave.txt");
-      end
-    end
-    $fclose(fd);
+    error = wave.read({outdir(), "/wave.txt"});
+    if (error != "") test_fail(error);
+    if (chains != NUM_CHAINS || wave.chains != NUM_CHAINS)
+      test_fail($sformatf("stimulus has %0d chains, build %0d", wave.chains, NUM_CHAINS));
   endtask
-
-  // Transceiver: gain ramp, 12-bit quantization with clipping
-  real applied_gain = 64.0;
-  real ramp_from = 64.0;
-  int  ramp_target = 64;
-  int  ramp_step = RAMP_SETS;
 
   function automatic int round_code(real value);
     longint code;
@@ -172,26 +174,34 @@ module tb_sync;
   int ring_im[RING][NUM_CHAINS];
   longint nco_phase = 0;
 
-  // Observed events
+  // Wave sample of every set the units count: both number the sets from
+  // reset, and the wave starts some sets later
+  int sets_seen = 0;
+  int wave_first = -1;
   int sent = 0;
+
+  function automatic int wave_sample(int index);
+    return index - wave_first;
+  endfunction
+
+  // Observed events, in wave samples
   int det_at[$];
   int boundaries[$];
   int timeouts[$];
   int coarse_freq[$];
   int fine_freq[$];
   int done_due = -1;
-  bit coarse_seen = 1'b0;
 
-  function automatic int packet_of(int index);
+  function automatic int packet_of(int sample);
     for (int p = 0; p < num_packets; p++) begin
-      if (index >= packet_start[p] && index < packet_start[p] + STF_LEN) return p;
+      if (sample >= packet_start[p] && sample < packet_start[p] + STF_LEN) return p;
     end
     return -1;
   endfunction
 
-  function automatic int packet_around(int index);
+  function automatic int packet_around(int sample);
     for (int p = 0; p < num_packets; p++) begin
-      if (index >= packet_start[p] && index < packet_end[p]) return p;
+      if (sample >= packet_start[p] && sample < packet_end[p]) return p;
     end
     return -1;
   endfunction
@@ -199,9 +209,8 @@ module tb_sync;
   always @(posedge clk) begin
     if (rst_n) begin
       if (det_valid) begin
-        det_at.push_back(int'(det_index));
-        coarse_seen = 1'b0;
-        $display("detection at %0d", det_index);
+        det_at.push_back(wave_sample(int'(det_index)));
+        $display("detection at %0d", wave_sample(int'(det_index)));
       end
       if (nco_update && !fine_valid) begin
         coarse_freq.push_back(int'(nco_freq));
@@ -213,10 +222,12 @@ module tb_sync;
       end
       if (boundary_valid) begin
         int p;
-        boundaries.push_back(int'(boundary_index));
-        p = packet_around(int'(boundary_index));
+        int at;
+        at = wave_sample(int'(boundary_index));
+        boundaries.push_back(at);
+        p = packet_around(at);
         if (p >= 0) done_due = packet_end[p];
-        $display("boundary at %0d", boundary_index);
+        $display("boundary at %0d", at);
       end
       if (acq_timeout) begin
         timeouts.push_back(det_at.size() - 1);
@@ -235,69 +246,58 @@ module tb_sync;
     end
   end
 
-  task automatic play();
-    int cycles_per_set;
-    cycles_per_set = narrow ? 6 : 3;
-    for (int n = 0; n < total + FE_DELAY; n++) begin
-      int codes_re[NUM_CHAINS];
-      int codes_im[NUM_CHAINS];
-      @(posedge clk);
-      if (int'(rf_gain) != ramp_target) begin
-        ramp_from   = applied_gain;
-        ramp_target = int'(rf_gain);
-        ramp_step   = 0;
-      end
-      if (ramp_step < RAMP_SETS) begin
-        applied_gain = ramp_from + (real'(ramp_target) - ramp_from) * real'(ramp_step + 1) / RAMP_SETS;
-        ramp_step++;
-      end else begin
-        applied_gain = real'(ramp_target);
-      end
+  // Front-end stand-in: every raw set n brings the derotated set n - FE_DELAY,
+  // turned by the NCO phase in force, one cycle later. The packet end strobe
+  // follows the same way.
+  bit rot_now = 1'b0;
+  bit done_now = 1'b0;
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_re;
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_im;
 
-      // Raw set n to the detector
+  always @(posedge clk) begin
+    if (rst_n && raw.valid) begin
+      int n;
+      n = sets_seen;
+      if (wave_first < 0 && xcvr.playing && xcvr.play_index == 0) wave_first = sets_seen;
+      sets_seen++;
+      if (wave_first >= 0) sent = sets_seen - wave_first;
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        real scale;
-        scale = FULL_SCALE * (10.0 ** ((applied_gain - 64.0) / 20.0));
-        codes_re[c] = (n < total) ? round_code(wave_re[c][n] * scale) : 0;
-        codes_im[c] = (n < total) ? round_code(wave_im[c][n] * scale) : 0;
-        raw.data[c].re <= SAMPLE_W'(codes_re[c]);
-        raw.data[c].im <= SAMPLE_W'(codes_im[c]);
+        ring_re[n%RING][c] = int'($signed(raw.data[c].re));
+        ring_im[n%RING][c] = int'($signed(raw.data[c].im));
       end
-      raw.valid <= 1'b1;
-      ring_re[n%RING] = codes_re;
-      ring_im[n%RING] = codes_im;
-
-      // Derotated set n - FE_DELAY to sync, with the frequency in force now
       if (n >= FE_DELAY) begin
-        int  old_re[NUM_CHAINS];
-        int  old_im[NUM_CHAINS];
         real angle;
-        old_re = ring_re[(n-FE_DELAY)%RING];
-        old_im = ring_im[(n-FE_DELAY)%RING];
-        angle  = -2.0 * PI * real'(nco_phase) / real'(1 << 24);
+        angle = -2.0 * PI * real'(nco_phase) / real'(1 << 24);
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          rot.data[c].re <= SAMPLE_W'(round_code(
-              old_re[c] * $cos(angle) - old_im[c] * $sin(angle)
-          ));
-          rot.data[c].im <= SAMPLE_W'(round_code(
-              old_re[c] * $sin(angle) + old_im[c] * $cos(angle)
-          ));
+          int old_re;
+          int old_im;
+          old_re = ring_re[(n-FE_DELAY)%RING][c];
+          old_im = ring_im[(n-FE_DELAY)%RING][c];
+          rot_re[c] = SAMPLE_W'(round_code(old_re * $cos(angle) - old_im * $sin(angle)));
+          rot_im[c] = SAMPLE_W'(round_code(old_re * $sin(angle) + old_im * $cos(angle)));
         end
-        rot.valid <= 1'b1;
+        rot_now   = 1'b1;
         nco_phase = (nco_phase + longint'(nco_freq)) & ((64'd1 << 24) - 1);
       end
-
-      air_done <= (n == done_due);
-      if (n == done_due) done_due = -1;
-      sent = n + 1;
-      @(posedge clk);
-      raw.valid <= 1'b0;
-      rot.valid <= 1'b0;
-      air_done  <= 1'b0;
-      repeat (cycles_per_set - 2) @(posedge clk);
+      if (wave_first >= 0 && sent - 1 == done_due) begin
+        done_now = 1'b1;
+        done_due = -1;
+      end
     end
-    repeat (100) @(posedge clk);
-  endtask
+  end
+
+  always @(negedge clk) begin
+    rot.valid = rot_now;
+    if (rot_now) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        rot.data[c].re = rot_re[c];
+        rot.data[c].im = rot_im[c];
+      end
+    end
+    air_done = done_now;
+    rot_now  = 1'b0;
+    done_now = 1'b0;
+  end
 
   function automatic int distance(int a, int b);
     return (a > b) ? a - b : b - a;
@@ -371,13 +371,14 @@ module tb_sync;
     cfg.preempt_margin = 8'h06;
     cfg.loss_threshold = 8'h0A;
     cfg.loss_time = 8'h0A;
-    raw.valid = 1'b0;
-    raw.data = '0;
     rot.valid = 1'b0;
     rot.data = '0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    play();
+    if (narrow != 0) xcvr.set_cycles = 2 * CYCLES_PER_SAMPLE;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    xcvr.play(wave);
+    xcvr.play_silence(FE_DELAY + 2);
+    repeat (100) @(negedge clk);
     check();
     test_pass();
   end

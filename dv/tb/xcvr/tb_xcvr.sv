@@ -279,6 +279,20 @@ module tb_xcvr;
     run_case(wave, case_name[k], case_gain[k], case_steps[k], {dir, "/codes_", case_name[k], ".txt"
              });
 
+    // A wave from the model's case writer, at two gains with a step and clipping
+    begin
+      dvr_wave model_wave = new();
+      message = model_wave.read({dir, "/model_wave.txt"});
+      if (message != "") test_fail(message);
+      case_name.delete();
+      case_gain.delete();
+      case_steps.delete();
+      read_cases({dir, "/model_cases.txt"});
+      foreach (case_name[k])
+      run_case(model_wave, case_name[k], case_gain[k], case_steps[k], {
+               dir, "/codes_", case_name[k], ".txt"});
+    end
+
     // Fixed skew: each chain strobes its own cycle of the slot, codes unchanged
     @(posedge clk);
     nominal_strobes = 0;
