@@ -21,11 +21,22 @@ rules on every packet:
   numbers and the 0xA mark,
 - framing: payload beats with ``tuser`` 0 and contiguous ``tkeep``, then eight record words
   with ``tuser`` 1 and ``tlast`` on word 7 only, and no change on a stalled beat,
-- payload bytes equal to the expected bytes, and no payload for causes 1 to 3,
-- cause, CRC flags and header word as expected, and BYTES equal to the payload bytes sent,
+- payload bytes equal to the expected bytes, and no payload for causes 1 to 3. After causes
+  4 to 8 any whole-word prefix up to the model's bytes is accepted,
+- cause, CRC flags and the whole of word 2 as the model decoded it, for every cause (0 before
+  the header), and BYTES equal to the payload bytes sent,
+- DATA_SYMS equal to N_SYM for cause 0, 0 for causes 1 to 3 and within 1 of the model for
+  causes 4 to 8,
 - RSSI within 2 dB, SINR within 0.5 dB (2 units) on well-conditioned channels, CFO within
-  2 kHz and SCO within 2 ppm of the model,
-- counters and ``IRQ_STATUS`` read at the end agree with the records seen,
+  2 kHz, SCO within 2 ppm and SLIPS within 1 of the model,
+- GAIN within 2 of the gain that puts the model's strongest chain at ``AGC.TARGET``, within 1
+  of the same rule applied to the record's own RSSI, and seen on ``rf_gain`` between the
+  detection and the record,
+- DET_TIME within 48 cycles before and 960 cycles after the STF start,
+- a packet flagged truncated only where the test expects it, with the byte count that the
+  buffer rule gives,
+- counters and ``IRQ_STATUS`` read at the end agree with the records seen, with no packet in
+  flight and an empty output buffer,
 - the cycle watchdog of the testbench never fires.
 
 Unit tests
@@ -147,6 +158,15 @@ trip), which ``make test`` runs as well.
 Top-level tests
 ---------------
 
+The top-level cases share one testbench, ``dv/tb/top_e2e``, so that each build is compiled
+once. Its ``gen.py`` writes one scenario (``+scenario=NAME``) as a list of case folders in
+``plan.txt``, each with its host setup, and the testbench plays them in order and then checks
+the counters. A case is named ``top_e2e.<scenario>_<build>``, for example
+``top_e2e.order_small``. Scenarios too long for CI run with
+``python3 dv/tb/top_e2e/extra.py SCENARIO...``, and ``make latency`` runs ``latency_full``
+that way and prints the latency table. Every case runs at 30 dB in 50 ns multipath unless
+the row says otherwise.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 59 19 7
@@ -160,25 +180,41 @@ Top-level tests
        access, a strobe and ``tready`` in the first cycle after each reset
      - reset rules
      - exists
-   * - top_basic
-     - one 1-stream packet per MCS at 30 dB, bit-exact
+   * - ``smoke``
+     - one 100-byte 1-stream packet at MCS 0 and one at MCS 7, long guard, normal mode
      - end-to-end path
-     - planned
+     - exists
+   * - ``mcs``
+     - 1-stream packets covering every MCS, both guards, both modes and 5 to 4,095 bytes
+     - modes
+     - exists
+   * - ``mcs_full``
+     - every MCS x guard x mode at 5, 100, 1,500 and 4,095 bytes, 1 stream, outside CI
+     - modes
+     - exists
    * - top_mcs
-     - every MCS with 1 to NUM_STREAMS streams, both guards, normal and narrow mode, at 30 dB,
-       bit-exact
+     - every MCS with 2 to NUM_STREAMS streams, both guards, normal and narrow mode
      - modes
      - planned
-   * - top_order
-     - a false trigger and a weak packet that times out, each detected while the previous
-       packet drains, records in order
+   * - ``order``
+     - a false trigger and a weak packet that time out, each detected while the previous
+       packet drains, records in detection order, normal and narrow mode
      - review 1
-     - planned
-   * - top_host_stall
-     - host stalled for 2 ms with 64-byte packets back to back, truncated packet flagged with
-       its record, next packet complete, lost detections counted
+     - exists
+   * - ``back_to_back``
+     - packets 2 us apart, with 35% and 50% random ``tready`` and without backpressure
+     - re-arm time, host
+     - exists
+   * - ``stall_8k``
+     - three 4,095-byte packets with the host stalled until the second is decoded, the second
+       truncated to exactly 4,000 bytes with its record, the third complete
      - review 2
-     - planned
+     - exists
+   * - ``stall_2ms``
+     - forty 64-byte packets back to back while the host holds off for 2 ms, all complete and
+       no detection lost
+     - review 2
+     - exists
    * - top_preempt
      - packets 10 dB and 20 dB (saturating) stronger arriving in the header, training and
        payload, exactly two records, the first preempted with its byte count, the second
@@ -190,11 +226,16 @@ Top-level tests
        zero decoder idle cycles after the first data symbol
      - review 4
      - planned
-   * - top_latency
-     - last sample to last byte for one-symbol and 4,095-byte packets with 1, 2 and 4 streams,
-       both guards, normal and narrow mode, at most 20 us
-     - review 5, latency target
-     - planned
+   * - ``latency``
+     - last sample to last payload byte at most 20 us for one-symbol and 4,095-byte MCS 7
+       packets with 1 and NUM_STREAMS streams, short guard, normal mode, 40 dB
+     - review 5
+     - exists
+   * - ``latency_full``
+     - as above for every stream count, both guards and both modes, with the table printed by
+       ``make latency``
+     - latency target
+     - exists
    * - top_beamformed
      - beamformed 1- and 2-stream packets from 4 antennas at 30 dB, bit-exact, ``CNT_FFT_OVF``
        0
@@ -205,11 +246,11 @@ Top-level tests
        a packet after the tone decodes
      - review 8
      - planned
-   * - top_short_guard
-     - 1-stream packets with the short guard, first data window placed after the header result,
-       bit-exact
+   * - ``short_guard``
+     - 1-stream packets with the short guard, whose first data windows lie ahead of the
+       header result, one data symbol to 700 bytes, both modes
      - review 9
-     - planned
+     - exists
    * - top_cover_cancel
      - 2- and 4-stream packets whose channel columns cancel on one chain, bit-exact at 30 dB,
        ``CNT_FFT_OVF`` 0
@@ -240,11 +281,20 @@ Top-level tests
        land in guard intervals, bit-exact at 30 dB, SLIPS as the model within 1
      - corner case, offset tolerance
      - planned
+   * - ``header_errors``
+     - bad header CRC, MCS 9, LDPC, SEED 0 and more streams than chains enabled, each a record
+       with cause 2 or 3 and no payload, followed by a packet that decodes
+     - header rules
+     - exists
    * - top_header_errors
-     - bad header CRC, MCS 8, LDPC, STBC and 40 MHz set, more streams than chains enabled,
-       LENGTH 4, SEED 0, records with cause 2 or 3 and no payload
+     - the rest of the header rules: MCS 8, STBC, 40 MHz and LENGTH 4
      - header rules
      - planned
+   * - ``reset``
+     - reset while packets are on air and in the stream, an APB read, a strobe and ``tready``
+       in the first cycle after it, no beat after it, then a packet from sequence number 0
+     - reset rules
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

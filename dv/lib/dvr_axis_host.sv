@@ -94,6 +94,7 @@ module dvr_axis_host
         flag($sformatf("payload tkeep %b is not contiguous from bit 0", tkeep));
       if (partial_keep) flag("payload beat after a partial beat");
       for (int b = 0; b < 4; b++) if (tkeep[b]) current.payload.push_back(tdata[8*b+:8]);
+      current.payload_cycle = cycle;
       partial_keep = tkeep != 4'b1111;
       if (tlast) begin
         flag("tlast on a payload beat");

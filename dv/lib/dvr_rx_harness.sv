@@ -10,6 +10,24 @@ module dvr_rx_harness
 
   localparam time HALF_PERIOD = 8333ps;
 
+  // Registers read by the counter check
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [11:0] REG_CNT_DET = 12'h040;
+  localparam logic [11:0] REG_CNT_RECORD = 12'h044;
+  localparam logic [11:0] REG_CNT_ACQ_TIMEOUT = 12'h048;
+  localparam logic [11:0] REG_CNT_PAY_CRC = 12'h068;
+  localparam logic [11:0] REG_CNT_TRUNC = 12'h06C;
+  localparam logic [11:0] REG_CNT_LOST_DET = 12'h070;
+  localparam logic [11:0] REG_CNT_DROP = 12'h07C;
+  localparam int IRQ_RECORD = 0;
+  localparam int IRQ_HDR_CRC = 1;
+  localparam int IRQ_PAY_CRC = 2;
+  localparam int IRQ_ABORT = 3;
+  localparam int IRQ_TRUNCATED = 4;
+  localparam int IRQ_LOST_DET = 5;
+  localparam int IRQ_FFT_OVERFLOW = 7;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -114,6 +132,18 @@ module dvr_rx_harness
   longint reset_xcvr_cycle = 0;
   longint packets_at_reset = 0;
 
+  // Records since the last reset, for the counter and interrupt checks
+  int records_by_cause[16];
+  int records_total = 0;
+  int records_pay_crc_failed = 0;
+  int records_truncated = 0;
+  int lost_detections = 0;
+
+  // Last sample of each decoded packet to its last payload byte
+  longint wave_start_cycle = 0;
+  int latency_cycles[$];
+  string latency_labels[$];
+
   // Run-time knobs, applied only when given so that a test's own settings at
   // time 0 are not overwritten
   initial begin
@@ -149,12 +179,43 @@ module dvr_rx_harness
     rst_n = 1'b1;
     reset_xcvr_cycle = xcvr.cycle;
     packets_at_reset = host.packets_seen;
+    foreach (records_by_cause[c]) records_by_cause[c] = 0;
+    records_total = 0;
+    records_pay_crc_failed = 0;
+    records_truncated = 0;
+    lost_detections = 0;
   endtask
 
   task automatic reset(int cycles = 8, bit align_strobe = 0);
     assert_reset();
     release_reset(cycles, align_strobe);
   endtask
+
+  // The record's GAIN must have been driven on rf_gain around the detection.
+  // The transceiver notes a new index at its next sample set, up to three
+  // cycles late, and the detection cycle is taken from the record itself.
+  function automatic string gain_seen(dvr_record record, longint end_cycle, int gain_before);
+    longint detection;
+    int in_effect;
+    detection = reset_xcvr_cycle + longint'($unsigned(record.det_time)) + 1;
+    in_effect = gain_before;
+    foreach (xcvr.gain_history[i]) begin
+      if (xcvr.gain_history[i].cycle < detection - CYCLES_PER_SAMPLE - 1)
+        in_effect = xcvr.gain_history[i].gain;
+      else if (xcvr.gain_history[i].cycle <= end_cycle && xcvr.gain_history[i].gain == record.gain)
+        return "";
+    end
+    if (in_effect == record.gain) return "";
+    return $sformatf("GAIN %0d never on rf_gain between detection and record", record.gain);
+  endfunction
+
+  function automatic void tally(dvr_record record);
+    records_total++;
+    records_by_cause[record.cause]++;
+    if (record.cause == int'(CAUSE_NONE) && record.pay_crc_checked != 0 && record.pay_crc_ok == 0)
+      records_pay_crc_failed++;
+    if (record.truncated != 0) records_truncated++;
+  endfunction
 
   // Plays one model case from a folder: config.txt, wave.txt and expect.txt.
   // Returns the number of mismatches once every expected packet has arrived
@@ -164,6 +225,8 @@ module dvr_rx_harness
     dvr_expect_file expect_file = new();
     dvr_wave wave = new();
     string error;
+    int gain_before;
+    int extra;
 
     if (file_exists({dir, "/config.txt"})) apb.apply_config({dir, "/config.txt"});
 
@@ -175,6 +238,7 @@ module dvr_rx_harness
       test_fail($sformatf(
                 "%s/wave.txt has %0d chains, the build has %0d", dir, wave.chains, NUM_CHAINS));
 
+    gain_before = xcvr.gain_target;
     xcvr.clear_statistics();
     scoreboard.load(expect_file.packets);
     scoreboard.first_seq = int'(host.packets_seen - packets_at_reset);
@@ -186,8 +250,21 @@ module dvr_rx_harness
           begin
             dvr_packet packet;
             forever begin
+              int index;
               host.packets.get(packet);
+              index = scoreboard.received;
               void'(scoreboard.check(packet));
+              if (packet.record != null) begin
+                string problem;
+                tally(packet.record);
+                problem = gain_seen(packet.record, packet.first_cycle, gain_before);
+                if (problem != "") begin
+                  extra++;
+                  $display("MISMATCH packet %0d: %s", index, problem);
+                end
+                if (index < scoreboard.expected.size())
+                  measure_latency(scoreboard.expected[index], packet, dir, index);
+              end
             end
           end
           begin
@@ -195,6 +272,7 @@ module dvr_rx_harness
               begin
                 @(posedge clk iff xcvr.play_index == 0);
                 scoreboard.det_offset = xcvr.play_start_cycle - reset_xcvr_cycle;
+                wave_start_cycle = xcvr.play_start_cycle;
               end
             join_none
             xcvr.play(wave);
@@ -208,7 +286,112 @@ module dvr_rx_harness
 
     $display("xcvr: %0d clipped samples, %0d gain changes", xcvr.total_clipped(),
              xcvr.gain_history.size());
-    mismatches = scoreboard.report({"case ", dir});
+    mismatches = scoreboard.report({"case ", dir}) + extra;
+  endtask
+
+  // A set launched at transceiver cycle C is taken at the edge that host
+  // cycle C + 1 counts, and the host counts a beat at the edge it is taken
+  function automatic void measure_latency(dvr_expect_packet want, dvr_packet packet, string dir,
+                                          int index);
+    longint last_sample;
+    if (!want.has_air || want.cause != int'(CAUSE_NONE) || packet.payload.size() == 0) return;
+    last_sample = wave_start_cycle + longint'(want.air_last) * CYCLES_PER_SAMPLE + 1;
+    latency_cycles.push_back(int'(packet.payload_cycle - last_sample));
+    latency_labels.push_back($sformatf("%s packet %0d", dir, index));
+    $display("latency %s packet %0d: %0d cycles, %.2f us", dir, index,
+             packet.payload_cycle - last_sample, real'(packet.payload_cycle - last_sample) / 60.0);
+  endfunction
+
+  // Counters and IRQ_STATUS against the records seen since the last reset,
+  // read once the stream has drained. Returns the number of mismatches.
+  task automatic check_counters(output int mismatches);
+    logic [31:0] value;
+    logic [31:0] irq_expected;
+    mismatches = 0;
+
+    apb.read(REG_STATUS, value);
+    if (value[4:2] != 0 || value[27:16] != 0) begin
+      mismatches++;
+      $display("MISMATCH counters: STATUS %h shows packets in flight or words held", value);
+    end
+    check_counter(REG_CNT_DET, records_total, "CNT_DET", mismatches);
+    check_counter(REG_CNT_RECORD, records_total, "CNT_RECORD", mismatches);
+    for (int cause = 1; cause <= 8; cause++)
+      check_counter(REG_CNT_ACQ_TIMEOUT + 12'(4 * (cause - 1)), records_by_cause[cause], $sformatf(
+                    "cause %0d counter", cause), mismatches);
+    check_counter(REG_CNT_PAY_CRC, records_pay_crc_failed, "CNT_PAY_CRC", mismatches);
+    check_counter(REG_CNT_TRUNC, records_truncated, "CNT_TRUNC", mismatches);
+    check_counter(REG_CNT_LOST_DET, lost_detections, "CNT_LOST_DET", mismatches);
+    check_counter(REG_CNT_DROP, 0, "CNT_DROP", mismatches);
+
+    irq_expected = '0;
+    irq_expected[IRQ_RECORD] = records_total > 0;
+    irq_expected[IRQ_HDR_CRC] = records_by_cause[CAUSE_HDR_CRC] > 0;
+    irq_expected[IRQ_PAY_CRC] = records_pay_crc_failed > 0;
+    irq_expected[IRQ_ABORT] = records_total > records_by_cause[CAUSE_NONE] + records_by_cause[CAUSE_HDR_CRC];
+    irq_expected[IRQ_TRUNCATED] = records_truncated > 0;
+    irq_expected[IRQ_LOST_DET] = lost_detections > 0;
+    apb.read(REG_IRQ_STATUS, value);
+
+    // An FFT overflow is not predicted here
+    if ((value & ~(32'(1) << IRQ_FFT_OVERFLOW)) != irq_expected) begin
+      mismatches++;
+      $display("MISMATCH counters: IRQ_STATUS %h, expected %h apart from FFT_OVERFLOW", value,
+               irq_expected);
+    end
+  endtask
+
+  task automatic check_counter(logic [11:0] address, int expected, string name,
+                               inout int mismatches);
+    logic [31:0] value;
+    apb.read(address, value);
+    if (value != 32'(expected)) begin
+      mismatches++;
+      $display("MISMATCH counters: %s reads %0d, expected %0d", name, value, expected);
+    end
+  endtask
+
+  // Runs every case folder of a plan.txt in order, then checks the counters.
+  // A line holds the folder, the host's ready probability in 1/1000, a stall
+  // in cycles from the start of the case and the drain limit in cycles.
+  task automatic run_plan(input string dir, output int mismatches);
+    int fd;
+    string line;
+    int count;
+    mismatches = 0;
+    count = 0;
+    fd = $fopen({dir, "/plan.txt"}, "r");
+    if (fd == 0) test_fail({"cannot open ", dir, "/plan.txt"});
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      string folder;
+      int ready;
+      int stall;
+      int drain;
+      int case_mismatches;
+      if ($sscanf(line, "%s %d %d %d", folder, ready, stall, drain) != 4) continue;
+      count++;
+      host.set_backpressure(ready, 32'(count));
+      host.stall(stall);
+      run_case({dir, "/", folder}, case_mismatches, drain);
+      mismatches += case_mismatches;
+    end
+    $fclose(fd);
+    if (count == 0) test_fail({dir, "/plan.txt lists no case"});
+
+    host.set_backpressure(1000, 1);
+    begin
+      int counter_mismatches;
+      check_counters(counter_mismatches);
+      mismatches += counter_mismatches;
+    end
+    if (host.framing_errors != 0) begin
+      mismatches++;
+      $display("MISMATCH stream: %0d framing errors", host.framing_errors);
+    end
+    $display("plan %s: %0d cases, %0d records, %0d mismatches", dir, count, records_total,
+             mismatches);
   endtask
 
 endmodule

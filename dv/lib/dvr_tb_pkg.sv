@@ -195,6 +195,7 @@ package dvr_tb_pkg;
     string errors[$];
     longint first_cycle;
     longint last_cycle;
+    longint payload_cycle;
 
     function void add_error(string what);
       errors.push_back(what);
@@ -221,6 +222,22 @@ package dvr_tb_pkg;
     int cfo;
     int sco;
     byte unsigned payload[$];
+
+    // Optional lines; a check that needs one is left out when it is absent
+    bit has_header = 0;
+    bit [31:0] header;
+    bit has_symbols = 0;
+    int symbols;
+    bit has_slips = 0;
+    int slips;
+    bit has_gain = 0;
+    int gain;
+    bit has_air = 0;
+    int air_first;
+    int air_last;
+    bit has_truncated = 0;
+    int truncated_min;
+    int truncated_max;
   endclass
 
   // Sample sets of wave.txt, held as re/im pairs per chain
@@ -368,6 +385,36 @@ package dvr_tb_pkg;
           return {"expected 'cfo .. sco ..' at ", where()};
 
         line = next_line();
+        forever begin
+          string key;
+          if ($sscanf(line, "%s", key) != 1) break;
+          if (key == "header") begin
+            if ($sscanf(line, "header %h", packet.header) != 1) return {"bad header at ", where()};
+            packet.has_header = 1;
+          end else if (key == "symbols") begin
+            if ($sscanf(line, "symbols %d", packet.symbols) != 1)
+              return {"bad symbols at ", where()};
+            packet.has_symbols = 1;
+          end else if (key == "slips") begin
+            if ($sscanf(line, "slips %d", packet.slips) != 1) return {"bad slips at ", where()};
+            packet.has_slips = 1;
+          end else if (key == "gain") begin
+            if ($sscanf(line, "gain %d", packet.gain) != 1) return {"bad gain at ", where()};
+            packet.has_gain = 1;
+          end else if (key == "air") begin
+            if ($sscanf(line, "air %d %d", packet.air_first, packet.air_last) != 2)
+              return {"bad air at ", where()};
+            packet.has_air = 1;
+          end else if (key == "truncated") begin
+            if ($sscanf(line, "truncated %d %d", packet.truncated_min, packet.truncated_max) != 2)
+              return {"bad truncated at ", where()};
+            packet.has_truncated = 1;
+          end else begin
+            break;
+          end
+          line = next_line();
+        end
+
         if ($sscanf(line, "payload %d", payload_bytes) != 1)
           return {"expected 'payload' at ", where()};
 
@@ -406,6 +453,12 @@ package dvr_tb_pkg;
     int sinr_tol = 2;
     int cfo_tol_hz = 2000;
     int sco_tol = 33;
+    int slips_tol = 1;
+    int gain_tol = 2;
+
+    // Gain rule of the record: GAIN puts the strongest enabled chain's RSSI at
+    // agc_target dB below full scale, within the rounding of both
+    int agc_target = 20;
 
     // Detection time window around the expected STF start, in cycles; off at 0
     longint det_offset = 0;
@@ -503,7 +556,9 @@ package dvr_tb_pkg;
                  "payload CRC checked %0b with cause %0d", got.pay_crc_checked, want.cause));
       if (got.truncated != 0) begin
         truncated++;
-        if (!allow_truncation) mismatch(index, "truncated");
+        if (!allow_truncation && !want.has_truncated) mismatch(index, "truncated");
+      end else if (want.has_truncated) begin
+        mismatch(index, "not truncated");
       end
 
       // Header fields
@@ -528,6 +583,8 @@ package dvr_tb_pkg;
       end
       if (want.cause == int'(CAUSE_ACQ_TIMEOUT) && got.words[2] != 0)
         mismatch(index, $sformatf("header word %h without a header", got.words[2]));
+      else if (want.has_header && got.words[2] != want.header)
+        mismatch(index, $sformatf("header word %h, expected %h", got.words[2], want.header));
 
       // Data symbols
       if (want.cause == int'(CAUSE_NONE) && got.truncated == 0 && got.data_syms != data_symbols(
@@ -543,14 +600,46 @@ package dvr_tb_pkg;
       if ((want.cause == int'(CAUSE_ACQ_TIMEOUT) || want.cause == int'(CAUSE_HDR_CRC) ||
            want.cause == int'(CAUSE_UNSUPPORTED)) && got.data_syms != 0)
         mismatch(index, $sformatf("%0d data symbols after cause %0d", got.data_syms, want.cause));
+      else if (want.has_symbols && want.cause == int'(CAUSE_NONE) && got.truncated != 0 &&
+               got.data_syms != want.symbols)
+        mismatch(index, $sformatf(
+                 "%0d data symbols in a truncated packet, expected %0d", got.data_syms, want.symbols
+                 ));
+      else if (want.has_symbols && want.cause > int'(CAUSE_UNSUPPORTED) && distance(
+              got.data_syms, want.symbols
+          ) > 1)
+        mismatch(index, $sformatf(
+                 "%0d data symbols after cause %0d, expected %0d",
+                 got.data_syms,
+                 want.cause,
+                 want.symbols
+                 ));
 
       // Payload
       if (got.bytes != packet.payload.size())
         mismatch(index, $sformatf(
                  "record says %0d bytes, %0d delivered", got.bytes, packet.payload.size()));
-      if (got.truncated != 0 && allow_truncation) begin
+      if (got.truncated != 0 && want.has_truncated) begin
+        if (packet.payload.size() < want.truncated_min || packet.payload.size() > want.truncated_max ||
+            packet.payload.size() % 4 != 0)
+          mismatch(index, $sformatf(
+                   "truncated to %0d bytes, expected a multiple of 4 from %0d to %0d",
+                   packet.payload.size(),
+                   want.truncated_min,
+                   want.truncated_max
+                   ));
+      end else if (got.truncated != 0 && allow_truncation) begin
         if (packet.payload.size() > want.payload.size())
           mismatch(index, "truncated payload longer than expected");
+      end else if (want.cause > int'(CAUSE_UNSUPPORTED)) begin
+        // An early close delivers any whole-word prefix up to the expected bytes
+        if (packet.payload.size() > want.payload.size() || packet.payload.size() % 4 != 0)
+          mismatch(index, $sformatf(
+                   "%0d bytes delivered after cause %0d, expected a multiple of 4 up to %0d",
+                   packet.payload.size(),
+                   want.cause,
+                   want.payload.size()
+                   ));
       end else if (got.bytes != want.bytes_delivered || packet.payload.size() != want.payload.size()) begin
         mismatch(index, $sformatf(
                  "%0d bytes delivered, expected %0d", packet.payload.size(), want.payload.size()));
@@ -590,11 +679,34 @@ package dvr_tb_pkg;
           end
         end
       end
-      if (want.hdr_crc_ok != 0) begin
+      // Files with the optional lines carry the model's figures for every cause
+      if (want.hdr_crc_ok != 0 || want.has_header) begin
         if (distance(got.cfo, want.cfo) > cfo_tolerance(want.narrow != 0))
           mismatch(index, $sformatf("CFO %0d, expected %0d", got.cfo, want.cfo));
         if (distance(got.sco, want.sco) > sco_tol)
           mismatch(index, $sformatf("SCO %0d, expected %0d", got.sco, want.sco));
+      end
+      if (want.has_slips && distance(got.slips, want.slips) > slips_tol)
+        mismatch(index, $sformatf("SLIPS %0d, expected %0d", got.slips, want.slips));
+
+      // Locked gain against the model and against the record's own RSSI
+      if (want.has_gain) begin
+        int strongest;
+        int rule;
+        strongest = -128;
+        for (int c = 0; c < MAX_CHAINS; c++)
+        if (got.rssi[c] != -128 && got.rssi[c] > strongest) strongest = got.rssi[c];
+        rule = 64 - agc_target - strongest;
+        rule = rule < 0 ? 0 : (rule > 127 ? 127 : rule);
+        if (distance(got.gain, want.gain) > gain_tol)
+          mismatch(index, $sformatf("GAIN %0d, expected %0d", got.gain, want.gain));
+        else if (strongest != -128 && distance(got.gain, rule) > 1)
+          mismatch(index, $sformatf(
+                   "GAIN %0d does not put the strongest RSSI %0d at %0d dB below full scale",
+                   got.gain,
+                   strongest,
+                   agc_target
+                   ));
       end
 
       // Detection time

@@ -25,6 +25,12 @@ CAUSE_SIGNAL_LOST = 5
 
 RSSI_ABSENT = -128
 
+# AGC register defaults: the locked gain puts the strongest chain at TARGET dB
+# below full scale, and RSSI is referred to gain 64
+AGC_TARGET = 20
+GAIN_REFERENCE = 64
+GAIN_MAX = 127
+
 # Keys every case takes. Units are ns for delay_spread, Hz for cfo, ppm for sco,
 # dBFS for level (mean received power per chain), dB against the noise for snr
 # and the *_inr keys, and samples for gap. scrambler 0 draws a seed, mask 0
@@ -45,6 +51,7 @@ EXTRA = {
     "preempt": dict(rise=10.0, at=0.5),
     "signal_loss": dict(at=0.5, follow=1, rest=40),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
+    "order": dict(after=20, stray_len=160, weak_snr=8.0, rest=100),
 }
 
 
@@ -185,9 +192,10 @@ def _finish(opts, capture, sent):
     narrow = bool(opts["narrow"])
     case = Case(samples=capture, sent=sent, n_chains=opts["n_rx"], n_streams=opts["streams"],
                 chain_mask=mask, narrow=narrow)
-    if narrow or mask != (1 << opts["n_rx"]) - 1:
-        ctrl = CTRL_ENABLE | (CTRL_NARROW if narrow else 0) | (mask << CTRL_CHAIN_MASK_LSB)
-        case.registers.append((CTRL_ADDRESS, ctrl))
+
+    # ENABLE resets to 0, so every case switches the receiver on
+    ctrl = CTRL_ENABLE | (CTRL_NARROW if narrow else 0) | (mask << CTRL_CHAIN_MASK_LSB)
+    case.registers.append((CTRL_ADDRESS, ctrl))
     return case
 
 
@@ -391,7 +399,57 @@ def case_stray_trigger(opts, rng):
     return _finish(opts, capture, [trigger, sent])
 
 
+def _stf_burst(opts, rng, link, length, level):
+    """Short training alone from every antenna of link, cut to length samples."""
+    body = np.array([phy.stf_field(phy.LEGACY_SHIFTS[a])[:phy.STF_PERIOD]
+                     for a in range(link.n_tx)])
+    repeats = -(-length // phy.STF_PERIOD)
+    burst = np.tile(body / np.sqrt(link.n_tx), repeats)
+    if opts["narrow"]:
+        burst = resample_poly(burst, 2, 1, axis=1)
+    return channel.propagate(burst, link, level, opts["cfo"], 0.0, rng)
+
+
+def case_order(opts, rng):
+    """Early closes behind packets that still drain.
+
+    Packet A is followed, `after` samples past its end, by a false trigger
+    (stray_len samples of short training at the packet level) that times out.
+    Packet B then comes, and `after` samples past its end a weak packet whose
+    short training arrives at weak_snr and whose long training is lost, which
+    times out as well. Packet C closes the capture.
+    """
+    gap = opts["gap"]
+    scale = 2 if opts["narrow"] else 1
+    cfg = sync.SyncConfig()
+    after = opts["after"] * scale
+    rest = (phy.STF_LEN + cfg.window + opts["rest"]) * scale
+
+    def timeout_record(start):
+        return Sent(start=start, info=None, narrow=bool(opts["narrow"]), rssi=[RSSI_ABSENT] * 4,
+                    cfo=0, sco=0, cause=CAUSE_ACQ_TIMEOUT, hdr_crc_ok=0, pay_crc_ok=0,
+                    delivered=0)
+
+    first, first_sent, link = _packet(opts, rng)
+    stray = _stf_burst(opts, rng, link, opts["stray_len"], opts["level"])
+    second, second_sent, _ = _packet(opts, rng, link=link)
+    weak_level = opts["level"] - opts["snr"] + opts["weak_snr"]
+    weak = _stf_burst(opts, rng, link, phy.STF_LEN, weak_level)
+    third, third_sent, _ = _packet(opts, rng, link=link)
+
+    parts = []
+    start = gap
+    for wave, sent, pause in ((first, first_sent, after), (stray, timeout_record(0), rest),
+                              (second, second_sent, after), (weak, timeout_record(0), rest),
+                              (third, third_sent, gap)):
+        parts.append((wave, sent, start))
+        start += wave.shape[1] + pause
+    capture = _assemble(opts, rng, parts, start)
+    return _finish(opts, capture, [p[1] for p in parts])
+
+
 CASES = {
+    "order": case_order,
     "single": case_single,
     "burst": case_burst,
     "noise": case_noise,
@@ -425,6 +483,12 @@ class Expected:
     sco: int
     payload: bytes
     source: str
+    header: int = None
+    n_sym: int = None
+    slips: int = None
+    gain: int = None
+    air: tuple = None
+    truncated: tuple = None
 
 
 def receiver_available():
@@ -448,6 +512,21 @@ def _match(sent_list, start):
     return min(near, key=lambda sent: abs(sent.start - start), default=None)
 
 
+def locked_gain(rssi, target=AGC_TARGET):
+    """Gain index that puts the strongest enabled chain at target dB below full scale."""
+    levels = [r for r in rssi if r != RSSI_ABSENT]
+    if not levels:
+        return None
+    return int(np.clip(GAIN_REFERENCE - target - max(levels), 0, GAIN_MAX))
+
+
+def _air(sent):
+    """First and last sample of a packet on the capture."""
+    if sent is None or sent.info is None:
+        return None
+    return (sent.start, sent.start + sent.info.n_samples - 1)
+
+
 def expected_from_receiver(case):
     """Expected records from the floating-point receiver."""
     from . import rx
@@ -460,11 +539,14 @@ def expected_from_receiver(case):
         payload = bytes(result.payload)
         rssi = [int(v) for v in result.rssi] + [RSSI_ABSENT] * (4 - len(result.rssi))
         sinr = [int(v) for v in result.sinr] + [0] * (4 - len(result.sinr))
+        header = phy.header_word(result.hdr) if result.hdr is not None else 0
         out.append(Expected(start=sent.start if sent else int(result.start), fields=fields,
                             result=(int(result.cause), int(bool(result.hdr_crc_ok)),
                                     int(bool(result.pay_crc_ok)), len(payload)),
                             rssi=rssi[:4], sinr=sinr[:4], cfo=int(result.cfo),
-                            sco=int(result.sco), payload=payload, source="receiver"))
+                            sco=int(result.sco), payload=payload, source="receiver",
+                            header=header, n_sym=int(result.n_sym), slips=int(result.slips),
+                            gain=locked_gain(rssi[:4]), air=_air(sent)))
     return out
 
 
@@ -507,6 +589,20 @@ def write_expect(path, expected):
         lines.append("rssi " + " ".join(str(v) for v in e.rssi))
         lines.append("sinr " + " ".join(str(v) for v in e.sinr))
         lines.append(f"cfo {e.cfo} sco {e.sco}")
+
+        # Optional lines, each read only when present
+        if e.header is not None:
+            lines.append(f"header {e.header:08x}")
+        if e.n_sym is not None:
+            lines.append(f"symbols {e.n_sym}")
+        if e.slips is not None:
+            lines.append(f"slips {e.slips}")
+        if e.gain is not None:
+            lines.append(f"gain {e.gain}")
+        if e.air is not None:
+            lines.append(f"air {e.air[0]} {e.air[1]}")
+        if e.truncated is not None:
+            lines.append(f"truncated {e.truncated[0]} {e.truncated[1]}")
         lines.append(f"payload {len(e.payload)}")
         for offset in range(0, len(e.payload), 32):
             lines.append(e.payload[offset:offset + 32].hex().upper())
@@ -519,14 +615,10 @@ def write_config(path, registers):
     Path(path).write_text("\n".join(lines) + "\n")
 
 
-def write_case(name, seed, out, settings=None, use_receiver=None):
-    """Build a case and write wave.txt, expect.txt and, when needed, config.txt."""
-    case = build(name, seed, settings)
+def write_files(out, case, expected):
+    """Write wave.txt, expect.txt and, when needed, config.txt of a built case."""
     out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
-    if use_receiver is None:
-        use_receiver = receiver_available()
-    expected = expected_from_receiver(case) if use_receiver else expected_from_transmitter(case)
     write_wave(out / "wave.txt", case.samples)
     write_expect(out / "expect.txt", expected)
     config = out / "config.txt"
@@ -534,4 +626,83 @@ def write_case(name, seed, out, settings=None, use_receiver=None):
         write_config(config, case.registers)
     elif config.exists():
         config.unlink()
+
+
+def write_case(name, seed, out, settings=None, use_receiver=None):
+    """Build a case and write wave.txt, expect.txt and, when needed, config.txt."""
+    case = build(name, seed, settings)
+    if use_receiver is None:
+        use_receiver = receiver_available()
+    expected = expected_from_receiver(case) if use_receiver else expected_from_transmitter(case)
+    write_files(out, case, expected)
     return case, expected
+
+
+def write_plan(path, rows):
+    """plan.txt for the top-level benches: one case folder per line with its host setup.
+
+    Each row is (folder, ready_permille, stall_cycles, drain_cycles).
+    """
+    lines = [f"{folder} {ready} {stall} {drain}" for folder, ready, stall, drain in rows]
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+# Sequences of cases for the top-level benches
+
+def check_decoded(case, expected, causes=None):
+    """Raise ValueError unless the model gives the causes wanted, in order.
+
+    causes defaults to one decoded packet per sent packet. Every record with
+    cause 0 must carry exactly the payload that was sent.
+    """
+    got = [e.result[0] for e in expected]
+    want = causes if causes is not None else [CAUSE_NONE] * len(case.sent)
+    if got != list(want):
+        raise ValueError(f"the model gives causes {got}, the case needs {list(want)}")
+    sent = {s.start: s for s in case.sent if s.info is not None}
+    for e in expected:
+        if e.result[0] == CAUSE_NONE and (e.start not in sent or e.payload != sent[e.start].info.payload):
+            raise ValueError(f"the model does not decode the packet at sample {e.start}")
+
+
+def write_sequence(out, entries, chains, streams):
+    """Write one case folder per entry and the plan.txt that runs them in order.
+
+    An entry is a dict with name, seed and settings, and optionally causes
+    (see check_decoded), ready (permille), stall and drain (cycles), and
+    adjust, a function of (case, expected) that may change the expected
+    records and returns a dict of entry keys to override. redraw allows that
+    many further seeds (seed + 1000, + 2000, ...) when the model does not give
+    the causes, for cases that measure something other than the decoding.
+    """
+    out = Path(out)
+    rows = []
+    for index, entry in enumerate(entries):
+        settings = list(entry.get("settings", [])) + [f"n_rx={chains}", f"streams={streams}"]
+        for draw in range(entry.get("redraw", 0) + 1):
+            case = build(entry["name"], entry["seed"] + 1000 * draw, settings)
+            expected = expected_from_receiver(case)
+            try:
+                check_decoded(case, expected, entry.get("causes"))
+                break
+            except ValueError:
+                if draw == entry.get("redraw", 0):
+                    raise
+        entry = dict(entry)
+        if "adjust" in entry:
+            entry.update(entry["adjust"](case, expected) or {})
+        folder = f"case{index:02d}"
+        write_files(out / folder, case, expected)
+        rows.append((folder, entry.get("ready", 1000), entry.get("stall", 0),
+                     entry.get("drain", 20000)))
+    write_plan(out / "plan.txt", rows)
+    return rows
+
+
+def bench_options(argv):
+    """key=value arguments of a bench's gen.py, with the build's chains and streams."""
+    opts = dict(chains="4", streams="4")
+    for item in argv:
+        key, _, value = item.partition("=")
+        opts[key] = value
+    return opts

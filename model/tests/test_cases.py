@@ -6,7 +6,7 @@ from pathlib import Path
 import numpy as np
 import pytest
 
-from dvr_model import cases, channel, rx
+from dvr_model import cases, channel, phy, rx
 
 SEED = 3
 MODEL = Path(__file__).resolve().parents[1]
@@ -23,7 +23,11 @@ CAUSES = {
     "preempt": [4, 0],
     "signal_loss": [5, 0],
     "stray_trigger": [1, 0],
+    "order": [0, 1, 0, 1, 0],
 }
+
+# Optional lines after "cfo .. sco ..", each with its number of values
+OPTIONAL = {"header": 1, "symbols": 1, "slips": 1, "gain": 1, "air": 2, "truncated": 2}
 
 
 @pytest.fixture(scope="module")
@@ -74,6 +78,12 @@ def read_expect(path):
         assert words[0] == "cfo" and words[2] == "sco" and len(words) == 4
         block["cfo"], block["sco"] = int(words[1]), int(words[3])
         words = lines.pop(0).split()
+        while words[0] in OPTIONAL:
+            assert len(words) == OPTIONAL[words[0]] + 1 and words[0] not in block, words
+            base = 16 if words[0] == "header" else 10
+            values = [int(v, base) for v in words[1:]]
+            block[words[0]] = values[0] if len(values) == 1 else values
+            words = lines.pop(0).split()
         assert words[0] == "payload" and len(words) == 2
         count = int(words[1])
         payload = b""
@@ -163,14 +173,42 @@ def test_records_match_what_was_sent(written, name):
         f = info.fields
         assert block["fields"] == [f["length"], f["mcs"], f["nss"], f["sgi"], f["bf"], f["seed"],
                                    int(match.narrow)]
+        assert block["air"] == [match.start, match.start + info.n_samples - 1]
         if cause == 0:
             assert block["result"][1:3] == [1, 1]
             assert block["payload"] == info.payload
+            assert block["header"] == phy.header_word(f)
+            assert block["symbols"] == info.n_sym
         elif cause in (2, 3):
             assert block["payload"] == b""
         else:
             assert 0 < len(block["payload"]) <= match.delivered
             assert block["payload"] == info.payload[:len(block["payload"])]
+
+
+@pytest.mark.parametrize("name", NAMES)
+def test_record_lines_of_every_cause(written, name):
+    for block in read_expect(written[name] / "expect.txt"):
+        cause = block["result"][0]
+        for key in ("header", "symbols", "slips", "gain"):
+            assert key in block, key
+
+        # the locked gain puts the strongest enabled chain at the AGC target
+        levels = [r for r in block["rssi"] if r != rx.RSSI_ABSENT]
+        assert block["gain"] == min(max(64 - cases.AGC_TARGET - max(levels), 0), 127)
+        if cause == 1:
+            assert block["header"] == 0 and block["symbols"] == 0 and block["slips"] == 0
+        if cause in (2, 3):
+            assert block["header"] != 0 and block["symbols"] == 0
+        if cause == 3:
+            length, mcs, nss = block["fields"][:3]
+            assert block["header"] & 0xFFF == length
+
+
+def test_config_enables_the_receiver(written):
+    for name in NAMES:
+        lines = (written[name] / "config.txt").read_text().split()
+        assert lines[:2] == ["write", "004"] and int(lines[2], 16) & cases.CTRL_ENABLE
 
 
 def test_tx_only_prediction(tmp_path):

@@ -1,0 +1,110 @@
+// Top-level cases against the model, chosen with +scenario=NAME
+module tb_top_e2e
+  import dvr_pkg::*;
+  import dvr_tb_pkg::*;
+#(
+    parameter int NUM_CHAINS  = 4,
+    parameter int NUM_STREAMS = 4
+);
+
+  localparam logic [11:0] REG_STATUS = 12'h008;
+  localparam logic [31:0] STATUS_RESET = 32'h0000_4000;
+  localparam int LATENCY_LIMIT = 1200;
+
+  dvr_rx_harness #(
+      .NUM_CHAINS     (NUM_CHAINS),
+      .NUM_STREAMS    (NUM_STREAMS),
+      .WATCHDOG_CYCLES(40_000_000)
+  ) harness ();
+
+  string scenario;
+
+  // Reset while packets are on air and in the stream, with an APB read, a
+  // sample strobe and tready all in the first cycle after it
+  task automatic reset_in_traffic(string dir);
+    logic [31:0] data;
+    bit error;
+    bit on_time;
+    longint beats_before;
+
+    harness.apb.apply_config({dir, "/config.txt"});
+    fork
+      harness.xcvr.play_file({dir, "/wave.txt"});
+    join_none
+
+    // Wait for the second packet to be part way out of the stream
+    harness.host.set_backpressure(600, 5);
+    fork
+      begin
+        harness.host.wait_packets(harness.host.packets_seen + 1, 4_000_000);
+        do
+        @(negedge harness.clk);
+        while (harness.host.current == null || harness.host.current.payload.size() < 8);
+      end
+      harness.wait_cycles(4_000_000);
+    join_any
+    disable fork;
+    if (harness.host.current == null)
+      test_fail("reset case: the stream never carried a second packet to interrupt");
+    beats_before = harness.host.beats;
+
+    harness.assert_reset();
+    harness.host.set_backpressure(1000, 9);
+    harness.release_reset(10, 1);
+    fork
+      harness.apb.access(0, REG_STATUS, 32'h0, 4'h0, 3'b000, data, error);
+      begin
+        @(posedge harness.clk);
+        on_time = harness.rst_n === 1'b1 && harness.psel === 1'b1 && harness.penable === 1'b0 &&
+            harness.adc_valid[0] === 1'b1 && harness.m_axis_tready === 1'b1;
+      end
+    join
+    if (!on_time) test_fail("reset case: APB access, strobe or tready missed the first cycle");
+    if (error || data !== STATUS_RESET || harness.apb.last_wait_states != 0)
+      test_fail($sformatf(
+                "reset case: first read of STATUS gave %h, error %0b, %0d wait states",
+                data,
+                error,
+                harness.apb.last_wait_states
+                ));
+    if (harness.host.current != null) test_fail("reset case: host kept a partial packet");
+
+    // The rest of the capture plays into a disabled receiver
+    harness.xcvr.wait_ticket(harness.xcvr.tickets_issued);
+    harness.wait_cycles(3000);
+    if (harness.host.beats != beats_before) test_fail("reset case: stream beats after the reset");
+    $display("reset case: reset after %0d beats, stream idle after it", beats_before);
+  endtask
+
+  initial begin
+    int mismatches;
+    string dir;
+
+    dir = outdir();
+    if (!$value$plusargs("scenario=%s", scenario)) test_fail("no +scenario given");
+    harness.reset();
+    if (scenario == "reset") begin
+      reset_in_traffic({dir, "/traffic"});
+      harness.host.set_backpressure(1000, 1);
+    end
+    harness.run_plan(dir, mismatches);
+
+    if (scenario == "latency" || scenario == "latency_full") begin
+      int limit;
+      limit = plusarg_int("latency_limit", LATENCY_LIMIT);
+      foreach (harness.latency_cycles[i]) begin
+        if (harness.latency_cycles[i] > limit) begin
+          mismatches++;
+          $display("MISMATCH latency %s: %0d cycles, limit %0d", harness.latency_labels[i],
+                   harness.latency_cycles[i], limit);
+        end
+      end
+      if (harness.latency_cycles.size() == 0) test_fail("no latency measured");
+    end
+
+    if (mismatches != 0)
+      test_fail($sformatf("%s: %0d mismatches against the model", scenario, mismatches));
+    test_pass();
+  end
+
+endmodule
