@@ -84,3 +84,8 @@ regs:
 
 clean:
 	rm -rf $(BUILD)
+
+# Last sample to last payload byte in every mode against 20 us, outside CI
+.PHONY: latency
+latency:
+	python3 dv/tb/top_e2e/extra.py --build $(BUILD)/latency --jobs $(JOBS) latency_full
