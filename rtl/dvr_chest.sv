@@ -39,7 +39,9 @@ module dvr_chest
   localparam int SQ_W = 2 * (BIN_W + 1) + 1;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
-  localparam int OUT_DEPTH = 4;
+  // A smoothed beat returns its queue place about nine cycles after its read,
+  // so six places keep one beat per two cycles going with one to spare
+  localparam int OUT_DEPTH = 6;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int PACE_W = $clog2(2 * MAX_STREAMS);
   localparam int NOISE_STEP_W = 5;
@@ -104,62 +106,6 @@ module dvr_chest
       6'd26
   };
 
-  // Bin of each position in ascending order, k = -26 to 26, for the smoothing pass
-  localparam logic [BIN_IDX_W-1:0] ASC_BIN[POSITIONS] = '{
-      6'd38,
-      6'd39,
-      6'd40,
-      6'd41,
-      6'd42,
-      6'd43,
-      6'd44,
-      6'd45,
-      6'd46,
-      6'd47,
-      6'd48,
-      6'd49,
-      6'd50,
-      6'd51,
-      6'd52,
-      6'd53,
-      6'd54,
-      6'd55,
-      6'd56,
-      6'd57,
-      6'd58,
-      6'd59,
-      6'd60,
-      6'd61,
-      6'd62,
-      6'd63,
-      6'd1,
-      6'd2,
-      6'd3,
-      6'd4,
-      6'd5,
-      6'd6,
-      6'd7,
-      6'd8,
-      6'd9,
-      6'd10,
-      6'd11,
-      6'd12,
-      6'd13,
-      6'd14,
-      6'd15,
-      6'd16,
-      6'd17,
-      6'd18,
-      6'd19,
-      6'd20,
-      6'd21,
-      6'd22,
-      6'd23,
-      6'd24,
-      6'd25,
-      6'd26
-  };
-
   // Bins where the long training sends -1
   localparam logic [FFT_SIZE-1:0] LTF_NEGATIVE = 64'h3ac4d2c0077cff02;
 
@@ -176,12 +122,10 @@ module dvr_chest
     ST_LEGACY,
     ST_LEGACY_DRAIN,
     ST_TRAIN_WAIT,
-    ST_MIMO_NOISE,
+    ST_MIMO_START,
     ST_MIMO,
     ST_MIMO_DRAIN,
-    ST_RAW,
-    ST_RAW_DRAIN,
-    ST_SWEEP
+    ST_SMOOTH
   } state_e;
 
   state_e state;
@@ -316,24 +260,32 @@ module dvr_chest
   logic [SLOT_W-1:0] pass_slot[4];
   logic smooth_on;
   logic five_taps;
-  logic smooth_start;
-  logic smooth_take;
   logic smooth_valid;
-  logic [POS_W-1:0] smooth_position;
+  logic [POS_W-1:0] smooth_beat;
   matrix_t smooth_data;
-  logic smooth_busy;
   logic acc_ready;
-  logic [POS_W-1:0] acc_pos;
-  logic raw_phase;
   logic abort;
-
-  assign raw_phase = state == ST_RAW || state == ST_RAW_DRAIN;
 
   assign abort = pkt.flush_valid && pkt.flush_tag == current && state != ST_IDLE;
 
-  // Read issue
+  // Read order of the smoothing pass
+  logic smoothing;
+  logic [POS_W-1:0] walk_place;
+  logic [BIN_IDX_W-1:0] walk_bin;
+  logic walk_present;
+  logic walk_produce;
+  logic walk_restart;
+  logic [POS_W-1:0] walk_beat;
+  logic walk_final;
+
+  assign smoothing = state == ST_SMOOTH;
+
+  // Read issue. A step that makes a beat waits at its last read for a place
+  // in the output queue. Steps past the last subcarrier read nothing.
   logic [POS_W-1:0] issue_pos;
   logic [1:0] issue_read;
+  logic issue_virtual;
+  logic issue_produce;
   logic issuing;
   logic issue_fire;
   logic issue_last_read;
@@ -341,20 +293,38 @@ module dvr_chest
   logic [CREDIT_W-1:0] credits;
   logic out_fire;
 
-  assign issuing = (state == ST_SUM) || (state == ST_RAW) ||
-      ((state == ST_LEGACY || state == ST_MIMO) && (issue_read != '0 || credits != '0));
-  assign issue_last_read = issue_read == 2'(reads_per_pos - 1'b1);
-  assign issue_done = issue_fire && issue_last_read && issue_pos == POS_W'(POSITIONS - 1);
+  assign issue_virtual = smoothing && !walk_present;
+  assign issue_produce = smoothing ? walk_produce : !sum_pass;
+  assign issue_last_read = issue_virtual || issue_read == 2'(reads_per_pos - 1'b1);
+  assign issuing = state == ST_SUM || ((state == ST_LEGACY || state == ST_MIMO || smoothing) &&
+                                       !(issue_last_read && issue_produce && credits == '0));
+  assign issue_done = issue_fire && issue_last_read &&
+      (smoothing ? walk_final : issue_pos == POS_W'(POSITIONS - 1));
 
-  assign fd.req_valid = issuing;
+  assign fd.req_valid = issuing && !issue_virtual;
   assign fd.req_slot = pass_slot[issue_read];
-  assign fd.req_bin = state == ST_RAW ? ASC_BIN[issue_pos] : POS_BIN[issue_pos];
-  assign fd.req_release = !sum_pass && issue_pos == POS_W'(POSITIONS - 1);
-  assign issue_fire = fd.req_valid && fd.req_ready;
+  assign fd.req_bin = smoothing ? walk_bin : POS_BIN[issue_pos];
+  assign fd.req_release = !sum_pass &&
+      (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
+  assign issue_fire = issuing && (issue_virtual || fd.req_ready);
+
+  dvr_chest_order u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(!smoothing),
+      .five_taps(five_taps),
+      .advance(smoothing && issue_fire && issue_last_read),
+      .place(walk_place),
+      .bin(walk_bin),
+      .present(walk_present),
+      .produce(walk_produce),
+      .restart(walk_restart),
+      .beat(walk_beat),
+      .final_step(walk_final)
+  );
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !(state == ST_SUM || state == ST_LEGACY || state == ST_MIMO || state == ST_RAW))
-    begin
+    if (!rst_n || !(state == ST_SUM || state == ST_LEGACY || state == ST_MIMO || smoothing)) begin
       issue_pos  <= '0;
       issue_read <= '0;
     end else if (issue_fire) begin
@@ -371,7 +341,7 @@ module dvr_chest
     if (!rst_n || state == ST_IDLE || abort) credits <= CREDIT_W'(OUT_DEPTH);
     else begin
       case ({
-        (issue_fire && !sum_pass && !raw_phase && issue_read == '0) || smooth_take, out_fire
+        issue_fire && issue_last_read && issue_produce, out_fire
       })
         2'b10:   credits <= credits - 1'b1;
         2'b01:   credits <= credits + 1'b1;
@@ -383,11 +353,16 @@ module dvr_chest
   // Read context, aligned with the buffer's two-cycle response
   typedef struct packed {
     logic                 valid;
+    logic                 fetch;
     logic                 sum;
     logic [1:0]           read;
     logic                 last;
     logic [BIN_IDX_W-1:0] bin;
     logic [POS_W-1:0]     pos;
+    logic                 smooth;
+    logic                 produce;
+    logic                 restart;
+    logic [POS_W-1:0]     place;
   } context_t;
 
   context_t context_pipe[2];
@@ -399,11 +374,16 @@ module dvr_chest
     end else begin
       context_pipe[0] <= '{
           valid: issue_fire,
+          fetch: !issue_virtual,
           sum: sum_pass,
           read: issue_read,
           last: issue_last_read,
           bin: fd.req_bin,
-          pos: issue_pos
+          pos: smoothing ? walk_beat : issue_pos,
+          smooth: smoothing,
+          produce: issue_produce,
+          restart: walk_restart,
+          place: walk_place
       };
       context_pipe[1] <= context_pipe[0];
     end
@@ -585,11 +565,9 @@ module dvr_chest
           ST_NOISE: if (noise_valid) state <= ST_LEGACY;
           ST_LEGACY: if (issue_done) state <= ST_LEGACY_DRAIN;
           ST_LEGACY_DRAIN: if (credits == CREDIT_W'(OUT_DEPTH)) state <= ST_TRAIN_WAIT;
-          ST_TRAIN_WAIT: if (noise_start) state <= ST_MIMO_NOISE;
-          ST_MIMO_NOISE: if (noise_valid) state <= smooth_on ? ST_RAW : ST_MIMO;
-          ST_RAW: if (issue_done) state <= ST_RAW_DRAIN;
-          ST_RAW_DRAIN: if (smooth_start) state <= ST_SWEEP;
-          ST_SWEEP: if (!smooth_busy && credits == CREDIT_W'(OUT_DEPTH)) state <= ST_IDLE;
+          ST_TRAIN_WAIT: if (noise_start) state <= ST_MIMO_START;
+          ST_MIMO_START: state <= smooth_on ? ST_SMOOTH : ST_MIMO;
+          ST_SMOOTH: if (issue_done) state <= ST_MIMO_DRAIN;
           ST_MIMO: if (issue_done) state <= ST_MIMO_DRAIN;
           ST_MIMO_DRAIN: if (credits == CREDIT_W'(OUT_DEPTH)) state <= ST_IDLE;
           default: state <= ST_IDLE;
@@ -599,9 +577,7 @@ module dvr_chest
     end
   end
 
-  assign finish = (state == ST_MIMO_DRAIN || (state == ST_SWEEP && !smooth_busy)) &&
-      credits == CREDIT_W'(OUT_DEPTH) && !abort;
-  assign smooth_start = state == ST_RAW_DRAIN && !power_busy && !acc_ready && !smooth_busy;
+  assign finish = state == ST_MIMO_DRAIN && credits == CREDIT_W'(OUT_DEPTH) && !abort;
 
   always_ff @(posedge clk) begin
     case (state)
@@ -619,7 +595,6 @@ module dvr_chest
         out_nss <= '0;
         out_beamformed <= 1'b0;
         out_legacy <= 1'b1;
-        out_noise <= noise_value;
         snr_tag <= current;
         snr_db <= 12'(snr_scaled >>> 8);
         smooth_kernel <= snr_log >= threshold_off ? KERNEL_NONE :
@@ -636,9 +611,15 @@ module dvr_chest
         five_taps <= smooth_kernel == KERNEL_FIVE;
         for (int n = 0; n < 4; n++) pass_slot[n] <= train_slot[current][n];
       end
-      ST_MIMO_NOISE: if (noise_valid) out_noise <= noise_value;
       default: ;
     endcase
+  end
+
+  // The estimate pass starts its reads before the noise variance is out. The
+  // value lands three cycles after noise_start, which is still ahead of the
+  // first beat of the pass, so we simply take it whenever it comes.
+  always_ff @(posedge clk) begin
+    if (noise_valid) out_noise <= noise_value;
   end
 
   // Cover removal, one add or subtract per stream and chain on every response
@@ -646,7 +627,7 @@ module dvr_chest
   logic signed [ACC_W-1:0] acc_im[NUM_STREAMS][NUM_CHAINS];
 
   always_ff @(posedge clk) begin
-    if (response.valid && !response.sum) begin
+    if (response.valid && response.fetch && !response.sum) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
           logic signed [ACC_W-1:0] base_re;
@@ -670,8 +651,28 @@ module dvr_chest
     else acc_ready <= response.valid && !response.sum && response.last;
   end
 
+  typedef struct packed {
+    logic             smooth;
+    logic             present;
+    logic             produce;
+    logic             restart;
+    logic [POS_W-1:0] place;
+    logic [POS_W-1:0] pos;
+  } step_t;
+
+  step_t acc_step;
+
   always_ff @(posedge clk) begin
-    if (response.valid) acc_pos <= response.pos;
+    if (response.valid) begin
+      acc_step <= '{
+          smooth: response.smooth,
+          present: response.fetch,
+          produce: response.produce,
+          restart: response.restart,
+          place: response.place,
+          pos: response.pos
+      };
+    end
   end
 
   // Divide by N_LTF with rounding half up, saturate, drop unused streams
@@ -708,16 +709,17 @@ module dvr_chest
       .rst_n(rst_n),
       .cancel(abort),
       .five_taps(five_taps),
-      .raw_valid(acc_ready && raw_phase),
-      .raw_position(acc_pos),
-      .raw_data(estimate),
-      .start(smooth_start),
-      .credit(credits != '0),
-      .take(smooth_take),
+      .single(out_nss == '0),
+      .in_valid(acc_ready && acc_step.smooth),
+      .in_present(acc_step.present),
+      .in_restart(acc_step.restart),
+      .in_produce(acc_step.produce),
+      .in_place(acc_step.place),
+      .in_beat(acc_step.pos),
+      .in_data(estimate),
       .out_valid(smooth_valid),
-      .out_position(smooth_position),
-      .out_data(smooth_data),
-      .busy(smooth_busy)
+      .out_beat(smooth_beat),
+      .out_data(smooth_data)
   );
 
   // Output queue and pacing
@@ -741,10 +743,10 @@ module dvr_chest
 
   logic queue_push;
 
-  assign queue_push = state == ST_SWEEP ? smooth_valid : acc_ready && !raw_phase;
-  assign queue_in = state == ST_SWEEP ?
-      '{data: smooth_data, pos: smooth_position} :
-      '{data: estimate, pos: acc_pos};
+  assign queue_push = smooth_valid || (acc_ready && !acc_step.smooth);
+  assign queue_in = smooth_valid ?
+      '{data: smooth_data, pos: smooth_beat} :
+      '{data: estimate, pos: acc_step.pos};
 
   dvr_fifo #(
       .WIDTH  ($bits(beat_t)),

@@ -29,9 +29,10 @@ The work for one packet runs in these steps:
    ``nss_m1 = 0``. The last reads release T1 and T2.
 #. Wait until the parameters and all N_LTF training slots of the tag are in.
 #. Estimate pass. Every used bin of the N_LTF training slots is read, the cover is removed
-   and the matrix goes out. The last reads release the training slots. With smoothing, this
-   pass runs in ascending subcarrier order into the smoothing store instead, and the output
-   comes from the store.
+   and the matrix goes out. The last reads release the training slots. The reads start
+   while the noise variance of the pass is still being computed, since it is ready three
+   cycles later, before the first beat. With smoothing, the pass reads in the order given under
+   Smoothing below.
 
 Output order and rate
 ---------------------
@@ -45,9 +46,11 @@ pass counts as N_ss = 1. Streams at or above N_ss carry zero, and so do disabled
 Every pilot beat is also shown to the tracker on the pilot port in the cycle of its
 handshake. ``pilot_legacy`` tells the header's estimate from the packet's MIMO estimate.
 
-An output queue of four beats sits in front of ``chmat``. We only start the reads of a
-subcarrier when it has a free place reserved, so backpressure from prep stops the reads and
-never loses a beat.
+An output queue of six beats sits in front of ``chmat``. The last read of every subcarrier
+that makes a beat waits until a place in the queue is reserved for it, so backpressure from
+prep stops the reads and never loses a beat. Six places are needed because a smoothed beat
+takes about nine cycles from that read to the queue's output, and with one stream the beats
+must leave every two cycles.
 
 Fixed-point rules
 -----------------
@@ -159,27 +162,53 @@ weights through a reciprocal, and put the ramp back::
 Stream 0 has no rotation (C[0] = 16384). On the same integers the result stays within 2 LSB
 per part of the reference model's floating-point smoothing.
 
-The smoothing store is a ``dvr_ram_2p`` of 52 words of NUM_STREAMS x NUM_CHAINS x 34 bits
-(28.3 kbit in the large build). After the raw pass we sweep a five-entry window over it, once
-around each pilot and then once across all positions, so the pilots still go first.
+Smoothing is done on the fly, with no store. Each raw estimate has its ramp taken out and is
+shifted into a window of five entries, and a step whose centre we want produces one beat.
+The centre is h subcarriers behind the newest entry, where h = 2 for the five-tap kernel and
+h = 1 for the three-tap kernel. The reads come in two parts:
+
+#. Pilot neighbourhoods. For each pilot p = 0 to 3 we read the 2h + 1 subcarriers around
+   it, and the last of them produces the smoothed pilot. The pilots sit at ascending
+   positions 5, 19, 32 and 46, so every neighbourhood is complete.
+#. Data stream. We read positions 0 to 51 in ascending order and then h steps that read
+   nothing and only push an empty entry. Each step produces the beat of position i - h
+   unless that is a pilot. The first step marks the older entries empty, so the edges use
+   only the neighbours that exist.
+
+For example, with the five-tap kernel and two streams (N_LTF = 2) the pass makes 20 + 54
+steps and 144 reads, and data beat 0 is produced by the read of position 2.
+
+One set of ramp multipliers serves both directions. A raw estimate has priority, and a mean
+that meets one waits a cycle. With two or more streams the raw estimates are at least two
+cycles apart, because each takes N_LTF >= 2 reads, so the waiting mean always leaves before
+the next one arrives. Stream 0 has no ramp and bypasses the multipliers, which lets a
+one-stream packet carry a raw estimate and a mean in the same cycle.
 
 Latency
 -------
 
 Measured from the completion of the last training slot (or the parameters, if later), in
-cycles, with ``chmat.ready`` high:
+cycles, with ``chmat.ready`` high. Each figure is the worst packet of the bench, which is a
+packet with the most streams of the build:
 
 =============  ================  ===========  ===========
 Build          Smoothing         4th pilot    Last beat
 =============  ================  ===========  ===========
-4 x 4          off               24           404
-4 x 4          on                244          625
-2 x 2          off               16           206
-2 x 2          on                140          333
+4 x 4          off               22           402
+4 x 4          1, 2, 1           58           442
+4 x 4          1, 2, 2, 2, 1     90           478
+2 x 2          off               14           204
+2 x 2          1, 2, 1           34           226
+2 x 2          1, 2, 2, 2, 1     50           244
 =============  ================  ===========  ===========
 
-Without smoothing the pilots meet the 32-cycle budget. With smoothing they wait for the raw
-pass over all 52 subcarriers, which takes 52 x N_LTF reads.
+Without smoothing the pilots meet the 32-cycle budget. With smoothing the 4th pilot waits for
+the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them, so it misses the budget. The
+data beats leave at one per 2 x N_ss cycles from the first one on, and the first one needs the
+pilot neighbourhoods and subcarriers 0 to h as well. The last beat is therefore late by the
+9h x N_LTF extra reads plus about four cycles of smoothing pipeline. For the five-tap kernel
+with four streams that is 76 cycles, and no read order can do better, since every one of
+those reads must come before the first data beat.
 
 Ports
 -----
@@ -212,7 +241,9 @@ Verification
 ``dv/chk/dvr_chest_chk.sv`` is bound to the unit. It checks valid/ready stability on
 ``chmat`` and on the read port, that every response lines up with a request we made, that
 the output queue never overflows, the pilot-first order and ``last`` flag of every pass, and
-that data beats are at least 2 x N_ss cycles apart.
+that data beats are at least 2 x N_ss cycles apart. It also checks that a smoothed mean held
+back by a raw estimate leaves before the next mean arrives, and that the noise variance only
+changes while the output queue is empty.
 
 The testbench in ``dv/tb/chest`` runs the chest on the real ``dvr_fdbuf``. ``gen.py`` builds
 random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, quantizes T1, T2 and
@@ -222,8 +253,9 @@ integers: the legacy estimate and the cover removal within half an LSB per part,
 variance within half an LSB plus 2^-14 relative, the SNR within 0.3 dB, the kernel equal to
 the model's choice (SNRs within 0.3 dB of a threshold are skipped), and the smoothing within
 2 LSB of ``chest.smooth`` with the same kernel. The bench compares every beat, noise variance,
-flag and the SNR report exactly, checks the pilot port, measures the data cadence and fails
-on any gap other than 2 x N_ss when ``chmat.ready`` stays high. The ``lowsnr`` cases use
+flag and the SNR report exactly, checks the pilot port, measures the
+data cadence and fails on any gap other than 2 x N_ss when ``chmat.ready`` stays high. It
+also reports the latency figures above for each kernel. The ``lowsnr`` cases use
 strong bins (4,000 to 5,000 LSB rms) at 3 to 7 dB SNR, and ``gen.py`` keeps only packets whose
 legacy noise variance is above 65,535, so the upper byte of ``noise_var`` is always in use.
 

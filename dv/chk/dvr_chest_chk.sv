@@ -23,12 +23,18 @@ module dvr_chest_chk
     input logic [BIN_IDX_W-1:0] req_bin,
     input logic                 req_release,
     input logic                 rsp_valid,
-    input logic                 context_valid,
+    input logic                 context_fetch,
 
     input logic                 queue_push,
     input logic                 queue_in_ready,
+    input logic                 queue_empty,
     input logic [CREDIT_W-1:0]  credits,
-    input logic                 abort
+    input logic                 abort,
+    input logic                 noise_valid,
+
+    input logic                 mean_arrive,
+    input logic                 mean_pending,
+    input logic                 mean_go
 );
 
   default clocking cb @(posedge clk);
@@ -50,13 +56,21 @@ module dvr_chest_chk
 
   // Responses line up with the requests we made
   a_response_aligned :
-  assert property (context_valid |-> rsp_valid);
+  assert property (context_fetch |-> rsp_valid);
 
   // The queue never overflows and credits stay in range
   a_queue_room :
   assert property (queue_push |-> queue_in_ready);
   a_credit_range :
   assert property (credits <= CREDIT_W'(OUT_DEPTH));
+
+  // The noise variance only changes while no beat is waiting to use it
+  a_noise_settled :
+  assert property (noise_valid |-> queue_empty);
+
+  // A smoothed mean held back by a raw estimate leaves before the next one
+  a_mean_kept :
+  assert property (mean_arrive && mean_pending |-> mean_go);
 
   // Pilots 0 to 3, then data 0 to 47, one step at a time
   logic [SC_IDX_W-1:0] expect_subcarrier;
@@ -124,9 +138,14 @@ bind dvr_chest dvr_chest_chk #(
     .req_bin(fd.req_bin),
     .req_release(fd.req_release),
     .rsp_valid(fd.rsp_valid),
-    .context_valid(context_pipe[1].valid),
+    .context_fetch(context_pipe[1].valid && context_pipe[1].fetch),
     .queue_push(queue_push),
     .queue_in_ready(queue_in_ready),
+    .queue_empty(queue_empty),
     .credits(credits),
-    .abort(abort)
+    .abort(abort),
+    .noise_valid(noise_valid),
+    .mean_arrive(u_smooth.sum_valid),
+    .mean_pending(u_smooth.mean_pending),
+    .mean_go(u_smooth.mean_go)
 );

@@ -247,8 +247,8 @@ module tb_chest;
   bit ready_random;
   longint last_data_cycle;
   longint start_cycle;
-  int pilot_latency_max[2] = '{0, 0};
-  int last_latency_max[2] = '{0, 0};
+  int pilot_latency_max[3] = '{0, 0, 0};
+  int last_latency_max[3] = '{0, 0, 0};
   int interval_min[5];
   int interval_max[5];
   int checked_matrices = 0;
@@ -324,12 +324,12 @@ module tb_chest;
       end
       if (!chmat.pilot) last_data_cycle = cycle;
       if (!legacy_phase) begin
-        int smoothed;
-        smoothed = pk_kernel[packet] != 0 && pk_bf[packet] == 0;
-        if (position == NUM_PILOT_SC - 1 && int'(cycle - start_cycle) > pilot_latency_max[smoothed])
-          pilot_latency_max[smoothed] = int'(cycle - start_cycle);
-        if (position == NUM_USED_SC - 1 && int'(cycle - start_cycle) > last_latency_max[smoothed])
-          last_latency_max[smoothed] = int'(cycle - start_cycle);
+        int kernel;
+        kernel = pk_bf[packet] == 0 ? pk_kernel[packet] : 0;
+        if (position == NUM_PILOT_SC - 1 && int'(cycle - start_cycle) > pilot_latency_max[kernel])
+          pilot_latency_max[kernel] = int'(cycle - start_cycle);
+        if (position == NUM_USED_SC - 1 && int'(cycle - start_cycle) > last_latency_max[kernel])
+          last_latency_max[kernel] = int'(cycle - start_cycle);
       end
       beats++;
     end
@@ -411,8 +411,10 @@ module tb_chest;
     end
     $display("from the last training slot, unsmoothed: 4th pilot after %0d cycles, last after %0d",
              pilot_latency_max[0], last_latency_max[0]);
-    $display("from the last training slot, smoothed: 4th pilot after %0d cycles, last after %0d",
+    $display("from the last training slot, 3-tap: 4th pilot after %0d cycles, last after %0d",
              pilot_latency_max[1], last_latency_max[1]);
+    $display("from the last training slot, 5-tap: 4th pilot after %0d cycles, last after %0d",
+             pilot_latency_max[2], last_latency_max[2]);
     $display("TEST PASSED");
     $finish;
   end
