@@ -11,6 +11,7 @@ interface dvr_chmat_if #(
   logic [SC_IDX_W-1:0]                         subcarrier;
   logic                                        pilot;
   logic                                        last;
+  logic                                        legacy;
   logic [TAG_W-1:0]                            tag;
   logic [STREAM_W-1:0]                         nss_m1;
   logic                                        beamformed;
@@ -23,6 +24,7 @@ interface dvr_chmat_if #(
       output subcarrier,
       output pilot,
       output last,
+      output legacy,
       output tag,
       output nss_m1,
       output beamformed,
@@ -35,6 +37,7 @@ interface dvr_chmat_if #(
       input subcarrier,
       input pilot,
       input last,
+      input legacy,
       input tag,
       input nss_m1,
       input beamformed,

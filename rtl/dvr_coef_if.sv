@@ -1,5 +1,6 @@
 // Coefficient store rows: prep writes one stream row per subcarrier and the
-// detector reads rows already written, gated by the written-row count
+// detector reads rows already written, gated by the written-row count and the
+// pass (legacy or MIMO) they belong to
 interface dvr_coef_if #(
     parameter int NUM_CHAINS = dvr_pkg::MAX_CHAINS,
     parameter int NUM_STREAMS = dvr_pkg::MAX_STREAMS
@@ -22,6 +23,7 @@ interface dvr_coef_if #(
   coef_row_t             wr_row;
   logic                  wr_done;
   logic [TAG_W-1:0]      wr_tag;
+  logic                  wr_legacy;
 
   logic                  rd_valid;
   logic [ROW_ADDR_W-1:0] rd_addr;
@@ -29,7 +31,14 @@ interface dvr_coef_if #(
   coef_row_t             rd_row;
   logic [ROW_ADDR_W:0]   rows_written;
 
-  modport prep(output wr_valid, output wr_addr, output wr_row, output wr_done, output wr_tag);
+  modport prep(
+      output wr_valid,
+      output wr_addr,
+      output wr_row,
+      output wr_done,
+      output wr_tag,
+      output wr_legacy
+  );
   modport store(
       input wr_valid,
       input wr_addr,
@@ -48,6 +57,7 @@ interface dvr_coef_if #(
       input rd_data_valid,
       input rd_row,
       input rows_written,
-      input wr_tag
+      input wr_tag,
+      input wr_legacy
   );
 endinterface

@@ -1,32 +1,36 @@
-// MIMO detector, one stream row per cycle. For every data subcarrier we read
-// its coefficient rows in detection order once prep has written them, form
-// z = F y on NUM_CHAINS complex multipliers, remove the common phase and SCO
-// ramp on our own CORDIC, then subtract the sliced decisions of the streams
-// already detected. Soft symbols leave with their SINR through a FIFO whose
-// free space is reserved before a subcarrier starts.
+// MIMO detector, one stream row per cycle. A reader takes the header and data
+// slots from the FD buffer in completion order, pairs each with its phase and
+// ramp and hands us the 48 received vectors. For every vector we read its
+// coefficient rows in detection order once prep has written them for the
+// right pass, form z = F y on NUM_CHAINS complex multipliers, remove the
+// common phase and SCO ramp on our own CORDIC, then subtract the sliced
+// decisions of the streams already detected. Soft symbols leave with their
+// SINR through a FIFO whose free space is reserved before a subcarrier starts.
 module dvr_mimo_det
   import dvr_pkg::*;
 #(
     parameter int NUM_CHAINS  = MAX_CHAINS,
     parameter int NUM_STREAMS = MAX_STREAMS
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         y_valid,
-    output logic                                         y_ready,
-    input  bin_t           [ NUM_CHAINS-1:0]             y_data,
-    input  logic           [   SC_IDX_W-1:0]             y_subcarrier,
-    input  logic                                         y_last,
-    input  logic           [      TAG_W-1:0]             y_tag,
-    input  logic           [   STREAM_W-1:0]             nss_m1,
-    input  modulation_e                                  modulation,
-    input  logic           [    PHASE_W-1:0]             phase,
-    input  logic           [    PHASE_W-1:0]             ramp,
-           dvr_coef_if.det                               coef,
-           dvr_soft_if.src                               soft_out,
-    output logic                                         sinr_mean_valid,
-    output logic           [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean,
-    output logic           [      TAG_W-1:0]             sinr_mean_tag
+    input logic clk,
+    input logic rst_n,
+
+          dvr_event_if.dst   slot_done,
+          dvr_fdrd_if.reader fd_rd,
+          dvr_pkt_if.unit    pkt,
+
+    input logic                    corr_valid,
+    input logic        [TAG_W-1:0] corr_tag,
+    input sym_kind_e               corr_kind,
+    input logic        [SYM_W-1:0] corr_index,
+    input logic      [PHASE_W-1:0] corr_phase,
+    input logic      [PHASE_W-1:0] corr_ramp,
+
+          dvr_coef_if.det                               coef,
+          dvr_soft_if.src                               soft_out,
+    output logic                                        sinr_mean_valid,
+    output logic          [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean,
+    output logic          [      TAG_W-1:0]             sinr_mean_tag
 );
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
@@ -135,7 +139,48 @@ module dvr_mimo_det
     return value < 0 ? -DECISION_W'(2 * level + 1) : DECISION_W'(2 * level + 1);
   endfunction
 
-  // Issue: one row read per cycle once the rows and the FIFO space are there
+  // Received vectors from the FD buffer
+  logic y_valid;
+  logic y_ready;
+  bin_t [NUM_CHAINS-1:0] y_data;
+  logic [SC_IDX_W-1:0] y_subcarrier;
+  logic y_last;
+  logic [TAG_W-1:0] y_tag;
+  logic y_legacy;
+  logic [STREAM_W-1:0] y_nss_m1;
+  modulation_e y_modulation;
+  logic [PHASE_W-1:0] y_phase;
+  logic [PHASE_W-1:0] y_ramp;
+
+  dvr_mimo_det_reader #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_done(slot_done),
+      .fd_rd(fd_rd),
+      .pkt(pkt),
+      .corr_valid(corr_valid),
+      .corr_tag(corr_tag),
+      .corr_kind(corr_kind),
+      .corr_index(corr_index),
+      .corr_phase(corr_phase),
+      .corr_ramp(corr_ramp),
+      .vec_valid(y_valid),
+      .vec_ready(y_ready),
+      .vec_data(y_data),
+      .vec_subcarrier(y_subcarrier),
+      .vec_last(y_last),
+      .vec_tag(y_tag),
+      .vec_legacy(y_legacy),
+      .vec_nss_m1(y_nss_m1),
+      .vec_modulation(y_modulation),
+      .vec_phase(y_phase),
+      .vec_ramp(y_ramp)
+  );
+
+  // Issue: one row read per cycle once the rows of the right pass and the
+  // FIFO space are there
   logic issue_busy;
   logic [STREAM_W-1:0] issue_step;
   ctx_t issue_ctx;
@@ -147,9 +192,9 @@ module dvr_mimo_det
   logic read;
   logic pop;
 
-  assign rows_ready = coef.wr_tag == y_tag &&
-      int'(coef.rows_written) >= (int'(y_subcarrier) + 1) * (int'(nss_m1) + 1);
-  assign room = int'(in_flight) + int'(nss_m1) + 1 <= FIFO_DEPTH;
+  assign rows_ready = coef.wr_tag == y_tag && coef.wr_legacy == y_legacy &&
+      int'(coef.rows_written) >= (int'(y_subcarrier) + 1) * (int'(y_nss_m1) + 1);
+  assign room = int'(in_flight) + int'(y_nss_m1) + 1 <= FIFO_DEPTH;
   assign y_ready = rst_n && rows_ready && room && (!issue_busy || issue_step == issue_ctx.nss_m1);
   assign take = y_valid && y_ready;
   assign read = issue_busy;
@@ -171,19 +216,19 @@ module dvr_mimo_det
     if (take) begin
       issue_ctx.y <= y_data;
       issue_ctx.subcarrier <= y_subcarrier;
-      issue_ctx.nss_m1 <= nss_m1;
+      issue_ctx.nss_m1 <= y_nss_m1;
       issue_ctx.step <= '0;
       issue_ctx.last <= y_last;
       issue_ctx.tag <= y_tag;
-      issue_ctx.modulation <= modulation;
-      issue_ctx.angle <= phase + PHASE_W'($signed(ramp) * frequency_of(y_subcarrier));
-      issue_base <= ROW_ADDR_W'(y_subcarrier) * (ROW_ADDR_W'(nss_m1) + 1'b1);
+      issue_ctx.modulation <= y_modulation;
+      issue_ctx.angle <= y_phase + PHASE_W'($signed(y_ramp) * frequency_of(y_subcarrier));
+      issue_base <= ROW_ADDR_W'(y_subcarrier) * (ROW_ADDR_W'(y_nss_m1) + 1'b1);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) in_flight <= '0;
-    else in_flight <= in_flight + (take ? CREDIT_W'(nss_m1) + 1'b1 : '0) - CREDIT_W'(pop);
+    else in_flight <= in_flight + (take ? CREDIT_W'(y_nss_m1) + 1'b1 : '0) - CREDIT_W'(pop);
   end
 
   assign coef.rd_valid = read;
@@ -425,6 +470,9 @@ module dvr_mimo_det
     out_entry.tag <= rot_row.tag;
   end
 
+  logic out_valid;
+  logic out_drop;
+
   dvr_fifo #(
       .WIDTH($bits(out_t)),
       .DEPTH(FIFO_DEPTH)
@@ -435,15 +483,44 @@ module dvr_mimo_det
       .in_valid(out_push),
       .in_ready(fifo_in_ready),
       .in_data(out_entry),
-      .out_valid(soft_out.valid),
-      .out_ready(soft_out.ready),
+      .out_valid(out_valid),
+      .out_ready(soft_out.ready || out_drop),
       .out_data(out_head),
       .full(fifo_full),
       .empty(fifo_empty),
       .count(fifo_count)
   );
 
-  assign pop = soft_out.valid && soft_out.ready;
+  // Rows of a flushed tag still inside are counted per tag and dropped at
+  // the FIFO head, so rows of other packets in front of them still leave.
+  // The head of a tag flushed in this very cycle is held back as well.
+  logic [CREDIT_W-1:0] held[MAX_PACKETS];
+  logic [CREDIT_W-1:0] doomed[MAX_PACKETS];
+
+  assign out_drop = out_valid && (doomed[out_head.tag] != '0 ||
+      (pkt.flush_valid && pkt.flush_tag == out_head.tag));
+  assign pop = out_valid && (soft_out.ready || out_drop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < MAX_PACKETS; t++) begin
+        held[t] <= '0;
+        doomed[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < MAX_PACKETS; t++) begin
+        logic [CREDIT_W-1:0] count;
+        count = held[t] + ((take && y_tag == TAG_W'(t)) ? CREDIT_W'(y_nss_m1) + 1'b1 : '0) -
+            CREDIT_W'(pop && out_head.tag == TAG_W'(t));
+        held[t] <= count;
+        if (pkt.flush_valid && pkt.flush_tag == TAG_W'(t)) doomed[t] <= count;
+        else if (out_drop && out_head.tag == TAG_W'(t) && doomed[t] != '0)
+          doomed[t] <= doomed[t] - 1'b1;
+      end
+    end
+  end
+
+  assign soft_out.valid = out_valid && !out_drop;
   assign soft_out.data = out_head.data;
   assign soft_out.sinr = out_head.sinr;
   assign soft_out.stream = out_head.stream;
@@ -452,33 +529,42 @@ module dvr_mimo_det
   assign soft_out.last = out_head.last;
   assign soft_out.tag = out_head.tag;
 
-  // Mean SINR per stream over the symbol's 48 subcarriers
+  // Mean SINR per stream over the symbol's 48 subcarriers, taken as the soft
+  // symbols leave so that a flushed symbol never reports one
+  logic delivered;
+  logic symbol_open;
   logic [MEAN_W-1:0] sinr_sum[NUM_STREAMS];
+
+  assign delivered = soft_out.valid && soft_out.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sinr_mean_valid <= 1'b0;
+      symbol_open <= 1'b0;
       for (int s = 0; s < NUM_STREAMS; s++) sinr_sum[s] <= '0;
     end else begin
       sinr_mean_valid <= 1'b0;
-      if (rot_valid) begin
+      if (delivered) begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
-          if (STREAM_W'(s) == rot_row.stream) sinr_sum[s] <= sinr_sum[s] + MEAN_W'(rot_row.sinr);
+          if (STREAM_W'(s) == out_head.stream)
+            sinr_sum[s] <= (symbol_open ? sinr_sum[s] : '0) + MEAN_W'(out_head.sinr);
+          else if (!symbol_open) sinr_sum[s] <= '0;
         end
-        if (rot_row.last && rot_row.step == rot_row.nss_m1) begin
-          sinr_mean_valid <= 1'b1;
-          for (int s = 0; s < NUM_STREAMS; s++) sinr_sum[s] <= '0;
-        end
+        symbol_open <= !out_head.last;
+        sinr_mean_valid <= out_head.last;
+      end else if (out_drop) begin
+        symbol_open <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rot_valid && rot_row.last && rot_row.step == rot_row.nss_m1) begin
-      sinr_mean_tag <= rot_row.tag;
+    if (delivered && out_head.last) begin
+      sinr_mean_tag <= out_head.tag;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         logic [MEAN_W-1:0] total;
-        total = sinr_sum[s] + ((STREAM_W'(s) == rot_row.stream) ? MEAN_W'(rot_row.sinr) : '0);
+        total = (STREAM_W'(s) == out_head.stream) ? MEAN_W'(out_head.sinr) : '0;
+        if (symbol_open) total += sinr_sum[s];
         sinr_mean[s] <= SINR_W'((64'(total) * MEAN_SCALE + (1 << (MEAN_SHIFT - 1))) >> MEAN_SHIFT);
       end
     end

@@ -1,9 +1,11 @@
-// Prep checks: input spacing, wait FIFO room, coefficient writes
+// Prep checks: input spacing, wait FIFO room, coefficient writes, pass flags
 module dvr_mimo_prep_chk
   import dvr_pkg::*;
 #(
     parameter int NUM_STREAMS = MAX_STREAMS,
-    parameter int ROW_ADDR_W  = 8
+    parameter int ROW_ADDR_W  = 8,
+    parameter int PASS_DEPTH  = 4,
+    parameter int PASS_W      = 2
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -12,7 +14,10 @@ module dvr_mimo_prep_chk
     input logic                  fifo_full,
     input logic                  wr_valid,
     input logic [ROW_ADDR_W-1:0] wr_addr,
-    input logic                  wr_done
+    input logic                  wr_done,
+    input logic                  pass_push,
+    input logic [      PASS_W:0] pass_write,
+    input logic [      PASS_W:0] pass_read
 );
 
   // Cycles since the last accepted subcarrier and the spacing it asked for
@@ -49,11 +54,20 @@ module dvr_mimo_prep_chk
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wr_valid));
 
+  // Every row belongs to a queued pass
+  a_pass_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pass_push |-> (PASS_W + 1)'(pass_write - pass_read) < (PASS_W + 1)'(PASS_DEPTH));
+  a_pass_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> pass_write != pass_read);
+
 endmodule
 
 bind dvr_mimo_prep dvr_mimo_prep_chk #(
     .NUM_STREAMS(NUM_STREAMS),
-    .ROW_ADDR_W (ROW_ADDR_W)
+    .ROW_ADDR_W (ROW_ADDR_W),
+    .PASS_DEPTH (PASS_DEPTH),
+    .PASS_W     (PASS_W)
 ) u_dvr_mimo_prep_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -62,5 +76,8 @@ bind dvr_mimo_prep dvr_mimo_prep_chk #(
     .fifo_full(fifo_full),
     .wr_valid(coef.wr_valid),
     .wr_addr(coef.wr_addr),
-    .wr_done(coef.wr_done)
+    .wr_done(coef.wr_done),
+    .pass_push(pass_push),
+    .pass_write(pass_write),
+    .pass_read(pass_read)
 );

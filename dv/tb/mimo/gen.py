@@ -16,18 +16,23 @@ NOISE_MAX = 2**24 - 1
 NOISE_MAX_16 = 2**16 - 1
 CH_MAX = 2**15 - 1
 SYMBOLS = 2
+HDR_SYMBOLS = 2
+KIND_HDR = 2
+KIND_DATA = 4
+MCS_OF_NBPSC = {1: 0, 2: 2, 4: 4, 6: 6}
 BAND = range(12, 22)
 CANCEL_MAX = 32
 MODS = {1: "BPSK", 2: "QPSK", 4: "16-QAM", 6: "64-QAM"}
 
 
 def args():
-    opts = {"chains": 4, "streams": 4, "seed": 1, "packets": 8, "mode": "mixed", "snr": "18:30"}
+    opts = {"chains": 4, "streams": 4, "seed": 1, "packets": 8, "mode": "mixed", "snr": "18:30",
+            "header": 0, "flush": 0}
     for word in sys.argv[2:]:
         if "=" in word:
             key, value = word.split("=", 1)
             opts[key] = value
-    for key in ("chains", "streams", "seed", "packets"):
+    for key in ("chains", "streams", "seed", "packets", "header", "flush"):
         opts[key] = int(opts[key])
     return opts
 
@@ -70,6 +75,25 @@ def ambiguous_order(H, var, beamformed, rng, coef):
     return flags
 
 
+def received(rng, H, var, nbpsc, data_freq):
+    """One symbol of random points through the channel, turned by a random phase and ramp."""
+    n_rx, n_ss = H.shape[1], H.shape[2]
+    scale = mimo.SCALE[nbpsc]
+    top = 1 if nbpsc <= 2 else (3 if nbpsc == 4 else 7)
+    levels = np.arange(-top, top + 1, 2)
+    x = rng.choice(levels, (NUM_SC, n_ss)) + 1j * rng.choice(levels, (NUM_SC, n_ss))
+    if nbpsc == 1:
+        x = x.real.astype(complex)
+    x = x * scale
+    noise = np.sqrt(var / 2) * (rng.standard_normal((NUM_SC, n_rx)) + 1j * rng.standard_normal((NUM_SC, n_rx)))
+    y = np.einsum("krs,ks->kr", H, x) + noise
+    phase = int(rng.integers(0, 65536))
+    ramp = int(rng.integers(-300, 301))
+    angle = (phase + ramp * data_freq) % 65536
+    rot = np.exp(2j * np.pi * angle / 65536)
+    return quantize(y * rot[:, None]), rot, phase, ramp
+
+
 def main():
     out = Path(sys.argv[1])
     out.mkdir(parents=True, exist_ok=True)
@@ -79,7 +103,7 @@ def main():
     snr_low, snr_high = (float(v) for v in o["snr"].split(":"))
     data_freq = np.where(phy.DATA_BINS >= 32, phy.DATA_BINS - 64, phy.DATA_BINS)
 
-    chmat, rows, ysym, soft = [], [], [], []
+    packets, chmat, rows, ysym, soft = [], [], [], [], []
     clipped = 0
     for pkt in range(o["packets"]):
         n_ss = 1 + pkt % max_ss
@@ -96,72 +120,80 @@ def main():
             # a low-SNR case is only useful past the range of a 16-bit noise variance
             assert nv > NOISE_MAX_16, f"noise variance {nv} fits 16 bits"
         var = nv * 2**NOISE_SHIFT
-        coef = prep(H, var, beamformed)
-        amb = ambiguous_order(H, var, beamformed, rng, coef)
-        cond = np.array([np.linalg.cond(H[k]) for k in range(NUM_SC)])
-        well = (cond < 4) & ~amb
-        for k in range(NUM_SC):
-            words = [pkt, k, int(k == NUM_SC - 1), n_ss - 1, int(beamformed), nv]
-            for s in range(max_ss):
-                for c in range(n_rx):
-                    h = H[k, c, s] if s < n_ss else 0
-                    words += [int(h.real), int(h.imag)]
-            chmat.append(" ".join(map(str, words)))
-            for step in range(n_ss):
-                words = [pkt, k, step, int(coef.order[k, step]), int(amb[k]), int(well[k]),
-                         int(kind == "singular" and k in BAND), f"{coef.sinr[k, step]:.9e}"]
-                for c in range(n_rx):
-                    f = coef.filter[k, step, c]
-                    words += [f"{f.real:.9e}", f"{f.imag:.9e}"]
-                for s in range(max_ss):
-                    cc = coef.cancel[k, step, s] if s < n_ss else 0
-                    words += [f"{cc.real:.9e}", f"{cc.imag:.9e}"]
-                rows.append(" ".join(map(str, words)))
-
-        # data symbols through the channel, rotated by the common phase and ramp
         nbpsc = [1, 2, 4, 6][pkt % 4]
-        scale = mimo.SCALE[nbpsc]
-        top = 1 if nbpsc <= 2 else (3 if nbpsc == 4 else 7)
-        for sym in range(SYMBOLS):
-            levels = np.arange(-top, top + 1, 2)
-            x = rng.choice(levels, (NUM_SC, n_ss)) + 1j * rng.choice(levels, (NUM_SC, n_ss))
-            if nbpsc == 1:
-                x = x.real.astype(complex)
-            x = x * scale
-            noise = np.sqrt(var / 2) * (rng.standard_normal((NUM_SC, n_rx)) + 1j * rng.standard_normal((NUM_SC, n_rx)))
-            y = np.einsum("krs,ks->kr", H, x) + noise
-            phase = int(rng.integers(0, 65536))
-            ramp = int(rng.integers(-300, 301))
-            angle = (phase + ramp * data_freq) % 65536
-            rot = np.exp(2j * np.pi * angle / 65536)
-            yq = quantize(y * rot[:, None])
-            z, sinr = mimo.detect(yq * np.conj(rot)[:, None], coef, MODS[nbpsc])
-            # a decision close to a boundary may go either way and changes every later stream
-            v = z / scale
-            dist = np.abs(v.real - np.round(v.real / 2) * 2)
-            if nbpsc > 1:
-                dist = np.minimum(dist, np.abs(v.imag - np.round(v.imag / 2) * 2))
+
+        # passes: the legacy one-stream estimate for the header, then the MIMO rows
+        passes = []
+        if o["header"]:
+            H_legacy = channel(rng, "random", n_rx, 1, False)
+            passes.append((1, H_legacy, False, "random"))
+        passes.append((0, H, beamformed, kind))
+
+        # flush during the reads of the last data symbol, after this many reads
+        flush_after = int(rng.integers(4, 44)) if o["flush"] and pkt % o["flush"] == o["flush"] - 1 else -1
+        packets.append(" ".join(map(str, [pkt, n_ss - 1, MCS_OF_NBPSC[nbpsc], int(o["header"] != 0),
+                                          SYMBOLS, flush_after])))
+
+        sym = 0
+        for legacy, Hp, bf, pkind in passes:
+            nss = Hp.shape[2]
+            coef = prep(Hp, var, bf)
+            amb = ambiguous_order(Hp, var, bf, rng, coef)
+            cond = np.array([np.linalg.cond(Hp[k]) for k in range(NUM_SC)])
+            well = (cond < 4) & ~amb
+            band = [pkind == "singular" and k in BAND for k in range(NUM_SC)]
             for k in range(NUM_SC):
-                words = [pkt, sym, k, int(k == NUM_SC - 1), n_ss - 1, nbpsc, phase, ramp & 0xFFFF]
-                for c in range(n_rx):
-                    words += [int(yq[k, c].real), int(yq[k, c].imag)]
-                ysym.append(" ".join(map(str, words)))
-                risky = False
-                for step in range(n_ss):
-                    s = int(coef.order[k, step])
-                    soft.append(" ".join(map(str, [
-                        pkt, sym, k, step, s, int(risky or amb[k]), int(well[k]),
-                        int(kind == "singular" and k in BAND), f"{z[k, s].real:.9e}",
-                        f"{z[k, s].imag:.9e}", f"{sinr[k, s]:.9e}"])))
-                    risky = risky or dist[k, s] < 0.1
-                # cancellation terms beyond the row format saturate in the store
-                if np.any(np.abs(coef.cancel[k].real) >= CANCEL_MAX) or np.any(
-                        np.abs(coef.cancel[k].imag) >= CANCEL_MAX):
-                    clipped += 1
-                    for i in range(len(soft) - n_ss, len(soft)):
-                        fields = soft[i].split()
-                        fields[5] = "1"
-                        soft[i] = " ".join(fields)
+                words = [pkt, legacy, k, int(k == NUM_SC - 1), nss - 1, int(bf), nv]
+                for s in range(max_ss):
+                    for c in range(n_rx):
+                        h = Hp[k, c, s] if s < nss else 0
+                        words += [int(h.real), int(h.imag)]
+                chmat.append(" ".join(map(str, words)))
+                for step in range(nss):
+                    words = [pkt, legacy, k, step, int(coef.order[k, step]), int(amb[k]), int(well[k]),
+                             int(band[k]), f"{coef.sinr[k, step]:.9e}"]
+                    for c in range(n_rx):
+                        f = coef.filter[k, step, c]
+                        words += [f"{f.real:.9e}", f"{f.imag:.9e}"]
+                    for s in range(max_ss):
+                        cc = coef.cancel[k, step, s] if s < nss else 0
+                        words += [f"{cc.real:.9e}", f"{cc.imag:.9e}"]
+                    rows.append(" ".join(map(str, words)))
+
+            # header symbols are BPSK on the legacy rows, data symbols use the packet's modulation
+            sym_nbpsc = 1 if legacy else nbpsc
+            sym_kind = KIND_HDR if legacy else KIND_DATA
+            for index in range(HDR_SYMBOLS if legacy else SYMBOLS):
+                yq, rot, phase, ramp = received(rng, Hp, var, sym_nbpsc, data_freq)
+                z, sinr = mimo.detect(yq * np.conj(rot)[:, None], coef, MODS[sym_nbpsc])
+                # a decision close to a boundary may go either way and changes every later stream
+                v = z / mimo.SCALE[sym_nbpsc]
+                dist = np.abs(v.real - np.round(v.real / 2) * 2)
+                if sym_nbpsc > 1:
+                    dist = np.minimum(dist, np.abs(v.imag - np.round(v.imag / 2) * 2))
+                for k in range(NUM_SC):
+                    words = [pkt, sym, sym_kind, index, k, nss - 1, sym_nbpsc, phase, ramp & 0xFFFF]
+                    for c in range(n_rx):
+                        words += [int(yq[k, c].real), int(yq[k, c].imag)]
+                    ysym.append(" ".join(map(str, words)))
+                    risky = False
+                    for step in range(nss):
+                        s = int(coef.order[k, step])
+                        soft.append(" ".join(map(str, [
+                            pkt, sym, legacy, k, step, s, int(risky or amb[k]), int(well[k]),
+                            int(band[k]), f"{z[k, s].real:.9e}", f"{z[k, s].imag:.9e}",
+                            f"{sinr[k, s]:.9e}"])))
+                        risky = risky or dist[k, s] < 0.1
+                    # cancellation terms beyond the row format saturate in the store
+                    if np.any(np.abs(coef.cancel[k].real) >= CANCEL_MAX) or np.any(
+                            np.abs(coef.cancel[k].imag) >= CANCEL_MAX):
+                        clipped += 1
+                        for i in range(len(soft) - nss, len(soft)):
+                            fields = soft[i].split()
+                            fields[6] = "1"
+                            soft[i] = " ".join(fields)
+                sym += 1
+    (out / "packets.txt").write_text("\n".join(packets) + "\n")
     (out / "chmat.txt").write_text("\n".join(chmat) + "\n")
     (out / "rows.txt").write_text("\n".join(rows) + "\n")
     (out / "ysym.txt").write_text("\n".join(ysym) + "\n")

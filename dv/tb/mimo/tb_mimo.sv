@@ -1,12 +1,16 @@
-// Prep, coefficient store and detector against the reference model
+// Prep, coefficient store, FD buffer and detector against the reference model
 module tb_mimo;
   import dvr_pkg::*;
 
   parameter int NUM_CHAINS = 4;
   parameter int NUM_STREAMS = 4;
 
-  localparam int WATCHDOG_CYCLES = 400000;
-  localparam int SYMBOLS = 2;
+  localparam int PIPES = NUM_CHAINS / 2;
+  localparam int SLOTS = 8;
+  localparam int SLOT_W = 3;
+  localparam int WATCHDOG_CYCLES = 1000000;
+  localparam int MAX_SYMBOLS = 4;
+  localparam int LEGACY_ROWS = NUM_DATA_SC;
   localparam real SINR_DB_TOL = 0.5;
   localparam real FILTER_TOL = 0.01;
   localparam real CANCEL_TOL = 0.01;
@@ -16,6 +20,7 @@ module tb_mimo;
   localparam real CANCEL_ONE = 1024.0;
   localparam real CANCEL_MAX = 32.0;
   localparam real SINR_MAX = 4095.9375;
+  localparam logic [BIN_IDX_W-1:0] PILOT_BIN[NUM_PILOT_SC] = '{6'd43, 6'd57, 6'd7, 6'd21};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -30,20 +35,29 @@ module tb_mimo;
       .NUM_STREAMS(NUM_STREAMS)
   ) coef ();
   dvr_soft_if symbols ();
+  dvr_pkt_if pkt ();
+  dvr_event_if slot_done ();
+  dvr_event_if fd_overrun ();
+  dvr_bin_if spectrum[PIPES] ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) track_rd ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) det_rd ();
 
-  logic y_valid;
-  logic y_ready;
-  bin_t [NUM_CHAINS-1:0] y_data;
-  logic [SC_IDX_W-1:0] y_subcarrier;
-  logic y_last;
-  logic [TAG_W-1:0] y_tag;
-  logic [STREAM_W-1:0] y_nss_m1;
-  modulation_e y_modulation;
-  logic [PHASE_W-1:0] y_phase;
-  logic [PHASE_W-1:0] y_ramp;
+  logic corr_valid;
+  logic [TAG_W-1:0] corr_tag;
+  sym_kind_e corr_kind;
+  logic [SYM_W-1:0] corr_index;
+  logic [PHASE_W-1:0] corr_phase;
+  logic [PHASE_W-1:0] corr_ramp;
   logic sinr_mean_valid;
   logic [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean;
   logic [TAG_W-1:0] sinr_mean_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOTS-1:0] slot_full;
+  logic [SLOTS-1:0][TAG_W+3+SYM_W+SLIP_W+EXP_W-1:0] slot_desc;
+  logic slot_available;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOT_W:0] free_count;
 
   dvr_mimo_prep #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -63,22 +77,40 @@ module tb_mimo;
       .coef (coef)
   );
 
+  dvr_fdbuf #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_fdbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chain_mask({NUM_CHAINS{1'b1}}),
+      .spectrum(spectrum),
+      .chest_rd(chest_rd),
+      .track_rd(track_rd),
+      .det_rd(det_rd),
+      .pkt(pkt),
+      .done(slot_done),
+      .overrun(fd_overrun),
+      .slot_full(slot_full),
+      .slot_desc(slot_desc),
+      .free_count(free_count),
+      .slot_available(slot_available)
+  );
+
   dvr_mimo_det #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS)
   ) u_det (
       .clk(clk),
       .rst_n(rst_n),
-      .y_valid(y_valid),
-      .y_ready(y_ready),
-      .y_data(y_data),
-      .y_subcarrier(y_subcarrier),
-      .y_last(y_last),
-      .y_tag(y_tag),
-      .nss_m1(y_nss_m1),
-      .modulation(y_modulation),
-      .phase(y_phase),
-      .ramp(y_ramp),
+      .slot_done(slot_done),
+      .fd_rd(det_rd),
+      .pkt(pkt),
+      .corr_valid(corr_valid),
+      .corr_tag(corr_tag),
+      .corr_kind(corr_kind),
+      .corr_index(corr_index),
+      .corr_phase(corr_phase),
+      .corr_ramp(corr_ramp),
       .coef(coef),
       .soft_out(symbols),
       .sinr_mean_valid(sinr_mean_valid),
@@ -86,8 +118,22 @@ module tb_mimo;
       .sinr_mean_tag(sinr_mean_tag)
   );
 
+  assign chest_rd.req_valid = 1'b0;
+  assign chest_rd.req_slot = '0;
+  assign chest_rd.req_bin = '0;
+  assign chest_rd.req_release = 1'b0;
+
+  typedef struct {
+    int nss_m1;
+    int mcs;
+    int header;
+    int data_symbols;
+    int flush_after;
+  } packet_t;
+
   typedef struct {
     int pkt;
+    int legacy;
     int sc;
     int last;
     int nss_m1;
@@ -107,20 +153,19 @@ module tb_mimo;
   } row_t;
 
   typedef struct {
-    int pkt;
-    int sym;
-    int sc;
-    int last;
+    int kind;
+    int index;
     int nss_m1;
     int nbpsc;
     int phase;
     int ramp;
-    int y[NUM_CHAINS][2];
-  } ysym_t;
+    int y[NUM_DATA_SC][NUM_CHAINS][2];
+  } symbol_t;
 
   typedef struct {
     int  pkt;
     int  sym;
+    int  legacy;
     int  sc;
     int  step;
     int  stream;
@@ -132,11 +177,12 @@ module tb_mimo;
     real sinr;
   } soft_t_exp;
 
+  packet_t packets[$];
   chmat_t chmats[$];
   row_t rows[int];
-  ysym_t ysyms[$];
+  symbol_t syms[int];
+  int num_syms[int];
   soft_t_exp softs[$];
-  int packets = 0;
   int cycles = 0;
   int stall_permille;
 
@@ -145,8 +191,12 @@ module tb_mimo;
     $fatal(1, reason);
   endtask
 
-  function automatic int row_key(int pkt, int sc, int step);
-    return pkt * 1000 + sc * 10 + step;
+  function automatic int row_key(int pkt, int legacy, int sc, int step);
+    return pkt * 2000 + legacy * 1000 + sc * 10 + step;
+  endfunction
+
+  function automatic int sym_key(int pkt, int sym);
+    return pkt * MAX_SYMBOLS + sym;
   endfunction
 
   function automatic real db(real value);
@@ -164,23 +214,53 @@ module tb_mimo;
     return value < 0 ? -value : value;
   endfunction
 
+  // Data subcarrier of each FFT bin, or -1, from the subcarrier map
+  int sc_of_bin[FFT_SIZE];
+
+  initial begin
+    int d;
+    d = 0;
+    for (int b = 0; b < FFT_SIZE; b++) sc_of_bin[b] = -1;
+    for (int k = -SC_MAX; k <= SC_MAX; k++) begin
+      if (k == 0 || k == -21 || k == -7 || k == 7 || k == 21) continue;
+      sc_of_bin[(k+FFT_SIZE)%FFT_SIZE] = d;
+      d++;
+    end
+  end
+
   // Stimulus and expected values
   initial begin
     string dir;
     int fd;
     if (!$value$plusargs("outdir=%s", dir)) dir = ".";
     if (!$value$plusargs("stall=%d", stall_permille)) stall_permille = 0;
+    fd = $fopen({dir, "/packets.txt"}, "r");
+    if (fd == 0) fail("cannot open packets.txt");
+    while (!$feof(
+        fd
+    )) begin
+      packet_t p;
+      int number;
+      if ($fscanf(
+              fd, "%d %d %d %d %d %d", number, p.nss_m1, p.mcs, p.header, p.data_symbols, p.flush_after
+          ) != 6)
+        break;
+      packets.push_back(p);
+    end
+    $fclose(fd);
     fd = $fopen({dir, "/chmat.txt"}, "r");
     if (fd == 0) fail("cannot open chmat.txt");
     while (!$feof(
         fd
     )) begin
       chmat_t m;
-      if ($fscanf(fd, "%d %d %d %d %d %d", m.pkt, m.sc, m.last, m.nss_m1, m.bf, m.nv) != 6) break;
+      if ($fscanf(
+              fd, "%d %d %d %d %d %d %d", m.pkt, m.legacy, m.sc, m.last, m.nss_m1, m.bf, m.nv
+          ) != 7)
+        break;
       for (int s = 0; s < NUM_STREAMS; s++)
       for (int c = 0; c < NUM_CHAINS; c++) void'($fscanf(fd, "%d %d", m.h[s][c][0], m.h[s][c][1]));
       chmats.push_back(m);
-      if (m.pkt + 1 > packets) packets = m.pkt + 1;
     end
     $fclose(fd);
     fd = $fopen({dir, "/rows.txt"}, "r");
@@ -189,14 +269,24 @@ module tb_mimo;
         fd
     )) begin
       row_t r;
-      int pkt, sc, step;
+      int pkt, legacy, sc, step;
       if ($fscanf(
-              fd, "%d %d %d %d %d %d %d %f", pkt, sc, step, r.order, r.amb, r.well, r.band, r.sinr
-          ) != 8)
+              fd,
+              "%d %d %d %d %d %d %d %d %f",
+              pkt,
+              legacy,
+              sc,
+              step,
+              r.order,
+              r.amb,
+              r.well,
+              r.band,
+              r.sinr
+          ) != 9)
         break;
       for (int c = 0; c < NUM_CHAINS; c++) void'($fscanf(fd, "%f %f", r.f[c][0], r.f[c][1]));
       for (int s = 0; s < NUM_STREAMS; s++) void'($fscanf(fd, "%f %f", r.c[s][0], r.c[s][1]));
-      rows[row_key(pkt, sc, step)] = r;
+      rows[row_key(pkt, legacy, sc, step)] = r;
     end
     $fclose(fd);
     fd = $fopen({dir, "/ysym.txt"}, "r");
@@ -204,22 +294,39 @@ module tb_mimo;
     while (!$feof(
         fd
     )) begin
-      ysym_t v;
+      int pkt, sym, kind, index, sc, nss_m1, nbpsc, phase, ramp, key;
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d",
-              v.pkt,
-              v.sym,
-              v.sc,
-              v.last,
-              v.nss_m1,
-              v.nbpsc,
-              v.phase,
-              v.ramp
-          ) != 8)
+              "%d %d %d %d %d %d %d %d %d",
+              pkt,
+              sym,
+              kind,
+              index,
+              sc,
+              nss_m1,
+              nbpsc,
+              phase,
+              ramp
+          ) != 9)
         break;
-      for (int c = 0; c < NUM_CHAINS; c++) void'($fscanf(fd, "%d %d", v.y[c][0], v.y[c][1]));
-      ysyms.push_back(v);
+      key = sym_key(pkt, sym);
+      if (!syms.exists(key)) begin
+        symbol_t v;
+        v.kind = kind;
+        v.index = index;
+        v.nss_m1 = nss_m1;
+        v.nbpsc = nbpsc;
+        v.phase = phase;
+        v.ramp = ramp;
+        syms[key] = v;
+        num_syms[pkt] = sym + 1;
+      end
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        int re, im;
+        void'($fscanf(fd, "%d %d", re, im));
+        syms[key].y[sc][c][0] = re;
+        syms[key].y[sc][c][1] = im;
+      end
     end
     $fclose(fd);
     fd = $fopen({dir, "/soft.txt"}, "r");
@@ -230,9 +337,10 @@ module tb_mimo;
       soft_t_exp e;
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d %d %d %f %f %f",
+              "%d %d %d %d %d %d %d %d %d %f %f %f",
               e.pkt,
               e.sym,
+              e.legacy,
               e.sc,
               e.step,
               e.stream,
@@ -242,23 +350,41 @@ module tb_mimo;
               e.re,
               e.im,
               e.sinr
-          ) != 11)
+          ) != 12)
         break;
       softs.push_back(e);
     end
     $fclose(fd);
-    if (chmats.size() == 0 || softs.size() == 0) fail("empty stimulus");
-    $display("%0d packets, %0d subcarriers, %0d soft symbols", packets, chmats.size(),
+    if (packets.size() == 0 || chmats.size() == 0 || softs.size() == 0) fail("empty stimulus");
+    $display("%0d packets, %0d subcarriers, %0d soft symbols", packets.size(), chmats.size(),
              softs.size());
   end
 
-  // Row monitor
+  // Packet state shared by the threads below
   int current_pkt = 0;
   int current_nss = 1;
+  int current_header = 0;
+  int flush_cycle = -1;
+  bit flushed = 1'b0;
+  int slot_pkt[SLOTS];
+  int slot_sym[SLOTS];
+  int done_cycle[int];
+  int strobe_cycle[int];
+  int first_soft[int];
+  int last_soft[int];
+  int delivered_of[int];
+
+  function automatic int sym_of(int kind, int index);
+    if (kind == int'(SYM_HDR)) return index;
+    return (current_header ? HDR_SYMS : 0) + index;
+  endfunction
+
+  // Row monitor
   int rows_checked = 0;
   int rows_expected = 0;
-  int rows_of_sc[NUM_DATA_SC];
-  int accept_cycle[NUM_DATA_SC];
+  int legacy_rows = 0;
+  int rows_of_sc[2][NUM_DATA_SC];
+  int accept_cycle[2][NUM_DATA_SC];
   int prep_latency_min = 1 << 30;
   int prep_latency_max = 0;
   int order_skipped = 0;
@@ -267,17 +393,21 @@ module tb_mimo;
   real sinr_err_max = 0.0;
   real filter_err_max = 0.0;
   real cancel_err_max = 0.0;
-  real hw_sinr_of[NUM_DATA_SC][NUM_STREAMS];
-  int hw_sinr_code[NUM_DATA_SC][NUM_STREAMS];
+  int hw_sinr_code[2][NUM_DATA_SC][NUM_STREAMS];
+  int row_pass = 0;
 
   always @(posedge clk) begin
     if (rst_n && coef.wr_valid) begin
-      int sc, step, key;
+      int sc, step, key, legacy, nss;
       row_t e;
       real hw_sinr, fnorm, ferr, scale;
-      sc   = int'(coef.wr_addr) / current_nss;
-      step = int'(coef.wr_addr) % current_nss;
-      key  = row_key(current_pkt, sc, step);
+      legacy = current_header && legacy_rows < LEGACY_ROWS;
+      nss = legacy ? 1 : current_nss;
+      if (legacy) legacy_rows++;
+      row_pass <= legacy;
+      sc   = int'(coef.wr_addr) / nss;
+      step = int'(coef.wr_addr) % nss;
+      key  = row_key(current_pkt, legacy, sc, step);
       if (!rows.exists(key))
         fail($sformatf("unexpected row pkt %0d addr %0d", current_pkt, coef.wr_addr));
       e = rows[key];
@@ -292,8 +422,7 @@ module tb_mimo;
              e.order
              ));
       if (e.amb) order_skipped++;
-      hw_sinr_of[sc][coef.wr_row.stream]   = hw_sinr;
-      hw_sinr_code[sc][coef.wr_row.stream] = int'(coef.wr_row.sinr);
+      hw_sinr_code[legacy][sc][coef.wr_row.stream] = int'(coef.wr_row.sinr);
       if (e.well && !e.amb && e.sinr >= 1.0) begin
         real err;
         err = absr(db(hw_sinr) - db(e.sinr < SINR_MAX ? e.sinr : SINR_MAX));
@@ -321,23 +450,8 @@ module tb_mimo;
           real cerr;
           cerr = absr(real'(coef.wr_row.cancel[s].re) / CANCEL_ONE - e.c[s][0]) +
               absr(real'(coef.wr_row.cancel[s].im) / CANCEL_ONE - e.c[s][1]);
-          if (cerr > cancel_err_max && absr(e.c[s][0]) < CANCEL_MAX && absr(e.c[s][1]) < CANCEL_MAX)
-            cancel_err_max = cerr;
-          if (cerr > CANCEL_TOL) begin
-            $display("hw (%f, %f) model (%f, %f) shift %0d sinr %f/%f",
-                     real'(coef.wr_row.cancel[s].re) / CANCEL_ONE,
-                     real'(coef.wr_row.cancel[s].im) / CANCEL_ONE, e.c[s][0], e.c[s][1],
-                     coef.wr_row.shift, hw_sinr, e.sinr);
-            for (int c = 0; c < NUM_CHAINS; c++)
-            $display(
-                "F hw %g %g model %g %g",
-                real'(coef.wr_row.filter[c].re) * scale,
-                real'(coef.wr_row.filter[c].im) * scale,
-                e.f[c][0],
-                e.f[c][1]
-            );
-          end
           if (absr(e.c[s][0]) >= CANCEL_MAX || absr(e.c[s][1]) >= CANCEL_MAX) cerr = 0.0;
+          if (cerr > cancel_err_max) cancel_err_max = cerr;
           if (cerr > CANCEL_TOL)
             fail($sformatf(
                  "pkt %0d sc %0d step %0d: cancel %0d error %f", current_pkt, sc, step, s, cerr));
@@ -355,10 +469,10 @@ module tb_mimo;
                e.sinr
                ));
       end
-      rows_of_sc[sc]++;
-      if (rows_of_sc[sc] == current_nss) begin
+      rows_of_sc[legacy][sc]++;
+      if (rows_of_sc[legacy][sc] == nss) begin
         int latency;
-        latency = cycles - accept_cycle[sc];
+        latency = cycles - accept_cycle[legacy][sc];
         if (latency < prep_latency_min) prep_latency_min = latency;
         if (latency > prep_latency_max) prep_latency_max = latency;
       end
@@ -366,10 +480,11 @@ module tb_mimo;
     end
   end
 
-  // The tag follows the row count, one cycle after the write
+  // The tag and the pass follow the row count, one cycle after the write
   logic wrote = 1'b0;
   always @(posedge clk) begin
     if (wrote && int'(coef.wr_tag) != current_pkt % 4) fail("row tag");
+    if (wrote && int'(coef.wr_legacy) != row_pass) fail("row pass");
     wrote <= rst_n && coef.wr_valid;
   end
 
@@ -377,7 +492,7 @@ module tb_mimo;
   int prep_gap_min = 1 << 30;
   int prep_gap_max = 0;
 
-  task automatic drive_chmat(int pkt);
+  task automatic drive_chmat(int pkt, int legacy);
     int last_accept;
     last_accept = -1;
 
@@ -386,6 +501,7 @@ module tb_mimo;
       @(negedge clk);
       chmat.valid = 1'b1;
       chmat.pilot = 1'b1;
+      chmat.legacy = 1'(legacy);
       chmat.subcarrier = SC_IDX_W'(NUM_DATA_SC + p);
       chmat.nss_m1 = STREAM_W'(NUM_STREAMS - 1);
       for (int s = 0; s < NUM_STREAMS; s++)
@@ -399,10 +515,11 @@ module tb_mimo;
     end
 
     foreach (chmats[i]) begin
-      if (chmats[i].pkt != pkt) continue;
+      if (chmats[i].pkt != pkt || chmats[i].legacy != legacy) continue;
       @(negedge clk);
       chmat.valid = 1'b1;
       chmat.pilot = 1'b0;
+      chmat.legacy = 1'(legacy);
       chmat.subcarrier = SC_IDX_W'(chmats[i].sc);
       chmat.last = chmats[i].last[0];
       chmat.tag = TAG_W'(pkt % 4);
@@ -419,7 +536,7 @@ module tb_mimo;
         @(negedge clk);
         #1;
       end
-      accept_cycle[chmats[i].sc] = cycles;
+      accept_cycle[legacy][chmats[i].sc] = cycles;
       if (last_accept >= 0) begin
         if (cycles - last_accept < prep_gap_min) prep_gap_min = cycles - last_accept;
         if (cycles - last_accept > prep_gap_max) prep_gap_max = cycles - last_accept;
@@ -437,50 +554,195 @@ module tb_mimo;
     chmat.valid = 1'b0;
   endtask
 
-  // Received vectors
-  int y_accept_cycle[SYMBOLS][NUM_DATA_SC];
+  // FFT stand-in: every symbol of the packet as bursts of 64 bins in
+  // bit-reversed order, two chains per pipeline
+  int spec_queue[$];
 
-  task automatic drive_y(int pkt);
-    foreach (ysyms[i]) begin
-      if (ysyms[i].pkt != pkt) continue;
-      @(negedge clk);
-      y_valid = 1'b1;
-      y_subcarrier = SC_IDX_W'(ysyms[i].sc);
-      y_last = ysyms[i].last[0];
-      y_tag = TAG_W'(pkt % 4);
-      y_nss_m1 = STREAM_W'(ysyms[i].nss_m1);
-      y_modulation = modulation_e'(ysyms[i].nbpsc);
-      y_phase = PHASE_W'(ysyms[i].phase);
-      y_ramp = PHASE_W'(ysyms[i].ramp);
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        y_data[c].re = BIN_W'(ysyms[i].y[c][0]);
-        y_data[c].im = BIN_W'(ysyms[i].y[c][1]);
-      end
-      #1;
-      while (!y_ready) begin
+  function automatic int bit_reverse(int value);
+    int result;
+    result = 0;
+    for (int b = 0; b < BIN_IDX_W; b++) if (value & (1 << b)) result |= 1 << (BIN_IDX_W - 1 - b);
+    return result;
+  endfunction
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_fft
+    logic bin_valid;
+    bin_t bin_data;
+    logic [BIN_IDX_W-1:0] bin_index;
+    logic bin_last;
+    burst_tag_t bin_tag;
+
+    assign spectrum[p].valid = bin_valid;
+    assign spectrum[p].data = bin_data;
+    assign spectrum[p].index = bin_index;
+    assign spectrum[p].last = bin_last;
+    assign spectrum[p].tag = bin_tag;
+    assign spectrum[p].exponent = '0;
+    assign spectrum[p].overflow = 1'b0;
+
+    initial begin
+      int sent;
+      sent = 0;
+      bin_valid = 1'b0;
+      forever begin
         @(negedge clk);
-        #1;
+        if (sent < spec_queue.size()) begin
+          int key;
+          symbol_t v;
+          key = spec_queue[sent];
+          v = syms[key];
+          // A closed packet sends no more bursts
+          for (int c = 2 * p; c < 2 * p + 2 && !flushed; c++) begin
+            for (int i = 0; i < FFT_SIZE; i++) begin
+              int bin, sc;
+              bin = bit_reverse(i);
+              sc = sc_of_bin[bin];
+              bin_valid = 1'b1;
+              bin_index = BIN_IDX_W'(bin);
+              bin_last = i == FFT_SIZE - 1;
+              bin_tag = '{
+                  tag: TAG_W'((key / MAX_SYMBOLS) % 4),
+                  kind: sym_kind_e'(v.kind),
+                  index: SYM_W'(v.index),
+                  chain: CHAIN_W'(c),
+                  slips: '0
+              };
+              if (sc >= 0) begin
+                bin_data.re = BIN_W'(v.y[sc][c][0]);
+                bin_data.im = BIN_W'(v.y[sc][c][1]);
+              end else begin
+                bin_data = $urandom;
+              end
+              @(negedge clk);
+            end
+          end
+          bin_valid = 1'b0;
+          sent++;
+        end
       end
-      y_accept_cycle[ysyms[i].sym][ysyms[i].sc] = cycles;
-      @(posedge clk);
     end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && fd_overrun.valid) fail("FD buffer overrun");
+    if (rst_n && slot_done.valid) begin
+      int slot;
+      sym_kind_e kind;
+      slot = int'(slot_done.data[30:28]);
+      kind = sym_kind_e'(slot_done.data[25:23]);
+      slot_pkt[slot] = current_pkt;
+      slot_sym[slot] = sym_of(int'(kind), int'(slot_done.data[22:12]));
+      if (kind == SYM_HDR || kind == SYM_DATA)
+        done_cycle[sym_key(current_pkt, slot_sym[slot])] = cycles;
+    end
+  end
+
+  // Tracker stand-in: reads the four pilots of every header and data slot,
+  // releases it and strobes its phase and ramp. The last data symbol waits
+  // until the one before it has left the detector, so that its latency and
+  // rate are measured on an idle detector.
+  int track_queue[$];
+
+  always @(posedge clk) begin
+    if (rst_n && corr_valid) strobe_cycle[sym_key(current_pkt, sym_of(corr_kind, corr_index))] = cycles;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && slot_done.valid && (slot_done.data[25:23] == SYM_HDR ||
+                                     slot_done.data[25:23] == SYM_DATA))
+      track_queue.push_back(int'(slot_done.data[30:28]));
+  end
+
+  initial begin
+    corr_valid = 1'b0;
+    track_rd.req_valid = 1'b0;
+    forever begin
+      int slot, sym, key;
+      symbol_t v;
+      @(negedge clk);
+      if (track_queue.size() == 0) continue;
+      slot = track_queue.pop_front();
+      sym = slot_sym[slot];
+      key = sym_key(slot_pkt[slot], sym);
+      v = syms[key];
+      repeat ($urandom_range(2, 20)) @(negedge clk);
+      if (v.kind == int'(SYM_DATA) && v.index == packets[current_pkt].data_symbols - 1 &&
+          packets[current_pkt].flush_after < 0) begin
+        while (last_soft[sym_key(current_pkt, sym - 1)] < 0) @(negedge clk);
+      end
+      for (int p = 0; p < NUM_PILOT_SC && !flushed; p++) begin
+        track_rd.req_valid = 1'b1;
+        track_rd.req_slot = SLOT_W'(slot);
+        track_rd.req_bin = PILOT_BIN[p];
+        track_rd.req_release = p == NUM_PILOT_SC - 1;
+        #1;
+        while (!track_rd.req_ready) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        track_rd.req_valid = 1'b0;
+      end
+      if (flushed) continue;
+      corr_valid = 1'b1;
+      corr_tag = TAG_W'(current_pkt % 4);
+      corr_kind = sym_kind_e'(v.kind);
+      corr_index = SYM_W'(v.index);
+      corr_phase = PHASE_W'(v.phase);
+      corr_ramp = PHASE_W'(v.ramp);
+      @(negedge clk);
+      corr_valid = 1'b0;
+    end
+  end
+
+  // Flush of the packet once the detector has read a given number of bins of
+  // its first data symbol
+  int det_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && det_rd.req_valid && det_rd.req_ready &&
+        syms[sym_key(current_pkt, slot_sym[det_rd.req_slot])].kind == int'(SYM_DATA) &&
+        syms[sym_key(current_pkt, slot_sym[det_rd.req_slot])].index == 0)
+      det_reads++;
+  end
+
+  task automatic drive_flush(int number, int after);
+    while (det_reads < after) @(negedge clk);
+    #1;
+    pkt.flush_valid = 1'b1;
+    pkt.flush_tag = TAG_W'(number % 4);
+    flushed = 1'b1;
+    flush_cycle = cycles;
     @(negedge clk);
-    y_valid = 1'b0;
+    pkt.flush_valid = 1'b0;
   endtask
+
+  // Vector accept times for the detector's own latency
+  int take_cycle[NUM_DATA_SC];
+
+  always @(posedge clk) begin
+    if (rst_n && u_det.take) take_cycle[u_det.y_subcarrier] = cycles;
+  end
 
   // Soft-symbol monitor
   int soft_index = 0;
   int soft_checked = 0;
   int soft_skipped = 0;
   int band_checked = 0;
+  int header_checked = 0;
   real soft_err_max = 0.0;
   real soft_err_random_max = 0.0;
   real band_soft_max = 0.0;
   int det_latency_min = 1 << 30;
   int det_latency_max = 0;
-  int symbol_first[SYMBOLS];
-  int symbol_last[SYMBOLS];
+  int event_latency_min = 1 << 30;
+  int event_latency_max = 0;
+  int strobe_latency_min = 1 << 30;
+  int strobe_latency_max = 0;
   int det_span_max = 0;
+  int rate_checked = 0;
+  int mean_legacy = 0;
+  int lasts_delivered = 0;
 
   always @(posedge clk) begin
     symbols.ready <= $urandom_range(999) >= stall_permille;
@@ -490,11 +752,15 @@ module tb_mimo;
     if (rst_n && symbols.valid && symbols.ready) begin
       soft_t_exp e;
       real re, im, err;
+      int nss, key;
       if (soft_index >= softs.size()) fail("more soft symbols than expected");
       e = softs[soft_index];
       e.re = clip_soft(e.re);
       e.im = clip_soft(e.im);
+      nss = e.legacy ? 1 : current_nss;
+      key = sym_key(e.pkt, e.sym);
       if (e.pkt != current_pkt) fail("soft symbol of the wrong packet");
+      if (flushed) fail("soft symbol after the flush of its tag");
       if (int'(symbols.stream) != e.stream && !e.risky)
         fail($sformatf(
              "pkt %0d sym %0d sc %0d step %0d: stream %0d, model %0d",
@@ -506,9 +772,11 @@ module tb_mimo;
              e.stream
              ));
       if (int'(symbols.subcarrier) != e.sc) fail("soft subcarrier index");
-      if (symbols.last != (e.sc == NUM_DATA_SC - 1 && e.step == current_nss - 1)) fail("soft last");
+      if (symbols.last != (e.sc == NUM_DATA_SC - 1 && e.step == nss - 1)) fail("soft last");
       if (int'(symbols.tag) != e.pkt % 4) fail("soft tag");
-      if (int'(symbols.sinr) != hw_sinr_code[e.sc][symbols.stream])
+      if (symbols.modulation != (e.legacy ? MOD_BPSK : MCS_TABLE[packets[e.pkt].mcs].modulation))
+        fail("soft modulation");
+      if (int'(symbols.sinr) != hw_sinr_code[e.legacy][e.sc][symbols.stream])
         fail($sformatf(
              "pkt %0d sym %0d sc %0d step %0d stream %0d: SINR %0d, row %0d",
              e.pkt,
@@ -517,30 +785,48 @@ module tb_mimo;
              e.step,
              symbols.stream,
              symbols.sinr,
-             hw_sinr_code[e.sc][symbols.stream]
+             hw_sinr_code[e.legacy][e.sc][symbols.stream]
              ));
       re  = real'(symbols.data.re) / 4096.0;
       im  = real'(symbols.data.im) / 4096.0;
       err = absr(re - e.re) + absr(im - e.im);
-      if (e.step == 0) begin
-        int latency;
-        latency = cycles - y_accept_cycle[e.sym][e.sc];
-        if (e.sym > 0 && latency < det_latency_min) det_latency_min = latency;
-        if (e.sym > 0 && latency > det_latency_max) det_latency_max = latency;
+
+      // Latency and rate on the last data symbol, which starts on an idle detector
+      if (e.sc == 0 && e.step == 0) begin
+        first_soft[key] = cycles;
+        if (!e.legacy && syms[key].index == packets[e.pkt].data_symbols - 1 &&
+            packets[e.pkt].flush_after < 0) begin
+          int latency;
+          latency = cycles - take_cycle[0];
+          if (latency < det_latency_min) det_latency_min = latency;
+          if (latency > det_latency_max) det_latency_max = latency;
+          latency = cycles - done_cycle[key];
+          if (latency < event_latency_min) event_latency_min = latency;
+          if (latency > event_latency_max) event_latency_max = latency;
+          latency = cycles - strobe_cycle[key];
+          if (latency < strobe_latency_min) strobe_latency_min = latency;
+          if (latency > strobe_latency_max) strobe_latency_max = latency;
+        end
       end
-      if (e.sc == 0 && e.step == 0) symbol_first[e.sym] = cycles;
-      if (e.sc == NUM_DATA_SC - 1 && e.step == current_nss - 1) begin
-        symbol_last[e.sym] = cycles;
-        if (e.sym > 0 && symbol_last[e.sym] - symbol_first[e.sym] > det_span_max)
-          det_span_max = symbol_last[e.sym] - symbol_first[e.sym];
-        if (e.sym > 0 && stall_permille == 0 &&
-            symbol_last[e.sym] - symbol_first[e.sym] != NUM_DATA_SC * current_nss - 1)
-          fail($sformatf(
-               "symbol took %0d cycles for %0d rows",
-               symbol_last[e.sym] - symbol_first[e.sym] + 1,
-               NUM_DATA_SC * current_nss
-               ));
+      if (e.sc == NUM_DATA_SC - 1 && e.step == nss - 1) begin
+        last_soft[key] = cycles;
+        mean_legacy = e.legacy;
+        lasts_delivered++;
+        if (!e.legacy && syms[key].index == packets[e.pkt].data_symbols - 1) begin
+          if (cycles - first_soft[key] > det_span_max) det_span_max = cycles - first_soft[key];
+          if (stall_permille == 0) begin
+            if (cycles - first_soft[key] != NUM_DATA_SC * nss - 1)
+              fail($sformatf(
+                   "symbol took %0d cycles for %0d rows",
+                   cycles - first_soft[key] + 1,
+                   NUM_DATA_SC * nss
+                   ));
+            rate_checked++;
+          end
+        end
       end
+      delivered_of[e.pkt]++;
+
       if (e.risky) begin
         soft_skipped++;
       end else if (e.band) begin
@@ -575,6 +861,7 @@ module tb_mimo;
                e.im
                ));
         soft_checked++;
+        if (e.legacy) header_checked++;
       end else begin
         if (err > soft_err_random_max) soft_err_random_max = err;
         if (err > SOFT_TOL_RANDOM)
@@ -590,6 +877,7 @@ module tb_mimo;
                e.im
                ));
         soft_checked++;
+        if (e.legacy) header_checked++;
       end
       soft_index++;
     end
@@ -600,7 +888,11 @@ module tb_mimo;
 
   always @(posedge clk) begin
     if (rst_n && sinr_mean_valid) begin
-      for (int s = 0; s < current_nss; s++) begin
+      int nss;
+      nss = mean_legacy ? 1 : current_nss;
+      if (int'(sinr_mean_tag) != current_pkt % 4) fail("mean SINR tag");
+      if (flushed && cycles > flush_cycle) fail("mean SINR after the flush of its tag");
+      for (int s = 0; s < nss; s++) begin
         longint total;
         int expected;
         real model_mean;
@@ -609,10 +901,10 @@ module tb_mimo;
         model_mean = 0.0;
         well = 1'b1;
         for (int k = 0; k < NUM_DATA_SC; k++) begin
-          total += hw_sinr_code[k][s];
-          for (int step = 0; step < current_nss; step++) begin
+          total += hw_sinr_code[mean_legacy][k][s];
+          for (int step = 0; step < nss; step++) begin
             row_t e;
-            e = rows[row_key(current_pkt, k, step)];
+            e = rows[row_key(current_pkt, mean_legacy, k, step)];
             if (e.order == s) begin
               model_mean += (e.sinr < SINR_MAX ? e.sinr : SINR_MAX) / NUM_DATA_SC;
               if (!e.well || e.amb) well = 1'b0;
@@ -633,46 +925,110 @@ module tb_mimo;
   end
 
   // Packet sequence
+  int flushes = 0;
+
   initial begin
     chmat.valid = 1'b0;
-    y_valid = 1'b0;
+    pkt.param_valid = 1'b0;
+    pkt.flush_valid = 1'b0;
     #1;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    for (int pkt = 0; pkt < packets; pkt++) begin
+    for (int n = 0; n < packets.size(); n++) begin
       int expected_soft;
-      current_pkt = pkt;
-      foreach (chmats[i]) if (chmats[i].pkt == pkt) current_nss = chmats[i].nss_m1 + 1;
-      for (int k = 0; k < NUM_DATA_SC; k++) rows_of_sc[k] = 0;
-      rows_expected += NUM_DATA_SC * current_nss;
-      expected_soft = soft_index + SYMBOLS * NUM_DATA_SC * current_nss;
+      int first_index;
+      packet_t p;
+      p = packets[n];
+      current_pkt = n;
+      current_nss = p.nss_m1 + 1;
+      current_header = p.header;
+      legacy_rows = 0;
+      flushed = 1'b0;
+      det_reads = 0;
+      for (int k = 0; k < NUM_DATA_SC; k++) begin
+        rows_of_sc[0][k] = 0;
+        rows_of_sc[1][k] = 0;
+      end
+      for (int s = 0; s < num_syms[n]; s++) begin
+        first_soft[sym_key(n, s)] = -1;
+        last_soft[sym_key(n, s)]  = -1;
+      end
+      delivered_of[n] = 0;
+      rows_expected += NUM_DATA_SC * (current_nss + (p.header ? 1 : 0));
+      first_index = soft_index;
+      expected_soft = soft_index + NUM_DATA_SC * (p.data_symbols * current_nss +
+                                                  (p.header ? HDR_SYMS : 0));
+
+      // Parameters by tag, here ahead of the header so that the header must
+      // ignore them
+      @(negedge clk);
+      pkt.param_valid = 1'b1;
+      pkt.param_tag = TAG_W'(n % 4);
+      pkt.param = '0;
+      pkt.param.nss_m1 = STREAM_W'(p.nss_m1);
+      pkt.param.mcs = 3'(p.mcs);
+      @(negedge clk);
+      pkt.param_valid = 1'b0;
+
+      for (int s = 0; s < num_syms[n]; s++) spec_queue.push_back(sym_key(n, s));
       fork
-        drive_chmat(pkt);
-        drive_y(pkt);
+        begin
+          if (p.header) begin
+            drive_chmat(n, 1);
+            // MIMO rows start once the detector has taken the last header vector
+            for (int h = 0; h < HDR_SYMS; h++) begin
+              do @(negedge clk); while (!(u_det.take && u_det.y_legacy && u_det.y_last));
+            end
+            drive_chmat(n, 0);
+          end else begin
+            drive_chmat(n, 0);
+          end
+        end
+        begin
+          if (p.flush_after >= 0) drive_flush(n, p.flush_after);
+        end
       join
-      while (rows_checked < rows_expected || soft_index < expected_soft) @(posedge clk);
-      repeat (4) @(posedge clk);
+      if (p.flush_after >= 0) begin
+        flushes++;
+        while (rows_checked < rows_expected) @(posedge clk);
+        repeat (300) @(posedge clk);
+        if (last_soft[sym_key(n, num_syms[n] - 1)] >= 0) fail("flushed symbol completed");
+        soft_index = expected_soft;
+      end else begin
+        while (rows_checked < rows_expected || soft_index < expected_soft) @(posedge clk);
+      end
+      repeat (30) @(posedge clk);
+      if (means_checked != lasts_delivered) fail("mean SINR outputs missing");
+      if (free_count != (SLOT_W + 1)'(SLOTS)) fail("FD slots still held after the packet");
+      if (track_queue.size() != 0) fail("symbols left with the tracker");
     end
     if (soft_index != softs.size()) fail("soft symbols missing");
-    if (means_checked != packets * SYMBOLS) fail("mean SINR outputs missing");
     if (sinr_checked == 0 || soft_checked == 0) fail("nothing compared");
+    if (stall_permille == 0 && rate_checked == 0) fail("rate not checked");
+    if (packets[0].header && header_checked == 0) fail("no header symbol compared");
     $display(
         "rows %0d, SINR compared %0d, max SINR error %.3f dB, max filter error %.5f, max cancel error %.5f",
         rows_checked, sinr_checked, sinr_err_max, filter_err_max, cancel_err_max);
     $display("order ambiguous rows %0d, near-singular rows %0d", order_skipped, band_rows);
     $display(
-        "soft compared %0d, skipped after a marginal decision %0d, max error %.5f well, %.5f random, near-singular %0d with max |z| %.3f",
-        soft_checked, soft_skipped, soft_err_max, soft_err_random_max, band_checked, band_soft_max);
+        "soft compared %0d (header %0d), skipped after a marginal decision %0d, max error %.5f well, %.5f random, near-singular %0d with max |z| %.3f",
+        soft_checked, header_checked, soft_skipped, soft_err_max, soft_err_random_max,
+        band_checked, band_soft_max);
     $display("prep accept spacing %0d to %0d cycles, latency %0d to %0d cycles to the last row",
              prep_gap_min, prep_gap_max, prep_latency_min, prep_latency_max);
-    $display("detector latency %0d to %0d cycles, longest symbol %0d cycles", det_latency_min,
-             det_latency_max, det_span_max + 1);
+    $display(
+        "detector latency from the vector %0d to %0d, from the phase strobe %0d to %0d, from the slot event %0d to %0d cycles",
+        det_latency_min, det_latency_max, strobe_latency_min, strobe_latency_max,
+        event_latency_min, event_latency_max);
+    $display("rate checked on %0d symbols, longest symbol %0d cycles, flushes %0d", rate_checked,
+             det_span_max + 1, flushes);
     $display("TEST PASSED");
     $finish;
   end
 
-  // Watchdog
-  always @(posedge clk) begin
+  // Cycle count and watchdog. The count moves on the falling edge, so every
+  // monitor sampling on the rising edge sees the same value.
+  always @(negedge clk) begin
     cycles++;
     if (cycles > WATCHDOG_CYCLES)
       fail($sformatf("watchdog: %0d rows, %0d soft symbols", rows_checked, soft_index));
