@@ -782,6 +782,7 @@ module dvr_chest
       SC_IDX_W'(queue_out.pos - POS_W'(NUM_PILOT_SC));
   assign chmat.pilot = out_pilot;
   assign chmat.last = queue_out.pos == POS_W'(POSITIONS - 1);
+  assign chmat.legacy = out_legacy;
   assign chmat.tag = current;
   assign chmat.nss_m1 = out_nss;
   assign chmat.beamformed = out_beamformed;

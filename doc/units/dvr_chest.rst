@@ -44,7 +44,9 @@ per 2 x N_ss cycles while ``chmat.ready`` stays high, and later when it does not
 pass counts as N_ss = 1. Streams at or above N_ss carry zero, and so do disabled chains.
 
 Every pilot beat is also shown to the tracker on the pilot port in the cycle of its
-handshake. ``pilot_legacy`` tells the header's estimate from the packet's MIMO estimate.
+handshake. ``chmat.legacy`` is high on every beat of the legacy pass and low on every beat of
+the estimate pass, and ``pilot_legacy`` carries the same flag to the tracker. The detector
+uses it to tell the header's estimate from the packet's MIMO estimate of the same tag.
 
 An output queue of six beats sits in front of ``chmat``. The last read of every subcarrier
 that makes a beat waits until a place in the queue is reserved for it, so backpressure from
@@ -253,7 +255,7 @@ integers: the legacy estimate and the cover removal within half an LSB per part,
 variance within half an LSB plus 2^-14 relative, the SNR within 0.3 dB, the kernel equal to
 the model's choice (SNRs within 0.3 dB of a threshold are skipped), and the smoothing within
 2 LSB of ``chest.smooth`` with the same kernel. The bench compares every beat, noise variance,
-flag and the SNR report exactly, checks the pilot port, measures the
+flag (``legacy`` included) and the SNR report exactly, checks the pilot port, measures the
 data cadence and fails on any gap other than 2 x N_ss when ``chmat.ready`` stays high. It
 also reports the latency figures above for each kernel. The ``lowsnr`` cases use
 strong bins (4,000 to 5,000 LSB rms) at 3 to 7 dB SNR, and ``gen.py`` keeps only packets whose

@@ -12,6 +12,7 @@ module dvr_chest_chk
     input logic                 chmat_ready,
     input logic                 chmat_pilot,
     input logic                 chmat_last,
+    input logic                 chmat_legacy,
     input logic [SC_IDX_W-1:0]  chmat_subcarrier,
     input logic [TAG_W-1:0]     chmat_tag,
     input logic [STREAM_W-1:0]  chmat_nss_m1,
@@ -48,8 +49,8 @@ module dvr_chest_chk
   // Handshake rules on both sides
   a_chmat_hold :
   assert property (chmat_valid && !chmat_ready && !abort |=> chmat_valid &&
-                   $stable({chmat_pilot, chmat_last, chmat_subcarrier, chmat_tag, chmat_nss_m1,
-                            chmat_noise_var}));
+                   $stable({chmat_pilot, chmat_last, chmat_legacy, chmat_subcarrier, chmat_tag,
+                            chmat_nss_m1, chmat_noise_var}));
   a_request_hold :
   assert property (req_valid && !req_ready && !abort |=> req_valid &&
                    $stable({req_slot, req_bin, req_release}));
@@ -128,6 +129,7 @@ bind dvr_chest dvr_chest_chk #(
     .chmat_ready(chmat.ready),
     .chmat_pilot(chmat.pilot),
     .chmat_last(chmat.last),
+    .chmat_legacy(chmat.legacy),
     .chmat_subcarrier(chmat.subcarrier),
     .chmat_tag(chmat.tag),
     .chmat_nss_m1(chmat.nss_m1),

@@ -286,6 +286,7 @@ module tb_chest;
       if (int'(chmat.subcarrier) != (position < NUM_PILOT_SC ? position : position - NUM_PILOT_SC))
         fail($sformatf("subcarrier %0d at beat %0d", chmat.subcarrier, position));
       if (chmat.last != (position == NUM_USED_SC - 1)) fail("last flag");
+      if (chmat.legacy != legacy_phase) fail($sformatf("legacy flag at beat %0d", position));
       if (int'(chmat.tag) != pk_tag[packet]) fail("tag");
       if (int'(chmat.nss_m1) != nss - 1) fail("stream count");
       if (chmat.beamformed != (!legacy_phase && pk_bf[packet] != 0)) fail("beamformed flag");
