@@ -30,9 +30,9 @@ The work for one packet runs in these steps:
 #. Wait until the parameters and all N_LTF training slots of the tag are in.
 #. Estimate pass. Every used bin of the N_LTF training slots is read, the cover is removed
    and the matrix goes out. The last reads release the training slots. The reads start
-   while the noise variance of the pass is still being computed, since it is ready three
-   cycles later, before the first beat. With smoothing, the pass reads in the order given under
-   Smoothing below.
+   while the noise variance of the pass is still being computed. It is ready three cycles
+   later, before the first beat can leave. With smoothing, the pass reads in the order given
+   under Smoothing below.
 
 Output order and rate
 ---------------------
@@ -172,10 +172,10 @@ h = 1 for the three-tap kernel. The reads come in two parts:
 #. Pilot neighbourhoods. For each pilot p = 0 to 3 we read the 2h + 1 subcarriers around
    it, and the last of them produces the smoothed pilot. The pilots sit at ascending
    positions 5, 19, 32 and 46, so every neighbourhood is complete.
-#. Data stream. We read positions 0 to 51 in ascending order and then h steps that read
-   nothing and only push an empty entry. Each step produces the beat of position i - h
-   unless that is a pilot. The first step marks the older entries empty, so the edges use
-   only the neighbours that exist.
+#. Data stream. We read positions 0 to 51 in ascending order and then take h steps that read
+   nothing and only push an empty entry. The step at position i produces the beat of
+   position i - h unless that is a pilot. The first step marks the older entries empty, so
+   the edges use only the neighbours that exist.
 
 For example, with the five-tap kernel and two streams (N_LTF = 2) the pass makes 20 + 54
 steps and 144 reads, and data beat 0 is produced by the read of position 2.
@@ -190,8 +190,8 @@ Latency
 -------
 
 Measured from the completion of the last training slot (or the parameters, if later), in
-cycles, with ``chmat.ready`` high. Each figure is the worst packet of the bench, which is a
-packet with the most streams of the build:
+cycles, with ``chmat.ready`` high. Each figure is the worst packet over the bench cases that
+keep ``chmat.ready`` high, which is a packet with the most streams of the build:
 
 =============  ================  ===========  ===========
 Build          Smoothing         4th pilot    Last beat
