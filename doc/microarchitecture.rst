@@ -168,6 +168,18 @@ earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak. 
 boundary is found within ``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with
 cause 1 (acquisition timeout).
 
+A detection can come late in the short training, most often at low SNR, where the
+correlation dips below the threshold and the plateau starts again. The detection's gain change
+restarts the correlator, which is ready again about 45 samples later, so for a late detection
+the falling edge is measured on a short, refilled sum. The coarse CFO keeps the 128-sample
+correlation from before the gain change and adds the refilled part to it, which keeps its angle
+valid however little of the short training follows the refill. The latest detection that
+still decodes is 150 samples into the short training (10 before its end). From about 151
+samples on, the refilled correlator first sees the falling edge too late, the coarse boundary
+lands more than 20 samples late, the fine search does not find T2 and the packet closes with
+cause 1 at ``ACQ.WINDOW`` x 16 samples after the detection. The correlation fell during that
+acquisition, so detection re-arms at once.
+
 The matched-filter search runs around the expected end of T1, so every searched sample already
 carries the coarse frequency correction. It finishes about 194 samples after the coarse
 boundary, during the header, when T1 lies about 164 samples back in the 256-sample window

@@ -72,6 +72,7 @@ module dvr_agc_det
   logic signed [CORR_W-1:0] history_re;
   logic signed [CORR_W-1:0] history_im;
   logic restart;
+  logic coarse_active;
 
   dvr_agc_det_corr #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -82,6 +83,7 @@ module dvr_agc_det
       .chain_mask   (cfg.chain_mask[NUM_CHAINS-1:0]),
       .threshold    (cfg.det_threshold),
       .restart      (restart),
+      .hold_long    (coarse_active),
       .raw_in       (raw_in),
       .out_valid    (tick),
       .out_index    (index),
@@ -265,7 +267,6 @@ module dvr_agc_det
   // Search and packet state
   logic [AGE_W-1:0] det_age;
   logic [RUN_W-1:0] run_at_det;
-  logic coarse_active;
   logic [LOSS_W-1:0] loss_count;
   logic loss_done;
   logic gain_change;

@@ -19,6 +19,7 @@ module dvr_agc_det_corr
     input logic [NUM_CHAINS-1:0] chain_mask,
     input logic [           7:0] threshold,
     input logic                  restart,
+    input logic                  hold_long,
 
     dvr_sample_if.dst raw_in,
 
@@ -311,6 +312,28 @@ module dvr_agc_det_corr
     end
   end
 
+  // A late detection leaves few products of the short training between the
+  // refill and the falling edge, so the long sum from before the detection's
+  // restart is kept aside and added back until the search for the edge ends.
+  // Real gains do not turn a product, so its angle stays valid at any gain.
+  logic signed [LONG_W-1:0] base_re;
+  logic signed [LONG_W-1:0] base_im;
+  logic signed [  LONG_W:0] coarse_re;
+  logic signed [  LONG_W:0] coarse_im;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || !hold_long) begin
+      base_re <= '0;
+      base_im <= '0;
+    end else if (restart) begin
+      base_re <= long_re;
+      base_im <= long_im;
+    end
+  end
+
+  assign coarse_re = (LONG_W + 1)'(long_re) + (LONG_W + 1)'(base_re);
+  assign coarse_im = (LONG_W + 1)'(long_im) + (LONG_W + 1)'(base_im);
+
   always_ff @(posedge clk) begin
     if (!rst_n || !enable || restart) begin
       corr_re <= '0;
@@ -351,8 +374,8 @@ module dvr_agc_det_corr
       energy4 <= energy_sum;
       corr_re4 <= corr_re;
       corr_im4 <= corr_im;
-      long_re4 <= CORR_W'(long_re >>> (LONG_W - CORR_W));
-      long_im4 <= CORR_W'(long_im >>> (LONG_W - CORR_W));
+      long_re4 <= CORR_W'(coarse_re >>> (LONG_W + 1 - CORR_W));
+      long_im4 <= CORR_W'(coarse_im >>> (LONG_W + 1 - CORR_W));
       chain_power4 <= chain_power;
       flags4 <= flags3;
       index4 <= index3;

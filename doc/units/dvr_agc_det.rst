@@ -70,7 +70,7 @@ p(n) = sum over enabled chains of r(n) conj(r(n - 16)) and the chain powers |r(n
 32-set moving sums C(n) of p and P_c(n) of each chain's power, and E(n) is the sum of the P_c.
 Products are exact (25 bits per chain) and the sums are 32 bits wide. A third moving sum of p
 over 128 sets is kept for the coarse CFO, and its value from 16 sets earlier leaves with every
-set, shifted right by 2.
+set, shifted right by 3.
 
 The threshold test needs no divider. E and C are shifted right together until E fits in 16
 bits (C saturates at 18 bits), and the set is above the threshold when
@@ -152,9 +152,25 @@ At detection the unit stores the level |C|^2 / E^2 of the qualifying set. From t
 first ready set n_f whose level is below a quarter of it (the correlation average below half
 its plateau value) is the falling edge, and the coarse boundary is n_f - 15. The search gives
 up after 320 sets, and no boundary is given if the plateau had lasted more than 200 sets when
-it fell. ``coarse_corr`` is the 128-set correlation ending at n_f - 16, which covers the end
-of the short training up to the refill after the detection's gain change. Its angle is
+it fell. ``coarse_corr`` is the 128-set correlation ending at n_f - 16, plus the 128-set
+correlation held from the moment of the detection's gain change. Its angle is
 2 pi x 16 x CFO.
+
+The held sum matters for a late detection. After the gain change the correlator needs about
+45 sets before its first ready set (5 for the decision and the gain step, 16 of settling and 24
+of refill). A detection 115 sets into the short training therefore leaves almost no products
+of the short training between the refill and n_f - 16, and the angle of the refilled sum alone
+is noise. We keep the long sum as it stood at the restart and add it to the refilled one until
+the falling-edge search ends. A real gain does not turn a product, so the angle of the sum is
+still 2 pi x 16 x CFO, with the products after the gain change weighted by the gain step. The
+held sum is cleared when the search ends and replaced at every restart during the search, so
+a preempting detection does not inherit the old packet's products.
+
+When the detection comes later than about 150 sets into the short training, the first ready
+set after the refill already lies past the falling edge. The edge is then found at that set,
+and the coarse boundary comes out more than 20 sets late, beyond the reach of the fine
+search, so ``dvr_sync`` times out and the packet closes with cause 1. In the ``late`` runs of
+the ``dvr_sync`` bench, detections up to 150 sets into the short training decoded.
 
 Monitors
 --------

@@ -125,6 +125,15 @@ model's own acquisition on the same capture. The tolerances are:
    * - Fine CFO at 10 dB
      - 4 kHz from the applied offset, times sqrt(4 / chains)
 
+In the ``late`` cases a packet detected up to 148 sets into the short training must decode,
+and a later one may instead close with a timeout, after which the next packet must be
+detected. One chain at 3 dB is the exception: there the matched filter's peak can stay below
+its bound at any detection time (248 against 300 was seen), so a timeout is accepted for every
+packet. The boundary is held to the window above but not to the NumPy rule, which at 3 dB
+moves between neighbouring paths. The coarse CFO must be within 52 kHz, a third of the fine
+range, and the fine CFO within 4 kHz at 20 dB and 9 kHz at 3 dB, both times
+sqrt(4 / chains).
+
 The coarse tolerance only has to keep the residual well inside the fine range. On 60 packets
 at 10 dB with four chains the model's coarse-plus-fine error has a spread of 1.0 kHz and
 reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
@@ -143,8 +152,13 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
      - Three narrow-mode packets at 10 and 30 dB
    * - ``noltf``
      - A packet with its long training cut out: one detection, no boundary, a timeout
+   * - ``late<q>_<snr>``
+     - Four packets at 20 or 3 dB with +60 kHz whose short training is cut at the front, so
+       that the plateau qualifies q = 120, 130, 140 or 150 sets into the full short training
    * - ``small_*``
      - ``mp10``, ``narrow30`` and ``noltf`` with two chains
+   * - ``one_late*``
+     - the ``late`` cases with one chain
 
 In these runs every boundary was 2 sets ahead of the true T1 start (one was 1 ahead) and
 matched the NumPy rule. The fine estimate at 30 dB was within 60 units (0.07 kHz) of the

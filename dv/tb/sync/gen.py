@@ -21,6 +21,20 @@ TIMEOUT = sync.SyncConfig().window
 COARSE_TOLERANCE = {10: 12e3, 30: 4e3}
 FINE_TOLERANCE = {10: 4e3, 30: 0.5e3}
 
+# Late detection: the first samples of each short training are cut, so that the
+# plateau qualifies (32 sets) at the given sample of the full short training.
+# The coarse estimate only has to leave a residual that the fine stage measures
+# well, a third of its +-156 kHz range. The fine tolerance is the 10 dB one at
+# 20 dB, widened by the noise amplitude, sqrt(5), at 3 dB.
+LATE_TOLERANCE = {20: (52e3, 4e3), 3: (52e3, 4e3 * np.sqrt(5))}
+QUALIFY_OFFSET = 65
+LATE_CFO = 60e3
+
+# A detection up to this many samples into the short training must decode. On one
+# chain at 3 dB the matched filter's peak can stay below its noise bound at any
+# detection time, so there a timeout is accepted for every packet.
+LATEST_DECODE = 148
+
 # name: settings of the model's burst case, seed
 CASES = {
     "mp10": (["snr=10", "count=4", "cfo=120000", "length=60"], 61),
@@ -94,17 +108,57 @@ def no_ltf_case(chains, seed):
     return capture, [(start, cut.shape[1], False)]
 
 
+def qualifies(capture, stf_start):
+    """The model's plateau rule qualifies once, inside the short training."""
+    cfg = sync.SyncConfig()
+    metric, _ = sync.delay_correlation(capture, cfg.corr_length)
+    found = sync.plateaus(metric, sync.moving_power(capture, cfg.corr_length), cfg)
+    hits = [p.qualify for p in found if p.qualify is not None]
+    return len(hits) == 1 and stf_start <= hits[0] < stf_start + phy.STF_LEN
+
+
+def late_case(chains, seed, qualify, snr):
+    """Four packets whose short training starts so late that the plateau qualifies at qualify.
+
+    At 3 dB a cut short training does not always hold a plateau, so a packet is
+    drawn again until the model's plateau rule qualifies once inside it.
+    """
+    rng = np.random.default_rng(seed)
+    cut = qualify - QUALIFY_OFFSET
+    parts = []
+    packets = []
+    position = 0
+    while len(parts) < 4:
+        wave, _ = transmit(TxParams(length=60, mcs=2), rng=rng)
+        capture, _, start = channel.simulate(wave[:, cut:], rng, n_rx=chains, snr_db=snr,
+                                             cfo_hz=LATE_CFO, tail=0)
+        if not qualifies(capture, start - cut):
+            continue
+        parts.append(capture)
+        packets.append((position + start - cut, wave.shape[1], True))
+        position += capture.shape[1]
+    tail = channel.awgn(rng, chains, 400, channel.db_to_power(-30.0 - snr))
+    return np.concatenate(parts + [tail], axis=1), packets
+
+
 def main(argv):
     out = Path(argv[1])
     options = dict(arg.split("=", 1) for arg in argv[2:] if "=" in arg)
     name = options.get("case", "mp10")
     chains = int(options.get("chains", "4"))
 
+    late = name.startswith("late")
     if name == "noltf":
         capture, packets = no_ltf_case(chains, 71)
         narrow = False
         cfo_hz = 50e3
         snr = 30
+    elif late:
+        qualify = int(options["qualify"])
+        snr = int(options["snr"])
+        capture, packets = late_case(chains, 80 + qualify + snr, qualify, snr)
+        narrow = False
+        cfo_hz = LATE_CFO
     else:
         settings, seed = CASES[name]
         case = cases.build("burst", seed, settings + [f"n_rx={chains}"])
@@ -123,13 +177,16 @@ def main(argv):
         scale = 2
         fs = phy.FS_NARROW
     cfo = int(round(cfo_hz / fs * 2 ** 24))
+    decode_limit = LATEST_DECODE if late and (chains > 1 or snr > 3) else -1
     widen = np.sqrt(4 / chains)
-    coarse_tolerance = int(round(widen * COARSE_TOLERANCE[snr] / fs * 2 ** 24))
-    fine_tolerance = int(round(widen * FINE_TOLERANCE[snr] / fs * 2 ** 24))
+    coarse_hz, fine_hz = LATE_TOLERANCE[snr] if late else (COARSE_TOLERANCE[snr], FINE_TOLERANCE[snr])
+    coarse_tolerance = int(round(widen * coarse_hz / fs * 2 ** 24))
+    fine_tolerance = int(round(widen * fine_hz / fs * 2 ** 24))
     estimates = model_cfo(capture, [start // scale for start, _, _ in packets])
 
     lines = [f"chains {chains}", f"narrow {int(narrow)}",
-             f"timeout {TIMEOUT}", f"cfo {cfo}", f"tolerance {coarse_tolerance} {fine_tolerance}",
+             f"timeout {TIMEOUT}", f"late {int(late)} {decode_limit}", f"cfo {cfo}",
+             f"tolerance {coarse_tolerance} {fine_tolerance}",
              f"packets {len(packets)}"]
     for start, length, has_ltf in packets:
         first = start // scale

@@ -121,6 +121,8 @@ module tb_sync;
   int chains;
   int narrow;
   int timeout;
+  int late;
+  int decode_limit;
   int cfo;
   int coarse_tolerance;
   int fine_tolerance;
@@ -140,6 +142,7 @@ module tb_sync;
     void'($fscanf(fd, "chains %d\n", chains));
     void'($fscanf(fd, "narrow %d\n", narrow));
     void'($fscanf(fd, "timeout %d\n", timeout));
+    void'($fscanf(fd, "late %d %d\n", late, decode_limit));
     void'($fscanf(fd, "cfo %d\n", cfo));
     void'($fscanf(fd, "tolerance %d %d\n", coarse_tolerance, fine_tolerance));
     void'($fscanf(fd, "packets %d\n", num_packets));
@@ -188,8 +191,8 @@ module tb_sync;
   int det_at[$];
   int boundaries[$];
   int timeouts[$];
-  int coarse_freq[$];
-  int fine_freq[$];
+  int coarse_freq[int];
+  int fine_freq[int];
   int done_due = -1;
 
   function automatic int packet_of(int sample);
@@ -213,11 +216,11 @@ module tb_sync;
         $display("detection at %0d", wave_sample(int'(det_index)));
       end
       if (nco_update && !fine_valid) begin
-        coarse_freq.push_back(int'(nco_freq));
+        coarse_freq[det_at.size()-1] = int'(nco_freq);
         $display("coarse frequency %0d (applied %0d) at set %0d", nco_freq, cfo, sent);
       end
       if (fine_valid) begin
-        fine_freq.push_back(int'(nco_freq));
+        fine_freq[det_at.size()-1] = int'(nco_freq);
         $display("fine frequency %0d (applied %0d)", nco_freq, cfo);
       end
       if (boundary_valid) begin
@@ -304,32 +307,46 @@ module tb_sync;
   endfunction
 
   task automatic check();
-    int used = 0;
+    int decoded = 0;
     if (det_at.size() != num_packets) begin
       test_fail($sformatf("%0d detections, expected %0d", det_at.size(), num_packets));
     end
     for (int p = 0; p < num_packets; p++) begin
+      int hits = 0;
+      int found = 0;
+      bit timed_out;
       if (packet_of(det_at[p]) != p)
         test_fail($sformatf("detection %0d outside packet %0d", det_at[p], p));
-      if (packet_rule[p] < 0) begin
-        if (!(p inside {timeouts}))
+      timed_out = p inside {timeouts};
+      foreach (boundaries[i]) begin
+        if (packet_around(boundaries[i]) == p) begin
+          hits++;
+          found = boundaries[i];
+        end
+      end
+      $display("packet %0d: detection %0d sets into the short training, %0d boundaries%s", p,
+               det_at[p] - packet_start[p], hits, timed_out ? ", timed out" : "");
+
+      // A late detection may close on the acquisition timeout instead of decoding
+      if (late != 0 && timed_out && det_at[p] - packet_start[p] <= decode_limit)
+        test_fail($sformatf(
+                  "packet %0d detected %0d sets into the short training timed out",
+                  p,
+                  det_at[p] - packet_start[p]
+                  ));
+      if (packet_rule[p] < 0 || (late != 0 && timed_out && hits == 0)) begin
+        if (!timed_out)
           test_fail($sformatf("packet %0d without long training did not time out", p));
-        foreach (boundaries[i]) begin
-          if (packet_around(boundaries[i]) == p)
-            test_fail($sformatf("packet %0d has a boundary", p));
-        end
-      end else begin
+        if (hits != 0) test_fail($sformatf("packet %0d has a boundary", p));
+        continue;
+      end
+
+      begin
         int error;
-        int hits = 0;
-        int found = 0;
-        if (p inside {timeouts}) test_fail($sformatf("packet %0d timed out", p));
-        foreach (boundaries[i]) begin
-          if (packet_around(boundaries[i]) == p) begin
-            hits++;
-            found = boundaries[i];
-          end
-        end
+        if (timed_out) test_fail($sformatf("packet %0d timed out", p));
         if (hits != 1) test_fail($sformatf("packet %0d has %0d boundaries", p, hits));
+        if (!coarse_freq.exists(p)) test_fail($sformatf("packet %0d has no coarse CFO", p));
+        if (!fine_freq.exists(p)) test_fail($sformatf("packet %0d has no fine CFO", p));
         error = found - packet_t1[p];
         $display(
             "packet %0d: boundary error %0d, rule %0d, coarse error %0d, fine error %0d, reference %0d",
@@ -337,22 +354,21 @@ module tb_sync;
             packet_model[p] - cfo);
         if (error < -FINE_EARLY || error > FINE_LATE)
           test_fail($sformatf("packet %0d boundary off by %0d", p, error));
-        if (distance(found, packet_rule[p]) > RULE_TOLERANCE) begin
+        // At 3 dB the rule itself wanders between paths, so late cases check the window only
+        if (late == 0 && distance(found, packet_rule[p]) > RULE_TOLERANCE) begin
           test_fail($sformatf("packet %0d boundary %0d, NumPy rule %0d", p, found, packet_rule[p]));
         end
-      end
-      if (p >= coarse_freq.size()) test_fail($sformatf("packet %0d has no coarse CFO", p));
-      if (distance(coarse_freq[p], cfo) > coarse_tolerance) begin
-        test_fail($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[p], cfo));
-      end
-      if (packet_rule[p] >= 0) begin
-        if (p >= fine_freq.size()) test_fail($sformatf("packet %0d has no fine CFO", p));
+        if (distance(coarse_freq[p], cfo) > coarse_tolerance) begin
+          test_fail($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[p], cfo));
+        end
         if (distance(fine_freq[p], packet_model[p]) > fine_tolerance) begin
           test_fail($sformatf(
                     "packet %0d fine CFO %0d, reference %0d", p, fine_freq[p], packet_model[p]));
         end
+        decoded++;
       end
     end
+    $display("%0d of %0d packets acquired, the rest timed out", decoded, num_packets);
   endtask
 
   initial begin
