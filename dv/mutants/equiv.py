@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Prove surviving mutants equivalent to the original RTL with eqy."""
+"""Prove surviving mutants equivalent to the original RTL with SymbiYosys."""
 
 import argparse
+import json
 import os
 import re
 import shutil
@@ -14,35 +15,23 @@ from pathlib import Path
 from draw import ROOT, TABLE, read_table
 from run import locate
 
-# Parameter sets beyond the defaults, where the defaults leave the mutated line idle
-PARAMETERS = {
-    "M015": [{"DELAY": 2}, {"DELAY": 1}],
+# Proof plan per row. A row runs on its module with the default parameters
+# unless it lists parameter sets, which are the smallest instances that hold
+# the line, or the sets a line idle at the defaults is used with. A masked
+# register may differ between the copies wherever its mask register is 0 (bit
+# for bit, or one mask bit for a whole entry). An invariant names registers in
+# braces and must hold from the first reset on. Arrays become plain registers
+# unless the row keeps them as memories, which names each entry a mask picks.
+SMALL = {"NUM_CHAINS": 2, "NUM_STREAMS": 2}
+PLANS = {
+    "M005": {"params": [SMALL]},
+    "M015": {"params": [{}, {"DELAY": 2}, {"DELAY": 1}]},
+    "M023": {"masked": [("buffer_drop", "buffer_full")]},
+    "M034": {"params": [SMALL]},
+    "M037": {"params": [SMALL],
+             "masked": [(f"entry_fields[{e}]", f"header_seen[{e}]") for e in range(4)],
+             "invariants": ["({header_good} & ~{header_seen}) == '0"], "memories": True},
 }
-
-# The sat strategy is left out because it passed a mutant the benches kill (M010).
-# Out-of-range selects are let through, reading as X by the LRM, so that a
-# mutant widening a slice (M003) elaborates.
-TEMPLATE = """\
-[options]
-splitnets on
-
-[gold]
-read_slang --allow-toplevel-iface-ports -Wno-range-oob -F {gold}/rtl/dvr_files.f --top {top}{params}
-prep -top {top}
-memory_map
-opt_clean
-
-[gate]
-read_slang --allow-toplevel-iface-ports -Wno-range-oob -F {gate}/rtl/dvr_files.f --top {top}{params}
-prep -top {top}
-memory_map
-opt_clean
-
-[strategy sby]
-use sby
-depth 10
-engine smtbmc bitwuzla
-"""
 
 
 def module_of(path):
@@ -55,6 +44,7 @@ def build_copy(row, index, target):
         shutil.rmtree(target)
     target.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", target / "rtl")
+    shutil.copytree(ROOT / "rtl", target / "gold" / "rtl")
 
     path = target / row["file"]
     text = path.read_text()
@@ -63,33 +53,195 @@ def build_copy(row, index, target):
     path.write_text("\n".join(lines) + ("\n" if text.endswith("\n") else ""))
 
 
-def prove(top, params, target, timeout, jobs):
-    """Run one eqy job and return (result, detail)."""
+# Each copy is flattened and every flip-flop is split into an input
+# (its output) and an output (its next value), so that one combinational step
+# covers every state. The step starts either from the reset cycle, with both
+# copies in the same state, or from any state in which the copies agree up to
+# the masks and the invariants hold. It asserts that the outputs agree and that
+# the next states agree and hold the invariants again. Undefined values are 0
+# in both copies, so that an out-of-range read cannot tell them apart.
+SIDE = """\
+read_slang --allow-toplevel-iface-ports -Wno-range-oob{memories} -F {rtl}/dvr_files.f --top {top}{params}
+hierarchy -top {top}
+proc
+flatten
+memory -nomap -nordff
+memory_map
+opt_clean
+async2sync
+dffunmap
+splitnets -driver
+opt_clean
+expose -evert-dff {top}/t:$dff
+setundef -zero -undriven
+opt_clean
+rename {top} {name}
+hierarchy -top {name}
+select -assert-none {name}/t:$*ff* {name}/t:$*latch* {name}/t:$mem*
+write_rtlil {name}.il
+write_json {name}.json
+"""
+
+SBY = """\
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_rtlil gold.il
+read_rtlil gate.il
+read -formal miter.sv
+prep -flatten -top dvr_equiv_miter
+
+[files]
+gold.il
+gate.il
+miter.sv
+"""
+
+
+def escaped(name):
+    return "\\" + name + " "
+
+
+def ports_of(path, name):
+    module = json.loads(path.read_text())["modules"][name]
+    return {port: (value["direction"], len(value["bits"])) for port, value in module["ports"].items()}
+
+
+def mask_of(ports, mask):
+    """Current and next value of a mask, and its width: a register or one bit of one."""
+    if f"{mask}.q" in ports:
+        return f"{mask}.q", f"{mask}.d", ports[f"{mask}.q"][1], None
+    match = re.fullmatch(r"(.+)\[(\d+)\]", mask)
+    if match and f"{match.group(1)}.q" in ports:
+        return f"{match.group(1)}.q", f"{match.group(1)}.d", 1, int(match.group(2))
+    raise KeyError(f"no register {mask} for a mask")
+
+
+def miter_source(ports, masked, invariants):
+    """The two copies on shared inputs, with the masked registers' gate sides free."""
+    signal = {port: f"p{number}" for number, port in enumerate(sorted(ports))}
+    lines = ["module dvr_equiv_miter ("]
+    inputs = [port for port in sorted(ports) if ports[port][0] == "input"]
+    outputs = [port for port in sorted(ports) if ports[port][0] == "output"]
+    free = {f"{register}.q": f"g{number}" for number, (register, _) in enumerate(masked)}
+    declared = ["    input logic reset_step"]
+    declared += [f"    input logic [{ports[p][1] - 1}:0] {signal[p]}" for p in inputs]
+    declared += [f"    input logic [{ports[p][1] - 1}:0] {free[p]}" for p in free]
+    lines.append(",\n".join(declared))
+    lines.append(");")
+    for port in outputs:
+        width = ports[port][1]
+        lines.append(f"  logic [{width - 1}:0] gold_{signal[port]};")
+        lines.append(f"  logic [{width - 1}:0] gate_{signal[port]};")
+
+    for side in ("gold", "gate"):
+        connections = []
+        for port in sorted(ports):
+            if ports[port][0] == "input":
+                wire = free[port] if side == "gate" and port in free else signal[port]
+            else:
+                wire = f"{side}_{signal[port]}"
+            connections.append(f"      .{escaped(port)}({wire})")
+        lines.append(f"  {side} u_{side} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+
+    def state(template, prefix, end):
+        return re.sub(r"\{([^}]+)\}", lambda m: prefix + signal[f"{m.group(1)}.{end}"], template)
+
+    checks = []
+    if "rst_n" in ports:
+        checks.append(f"    if (reset_step) assume ({signal['rst_n']} == 1'b0);")
+    for register in free:
+        checks.append(f"    if (reset_step) assume ({signal[register]} == {free[register]});")
+    for invariant in invariants:
+        checks.append(f"    if (!reset_step) assume ({state(invariant, '', 'q')});")
+        checks.append(f"    assert ({state(invariant, 'gold_', 'd')});")
+    masked_next = set()
+    for register, mask in masked:
+        now, then, width, bit = mask_of(ports, mask)
+        reg_width = ports[f"{register}.q"][1]
+        pick_now = signal[now] + (f"[{bit}]" if bit is not None else "")
+        pick_then = f"gold_{signal[then]}" + (f"[{bit}]" if bit is not None else "")
+        if width == 1:
+            pick_now, pick_then = f"{{{reg_width}{{{pick_now}}}}}", f"{{{reg_width}{{{pick_then}}}}}"
+        elif width != reg_width:
+            raise KeyError(f"mask {mask} is {width} bits for {reg_width}")
+        q = signal[f"{register}.q"]
+        d = signal[f"{register}.d"]
+        checks.append(f"    assume ((({q} ^ {free[register + '.q']}) & {pick_now}) == '0);")
+        checks.append(f"    assert (((gold_{d} ^ gate_{d}) & {pick_then}) == '0);")
+        masked_next.add(f"{register}.d")
+    for port in outputs:
+        if port not in masked_next:
+            checks.append(f"    assert (gold_{signal[port]} == gate_{signal[port]});")
+    lines.append("  always_comb begin")
+    lines.extend(checks)
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def induct(top, params, masked, invariants, memories, target, timeout):
+    """Run the induction step with SymbiYosys and return (result, detail)."""
     suffix = "".join(f"_{name}{value}" for name, value in params.items())
     name = f"{top}{suffix}"
-    config = target / f"{name}.eqy"
+    work = target / name
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
     options = "".join(f" -G {key}={value}" for key, value in params.items())
-    config.write_text(TEMPLATE.format(gold=ROOT, gate=target, top=top, params=options))
-
     log = target / f"{name}.log"
-    command = ["eqy", "-f", "-j", str(jobs), "-d", str(target / name), str(config)]
-    with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=target, stdout=out, stderr=subprocess.STDOUT,
+    deadline = time.time() + timeout
+
+    def run(command, out):
+        process = subprocess.Popen(command, cwd=work, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            process.wait(timeout=timeout)
+            process.wait(timeout=max(1, deadline - time.time()))
         except subprocess.TimeoutExpired:
-            # eqy leaves make, yosys and the solvers running unless the whole group goes
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "not proved", f"{name}: no result within {timeout} s, see {log}"
+            return None
+        return process.returncode
 
-    text = log.read_text(errors="replace")
-    if process.returncode == 0 and "Successfully proved designs equivalent" in text:
+    with open(log, "w") as out:
+        for side, rtl in (("gold", target / "gold" / "rtl"), ("gate", target / "rtl")):
+            script = work / f"{side}.ys"
+            script.write_text(SIDE.format(rtl=rtl, top=top, params=options, name=side,
+                                          memories="" if memories else " --no-implicit-memories"))
+            code = run(["yosys", "-q", "-l", f"{side}.log", str(script)], out)
+            if code is None:
+                return "not proved", f"{name}: no result within {timeout} s, see {log}"
+            if code != 0:
+                return "not proved", f"{name}: yosys failed on {side}, see {work / (side + '.log')}"
+
+        gold = ports_of(work / "gold.json", "gold")
+        gate = ports_of(work / "gate.json", "gate")
+        if gold != gate:
+            differ = sorted(set(gold.items()) ^ set(gate.items()))[:4]
+            return "not proved", f"{name}: the copies have different registers or ports {differ}"
+        try:
+            (work / "miter.sv").write_text(miter_source(gold, masked, invariants))
+        except KeyError as problem:
+            return "not proved", f"{name}: {problem}"
+        (work / "miter.sby").write_text(SBY)
+        code = run(["sby", "-f", "miter.sby"], out)
+
+    if code is None:
+        return "not proved", f"{name}: no result within {timeout} s, see {log}"
+    status = work / "miter" / "status"
+    verdict = status.read_text().split()[0] if status.exists() else ""
+    if code == 0 and verdict == "PASS":
         return "proved", name
-    if re.search(r"(failed to prove|counterexample|not equivalent)", text, re.IGNORECASE):
-        return "differs", f"{name}: see {log}"
-    return "not proved", f"{name}: eqy returned {process.returncode}, see {log}"
+    if verdict == "FAIL":
+        return "differs", f"{name}: see {work / 'miter' / 'logfile.txt'}"
+    return "not proved", f"{name}: sby returned {code}, see {log}"
 
 
 def main():
@@ -97,8 +249,8 @@ def main():
     parser.add_argument("ids", nargs="+")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--work", default=str(ROOT / "build" / "equiv"))
-    parser.add_argument("--timeout", type=int, default=180, help="seconds for one eqy run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4, help="eqy make jobs")
+    parser.add_argument("--timeout", type=int, default=180,
+                        help="seconds for one parameter set of a row")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_table(Path(args.table))}
@@ -119,8 +271,11 @@ def main():
                 target = work / identifier
                 build_copy(row, index, target)
                 top = module_of(ROOT / row["file"])
-                outcomes = [prove(top, params, target, args.timeout, args.jobs)
-                            for params in [{}] + PARAMETERS.get(identifier, [])]
+                plan = PLANS.get(identifier, {})
+                outcomes = [induct(top, params, plan.get("masked", []),
+                                   plan.get("invariants", []), plan.get("memories", False),
+                                   target, args.timeout)
+                            for params in plan.get("params", [{}])]
 
                 # Every parameter set has to hold
                 order = ["differs", "not proved", "proved"]

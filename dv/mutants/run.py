@@ -189,7 +189,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for one mutant")
     parser.add_argument("--keep", action="store_true", help="keep the Verilator objects")
     parser.add_argument("--equivalent", nargs="*", default=[],
-                        help="survivors proved equivalent by eqy (make equiv)")
+                        help="survivors proved equivalent (make equiv)")
     args = parser.parse_args()
 
     table = Path(args.table).resolve()
@@ -267,7 +267,7 @@ def main():
             shown = "waived"
             detail = row["waiver"].strip()
         elif result == "survived" and row["id"] in equivalent:
-            shown = "equivalent (eqy)"
+            shown = "equivalent"
             detail = "see make equiv"
         elif result == "survived" and row["id"] in known:
             shown = "known"
