@@ -147,6 +147,7 @@ module tb_pkt_ctrl;
     cause_e cause;
     bit closed;
     bit header;
+    bit header_late;
     hdr_fields_t fields;
     bit crc_ok;
     bit supported;
@@ -504,7 +505,7 @@ module tb_pkt_ctrl;
     record_t r;
     bit good;
     r = '0;
-    good = p.header && p.crc_ok && p.supported;
+    good = p.header && p.crc_ok && p.supported && !p.header_late;
     r.w0.mark = RECORD_MARK;
     r.w0.seq = 16'(p.seq);
     r.w0.cause = p.cause;
@@ -526,6 +527,37 @@ module tb_pkt_ctrl;
     r.w7.slips = SLIP_W'(p.slips);
     r.w7.gain = p.gain;
     return r;
+  endfunction
+
+  // Names of the record fields that differ, reserved bits included
+  function automatic string field_report(record_t got, record_t want);
+    string report;
+    report = "";
+    if (got.w0.mark !== want.w0.mark) report = {report, " MARK"};
+    if (got.w0.reserved !== want.w0.reserved) report = {report, " word0-reserved"};
+    if (got.w0.truncated !== want.w0.truncated) report = {report, " TRUNCATED"};
+    if (got.w0.pay_crc_checked !== want.w0.pay_crc_checked) report = {report, " PAY_CRC_CHECKED"};
+    if (got.w0.pay_crc_ok !== want.w0.pay_crc_ok) report = {report, " PAY_CRC_OK"};
+    if (got.w0.hdr_crc_ok !== want.w0.hdr_crc_ok) report = {report, " HDR_CRC_OK"};
+    if (got.w0.cause !== want.w0.cause) report = {report, " CAUSE"};
+    if (got.w0.seq !== want.w0.seq) report = {report, " SEQ"};
+    if (got.det_time !== want.det_time) report = {report, " DET_TIME"};
+    if (got.header !== want.header) report = {report, " word2"};
+    if (got.w3.bytes !== want.w3.bytes) report = {report, " BYTES"};
+    if (got.w3.reserved !== want.w3.reserved) report = {report, " word3-reserved"};
+    if (got.w3.data_syms !== want.w3.data_syms) report = {report, " DATA_SYMS"};
+    for (int c = 0; c < MAX_CHAINS; c++) begin
+      if (got.rssi[c] !== want.rssi[c]) report = {report, $sformatf(" RSSI%0d", c)};
+    end
+    for (int s = 0; s < MAX_STREAMS; s++) begin
+      if (got.sinr[s] !== want.sinr[s]) report = {report, $sformatf(" SINR%0d", s)};
+    end
+    if (got.cfo !== want.cfo) report = {report, " CFO"};
+    if (got.w7.sco !== want.w7.sco) report = {report, " SCO"};
+    if (got.w7.slips !== want.w7.slips) report = {report, " SLIPS"};
+    if (got.w7.gain !== want.w7.gain) report = {report, " GAIN"};
+    if (got.w7.reserved !== want.w7.reserved) report = {report, " word7-reserved"};
+    return report;
   endfunction
 
   task automatic wait_records(int count, int limit = 2000);
@@ -568,11 +600,12 @@ module tb_pkt_ctrl;
           $display("%s: record %0d word %0d got %08x expected %08x", name, k, w, got[k][32*w+:32],
                    want[32*w+:32]);
         end
-        fail($sformatf("%s: record %0d mismatch", name, k));
+        fail($sformatf("%s: record %0d differs in%s", name, k, field_report(got[k], want)));
       end
       if (packets[i].flushes != (packets[i].cause == CAUSE_NONE ? 0 : 1))
         fail($sformatf("%s: packet %0d saw %0d flushes", name, i, packets[i].flushes));
-      if (packets[i].params != ((packets[i].header && packets[i].crc_ok && packets[i].supported) ? 1 : 0))
+      if (packets[i].params != ((packets[i].header && packets[i].crc_ok && packets[i].supported &&
+                                 !packets[i].header_late) ? 1 : 0))
         fail($sformatf("%s: packet %0d saw %0d parameter broadcasts", name, i, packets[i].params));
       k++;
       checked++;
@@ -857,6 +890,53 @@ module tb_pkt_ctrl;
     check_records("disable");
   endtask
 
+  // Early closes that leave part of the record filled
+  task automatic scenario_early();
+    int a;
+    int b;
+    int c;
+    // preempted during acquisition, with the coarse estimate only
+    detect(a);
+    step(5);
+    acquire(a, -2345);
+    step(10);
+    detect(b, 1'b1);
+    expect_close(a, CAUSE_PREEMPTED);
+    air(b, 2, 1);
+    finish(b);
+    // signal lost after the boundary, header symbols tracked but no header yet
+    detect(c);
+    step(5);
+    acquire(c, 4000);
+    step(20);
+    fine(c);
+    step(20);
+    figures(c);
+    step(5);
+    signal_loss = 1'b1;
+    expect_close(c, CAUSE_SIGNAL_LOST);
+    step(1);
+    wait_air_done(4);
+    wait_room(120);
+    // a window overrun in the cycle of a good header keeps the header but
+    // sends no parameters, and the SINR that follows is ignored
+    detect(a);
+    step(5);
+    fine(a);
+    step(30);
+    header(a, 1'b1, 1'b1, 4, NUM_STREAMS);
+    win_overrun.valid = 1'b1;
+    win_overrun.tag = TAG_W'(packets[a].tag);
+    win_overrun.data = 32'd3;
+    packets[a].header_late = 1'b1;
+    expect_close(a, CAUSE_INTERNAL);
+    step(3);
+    sinr(a);
+    step(1);
+    wait_room(120);
+    check_records("early");
+  endtask
+
   task automatic scenario_internal();
     int a;
     int b;
@@ -1045,6 +1125,7 @@ module tb_pkt_ctrl;
     scenario_watchdog();
     scenario_disable();
     scenario_internal();
+    scenario_early();
     scenario_same_cycle();
     scenario_table_full();
     scenario_no_space();
