@@ -245,6 +245,26 @@ so that one decision column is written and the traceback reads are done every cy
 The payload unit merges the streams' decoded bits in parser order, descrambles them, packs
 bytes into 32-bit words and checks the CRC-32 over the whole LENGTH.
 
+The demapper serves every stream, and ``dvr_llr_split`` deals its output to the stream's own
+deinterleaver by the stream index. The stream 0 decoder carries the header first, so
+``dvr_hdr_route`` sends its bits to the header unit from a packet's detection until the
+header block's last bit, and to the payload unit after that. A flush of the tag also ends
+the header phase. The bits that a decoder still sends for a flushed tag therefore go to the
+payload unit, which drops bits of every tag whose parameters it does not hold.
+
+Top-level connections
+---------------------
+
+A few signals are formed in ``dvr_rx`` itself. The NCO runs at the sum of the acquisition
+frequency from ``dvr_sync`` and the tracking loop's ``nco_correction``, registered once. The
+NCO phase and the tracker's correction are both cleared by a detection. The front end holds
+its DC estimates while a packet is on air. The window unit's sample index is held at 0 while
+``CTRL.ENABLE`` is clear, because the sync unit restarts its own count then and the boundary
+index must name the same set in both. The tracker gets the chest's pilot beats on a channel
+interface of its own, because it takes every pilot beat and never stalls, while prep drops
+them. The FD buffer, the chest and the header check take the chain mask from the packet's
+snapshot, and the front end, AGC and acquisition take the live configuration.
+
 Packet control
 --------------
 

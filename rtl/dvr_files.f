@@ -56,11 +56,14 @@ dvr_mimo_prep_row.sv
 dvr_mimo_prep.sv
 dvr_coef_store.sv
 dvr_mimo_det_reader.sv
+dvr_mimo_det_phasor.sv
 dvr_mimo_det.sv
 dvr_pkt_ctrl_watchdog.sv
 dvr_pkt_ctrl_sinr.sv
 dvr_pkt_ctrl.sv
 dvr_regs.sv
+dvr_llr_split.sv
+dvr_hdr_route.sv
 dvr_rx.sv
 dvr_fft.sv
 dvr_fft_butterfly.sv

@@ -1,6 +1,8 @@
-// Dover-RX receiver top level. Flat ports only; units talk over interfaces
-// inside. The register block is wired; the receive path is wired here unit by
-// unit as the units land, and until then the stream rests idle.
+// Dover-RX receiver top level. Samples run from the front end through AGC,
+// detection and acquisition into the window buffer and FFT; from the FD
+// buffer on, channel estimation, prep, detection, tracking and decoding work
+// per packet tag, and packet control closes every packet with one record in
+// the output buffer. Units talk over interfaces, the ports here are flat.
 module dvr_rx
   import dvr_pkg::*;
 #(
@@ -39,15 +41,58 @@ module dvr_rx
     output logic irq
 );
 
+  localparam int NUM_PIPES = NUM_CHAINS / 2;
+  localparam int CORR_W = 32;
+
   initial begin
-    if (NUM_CHAINS < 1 || NUM_CHAINS > MAX_CHAINS) $fatal(1, "NUM_CHAINS out of range");
+    if (NUM_CHAINS < 2 || NUM_CHAINS > MAX_CHAINS || NUM_CHAINS % 2 != 0)
+      $fatal(1, "NUM_CHAINS must be 2 or 4");
     if (NUM_STREAMS < 1 || NUM_STREAMS > NUM_CHAINS) $fatal(1, "NUM_STREAMS out of range");
   end
 
-  // Register block
+  // Interfaces between units
   dvr_stat_if stat ();
+  dvr_pkt_if pkt ();
+  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) rotated ();
+  dvr_event_if boundary ();
+  dvr_event_if slip_request ();
+  dvr_event_if win_overrun ();
+  dvr_event_if data_window ();
+  dvr_burst_if bursts[NUM_PIPES] ();
+  dvr_bin_if spectrum[NUM_PIPES] ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) track_rd ();
+  dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) det_rd ();
+  dvr_event_if slot_done ();
+  dvr_event_if fd_overrun ();
+  dvr_chmat_if #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) chmat ();
+  dvr_chmat_if #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) pilot_chan ();
+  dvr_coef_if #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) coef ();
+  dvr_soft_if soft_symbols ();
+  dvr_llr_if llr ();
+  dvr_llr_if stream_llr[NUM_STREAMS] ();
+  dvr_trellis_if trellis[NUM_STREAMS] ();
+  dvr_bits_if decoded[NUM_STREAMS] ();
+  dvr_bits_if header_bits ();
+  dvr_bits_if payload_bits[NUM_STREAMS] ();
+  dvr_event_if hdr_result ();
+  dvr_word_if words ();
+  dvr_event_if pay_done ();
+  dvr_event_if written ();
+
+  // Register block
   cfg_t cfg;
-  cfg_t cfg_snapshot;
+  cfg_t snapshot;
   logic restart;
 
   dvr_regs #(
@@ -68,62 +113,480 @@ module dvr_rx
       .pslverr (pslverr),
       .stat    (stat),
       .cfg     (cfg),
-      .snapshot(cfg_snapshot),
+      .snapshot(snapshot),
       .restart (restart),
       .irq     (irq)
   );
 
-  // Gain index rests at the search gain until the AGC is wired
+  // Front end
+  logic                     det_valid;
+  logic signed [FREQ_W-1:0] acq_freq;
+  logic signed [FREQ_W-1:0] track_freq;
+  logic signed [FREQ_W-1:0] nco_freq;
+  logic                     slip_valid;
+  logic                     slip_insert;
+  logic                     slip_ack;
+  logic [NUM_CHAINS-1:0]    sat_inc;
+  logic                     drop_inc;
+
+  // The NCO runs at the acquisition estimate plus the tracking loop's residual
   always_ff @(posedge clk) begin
-    if (!rst_n) rf_gain <= GAIN_W'(64);
-    else rf_gain <= cfg.agc_search_gain;
+    if (!rst_n) nco_freq <= '0;
+    else nco_freq <= acq_freq + track_freq;
   end
 
-  // No receive-path events yet
-  assign stat.cnt_det = 1'b0;
-  assign stat.cnt_record = 1'b0;
-  assign stat.cnt_acq_timeout = 1'b0;
-  assign stat.cnt_hdr_crc = 1'b0;
-  assign stat.cnt_unsupported = 1'b0;
-  assign stat.cnt_preempt = 1'b0;
-  assign stat.cnt_sig_lost = 1'b0;
-  assign stat.cnt_pkt_timeout = 1'b0;
-  assign stat.cnt_disabled = 1'b0;
-  assign stat.cnt_internal = 1'b0;
-  assign stat.cnt_pay_crc = 1'b0;
-  assign stat.cnt_trunc = 1'b0;
-  assign stat.cnt_lost_det = 1'b0;
-  assign stat.cnt_long_plateau = 1'b0;
-  assign stat.cnt_fft_ovf = 1'b0;
-  assign stat.cnt_drop = 1'b0;
-  assign stat.cnt_sat = '0;
-  assign stat.irq_record = 1'b0;
-  assign stat.irq_hdr_crc = 1'b0;
-  assign stat.irq_pay_crc = 1'b0;
-  assign stat.irq_abort = 1'b0;
-  assign stat.irq_truncated = 1'b0;
-  assign stat.irq_lost_det = 1'b0;
-  assign stat.irq_dropped = 1'b0;
-  assign stat.irq_fft_overflow = 1'b0;
-  assign stat.armed = 1'b0;
-  assign stat.on_air = 1'b0;
-  assign stat.in_flight = '0;
-  assign stat.gain = rf_gain;
-  assign stat.out_words = '0;
-  assign stat.detect = 1'b0;
+  dvr_fe #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_fe (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_enable    (cfg.enable),
+      .cfg_narrow    (cfg.narrow),
+      .cfg_chain_mask(cfg.chain_mask[NUM_CHAINS-1:0]),
+      .adc_valid     (adc_valid),
+      .adc_i         (adc_i),
+      .adc_q         (adc_q),
+      .dc_hold       (stat.on_air),
+      .nco_freq      (nco_freq),
+      .nco_reset     (det_valid),
+      .slip_valid    (slip_valid),
+      .slip_insert   (slip_insert),
+      .slip_ack      (slip_ack),
+      .raw_out       (raw),
+      .rot_out       (rotated),
+      .sat_inc       (sat_inc),
+      .drop_inc      (drop_inc)
+  );
 
-  // Stream idle until the receive path and output buffer are wired. The
-  // sample inputs and the configuration have no load yet, so their
-  // unused-signal warning is waived here.
-  assign m_axis_tvalid = 1'b0;
-  assign m_axis_tdata = '0;
-  assign m_axis_tkeep = '0;
-  assign m_axis_tuser = 1'b0;
-  assign m_axis_tlast = 1'b0;
+  // AGC and packet detection
+  logic                              room;
+  logic                              air_done;
+  logic                              acq_timeout;
+  logic        [              31:0]  det_index;
+  logic                              det_preempt;
+  logic        [        GAIN_W-1:0]  det_gain;
+  logic        [MAX_CHAINS-1:0][7:0] det_rssi;
+  logic                              coarse_valid;
+  logic        [              31:0]  coarse_index;
+  logic signed [        CORR_W-1:0]  coarse_corr_re;
+  logic signed [        CORR_W-1:0]  coarse_corr_im;
+  logic                              lost_det;
+  logic                              long_plateau;
+  logic                              signal_loss;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{adc_valid, adc_i, adc_q, m_axis_tready, cfg, cfg_snapshot, restart};
-  /* verilator lint_on UNUSEDSIGNAL */
+  dvr_agc_det #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_agc_det (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .raw_in        (raw),
+      .room          (room),
+      .acq_timeout   (acq_timeout),
+      .air_done      (air_done),
+      .rf_gain       (rf_gain),
+      .det_valid     (det_valid),
+      .det_index     (det_index),
+      .det_preempt   (det_preempt),
+      .det_gain      (det_gain),
+      .det_rssi      (det_rssi),
+      .coarse_valid  (coarse_valid),
+      .coarse_index  (coarse_index),
+      .coarse_corr_re(coarse_corr_re),
+      .coarse_corr_im(coarse_corr_im),
+      .lost_det      (lost_det),
+      .long_plateau  (long_plateau),
+      .signal_loss   (signal_loss)
+  );
+
+  // Timing and frequency acquisition
+  logic        acq_abort;
+  logic        nco_update;
+  logic        boundary_valid;
+  logic [31:0] boundary_index;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the fine-correction flag is for the unit bench
+  dvr_sync #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_sync (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .rot_in        (rotated),
+      .det_valid     (det_valid),
+      .det_index     (det_index),
+      .coarse_valid  (coarse_valid),
+      .coarse_index  (coarse_index),
+      .coarse_corr_re(coarse_corr_re),
+      .coarse_corr_im(coarse_corr_im),
+      .acq_abort     (acq_abort),
+      .nco_freq      (acq_freq),
+      .nco_update    (nco_update),
+      .fine_valid    (),
+      .boundary_valid(boundary_valid),
+      .boundary_index(boundary_index),
+      .acq_timeout   (acq_timeout)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Window buffer and FFT pipelines
+  logic                 fd_slot_free;
+  logic [NUM_PIPES-1:0] fft_overflow;
+
+  dvr_fft_win #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_fft_win (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .index_clear (!cfg.enable),
+      .samples     (rotated),
+      .boundary    (boundary),
+      .pkt         (pkt),
+      .slip_request(slip_request),
+      .slip_valid  (slip_valid),
+      .slip_insert (slip_insert),
+      .slip_ack    (slip_ack),
+      .fd_slot_free(fd_slot_free),
+      .overrun     (win_overrun),
+      .data_window (data_window),
+      .bursts      (bursts)
+  );
+
+  for (genvar p = 0; p < NUM_PIPES; p++) begin : g_fft
+    /* verilator lint_off UNUSEDSIGNAL */  // the per-burst count is for the unit bench
+    logic [BIN_IDX_W:0] overflow_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    dvr_fft u_fft (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .samples       (bursts[p]),
+        .spectrum      (spectrum[p]),
+        .overflow_event(fft_overflow[p]),
+        .overflow_count(overflow_count)
+    );
+  end
+
+  // Frequency-domain buffer
+  /* verilator lint_off PINCONNECTEMPTY */  // slot table views are for the bound checker
+  dvr_fdbuf #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_fdbuf (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chain_mask    (snapshot.chain_mask[NUM_CHAINS-1:0]),
+      .spectrum      (spectrum),
+      .chest_rd      (chest_rd),
+      .track_rd      (track_rd),
+      .det_rd        (det_rd),
+      .pkt           (pkt),
+      .done          (slot_done),
+      .overrun       (fd_overrun),
+      .slot_full     (),
+      .slot_desc     (),
+      .free_count    (),
+      .slot_available(fd_slot_free)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Channel estimation
+  logic                                    pilot_valid;
+  logic        [                      1:0] pilot_index;
+  logic        [                TAG_W-1:0] pilot_tag;
+  logic                                    pilot_legacy;
+  logic        [             STREAM_W-1:0] pilot_nss_m1;
+  chan_t       [NUM_STREAMS-1:0][NUM_CHAINS-1:0] pilot_data;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the SNR and kernel choice are for the unit bench
+  dvr_chest #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_chest (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .chain_mask   (snapshot.chain_mask[NUM_CHAINS-1:0]),
+      .smooth_snr   (snapshot.smooth_snr),
+      .fd_done      (slot_done),
+      .pkt          (pkt),
+      .fd           (chest_rd),
+      .chmat        (chmat),
+      .pilot_valid  (pilot_valid),
+      .pilot_index  (pilot_index),
+      .pilot_tag    (pilot_tag),
+      .pilot_legacy (pilot_legacy),
+      .pilot_nss_m1 (pilot_nss_m1),
+      .pilot_data   (pilot_data),
+      .snr_valid    (),
+      .snr_tag      (),
+      .snr_db       (),
+      .smooth_kernel()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Pilot channels for the tracker, which is always ready
+  assign pilot_chan.valid = pilot_valid;
+  assign pilot_chan.data = pilot_data;
+  assign pilot_chan.subcarrier = SC_IDX_W'(pilot_index);
+  assign pilot_chan.pilot = 1'b1;
+  assign pilot_chan.last = pilot_index == 2'd3;
+  assign pilot_chan.tag = pilot_tag;
+  assign pilot_chan.nss_m1 = pilot_nss_m1;
+  assign pilot_chan.beamformed = 1'b0;
+  assign pilot_chan.noise_var = '0;
+  assign pilot_chan.legacy = pilot_legacy;
+
+  // Detector preprocessing and coefficient store
+  dvr_mimo_prep #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_mimo_prep (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .chmat(chmat),
+      .coef (coef)
+  );
+
+  dvr_coef_store #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_coef_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .coef (coef)
+  );
+
+  // Pilot tracking
+  logic                     corr_valid;
+  logic        [ TAG_W-1:0] corr_tag;
+  sym_kind_e                corr_kind;
+  logic        [ SYM_W-1:0] corr_index;
+  logic        [PHASE_W-1:0] corr_phase;
+  logic        [PHASE_W-1:0] corr_ramp;
+  logic                     figure_valid;
+  logic        [ TAG_W-1:0] figure_tag;
+  logic signed [FREQ_W-1:0] figure_cfo;
+  logic signed [      15:0] figure_sco;
+  logic signed [SLIP_W-1:0] figure_slips;
+
+  dvr_track #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_done     (slot_done),
+      .fd_rd         (track_rd),
+      .pilot_chan    (pilot_chan),
+      .pkt           (pkt),
+      .nco_clear     (det_valid),
+      .corr_valid    (corr_valid),
+      .corr_tag      (corr_tag),
+      .corr_kind     (corr_kind),
+      .corr_index    (corr_index),
+      .corr_phase    (corr_phase),
+      .corr_ramp     (corr_ramp),
+      .slip_request  (slip_request),
+      .nco_correction(track_freq),
+      .figure_valid  (figure_valid),
+      .figure_tag    (figure_tag),
+      .figure_cfo    (figure_cfo),
+      .figure_sco    (figure_sco),
+      .figure_slips  (figure_slips)
+  );
+
+  // Detector
+  logic                                sinr_valid;
+  logic [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean;
+  logic [TAG_W-1:0]                    sinr_tag;
+
+  dvr_mimo_det #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_mimo_det (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot_done      (slot_done),
+      .fd_rd          (det_rd),
+      .pkt            (pkt),
+      .corr_valid     (corr_valid),
+      .corr_tag       (corr_tag),
+      .corr_kind      (corr_kind),
+      .corr_index     (corr_index),
+      .corr_phase     (corr_phase),
+      .corr_ramp      (corr_ramp),
+      .coef           (coef),
+      .soft_out       (soft_symbols),
+      .sinr_mean_valid(sinr_valid),
+      .sinr_mean      (sinr_mean),
+      .sinr_mean_tag  (sinr_tag)
+  );
+
+  // Demapper and per-stream decoders
+  dvr_demap u_demap (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .soft_in(soft_symbols),
+      .llr_out(llr)
+  );
+
+  dvr_llr_split #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_llr_split (
+      .llr_in (llr),
+      .llr_out(stream_llr)
+  );
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    dvr_deint u_deint (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .pkt    (pkt),
+        .llr    (stream_llr[s]),
+        .trellis(trellis[s])
+    );
+
+    dvr_viterbi u_viterbi (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .trellis(trellis[s]),
+        .bits   (decoded[s])
+    );
+  end
+
+  // Stream 0 carries the header first
+  logic             reserve_valid;
+  logic [TAG_W-1:0] reserve_tag;
+
+  dvr_hdr_route u_hdr_route (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reserve_valid(reserve_valid),
+      .reserve_tag  (reserve_tag),
+      .flush_valid  (pkt.flush_valid),
+      .flush_tag    (pkt.flush_tag),
+      .bits_in      (decoded[0]),
+      .header       (header_bits),
+      .payload      (payload_bits[0])
+  );
+
+  for (genvar s = 1; s < NUM_STREAMS; s++) begin : g_payload_bits
+    assign payload_bits[s].valid = decoded[s].valid;
+    assign payload_bits[s].data = decoded[s].data;
+    assign payload_bits[s].last = decoded[s].last;
+    assign payload_bits[s].tag = decoded[s].tag;
+    assign decoded[s].ready = payload_bits[s].ready;
+  end
+
+  // Header check
+  logic [SYM_W-1:0] hdr_num_sym;
+  logic [      2:0] hdr_num_ltf;
+
+  dvr_hdr #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_hdr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bits_in   (header_bits),
+      .pkt       (pkt),
+      .chain_mask(snapshot.chain_mask),
+      .result    (hdr_result),
+      .num_sym   (hdr_num_sym),
+      .num_ltf   (hdr_num_ltf)
+  );
+
+  // Payload
+  dvr_payload #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_payload (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .bits_in(payload_bits),
+      .pkt    (pkt),
+      .words  (words),
+      .done   (pay_done)
+  );
+
+  // Packet control
+  logic             space_ok;
+  logic             record_valid;
+  logic [TAG_W-1:0] record_tag;
+  record_t          record;
+  logic [     11:0] out_words;
+
+  dvr_pkt_ctrl #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_pkt_ctrl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .snapshot      (snapshot),
+      .restart       (restart),
+      .det_valid     (det_valid),
+      .det_preempt   (det_preempt),
+      .det_gain      (det_gain),
+      .det_rssi      (det_rssi),
+      .lost_det      (lost_det),
+      .long_plateau  (long_plateau),
+      .signal_loss   (signal_loss),
+      .room          (room),
+      .air_done      (air_done),
+      .acq_timeout   (acq_timeout),
+      .nco_update    (nco_update),
+      .nco_freq      (acq_freq),
+      .boundary_valid(boundary_valid),
+      .boundary_index(boundary_index),
+      .acq_abort     (acq_abort),
+      .boundary      (boundary),
+      .hdr_result    (hdr_result),
+      .hdr_num_sym   (hdr_num_sym),
+      .hdr_num_ltf   (hdr_num_ltf),
+      .data_window   (data_window),
+      .win_overrun   (win_overrun),
+      .fd_overrun    (fd_overrun),
+      .figure_valid  (figure_valid),
+      .figure_tag    (figure_tag),
+      .figure_cfo    (figure_cfo),
+      .figure_sco    (figure_sco),
+      .figure_slips  (figure_slips),
+      .sinr_valid    (sinr_valid),
+      .sinr_tag      (sinr_tag),
+      .sinr_mean     (sinr_mean),
+      .pay_done      (pay_done),
+      .pkt           (pkt),
+      .reserve_valid (reserve_valid),
+      .reserve_tag   (reserve_tag),
+      .space_ok      (space_ok),
+      .record_valid  (record_valid),
+      .record_tag    (record_tag),
+      .record        (record),
+      .written       (written),
+      .gain          (rf_gain),
+      .out_words     (out_words),
+      .drop_inc      (drop_inc),
+      .sat_inc       (sat_inc),
+      .fft_overflow  (fft_overflow),
+      .stat          (stat)
+  );
+
+  // Output buffer and stream
+  dvr_outbuf u_outbuf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reserve_valid(reserve_valid),
+      .reserve_tag  (reserve_tag),
+      .space_ok     (space_ok),
+      .words        (words),
+      .record_valid (record_valid),
+      .record_tag   (record_tag),
+      .record       (record),
+      .written      (written),
+      .out_words    (out_words),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast)
+  );
 
 endmodule
