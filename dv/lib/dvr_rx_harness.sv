@@ -353,7 +353,10 @@ module dvr_rx_harness
 
   // Runs every case folder of a plan.txt in order, then checks the counters.
   // A line holds the folder, the host's ready probability in 1/1000, a stall
-  // in cycles from the start of the case and the drain limit in cycles.
+  // in cycles from the start of the case, the drain limit in cycles and
+  // optionally the noise sigma of the case. The transceiver plays that noise
+  // between and after the captures, because exact zeros never reach a real
+  // receiver.
   task automatic run_plan(input string dir, output int mismatches);
     int fd;
     string line;
@@ -370,7 +373,11 @@ module dvr_rx_harness
       int stall;
       int drain;
       int case_mismatches;
-      if ($sscanf(line, "%s %d %d %d", folder, ready, stall, drain) != 4) continue;
+      real sigma;
+      int fields;
+      fields = $sscanf(line, "%s %d %d %d %f", folder, ready, stall, drain, sigma);
+      if (fields < 4) continue;
+      if (fields == 5) xcvr.idle_sigma = sigma;
       count++;
       host.set_backpressure(ready, 32'(count));
       host.stall(stall);

@@ -641,9 +641,12 @@ def write_case(name, seed, out, settings=None, use_receiver=None):
 def write_plan(path, rows):
     """plan.txt for the top-level benches: one case folder per line with its host setup.
 
-    Each row is (folder, ready_permille, stall_cycles, drain_cycles).
+    Each row is (folder, ready_permille, stall_cycles, drain_cycles, noise_sigma),
+    where noise_sigma is the idle noise per real dimension that the
+    transceiver model plays between and after the captures.
     """
-    lines = [f"{folder} {ready} {stall} {drain}" for folder, ready, stall, drain in rows]
+    lines = [f"{folder} {ready} {stall} {drain} {sigma:.6g}"
+             for folder, ready, stall, drain, sigma in rows]
     Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -693,8 +696,10 @@ def write_sequence(out, entries, chains, streams):
             entry.update(entry["adjust"](case, expected) or {})
         folder = f"case{index:02d}"
         write_files(out / folder, case, expected)
+        opts = parse_settings(entry["name"], settings)
+        sigma = float(np.sqrt(_noise_power(opts) / 2))
         rows.append((folder, entry.get("ready", 1000), entry.get("stall", 0),
-                     entry.get("drain", 20000)))
+                     entry.get("drain", 20000), sigma))
     write_plan(out / "plan.txt", rows)
     return rows
 

@@ -19,6 +19,41 @@ module tb_top_e2e
 
   string scenario;
 
+  function automatic real noise_sigma(string plan);
+    int fd;
+    string line;
+    string folder;
+    int values[3];
+    real sigma;
+    sigma = 0.0;
+    fd = $fopen(plan, "r");
+    if (fd == 0) test_fail({"cannot open ", plan});
+    if ($fgets(line, fd) != 0)
+      void'($sscanf(line, "%s %d %d %d %f", folder, values[0], values[1], values[2], sigma));
+    $fclose(fd);
+    return sigma;
+  endfunction
+
+  // Packets that were complete before the reset must match the start of the
+  // traffic case. The one cut by the reset is dropped by the host.
+  task automatic score_before_reset(string dir);
+    dvr_expect_file expect_file = new();
+    dvr_scoreboard scoreboard;
+    dvr_packet packet;
+    string error;
+    error = expect_file.read({dir, "/expect.txt"});
+    if (error != "") test_fail(error);
+    scoreboard = new(NUM_CHAINS, NUM_STREAMS);
+    scoreboard.load(expect_file.packets);
+    scoreboard.det_late = 0;
+    while (harness.host.packets.try_get(packet) > 0) void'(scoreboard.check(packet));
+    if (scoreboard.received == 0) test_fail("reset case: no packet was complete before the reset");
+    if (scoreboard.mismatches != 0)
+      test_fail($sformatf(
+                "reset case: %0d mismatches in the packets before the reset", scoreboard.mismatches
+                ));
+  endtask
+
   // Reset while packets are on air and in the stream, with an APB read, a
   // sample strobe and tready all in the first cycle after it
   task automatic reset_in_traffic(string dir);
@@ -28,6 +63,7 @@ module tb_top_e2e
     longint beats_before;
 
     harness.apb.apply_config({dir, "/config.txt"});
+    harness.xcvr.idle_sigma = noise_sigma({dir, "/../plan.txt"});
     fork
       harness.xcvr.play_file({dir, "/wave.txt"});
     join_none
@@ -36,12 +72,12 @@ module tb_top_e2e
     harness.host.set_backpressure(600, 5);
     fork
       begin
-        harness.host.wait_packets(harness.host.packets_seen + 1, 4_000_000);
+        harness.host.wait_packets(harness.host.packets_seen + 1, 300_000);
         do
         @(negedge harness.clk);
         while (harness.host.current == null || harness.host.current.payload.size() < 8);
       end
-      harness.wait_cycles(4_000_000);
+      harness.wait_cycles(300_000);
     join_any
     disable fork;
     if (harness.host.current == null)
@@ -68,6 +104,7 @@ module tb_top_e2e
                 harness.apb.last_wait_states
                 ));
     if (harness.host.current != null) test_fail("reset case: host kept a partial packet");
+    score_before_reset(dir);
 
     // The rest of the capture plays into a disabled receiver
     harness.xcvr.wait_ticket(harness.xcvr.tickets_issued);
@@ -84,7 +121,7 @@ module tb_top_e2e
     if (!$value$plusargs("scenario=%s", scenario)) test_fail("no +scenario given");
     harness.reset();
     if (scenario == "reset") begin
-      reset_in_traffic({dir, "/traffic"});
+      reset_in_traffic({dir, "/traffic/case00"});
       harness.host.set_backpressure(1000, 1);
     end
     harness.run_plan(dir, mismatches);
