@@ -2,10 +2,11 @@
 // slots from the FD buffer in completion order, pairs each with its phase and
 // ramp and hands us the 48 received vectors. For every vector we read its
 // coefficient rows in detection order once prep has written them for the
-// right pass, form z = F y on NUM_CHAINS complex multipliers, remove the
-// common phase and SCO ramp on our own CORDIC, then subtract the sliced
-// decisions of the streams already detected. Soft symbols leave with their
-// SINR through a FIFO whose free space is reserved before a subcarrier starts.
+// right pass, form z = F y on NUM_CHAINS complex multipliers, turn z back by
+// the common phase and SCO ramp with a phasor computed alongside, then
+// subtract the sliced decisions of the streams already detected. Soft symbols
+// leave with their SINR through a FIFO whose free space is reserved before a
+// subcarrier starts.
 module dvr_mimo_det
   import dvr_pkg::*;
 #(
@@ -15,22 +16,22 @@ module dvr_mimo_det
     input logic clk,
     input logic rst_n,
 
-          dvr_event_if.dst   slot_done,
-          dvr_fdrd_if.reader fd_rd,
-          dvr_pkt_if.unit    pkt,
+    dvr_event_if.dst   slot_done,
+    dvr_fdrd_if.reader fd_rd,
+    dvr_pkt_if.unit    pkt,
 
     input logic                    corr_valid,
-    input logic        [TAG_W-1:0] corr_tag,
+    input logic      [  TAG_W-1:0] corr_tag,
     input sym_kind_e               corr_kind,
-    input logic        [SYM_W-1:0] corr_index,
+    input logic      [  SYM_W-1:0] corr_index,
     input logic      [PHASE_W-1:0] corr_phase,
     input logic      [PHASE_W-1:0] corr_ramp,
 
-          dvr_coef_if.det                               coef,
-          dvr_soft_if.src                               soft_out,
-    output logic                                        sinr_mean_valid,
-    output logic          [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean,
-    output logic          [      TAG_W-1:0]             sinr_mean_tag
+           dvr_coef_if.det                               coef,
+           dvr_soft_if.src                               soft_out,
+    output logic                                         sinr_mean_valid,
+    output logic           [NUM_STREAMS-1:0][SINR_W-1:0] sinr_mean,
+    output logic           [      TAG_W-1:0]             sinr_mean_tag
 );
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
@@ -38,6 +39,8 @@ module dvr_mimo_det
   localparam int CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam int STORE_LATENCY = 2;
   localparam int CMULT_LATENCY = 4;
+  localparam int PHASOR_W = 17;
+  localparam int PHASOR_FRAC = 15;
   localparam int PROD_W = 2 * BIN_W + 1;
   localparam int SUM_W = PROD_W + 2;
   localparam int CANCEL_FRAC = 10;
@@ -278,7 +281,6 @@ module dvr_mimo_det
   // with the products
   payload_t row_pipe[CMULT_LATENCY];
   logic [5:0] shift_pipe[CMULT_LATENCY];
-  logic [PHASE_W-1:0] angle_pipe[CMULT_LATENCY];
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -298,11 +300,9 @@ module dvr_mimo_det
     row_pipe[0].tag <= read_ctx[STORE_LATENCY-1].tag;
     row_pipe[0].modulation <= read_ctx[STORE_LATENCY-1].modulation;
     shift_pipe[0] <= coef.rd_row.shift;
-    angle_pipe[0] <= read_ctx[STORE_LATENCY-1].angle;
     for (int s = 1; s < CMULT_LATENCY; s++) begin
       row_pipe[s]   <= row_pipe[s-1];
       shift_pipe[s] <= shift_pipe[s-1];
-      angle_pipe[s] <= angle_pipe[s-1];
     end
   end
 
@@ -312,12 +312,10 @@ module dvr_mimo_det
   logic signed [SUM_W-1:0] sum_im;
   payload_t sum_row;
   logic [5:0] sum_shift;
-  logic [PHASE_W-1:0] sum_angle;
   logic z_valid;
   logic signed [Z_W-1:0] z_re;
   logic signed [Z_W-1:0] z_im;
   payload_t z_row;
-  logic [PHASE_W-1:0] z_angle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -342,7 +340,6 @@ module dvr_mimo_det
     sum_im <= total_im;
     sum_row <= row_pipe[CMULT_LATENCY-1];
     sum_shift <= shift_pipe[CMULT_LATENCY-1];
-    sum_angle <= angle_pipe[CMULT_LATENCY-1];
   end
 
   function automatic logic signed [Z_W-1:0] shift_soft(input logic signed [SUM_W-1:0] value,
@@ -358,15 +355,25 @@ module dvr_mimo_det
   endfunction
 
   always_ff @(posedge clk) begin
-    z_re <= shift_soft(sum_re, sum_shift);
-    z_im <= shift_soft(sum_im, sum_shift);
+    z_re  <= shift_soft(sum_re, sum_shift);
+    z_im  <= shift_soft(sum_im, sum_shift);
     z_row <= sum_row;
-    z_angle <= sum_angle;
   end
 
-  // Common phase and SCO ramp removed
-  logic rot_vector;
-  logic [PHASE_W-1:0] rot_phase;
+  // Phasor of the row's angle, ready in the same cycle as its z. It starts
+  // with the products, because both take six cycles from there.
+  logic signed [PHASOR_W-1:0] phasor_re;
+  logic signed [PHASOR_W-1:0] phasor_im;
+
+  dvr_mimo_det_phasor u_phasor (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .angle (read_ctx[STORE_LATENCY-1].angle),
+      .cosine(phasor_re),
+      .sine  (phasor_im)
+  );
+
+  // Common phase and SCO ramp removed, z times the conjugate phasor
   logic fifo_in_ready;
   logic fifo_full;
   logic fifo_empty;
@@ -378,23 +385,25 @@ module dvr_mimo_det
   logic signed [Z_W:0] rot_y;
   payload_t rot_row;
 
-  dvr_cordic #(
-      .DATA_W(Z_W),
+  dvr_cmult #(
+      .A_W(Z_W),
+      .B_W(PHASOR_W),
+      .OUT_W(Z_W + 1),
+      .SHIFT(PHASOR_FRAC),
       .USER_W($bits(payload_t))
   ) u_rotate (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(z_valid),
-      .in_vector(1'b0),
-      .in_x(z_re),
-      .in_y(z_im),
-      .in_phase(-z_angle),
+      .in_conj(1'b1),
+      .in_a_re(z_re),
+      .in_a_im(z_im),
+      .in_b_re(phasor_re),
+      .in_b_im(phasor_im),
       .in_user(z_row),
       .out_valid(rot_valid),
-      .out_vector(rot_vector),
-      .out_x(rot_x),
-      .out_y(rot_y),
-      .out_phase(rot_phase),
+      .out_re(rot_x),
+      .out_im(rot_y),
       .out_user(rot_row)
   );
 
@@ -494,7 +503,7 @@ module dvr_mimo_det
   // Rows of a flushed tag still inside are counted per tag and dropped at
   // the FIFO head, so rows of other packets in front of them still leave.
   // The head of a tag flushed in this very cycle is held back as well.
-  logic [CREDIT_W-1:0] held[MAX_PACKETS];
+  logic [CREDIT_W-1:0] held  [MAX_PACKETS];
   logic [CREDIT_W-1:0] doomed[MAX_PACKETS];
 
   assign out_drop = out_valid && (doomed[out_head.tag] != '0 ||
@@ -504,7 +513,7 @@ module dvr_mimo_det
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < MAX_PACKETS; t++) begin
-        held[t] <= '0;
+        held[t]   <= '0;
         doomed[t] <= '0;
       end
     end else begin

@@ -11,28 +11,28 @@ module dvr_mimo_det_reader
     input logic clk,
     input logic rst_n,
 
-          dvr_event_if.dst   slot_done,
-          dvr_fdrd_if.reader fd_rd,
-          dvr_pkt_if.unit    pkt,
+    dvr_event_if.dst   slot_done,
+    dvr_fdrd_if.reader fd_rd,
+    dvr_pkt_if.unit    pkt,
 
-    input logic                  corr_valid,
-    input logic      [TAG_W-1:0] corr_tag,
-    input sym_kind_e             corr_kind,
-    input logic      [SYM_W-1:0] corr_index,
-    input logic    [PHASE_W-1:0] corr_phase,
-    input logic    [PHASE_W-1:0] corr_ramp,
+    input logic                    corr_valid,
+    input logic      [  TAG_W-1:0] corr_tag,
+    input sym_kind_e               corr_kind,
+    input logic      [  SYM_W-1:0] corr_index,
+    input logic      [PHASE_W-1:0] corr_phase,
+    input logic      [PHASE_W-1:0] corr_ramp,
 
-    output logic                                  vec_valid,
-    input  logic                                  vec_ready,
-    output bin_t        [NUM_CHAINS-1:0]          vec_data,
-    output logic        [  SC_IDX_W-1:0]          vec_subcarrier,
-    output logic                                  vec_last,
-    output logic        [     TAG_W-1:0]          vec_tag,
-    output logic                                  vec_legacy,
-    output logic        [  STREAM_W-1:0]          vec_nss_m1,
-    output modulation_e                           vec_modulation,
-    output logic        [   PHASE_W-1:0]          vec_phase,
-    output logic        [   PHASE_W-1:0]          vec_ramp
+    output logic                         vec_valid,
+    input  logic                         vec_ready,
+    output bin_t        [NUM_CHAINS-1:0] vec_data,
+    output logic        [  SC_IDX_W-1:0] vec_subcarrier,
+    output logic                         vec_last,
+    output logic        [     TAG_W-1:0] vec_tag,
+    output logic                         vec_legacy,
+    output logic        [  STREAM_W-1:0] vec_nss_m1,
+    output modulation_e                  vec_modulation,
+    output logic        [   PHASE_W-1:0] vec_phase,
+    output logic        [   PHASE_W-1:0] vec_ramp
 );
 
   localparam int SLOT_W = 3;

@@ -1,66 +1,140 @@
 dvr_mimo_det
 ============
 
-``dvr_mimo_det`` equalizes the data subcarriers with the rows that ``dvr_mimo_prep`` left in
-the coefficient store and hands one soft symbol per stream and subcarrier to the demapper.
-It works on one stream row per cycle, so a symbol takes 48 x N_ss cycles (192 with four
-streams), and the same datapath serves both detection modes.
+``dvr_mimo_det`` equalizes the data subcarriers of every header and data symbol with the rows
+that ``dvr_mimo_prep`` left in the coefficient store and hands one soft symbol per stream and
+subcarrier to the demapper. It reads the received bins from the FD buffer itself and takes the
+common phase and SCO ramp of each symbol from the tracker. The core works on one stream row per
+cycle, so a symbol takes 48 x N_ss cycles (192 with four streams), and the same datapath serves
+both detection modes and the header.
 
 For every subcarrier we read its N_ss rows in detection order. Each row gives
 ``z = F y`` on ``NUM_CHAINS`` complex multipliers (``dvr_cmult``), shifted back by the row's
-shift. A CORDIC of our own removes the common phase and SCO ramp of the symbol. The decisions
+shift. One more complex multiplier turns ``z`` back by the common phase and SCO ramp of the
+symbol, with a unit phasor that is computed while the products are formed. The decisions
 of the streams already detected on this subcarrier are then subtracted with the row's
 cancellation terms, the result is the soft symbol, and it is sliced to the constellation so
 that the next row can use it. Soft symbols leave through a 48-entry FIFO with valid/ready.
+
+Reading the FD buffer
+---------------------
+
+The reader (``dvr_mimo_det_reader``) keeps two queues of eight entries. The first holds the
+header and data slots in the order of their completion events on ``slot_done``, the second
+the tracker's strobes with their phase and ramp. Every strobe belongs to a slot that the
+detector has not released yet, so neither queue can hold more entries than the FD buffer has
+slots. When the head slot and the head strobe are both present they must name the same tag,
+kind and index (the checker asserts this), and the reader then starts on that symbol.
+
+The 48 data subcarriers are read in order, d = 0 to 47. Data subcarrier d sits at frequency
+k = -26 to 26 without 0 and the pilots at -21, -7, 7 and 21, and its FD bin is k mod 64, so
+d = 0 reads bin 38 and d = 47 reads bin 26. The last read sets ``req_release``, which ends the
+detector's ownership of the slot. Each response enters a four-entry vector FIFO together with
+the subcarrier, ``last``, the tag, the pass and the symbol's stream count, modulation, phase
+and ramp. A read is only issued while fewer than four vectors are outstanding, which is just
+enough to cover the two cycles of the buffer and the FIFO at one vector per cycle. The reader
+moves on to the next symbol while the core still drains the previous one.
+
+The symbol kind decides how a vector is detected:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Kind
+     - Streams
+     - Modulation
+     - Rows
+   * - Header
+     - 1
+     - BPSK
+     - Legacy pass
+   * - Data
+     - ``nss_m1`` of the tag
+     - MCS of the tag
+     - MIMO pass
+
+Stream count and MCS are stored per tag from ``pkt.param_valid``. Header symbols ignore them,
+so a parameter broadcast that arrives before the header does no harm.
+
+With the core ready, the FD buffer grants at least one read every three cycles however busy
+the other ports are. That keeps up with two or more streams. With one stream (and the header)
+the core needs a read every cycle, which it gets whenever the chest and the tracker leave
+the buffer alone.
+
+Legacy and MIMO rows
+--------------------
+
+Prep first writes the legacy pass of a tag (the one-stream estimate for the header, 48 rows)
+and, once the header is decoded, its MIMO pass into the same store. ``coef.wr_legacy`` tells
+the two apart. It comes with ``wr_tag``, one cycle after each row write, so it always belongs
+to the row count that ``rows_written`` shows. A vector is taken when all of these hold:
+
+* ``wr_tag`` equals the vector's tag and ``wr_legacy`` is set exactly for a header vector,
+* ``rows_written`` is at least (d + 1) x N_ss,
+* the output FIFO has room for N_ss more rows beyond those in flight,
+* the previous subcarrier is in its last read cycle.
+
+Without the pass check, a data symbol that completes while the legacy rows are still in the
+store would be equalized with them, because the legacy count of 48 already covers its first
+subcarriers. The rule has one consequence for the system. Prep must not start the MIMO pass of
+a tag before the detector has taken the last vector of its header, or the header would wait
+for legacy rows that are gone. The MIMO pass follows the header result, which comes after that
+point.
+
+Flushes
+-------
+
+``pkt.flush_valid`` drops every queued slot and strobe of ``pkt.flush_tag``, stops the reads of
+a symbol of that tag without releasing its slot (the FD buffer frees it), and discards what is
+already inside. Vectors and rows of other tags can sit in front of the flushed ones, so the
+reader and the core each count their entries per tag. On a flush the count becomes the number
+still to be dropped, and entries of that tag are removed without a handshake as they reach the
+head of the vector FIFO or the output FIFO. A soft symbol of the flushed tag that is waiting on
+``soft_out`` is withdrawn in the flush cycle itself. No mean SINR is reported for a flushed
+symbol.
 
 Ports
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 70
+   :widths: 26 8 66
 
    * - Port
      - Dir
      - Description
+   * - ``NUM_CHAINS``, ``NUM_STREAMS``
+     - param
+     - Chains and streams of the build
    * - ``clk``, ``rst_n``
      - in
      - Clock and synchronous active-low reset
-   * - ``y_valid``, ``y_ready``
-     - in, out
-     - Handshake of one received vector
-   * - ``y_data``
+   * - ``slot_done``
      - in
-     - ``bin_t`` per chain, the FD bins of the subcarrier
-   * - ``y_subcarrier``
+     - ``dvr_event_if.dst``, the FD buffer's completion events with ``{slot, tag, kind, index,
+       slips, exponent}`` in bits 30 to 0
+   * - ``fd_rd``
+     - out
+     - ``dvr_fdrd_if.reader``, the detector read port of the FD buffer
+   * - ``pkt``
      - in
-     - Data subcarrier index 0 to 47
-   * - ``y_last``
+     - ``dvr_pkt_if.unit``, ``mcs`` and ``nss_m1`` by tag, flushes
+   * - ``corr_valid``, ``corr_tag``, ``corr_kind``, ``corr_index``
      - in
-     - Last subcarrier of the symbol
-   * - ``y_tag``
+     - Tracker strobe, one cycle per header and data symbol, and the symbol it belongs to
+   * - ``corr_phase``, ``corr_ramp``
      - in
-     - Packet tag
-   * - ``nss_m1``, ``modulation``
-     - in
-     - Stream count minus one and modulation, sampled with every vector
-   * - ``phase``, ``ramp``
-     - in
-     - Common phase and SCO ramp of the symbol, sampled with every vector
+     - Common phase and SCO ramp of that symbol
    * - ``coef``
      - in
-     - ``dvr_coef_if.det``: row reads, ``rows_written`` and ``wr_tag``
+     - ``dvr_coef_if.det``, row reads, ``rows_written``, ``wr_tag`` and ``wr_legacy``
    * - ``soft_out``
      - out
-     - ``dvr_soft_if.src``: soft symbol, SINR, stream, subcarrier, modulation, last, tag
+     - ``dvr_soft_if.src``, soft symbol, SINR, stream, subcarrier, modulation, last, tag
    * - ``sinr_mean_valid``, ``sinr_mean``, ``sinr_mean_tag``
      - out
      - Mean SINR per stream, one pulse per symbol
-
-A vector is taken when all of these hold: ``wr_tag`` equals ``y_tag``, ``rows_written`` is at
-least (k + 1) x N_ss for subcarrier k, the FIFO has room for N_ss more rows beyond those in
-flight, and the previous subcarrier is in its last read cycle. With rows and room available a
-vector is taken every N_ss cycles.
 
 Phase and ramp
 --------------
@@ -80,8 +154,8 @@ All steps are on integers, every rounding is half up and every narrowing saturat
 1. ``acc = sum(filter[c] * y[c])`` at full precision (33 bits per product).
 2. ``z = (acc + 2^(shift-1)) >> shift``, saturated to 22 bits with 12 fraction bits. The
    range of ±512 covers the large values that weak streams reach before cancellation.
-3. ``z`` is turned by ``-angle`` in ``dvr_cordic`` (22-bit data, 18 iterations), which is
-   within 1 LSB.
+3. ``z`` is multiplied by the conjugate of the phasor ``p = cos(angle) + j sin(angle)``
+   (Q2.15 in 17 bits) and shifted back by 15 bits to 23 bits with 12 fraction bits.
 4. The cancellation terms are brought to constellation units at fraction 14,
    ``c' = (cancel * S + 2^10) >> 11``, with the scale ``S`` of the modulation in Q1.15
    (32767, 23170, 10362 and 5056 for BPSK, QPSK, 16-QAM and 64-QAM).
@@ -100,14 +174,24 @@ came with ``y_last``.
 Step 5 closes the loop from one row's decision to the next row in a single cycle. It holds up
 to four 22 by 4-bit products, a five-input sum, the subtraction and the slicer compares.
 
+The phasor (``dvr_mimo_det_phasor``) rounds the angle to the nearest 1/256 turn and reads
+its cosine and sine from a quarter-wave table of 65 entries (``32768 sin(pi/2 i/64)``). The
+remainder ``r`` lies within ±128 angle units (±0.0123 rad) and is turned by
+``cos r = 1 - r^2/2`` and ``sin r = r`` in Q.15, whose next terms stay below 0.02 LSB. One
+complex product joins the two. Over all 65,536 angles the phasor is within 1.6 LSB of
+Q.15 (4.8e-5), about the error of the 18-iteration CORDIC it replaces, and it takes 6 cycles
+against 22. The rotation product is 22 by 17 bits, somewhat above the one 16 x 16 multiply
+per stage that the clock is planned for.
+
 Mean SINR
 ---------
 
 The record wants the mean of the linear SINR over the 48 subcarriers for every stream. The
-detector adds the row SINRs of each stream over a symbol and, on the symbol's last row,
-outputs ``(sum * 5461 + 2^17) >> 18`` per stream (5461 is 2^18 / 48 rounded) with
-``sinr_mean_valid`` high for one cycle. Every symbol of a packet gives the same value, because
-the rows do not change within a packet.
+detector adds the row SINRs of each stream as the soft symbols leave and, one cycle after the
+symbol's last soft symbol, outputs ``(sum * 5461 + 2^17) >> 18`` per stream (5461 is 2^18 / 48
+rounded) with ``sinr_mean_valid`` high for one cycle. Every data symbol of a packet gives the
+same value, because the rows do not change within a pass. Header symbols report the mean of
+the legacy rows in ``sinr_mean[0]``.
 
 Timing
 ------
@@ -120,20 +204,41 @@ Timing
      - Value
    * - Rate, ready held high
      - One stream row per cycle, 48 x N_ss cycles per symbol (measured)
+   * - Complete slot with its phase to the first soft symbol, idle detector
+     - 20 cycles (measured), 5 of them in the reader
    * - Vector taken to its first soft symbol
-     - 34 cycles (measured), of which 22 are ``dvr_cordic`` and 4 ``dvr_cmult``
+     - 15 cycles (measured), of which 4 are the filter and 4 the rotation
 
-This is 10 cycles above the detector budget of 24, almost all of it in the CORDIC.
+The first figure is the one that the detector budget of 24 cycles counts. The phase and ramp
+come after the slot is complete, so it runs from the tracker's strobe.
 
 Verification
 ------------
 
-The bench ``dv/tb/mimo`` is described with ``dvr_mimo_prep``. ``gen.py`` passes two data
-symbols per packet with random points of one modulation (BPSK to 64-QAM, changing per
-packet) through the quantized channel, adds noise at 18 to 30 dB, turns every subcarrier by
-a random phase and ramp, quantizes the bins to 16 bits, and runs ``detect`` of the model on
-the same bins turned back. The model's soft values are clipped to the ``soft_t`` range before
-the comparison.
+The bench ``dv/tb/mimo`` runs ``dvr_mimo_prep``, ``dvr_coef_store``, the real ``dvr_fdbuf``
+and the detector together. ``gen.py`` passes two data symbols per packet with random points of
+one modulation (BPSK to 64-QAM, changing per packet) through the quantized channel, adds
+noise at 18 to 30 dB, turns every subcarrier by a random phase and ramp, quantizes the bins to
+16 bits, and runs ``detect`` of the model on the same bins turned back. The model's soft values
+are clipped to the ``soft_t`` range before the comparison.
+
+The bench plays each symbol into the FD buffer as bursts of 64 bins in bit-reversed order,
+two chains per pipeline, with the data subcarriers at their natural bins and random values
+elsewhere. A tracker stand-in reads the four pilots of every header and data slot, releases
+it and strobes the symbol's phase and ramp after 2 to 20 cycles. It holds back the strobe of
+the last data symbol until the one before has left the detector, so that the rate and the
+latency of that symbol are measured on an idle detector. Packet parameters are broadcast
+before the header, so the header must ignore them.
+
+The cases with a header (``+header``) send a legacy pass of a random one-stream channel and
+two BPSK header symbols ahead of the data. The header and data slots complete one after the
+other while prep writes the legacy rows, so the data symbols wait in the queues until the MIMO
+rows arrive. The MIMO pass starts once the detector has taken the last header vector, while
+the header rows are still in the pipeline. The flush cases (``+flush=3``) flush every third
+packet after 4 to 43 reads of its first data symbol, when the second data slot and usually its
+strobe are queued, vectors wait in the reader and rows in the core. After a flush the bench
+sends no more bursts of that packet and fails on any soft symbol or mean SINR of it. After
+every packet all eight FD slots must be free again.
 
 .. list-table::
    :header-rows: 1
@@ -147,26 +252,35 @@ the comparison.
      - At most 0.05
    * - Soft symbol, near-singular band
      - At most 0.05 x (1 + ``|Re| + |Im|`` of the model)
-   * - Order, SINR, index, tag, last
-     - Stream as in the model, SINR equal to the row, subcarrier, tag and ``last`` exact
+   * - Order, SINR, index, tag, modulation, last
+     - Stream as in the model, SINR equal to the row of the right pass, subcarrier, tag,
+       modulation and ``last`` exact
    * - Mean SINR
-     - Exactly the rounded mean of the rows, and within 0.5 dB of the model on packets whose
-       rows are all well-conditioned
+     - One per completed symbol, exactly the rounded mean of the rows, and within 0.5 dB of
+       the model on passes whose rows are all well-conditioned
    * - Rate
-     - With ready held high, the second symbol takes exactly 48 x N_ss cycles
+     - With ready held high, the last data symbol takes exactly 48 x N_ss cycles
+   * - Flush
+     - No soft symbol or mean SINR of the tag after the flush, all slots free afterwards
 
 The 0.01 limit comes from the formats. A cancellation term in Q5.10 is off by at most 2^-11 in
 each part, and a 64-QAM corner point has a magnitude of 1.53, so each of up to three cancelled
-streams adds at most 1.5e-3 to ``|dRe| + |dIm|``. The rounding of ``z``, the CORDIC and the
+streams adds at most 1.5e-3 to ``|dRe| + |dIm|``. The rounding of ``z``, the phasor and the
 rounding of the sum add about 1e-3, and the filter error of 1e-4 relative adds up to 8e-4 on
 a large ``z``, which gives 6.3e-3 in all. A symbol is not compared when an earlier decision
 of the model on that subcarrier lies within 0.1 constellation units of a threshold, because
 the hardware may then decide the other way, nor when the row has a cancellation term outside
 ±32. The cases with ``+stall`` drop ``soft_out.ready`` at random in 30% or 40% of the cycles.
-The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts the output handshake, that only written
-rows are read and that the FIFO space was reserved.
 
-.. list-table:: Measured, seeds 1 to 4
+The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts that the head slot and the head strobe
+name the same symbol, that neither queue overflows, that FD data returns two cycles after
+every read into a vector FIFO with room, that a vector is only taken with rows of its own tag
+and pass, that only written rows are read and the output FIFO space was reserved, the output
+handshake (which only a flush of the waiting symbol's tag may end), and that nothing of a
+flushed tag leaves until a vector of that tag is taken again. The FD buffer's own checker
+catches any read or release of a slot that the detector does not own.
+
+.. list-table:: Measured, ``python3 dv/run_tests.py mimo``
    :header-rows: 1
    :widths: 40 30 30
 
@@ -179,10 +293,15 @@ rows are read and that the FIFO space was reserved.
    * - Largest soft error, random
      - 0.0034
      - 0.014
-   * - Symbols compared outside the band, and skipped
-     - 7,119 and 263
-     - 4,462 and 45
+   * - Soft symbols compared, and skipped
+     - 19,587 and 1,082
+     - 13,589 and 227
+   * - Header soft symbols among them
+     - 3,072
+     - 3,072
+   * - Flushes
+     - 5
+     - 5
 
-The FD-buffer read port (``dvr_fdrd_if``) is not used yet. The vector comes in on the plain
-``y_*`` ports, so a small reader that turns subcarrier indices into bin requests is still
-needed in front of the detector.
+Contention at the FD read port is not exercised, because the bench leaves the chest port idle
+and the tracker stand-in reads ahead of the detector.

@@ -60,8 +60,8 @@ Ports
    * - ``chmat``
      - in
      - ``dvr_chmat_if.dst``: ``data[s][c]`` is the channel from stream ``s`` to chain ``c``,
-       with subcarrier (data index 0 to 47), last, tag, ``nss_m1``, beamformed and noise
-       variance
+       with subcarrier (data index 0 to 47), last, tag, ``nss_m1``, beamformed, legacy and
+       noise variance
    * - ``coef``
      - out
      - ``dvr_coef_if.prep``: row writes to the coefficient store
@@ -126,9 +126,18 @@ clamp removes is put back into the mantissa (with saturation). The gain is
 The row of subcarrier ``k`` and detection step ``i`` is written to address
 ``k * N_ss + i``. The rows of a subcarrier are written on N_ss consecutive cycles in QR
 order, which in basic mode is the reverse of the detection order. ``wr_done`` marks the last
-row of the last subcarrier of a packet. ``wr_tag`` takes the tag of a row one cycle after the
+row of the last subcarrier of a pass. ``wr_tag`` takes the tag of a row one cycle after the
 row is written, in the same cycle as the store's row count, so the detector never sees the new
 tag with the old count.
+
+A tag gets two passes. The chest first sends the legacy estimate as a one-stream channel for
+the header, with ``legacy`` high on every beat, and after the header result the MIMO estimate
+with ``legacy`` low. The flag does not travel down the QR pipeline. We queue it when the first
+subcarrier of a pass is taken (four entries, because a pass takes at least 96 cycles at the
+input and the pipeline at most 124), and ``wr_legacy`` takes the flag at the head of that queue
+with the same timing as ``wr_tag``. The queue advances on the row that carries ``wr_done``.
+The detector needs the flag because the row count alone does not show which pass is in the
+store.
 
 Coefficient store
 -----------------
@@ -136,8 +145,8 @@ Coefficient store
 ``dvr_coef_store`` holds 48 x ``NUM_STREAMS`` rows in a ``dvr_ram_2p`` with ``OUT_REG`` set,
 so ``rd_row`` and ``rd_data_valid`` come 2 cycles after ``rd_valid``. ``rows_written`` counts
 the rows written since the first write that follows a ``wr_done`` (or reset). A read and a
-write of one address in the same cycle return the old row. Prep must not start a packet's
-rows while the detector still reads the previous packet, because both share the store.
+write of one address in the same cycle return the old row. Prep must not start a pass while
+the detector still reads the previous one, because both share the store.
 
 Timing
 ------
@@ -153,18 +162,19 @@ Timing
      - 2 x N_ss cycles
      - 2 x N_ss cycles
    * - Accept to last row written (measured)
-     - 124 cycles with 4 streams, 100 with 1
-     - 69 cycles with 2 streams, 64 with 1
+     - 99 to 123 cycles
+     - 63 to 68 cycles
 
 A stage that is not needed for the packet's stream count still passes the words through its
 full pipeline, so the latency depends little on N_ss. It is well above the 40 cycles of the
 architecture budget, which moves the end of prep in the worst-case packet from 490 to about
-574 cycles after the last sample.
+573 cycles after the last sample.
 
 Verification
 ------------
 
-The bench ``dv/tb/mimo`` drives prep, the store and ``dvr_mimo_det`` together. ``gen.py``
+The bench ``dv/tb/mimo`` drives prep, the store, the FD buffer and ``dvr_mimo_det`` together.
+``gen.py``
 draws the channels, quantizes them to ``chan_t`` and the noise variance to its format, and
 runs ``prep_basic`` or ``prep_beamformed`` on exactly these values. Each case has 16 packets
 with 1 to ``NUM_STREAMS`` streams in both modes, with well-conditioned (condition number below
@@ -173,7 +183,9 @@ drawn from 18 to 30 dB. The cases ``large_lowsnr`` and ``small_lowsnr`` draw it 
 instead, which puts every noise variance above 65,535 (110,000 to 240,000 with the seeds in
 ``runs``), and ``gen.py`` stops if one is not. In the near-singular packets, subcarriers 12
 to 21 have two nearly parallel columns (or, with one stream, a channel 40 dB weaker). Four
-pilot transfers open every packet and must leave no row.
+pilot transfers open every pass and must leave no row. The cases with a header
+(``large_header``, ``small_header``, ``large_flush`` and ``small_flush``) first send a legacy
+pass of a random one-stream channel and check its rows the same way.
 
 .. list-table:: Row checks
    :header-rows: 1
@@ -197,8 +209,10 @@ pilot transfers open every packet and must leave no row.
      - Every accept follows the previous one by exactly 2 x N_ss cycles
 
 The filter and cancellation limits leave room for the growth of the Q.6 and Q1.15 rounding
-(about 2^-14 relative) with the condition number. The checker ``dv/chk/dvr_mimo_prep_chk.sv``
-asserts the input spacing, room in the wait FIFO and the row address range.
+(about 2^-14 relative) with the condition number. The bench also checks ``wr_tag`` and
+``wr_legacy`` one cycle after every row. The checker ``dv/chk/dvr_mimo_prep_chk.sv`` asserts
+the input spacing, room in the wait FIFO, the row address range, and that every row belongs to
+a queued pass that had room.
 
 .. list-table:: Measured, seeds 1 to 4
    :header-rows: 1

@@ -98,7 +98,9 @@ module dvr_mimo_det_chk
     out_valid && !out_ready && !out_flushed |=> out_valid || out_flushed);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready && !out_flushed |=> $stable(out_data));
+    out_valid && !out_ready && !out_flushed |=> $stable(
+      out_data
+  ));
 
   // Nothing of a flushed tag leaves until a vector of that tag is taken again
   logic [MAX_PACKETS-1:0] quiet;

@@ -10,7 +10,6 @@ rtl/dvr_fdrd_if.sv
 rtl/dvr_ram_2p.sv
 rtl/dvr_fifo.sv
 rtl/dvr_cmult.sv
-rtl/dvr_cordic.sv
 rtl/dvr_recip_rom.sv
 rtl/dvr_recip.sv
 rtl/dvr_rsqrt_rom.sv
@@ -21,6 +20,7 @@ rtl/dvr_mimo_prep.sv
 rtl/dvr_coef_store.sv
 rtl/dvr_fdbuf.sv
 rtl/dvr_mimo_det_reader.sv
+rtl/dvr_mimo_det_phasor.sv
 rtl/dvr_mimo_det.sv
 dv/chk/dvr_fifo_chk.sv
 dv/chk/dvr_ram_2p_chk.sv

@@ -242,7 +242,14 @@ module tb_mimo;
       packet_t p;
       int number;
       if ($fscanf(
-              fd, "%d %d %d %d %d %d", number, p.nss_m1, p.mcs, p.header, p.data_symbols, p.flush_after
+              fd,
+              "%d %d %d %d %d %d",
+              number,
+              p.nss_m1,
+              p.mcs,
+              p.header,
+              p.data_symbols,
+              p.flush_after
           ) != 6)
         break;
       packets.push_back(p);
@@ -590,7 +597,7 @@ module tb_mimo;
           int key;
           symbol_t v;
           key = spec_queue[sent];
-          v = syms[key];
+          v   = syms[key];
           // A closed packet sends no more bursts
           for (int c = 2 * p; c < 2 * p + 2 && !flushed; c++) begin
             for (int i = 0; i < FFT_SIZE; i++) begin
@@ -644,7 +651,8 @@ module tb_mimo;
   int track_queue[$];
 
   always @(posedge clk) begin
-    if (rst_n && corr_valid) strobe_cycle[sym_key(current_pkt, sym_of(corr_kind, corr_index))] = cycles;
+    if (rst_n && corr_valid)
+      strobe_cycle[sym_key(current_pkt, sym_of(corr_kind, corr_index))] = cycles;
   end
 
   always @(posedge clk) begin
@@ -668,7 +676,7 @@ module tb_mimo;
       repeat ($urandom_range(2, 20)) @(negedge clk);
       if (v.kind == int'(SYM_DATA) && v.index == packets[current_pkt].data_symbols - 1 &&
           packets[current_pkt].flush_after < 0) begin
-        while (last_soft[sym_key(current_pkt, sym - 1)] < 0) @(negedge clk);
+        while (last_soft[sym_key(current_pkt, sym-1)] < 0) @(negedge clk);
       end
       for (int p = 0; p < NUM_PILOT_SC && !flushed; p++) begin
         track_rd.req_valid = 1'b1;
@@ -685,11 +693,11 @@ module tb_mimo;
       end
       if (flushed) continue;
       corr_valid = 1'b1;
-      corr_tag = TAG_W'(current_pkt % 4);
-      corr_kind = sym_kind_e'(v.kind);
+      corr_tag   = TAG_W'(current_pkt % 4);
+      corr_kind  = sym_kind_e'(v.kind);
       corr_index = SYM_W'(v.index);
       corr_phase = PHASE_W'(v.phase);
-      corr_ramp = PHASE_W'(v.ramp);
+      corr_ramp  = PHASE_W'(v.ramp);
       @(negedge clk);
       corr_valid = 1'b0;
     end
@@ -700,9 +708,11 @@ module tb_mimo;
   int det_reads = 0;
 
   always @(posedge clk) begin
-    if (rst_n && det_rd.req_valid && det_rd.req_ready &&
-        syms[sym_key(current_pkt, slot_sym[det_rd.req_slot])].kind == int'(SYM_DATA) &&
-        syms[sym_key(current_pkt, slot_sym[det_rd.req_slot])].index == 0)
+    if (rst_n && det_rd.req_valid && det_rd.req_ready && syms[sym_key(
+            current_pkt, slot_sym[det_rd.req_slot]
+        )].kind == int'(SYM_DATA) && syms[sym_key(
+            current_pkt, slot_sym[det_rd.req_slot]
+        )].index == 0)
       det_reads++;
   end
 
@@ -725,24 +735,22 @@ module tb_mimo;
   end
 
   // Soft-symbol monitor
-  int soft_index = 0;
-  int soft_checked = 0;
-  int soft_skipped = 0;
-  int band_checked = 0;
-  int header_checked = 0;
+  int  soft_index = 0;
+  int  soft_checked = 0;
+  int  soft_skipped = 0;
+  int  band_checked = 0;
+  int  header_checked = 0;
   real soft_err_max = 0.0;
   real soft_err_random_max = 0.0;
   real band_soft_max = 0.0;
-  int det_latency_min = 1 << 30;
-  int det_latency_max = 0;
-  int event_latency_min = 1 << 30;
-  int event_latency_max = 0;
-  int strobe_latency_min = 1 << 30;
-  int strobe_latency_max = 0;
-  int det_span_max = 0;
-  int rate_checked = 0;
-  int mean_legacy = 0;
-  int lasts_delivered = 0;
+  int  det_latency_min = 1 << 30;
+  int  det_latency_max = 0;
+  int  event_latency_min = 1 << 30;
+  int  event_latency_max = 0;
+  int  det_span_max = 0;
+  int  rate_checked = 0;
+  int  mean_legacy = 0;
+  int  lasts_delivered = 0;
 
   always @(posedge clk) begin
     symbols.ready <= $urandom_range(999) >= stall_permille;
@@ -800,12 +808,10 @@ module tb_mimo;
           latency = cycles - take_cycle[0];
           if (latency < det_latency_min) det_latency_min = latency;
           if (latency > det_latency_max) det_latency_max = latency;
-          latency = cycles - done_cycle[key];
+          latency = cycles - (done_cycle[key] > strobe_cycle[key] ? done_cycle[key] :
+                                                                    strobe_cycle[key]);
           if (latency < event_latency_min) event_latency_min = latency;
           if (latency > event_latency_max) event_latency_max = latency;
-          latency = cycles - strobe_cycle[key];
-          if (latency < strobe_latency_min) strobe_latency_min = latency;
-          if (latency > strobe_latency_max) strobe_latency_max = latency;
         end
       end
       if (e.sc == NUM_DATA_SC - 1 && e.step == nss - 1) begin
@@ -976,9 +982,13 @@ module tb_mimo;
           if (p.header) begin
             drive_chmat(n, 1);
             // MIMO rows start once the detector has taken the last header vector
+            // and the first data symbol waits with its phase, so that the legacy
+            // rows are still in the store when the data could start
             for (int h = 0; h < HDR_SYMS; h++) begin
               do @(negedge clk); while (!(u_det.take && u_det.y_legacy && u_det.y_last));
             end
+            while (!strobe_cycle.exists(sym_key(n, HDR_SYMS))) @(negedge clk);
+            repeat ($urandom_range(0, 40)) @(negedge clk);
             drive_chmat(n, 0);
           end else begin
             drive_chmat(n, 0);
@@ -992,7 +1002,7 @@ module tb_mimo;
         flushes++;
         while (rows_checked < rows_expected) @(posedge clk);
         repeat (300) @(posedge clk);
-        if (last_soft[sym_key(n, num_syms[n] - 1)] >= 0) fail("flushed symbol completed");
+        if (last_soft[sym_key(n, num_syms[n]-1)] >= 0) fail("flushed symbol completed");
         soft_index = expected_soft;
       end else begin
         while (rows_checked < rows_expected || soft_index < expected_soft) @(posedge clk);
@@ -1017,9 +1027,8 @@ module tb_mimo;
     $display("prep accept spacing %0d to %0d cycles, latency %0d to %0d cycles to the last row",
              prep_gap_min, prep_gap_max, prep_latency_min, prep_latency_max);
     $display(
-        "detector latency from the vector %0d to %0d, from the phase strobe %0d to %0d, from the slot event %0d to %0d cycles",
-        det_latency_min, det_latency_max, strobe_latency_min, strobe_latency_max,
-        event_latency_min, event_latency_max);
+        "detector latency from the vector %0d to %0d, from the complete slot with its phase %0d to %0d cycles",
+        det_latency_min, det_latency_max, event_latency_min, event_latency_max);
     $display("rate checked on %0d symbols, longest symbol %0d cycles, flushes %0d", rate_checked,
              det_span_max + 1, flushes);
     $display("TEST PASSED");
