@@ -57,7 +57,6 @@ dvr_mimo_prep.sv
 dvr_coef_store.sv
 dvr_mimo_det_reader.sv
 dvr_mimo_det_phasor.sv
-dvr_mimo_det_phasor.sv
 dvr_mimo_det.sv
 dvr_pkt_ctrl_watchdog.sv
 dvr_pkt_ctrl_sinr.sv
