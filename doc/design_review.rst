@@ -115,6 +115,27 @@ at unit level it is named too, and those benches are part of the test suite.
        may accept a plateau already in progress.
      - dv/tb/top_stray_trigger; at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
      - unit tests pass, top level planned
+   * - C1
+     - At 3 dB the plateau often qualifies late. Qualified 120 samples into the short
+       training, the detection's gain change restarts the correlator, which is ready again
+       only after the short training, so the coarse CFO came from an almost empty sum and
+       the packet timed out.
+     - high
+     - The 128-sample CFO sum from before the gain change is held and added to the refilled
+       one until the falling edge is found. Detections up to 150 samples into the short
+       training decode, and later ones close with cause 1 and re-arm at once.
+     - dv/tb/top_late_detection; at unit level dv/tb/sync (late, one_late)
+     - unit tests pass, top level planned
+   * - C2
+     - After a stray trigger at 3 dB the real packet was lost on some seeds.
+     - medium
+     - The re-arm rule takes every packet in progress. The losses on seeds 1 to 24 come from
+       the packet's own 3 dB statistics: no qualifying plateau, a matched-filter peak under
+       its bound, or a first path picked early on noise. They are listed with their seeds in
+       the sync unit note and not fixed yet.
+     - dv/tb/top_stray_trigger; at unit level dv/tb/sync (stray, small_stray) and the
+       model's test_stray_trigger_seeds
+     - open
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

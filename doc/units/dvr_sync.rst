@@ -134,6 +134,55 @@ moves between neighbouring paths. The coarse CFO must be within 52 kHz, a third 
 range, and the fine CFO within 4 kHz at 20 dB and 9 kHz at 3 dB, both times
 sqrt(4 / chains).
 
+In the ``stray`` cases every detection of a stray burst must time out, and every packet that
+the model receiver decodes must be acquired with the 3 dB tolerances above. A packet that
+the model loses as well may be missed or time out. A seed whose burst gives the model no
+detection is left out (seed 18 with four chains, 7 and 16 with two). The runs acquire 20 of
+23 packets with four chains and 17 of 22 with two, against 22 and 19 for the model, and both
+cases are listed as known issues. Every loss comes from the 3 dB statistics of the packet
+itself and would happen without the stray burst as well. The stray burst's timeout and the
+in-progress take worked on every seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Chains
+     - Seed
+     - Loss
+   * - 4
+     - 7
+     - No plateau qualifies in the packet's short training (its correlation stays at 0.42 to
+       0.50), model and design
+   * - 4
+     - 12
+     - Boundary 11 sets early. The first position at half the window peak is a noise value,
+       and the NumPy rule gives the same position.
+   * - 4
+     - 23
+     - Matched-filter peak 1,162 against a bound of 1,200, acquisition timeout
+   * - 2
+     - 2
+     - Model and design. The plateau in progress ends just before the timeout, and the next
+       one qualifies at the end of the short training.
+   * - 2
+     - 9
+     - No plateau qualifies in the packet's short training, model and design
+   * - 2
+     - 12, 19
+     - Matched-filter peak 592 and 594 against a bound of 600, acquisition timeout
+   * - 2
+     - 14
+     - Boundary 8 sets early (the NumPy rule gives 6 early)
+   * - 2
+     - 23
+     - The model's fine timing takes a window 13 samples early. The design acquires it.
+
+The bound cannot simply come down to save the weak packets. On noise alone, the search's
+peak per chain exceeds 360 with one chain, 279 with two and 226 with four in 1% of 3,000
+NumPy trials of the rule above, so at two chains a bound of 296 per chain would already pass
+noise once in a thousand searches.
+
 The coarse tolerance only has to keep the residual well inside the fine range. On 60 packets
 at 10 dB with four chains the model's coarse-plus-fine error has a spread of 1.0 kHz and
 reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
@@ -159,6 +208,9 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
      - ``mp10``, ``narrow30`` and ``noltf`` with two chains
    * - ``one_late*``
      - the ``late`` cases with one chain
+   * - ``stray``, ``small_stray``
+     - The model's ``stray_trigger`` case at 3 dB on seeds 1 to 24, one after the other, with
+       four and two chains
 
 In these runs every boundary was 2 sets ahead of the true T1 start (one was 1 ahead) and
 matched the NumPy rule. The fine estimate at 30 dB was within 60 units (0.07 kHz) of the

@@ -118,6 +118,33 @@ def test_stray_trigger_short_burst_qualified_plateau():
     check_decoded(records[1], case.sent[1])
 
 
+def own_plateau_qualifies(case, sent):
+    """A plateau of the capture qualifies inside the packet's own short training."""
+    metric, _ = sync.delay_correlation(case.samples, SUPERVISION.corr_length)
+    power = sync.moving_power(case.samples, SUPERVISION.corr_length)
+    return any(p.qualify is not None and sent.start <= p.qualify < sent.start + phy.STF_LEN
+               for p in sync.plateaus(metric, power, SUPERVISION))
+
+
+def test_stray_trigger_seeds():
+    # Every packet whose own short training holds a plateau decodes after the stray's
+    # timeout. At 3 dB some do not (seed 7), and those are lost with or without a stray.
+    for seed in range(1, 25):
+        try:
+            case = cases.build("stray_trigger", seed)
+        except ValueError:
+            continue  # the burst alone gives no detection
+        sent = case.sent[1]
+        records = receive(case)
+        assert records[0].cause == rx.CAUSE_ACQ_TIMEOUT
+        assert records[0].end - records[0].detected == SUPERVISION.window
+        found = [r for r in records[1:] if abs(r.start - sent.start) <= 8]
+        if found and found[0].pay_crc_ok:
+            check_decoded(found[0], sent)
+            continue
+        assert not own_plateau_qualifies(case, sent), f"seed {seed}"
+
+
 def test_packet_on_top_of_tone():
     # A tone holds the correlation up, so only the packet's power rise re-arms
     rng = np.random.default_rng(43)

@@ -8,7 +8,7 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "model"))
-from dvr_model import cases, channel, phy, sync  # noqa: E402
+from dvr_model import cases, channel, phy, rx, sync  # noqa: E402
 from dvr_model.tx import TxParams, transmit  # noqa: E402
 
 TIMEOUT = sync.SyncConfig().window
@@ -21,12 +21,14 @@ TIMEOUT = sync.SyncConfig().window
 COARSE_TOLERANCE = {10: 12e3, 30: 4e3}
 FINE_TOLERANCE = {10: 4e3, 30: 0.5e3}
 
+# At 20 and 3 dB (the late and stray cases) the coarse estimate only has to leave
+# a residual that the fine stage measures well, a third of its +-156 kHz range.
+# The fine tolerance is the 10 dB one at 20 dB, widened by the noise amplitude,
+# sqrt(5), at 3 dB.
+LOW_SNR_TOLERANCE = {20: (52e3, 4e3), 3: (52e3, 4e3 * np.sqrt(5))}
+
 # Late detection: the first samples of each short training are cut, so that the
-# plateau qualifies (32 sets) at the given sample of the full short training.
-# The coarse estimate only has to leave a residual that the fine stage measures
-# well, a third of its +-156 kHz range. The fine tolerance is the 10 dB one at
-# 20 dB, widened by the noise amplitude, sqrt(5), at 3 dB.
-LATE_TOLERANCE = {20: (52e3, 4e3), 3: (52e3, 4e3 * np.sqrt(5))}
+# plateau qualifies (32 sets) at the given sample of the full short training
 QUALIFY_OFFSET = 65
 LATE_CFO = 60e3
 
@@ -34,6 +36,7 @@ LATE_CFO = 60e3
 # chain at 3 dB the matched filter's peak can stay below its noise bound at any
 # detection time, so there a timeout is accepted for every packet.
 LATEST_DECODE = 148
+NEVER = 1 << 20
 
 # name: settings of the model's burst case, seed
 CASES = {
@@ -141,6 +144,37 @@ def late_case(chains, seed, qualify, snr):
     return np.concatenate(parts + [tail], axis=1), packets
 
 
+def stray_case(chains, seeds):
+    """The model's stray_trigger case at 3 dB on each seed, one after the other.
+
+    Returns the capture, the real packets, the stray bursts and the packets that the
+    model receiver loses as well. A seed whose burst gives the model no detection is
+    left out.
+    """
+    parts = []
+    packets = []
+    strays = []
+    lost = []
+    position = 0
+    for seed in seeds:
+        try:
+            case = cases.build("stray_trigger", seed, [f"n_rx={chains}"])
+        except ValueError:
+            print(f"stray seed {seed}: the burst gives no detection, left out")
+            continue
+        trigger, sent = case.sent
+        results = rx.receive(case.samples, rx.RxConfig(n_chains=chains, chain_mask=case.chain_mask))
+        if not any(r.cause == 0 and r.pay_crc_ok and abs(r.start - sent.start) < 40 for r in results):
+            print(f"stray seed {seed}: the model loses the packet")
+            lost.append(len(packets))
+        print(f"stray seed {seed}: packet {len(packets)}")
+        packets.append((position + sent.start, sent.info.n_samples, True))
+        strays.append((position + trigger.start, position + sent.start))
+        parts.append(case.samples)
+        position += case.samples.shape[1]
+    return np.concatenate(parts, axis=1), packets, strays, lost
+
+
 def main(argv):
     out = Path(argv[1])
     options = dict(arg.split("=", 1) for arg in argv[2:] if "=" in arg)
@@ -148,11 +182,19 @@ def main(argv):
     chains = int(options.get("chains", "4"))
 
     late = name.startswith("late")
+    strays = []
+    lost = []
     if name == "noltf":
         capture, packets = no_ltf_case(chains, 71)
         narrow = False
         cfo_hz = 50e3
         snr = 30
+    elif name == "stray":
+        first, last = (int(v) for v in options["seeds"].split(":"))
+        capture, packets, strays, lost = stray_case(chains, range(first, last + 1))
+        narrow = False
+        cfo_hz = 0.0
+        snr = 3
     elif late:
         qualify = int(options["qualify"])
         snr = int(options["snr"])
@@ -177,15 +219,19 @@ def main(argv):
         scale = 2
         fs = phy.FS_NARROW
     cfo = int(round(cfo_hz / fs * 2 ** 24))
-    decode_limit = LATEST_DECODE if late and (chains > 1 or snr > 3) else -1
+    # Detections later than this into the short training may time out
+    timeout_after = NEVER
+    if late:
+        timeout_after = LATEST_DECODE if chains > 1 or snr > 3 else -1
     widen = np.sqrt(4 / chains)
-    coarse_hz, fine_hz = LATE_TOLERANCE[snr] if late else (COARSE_TOLERANCE[snr], FINE_TOLERANCE[snr])
+    coarse_hz, fine_hz = LOW_SNR_TOLERANCE[snr] if snr in LOW_SNR_TOLERANCE else (COARSE_TOLERANCE[snr],
+                                                                           FINE_TOLERANCE[snr])
     coarse_tolerance = int(round(widen * coarse_hz / fs * 2 ** 24))
     fine_tolerance = int(round(widen * fine_hz / fs * 2 ** 24))
     estimates = model_cfo(capture, [start // scale for start, _, _ in packets])
 
     lines = [f"chains {chains}", f"narrow {int(narrow)}",
-             f"timeout {TIMEOUT}", f"late {int(late)} {decode_limit}", f"cfo {cfo}",
+             f"timeout {TIMEOUT}", f"checks {int(snr >= 10 and not late)} {timeout_after}", f"cfo {cfo}",
              f"tolerance {coarse_tolerance} {fine_tolerance}",
              f"packets {len(packets)}"]
     for start, length, has_ltf in packets:
@@ -193,11 +239,18 @@ def main(argv):
         stf_end = first + phy.STF_LEN
         segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], cfo_hz / fs, stf_end - 64)
         rule = fine_rule(segment, 64, chains)
-        rule = -1 if rule is None else rule + stf_end - 64
+        if rule is not None:
+            rule += stf_end - 64
+        elif has_ltf:
+            rule = stf_end + phy.LTF_GI
+        else:
+            rule = -1
         estimate = estimates.pop(0)
         estimate = cfo if estimate is None or snr < 30 else int(round(estimate * 2 ** 24))
         lines.append(f"packet {first} {first + length // scale} {stf_end + phy.LTF_GI} {rule} {estimate}")
 
+    lines += [f"stray {start} {end}" for start, end in strays]
+    lines += [f"optional {p}" for p in lost]
     out.mkdir(parents=True, exist_ok=True)
     (out / "expect.txt").write_text("\n".join(lines) + "\n")
     cases.write_wave(out / "wave.txt", capture)

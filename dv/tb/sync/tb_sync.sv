@@ -15,6 +15,7 @@ module tb_sync;
   localparam int FINE_EARLY = 6;
   localparam int FINE_LATE = 0;
   localparam int RULE_TOLERANCE = 1;
+  localparam int CORR_WINDOW = 32;
 
 
   logic clk = 1'b0;
@@ -121,8 +122,8 @@ module tb_sync;
   int chains;
   int narrow;
   int timeout;
-  int late;
-  int decode_limit;
+  int rule_check;
+  int timeout_after;
   int cfo;
   int coarse_tolerance;
   int fine_tolerance;
@@ -132,6 +133,9 @@ module tb_sync;
   int packet_t1[$];
   int packet_rule[$];
   int packet_model[$];
+  int stray_start[$];
+  int stray_end[$];
+  bit optional[int];
   dvr_wave wave = new();
 
   task automatic load();
@@ -142,7 +146,7 @@ module tb_sync;
     void'($fscanf(fd, "chains %d\n", chains));
     void'($fscanf(fd, "narrow %d\n", narrow));
     void'($fscanf(fd, "timeout %d\n", timeout));
-    void'($fscanf(fd, "late %d %d\n", late, decode_limit));
+    void'($fscanf(fd, "checks %d %d\n", rule_check, timeout_after));
     void'($fscanf(fd, "cfo %d\n", cfo));
     void'($fscanf(fd, "tolerance %d %d\n", coarse_tolerance, fine_tolerance));
     void'($fscanf(fd, "packets %d\n", num_packets));
@@ -154,6 +158,19 @@ module tb_sync;
       packet_end.push_back(stop);
       packet_t1.push_back(t1);
       packet_rule.push_back(rule);
+    end
+
+    // Stray bursts, whose detections must time out, and packets the model loses too
+    forever begin
+      int first, last;
+      if ($fscanf(fd, "stray %d %d\n", first, last) == 2) begin
+        stray_start.push_back(first);
+        stray_end.push_back(last);
+      end else if ($fscanf(fd, "optional %d\n", first) == 1) begin
+        optional[first] = 1'b1;
+      end else begin
+        break;
+      end
     end
     $fclose(fd);
 
@@ -190,14 +207,16 @@ module tb_sync;
   // Observed events, in wave samples
   int det_at[$];
   int boundaries[$];
+  int boundary_det[$];
   int timeouts[$];
   int coarse_freq[int];
   int fine_freq[int];
   int done_due = -1;
 
+  // The correlation window runs on past the short training, and so can a plateau
   function automatic int packet_of(int sample);
     for (int p = 0; p < num_packets; p++) begin
-      if (sample >= packet_start[p] && sample < packet_start[p] + STF_LEN) return p;
+      if (sample >= packet_start[p] && sample < packet_start[p] + STF_LEN + CORR_WINDOW) return p;
     end
     return -1;
   endfunction
@@ -228,6 +247,7 @@ module tb_sync;
         int at;
         at = wave_sample(int'(boundary_index));
         boundaries.push_back(at);
+        boundary_det.push_back(det_at.size() - 1);
         p = packet_around(at);
         if (p >= 0) done_due = packet_end[p];
         $display("boundary at %0d", at);
@@ -306,18 +326,53 @@ module tb_sync;
     return (a > b) ? a - b : b - a;
   endfunction
 
+  function automatic bit in_stray(int sample);
+    foreach (stray_start[i]) begin
+      if (sample >= stray_start[i] && sample < stray_end[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  int errors = 0;
+
+  function automatic void error(string message);
+    errors++;
+    $display("ERROR: %s", message);
+  endfunction
+
   task automatic check();
     int decoded = 0;
-    if (det_at.size() != num_packets) begin
-      test_fail($sformatf("%0d detections, expected %0d", det_at.size(), num_packets));
+    int packet_det  [int];
+
+    // Every detection belongs to a packet's short training or to a stray burst
+    foreach (det_at[d]) begin
+      int p;
+      p = packet_of(det_at[d]);
+      if (p >= 0) begin
+        if (packet_det.exists(p)) error($sformatf("packet %0d detected twice", p));
+        packet_det[p] = d;
+      end else if (in_stray(det_at[d])) begin
+        if (!(d inside {timeouts}))
+          error($sformatf("stray detection at %0d did not time out", det_at[d]));
+        if (d inside {boundary_det})
+          error($sformatf("stray detection at %0d has a boundary", det_at[d]));
+      end else begin
+        error($sformatf("detection %0d outside every packet", det_at[d]));
+      end
     end
+
     for (int p = 0; p < num_packets; p++) begin
       int hits = 0;
       int found = 0;
+      int d;
       bit timed_out;
-      if (packet_of(det_at[p]) != p)
-        test_fail($sformatf("detection %0d outside packet %0d", det_at[p], p));
-      timed_out = p inside {timeouts};
+      if (!packet_det.exists(p)) begin
+        if (!optional.exists(p)) error($sformatf("packet %0d not detected", p));
+        $display("packet %0d: not detected, lost by the model as well", p);
+        continue;
+      end
+      d = packet_det[p];
+      timed_out = d inside {timeouts};
       foreach (boundaries[i]) begin
         if (packet_around(boundaries[i]) == p) begin
           hits++;
@@ -325,50 +380,57 @@ module tb_sync;
         end
       end
       $display("packet %0d: detection %0d sets into the short training, %0d boundaries%s", p,
-               det_at[p] - packet_start[p], hits, timed_out ? ", timed out" : "");
+               det_at[d] - packet_start[p], hits, timed_out ? ", timed out" : "");
+
+      if (optional.exists(p) && timed_out && hits == 0) begin
+        $display("packet %0d: timed out, lost by the model as well", p);
+        continue;
+      end
 
       // A late detection may close on the acquisition timeout instead of decoding
-      if (late != 0 && timed_out && det_at[p] - packet_start[p] <= decode_limit)
-        test_fail($sformatf(
-                  "packet %0d detected %0d sets into the short training timed out",
-                  p,
-                  det_at[p] - packet_start[p]
-                  ));
-      if (packet_rule[p] < 0 || (late != 0 && timed_out && hits == 0)) begin
-        if (!timed_out)
-          test_fail($sformatf("packet %0d without long training did not time out", p));
-        if (hits != 0) test_fail($sformatf("packet %0d has a boundary", p));
+      if (packet_rule[p] >= 0 && timed_out && det_at[d] - packet_start[p] <= timeout_after)
+        error($sformatf(
+              "packet %0d detected %0d sets into the short training timed out",
+              p,
+              det_at[d] - packet_start[p]
+              ));
+      if (packet_rule[p] < 0 || (timed_out && hits == 0)) begin
+        if (!timed_out) error($sformatf("packet %0d without long training did not time out", p));
+        if (hits != 0) error($sformatf("packet %0d has a boundary", p));
         continue;
       end
 
       begin
-        int error;
-        if (timed_out) test_fail($sformatf("packet %0d timed out", p));
-        if (hits != 1) test_fail($sformatf("packet %0d has %0d boundaries", p, hits));
-        if (!coarse_freq.exists(p)) test_fail($sformatf("packet %0d has no coarse CFO", p));
-        if (!fine_freq.exists(p)) test_fail($sformatf("packet %0d has no fine CFO", p));
-        error = found - packet_t1[p];
+        int offset;
+        int errors_before;
+        errors_before = errors;
+        if (timed_out || hits != 1 || !coarse_freq.exists(d) || !fine_freq.exists(d)) begin
+          error($sformatf("packet %0d: %0d boundaries%s", p, hits, timed_out ? ", timed out" : ""));
+          continue;
+        end
+        offset = found - packet_t1[p];
         $display(
             "packet %0d: boundary error %0d, rule %0d, coarse error %0d, fine error %0d, reference %0d",
-            p, error, found - packet_rule[p], coarse_freq[p] - cfo, fine_freq[p] - cfo,
+            p, offset, found - packet_rule[p], coarse_freq[d] - cfo, fine_freq[d] - cfo,
             packet_model[p] - cfo);
-        if (error < -FINE_EARLY || error > FINE_LATE)
-          test_fail($sformatf("packet %0d boundary off by %0d", p, error));
-        // At 3 dB the rule itself wanders between paths, so late cases check the window only
-        if (late == 0 && distance(found, packet_rule[p]) > RULE_TOLERANCE) begin
-          test_fail($sformatf("packet %0d boundary %0d, NumPy rule %0d", p, found, packet_rule[p]));
+        if (offset < -FINE_EARLY || offset > FINE_LATE)
+          error($sformatf("packet %0d boundary off by %0d", p, offset));
+        // At 3 dB the rule itself wanders between paths, so only the window is checked there
+        if (rule_check != 0 && distance(found, packet_rule[p]) > RULE_TOLERANCE) begin
+          error($sformatf("packet %0d boundary %0d, NumPy rule %0d", p, found, packet_rule[p]));
         end
-        if (distance(coarse_freq[p], cfo) > coarse_tolerance) begin
-          test_fail($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[p], cfo));
+        if (distance(coarse_freq[d], cfo) > coarse_tolerance) begin
+          error($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[d], cfo));
         end
-        if (distance(fine_freq[p], packet_model[p]) > fine_tolerance) begin
-          test_fail($sformatf(
-                    "packet %0d fine CFO %0d, reference %0d", p, fine_freq[p], packet_model[p]));
+        if (distance(fine_freq[d], packet_model[p]) > fine_tolerance) begin
+          error($sformatf("packet %0d fine CFO %0d, reference %0d", p, fine_freq[d], packet_model[p]
+                ));
         end
-        decoded++;
+        if (errors == errors_before) decoded++;
       end
     end
-    $display("%0d of %0d packets acquired, the rest timed out", decoded, num_packets);
+    $display("%0d of %0d packets acquired", decoded, num_packets);
+    if (errors != 0) test_fail($sformatf("%0d errors", errors));
   endtask
 
   initial begin
