@@ -237,8 +237,11 @@ rows arrive. The MIMO pass starts once the detector has taken the last header ve
 the header rows are still in the pipeline. The flush cases (``+flush=3``) flush every third
 packet after 4 to 43 reads of its first data symbol, when the second data slot and usually its
 strobe are queued, vectors wait in the reader and rows in the core. After a flush the bench
-sends no more bursts of that packet and fails on any soft symbol or mean SINR of it. After
-every packet all eight FD slots must be free again.
+sends no more bursts of that packet and fails on any soft symbol or mean SINR of it. The
+contention cases (``+contend``) open every packet with a training slot, which a chest
+stand-in reads at random bins on every cycle until the packet is done, so the detector gets
+between a third and a half of the reads. After every packet all eight FD slots must be free
+again.
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +262,8 @@ every packet all eight FD slots must be free again.
      - One per completed symbol, exactly the rounded mean of the rows, and within 0.5 dB of
        the model on passes whose rows are all well-conditioned
    * - Rate
-     - With ready held high, the last data symbol takes exactly 48 x N_ss cycles
+     - With ready held high and no contention, the last data symbol takes exactly 48 x N_ss
+       cycles
    * - Flush
      - No soft symbol or mean SINR of the tag after the flush, all slots free afterwards
 
@@ -294,14 +298,11 @@ catches any read or release of a slot that the detector does not own.
      - 0.0034
      - 0.014
    * - Soft symbols compared, and skipped
-     - 19,587 and 1,082
-     - 13,589 and 227
+     - 23,597 and 1,135
+     - 17,363 and 238
    * - Header soft symbols among them
-     - 3,072
-     - 3,072
+     - 4,608
+     - 4,608
    * - Flushes
+     - 9
      - 5
-     - 5
-
-Contention at the FD read port is not exercised, because the bench leaves the chest port idle
-and the tracker stand-in reads ahead of the detector.

@@ -184,8 +184,8 @@ instead, which puts every noise variance above 65,535 (110,000 to 240,000 with t
 ``runs``), and ``gen.py`` stops if one is not. In the near-singular packets, subcarriers 12
 to 21 have two nearly parallel columns (or, with one stream, a channel 40 dB weaker). Four
 pilot transfers open every pass and must leave no row. The cases with a header
-(``large_header``, ``small_header``, ``large_flush`` and ``small_flush``) first send a legacy
-pass of a random one-stream channel and check its rows the same way.
+(``+header``, which the flush and contention cases also set) first send a legacy pass of a
+random one-stream channel and check its rows the same way.
 
 .. list-table:: Row checks
    :header-rows: 1

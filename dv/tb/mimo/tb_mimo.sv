@@ -9,7 +9,8 @@ module tb_mimo;
   localparam int SLOTS = 8;
   localparam int SLOT_W = 3;
   localparam int WATCHDOG_CYCLES = 1000000;
-  localparam int MAX_SYMBOLS = 4;
+  localparam int MAX_SYMBOLS = 8;
+  localparam int TRAIN_SYM = MAX_SYMBOLS - 1;
   localparam int LEGACY_ROWS = NUM_DATA_SC;
   localparam real SINR_DB_TOL = 0.5;
   localparam real FILTER_TOL = 0.01;
@@ -118,10 +119,6 @@ module tb_mimo;
       .sinr_mean_tag(sinr_mean_tag)
   );
 
-  assign chest_rd.req_valid = 1'b0;
-  assign chest_rd.req_slot = '0;
-  assign chest_rd.req_bin = '0;
-  assign chest_rd.req_release = 1'b0;
 
   typedef struct {
     int nss_m1;
@@ -234,6 +231,7 @@ module tb_mimo;
     int fd;
     if (!$value$plusargs("outdir=%s", dir)) dir = ".";
     if (!$value$plusargs("stall=%d", stall_permille)) stall_permille = 0;
+    if (!$value$plusargs("contend=%d", contend)) contend = 0;
     fd = $fopen({dir, "/packets.txt"}, "r");
     if (fd == 0) fail("cannot open packets.txt");
     while (!$feof(
@@ -630,6 +628,14 @@ module tb_mimo;
     end
   end
 
+  // Chest stand-in for the contention cases: reads random bins of a training
+  // slot on every cycle until the packet is done, then releases it
+  int contend;
+  bit chest_busy = 1'b0;
+  bit chest_finish = 1'b0;
+  int chest_slot;
+  int chest_reads = 0;
+
   always @(posedge clk) begin
     if (rst_n && fd_overrun.valid) fail("FD buffer overrun");
     if (rst_n && slot_done.valid) begin
@@ -637,11 +643,26 @@ module tb_mimo;
       sym_kind_e kind;
       slot = int'(slot_done.data[30:28]);
       kind = sym_kind_e'(slot_done.data[25:23]);
-      slot_pkt[slot] = current_pkt;
-      slot_sym[slot] = sym_of(int'(kind), int'(slot_done.data[22:12]));
-      if (kind == SYM_HDR || kind == SYM_DATA)
+      if (kind == SYM_TRAIN) begin
+        chest_slot <= slot;
+        chest_busy <= 1'b1;
+      end else begin
+        slot_pkt[slot] = current_pkt;
+        slot_sym[slot] = sym_of(int'(kind), int'(slot_done.data[22:12]));
         done_cycle[sym_key(current_pkt, slot_sym[slot])] = cycles;
+      end
     end
+    if (rst_n && chest_busy && (flushed || chest_rd.req_valid && chest_rd.req_ready &&
+                                chest_rd.req_release))
+      chest_busy <= 1'b0;
+    if (rst_n && chest_rd.req_valid && chest_rd.req_ready) chest_reads++;
+  end
+
+  always @(negedge clk) begin
+    chest_rd.req_valid   <= chest_busy && !flushed;
+    chest_rd.req_slot    <= SLOT_W'(chest_slot);
+    chest_rd.req_bin     <= BIN_IDX_W'($urandom);
+    chest_rd.req_release <= chest_finish;
   end
 
   // Tracker stand-in: reads the four pilots of every header and data slot,
@@ -820,7 +841,7 @@ module tb_mimo;
         lasts_delivered++;
         if (!e.legacy && syms[key].index == packets[e.pkt].data_symbols - 1) begin
           if (cycles - first_soft[key] > det_span_max) det_span_max = cycles - first_soft[key];
-          if (stall_permille == 0) begin
+          if (stall_permille == 0 && !contend) begin
             if (cycles - first_soft[key] != NUM_DATA_SC * nss - 1)
               fail($sformatf(
                    "symbol took %0d cycles for %0d rows",
@@ -976,6 +997,14 @@ module tb_mimo;
       @(negedge clk);
       pkt.param_valid = 1'b0;
 
+      if (contend) begin
+        symbol_t v;
+        v.kind = int'(SYM_TRAIN);
+        v.index = 0;
+        syms[sym_key(n, TRAIN_SYM)] = v;
+        spec_queue.push_back(sym_key(n, TRAIN_SYM));
+        chest_finish = 1'b0;
+      end
       for (int s = 0; s < num_syms[n]; s++) spec_queue.push_back(sym_key(n, s));
       fork
         begin
@@ -1007,6 +1036,11 @@ module tb_mimo;
       end else begin
         while (rows_checked < rows_expected || soft_index < expected_soft) @(posedge clk);
       end
+      if (contend) begin
+        chest_finish = 1'b1;
+        while (chest_busy) @(posedge clk);
+        chest_finish = 1'b0;
+      end
       repeat (30) @(posedge clk);
       if (means_checked != lasts_delivered) fail("mean SINR outputs missing");
       if (free_count != (SLOT_W + 1)'(SLOTS)) fail("FD slots still held after the packet");
@@ -1014,7 +1048,8 @@ module tb_mimo;
     end
     if (soft_index != softs.size()) fail("soft symbols missing");
     if (sinr_checked == 0 || soft_checked == 0) fail("nothing compared");
-    if (stall_permille == 0 && rate_checked == 0) fail("rate not checked");
+    if (stall_permille == 0 && !contend && rate_checked == 0) fail("rate not checked");
+    if (contend && chest_reads == 0) fail("no chest reads");
     if (packets[0].header && header_checked == 0) fail("no header symbol compared");
     $display(
         "rows %0d, SINR compared %0d, max SINR error %.3f dB, max filter error %.5f, max cancel error %.5f",
@@ -1029,8 +1064,8 @@ module tb_mimo;
     $display(
         "detector latency from the vector %0d to %0d, from the complete slot with its phase %0d to %0d cycles",
         det_latency_min, det_latency_max, event_latency_min, event_latency_max);
-    $display("rate checked on %0d symbols, longest symbol %0d cycles, flushes %0d", rate_checked,
-             det_span_max + 1, flushes);
+    $display("rate checked on %0d symbols, longest symbol %0d cycles, flushes %0d, chest reads %0d",
+             rate_checked, det_span_max + 1, flushes, chest_reads);
     $display("TEST PASSED");
     $finish;
   end
