@@ -129,13 +129,14 @@ at unit level it is named too, and those benches are part of the test suite.
    * - C2
      - After a stray trigger at 3 dB the real packet was lost on some seeds.
      - medium
-     - The re-arm rule takes every packet in progress. The losses on seeds 1 to 24 come from
-       the packet's own 3 dB statistics: no qualifying plateau, a matched-filter peak under
-       its bound, or a first path picked early on noise. They are listed with their seeds in
-       the sync unit note and not fixed yet.
+     - The re-arm rule takes every packet in progress. The losses on seeds 1 to 24 came
+       from the packet's own 3 dB statistics. A first path picked on noise well ahead of the
+       peak, in the model and the design, is now limited to 4 samples ahead of it. A packet
+       without a qualifying plateau, or whose matched-filter peak stays under its bound, is
+       still lost, as listed with its seed in the sync unit note.
      - dv/tb/top_stray_trigger; at unit level dv/tb/sync (stray, small_stray) and the
        model's test_stray_trigger_seeds
-     - open
+     - unit tests run, two seeds at two chains lost to the peak bound, top level planned
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

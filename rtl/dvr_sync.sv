@@ -54,6 +54,11 @@ module dvr_sync
   // The boundary is placed this far ahead of the first path, inside the guard
   localparam int BACKOFF = 2;
 
+  // A first path lies at most this far ahead of the window peak. At 3 dB a noise
+  // value further ahead can pass the fraction of the peak, while the paths of
+  // the channel lie within a few positions of it.
+  localparam int REACH = 4;
+
   // Peak needed per enabled chain, in the matched filter's units (8 per unit of
   // correlation); a clean match gives 1,024 and noise about 80
   localparam int NOISE_BOUND = 300;
@@ -406,23 +411,34 @@ module dvr_sync
 
   // Window peak, then the earliest position at the fraction of it
   logic [MF_W-1:0] peak_now;
+  logic [3:0] peak_index_now;
   logic [MF_W-1:0] peak2;
+  logic [3:0] peak_index2;
   logic [ENERGY_W-1:0] energy2;
   logic [31:0] position2;
   logic eval2;
   logic last2;
 
-  // Pairwise maximum tree, four levels
+  // Pairwise maximum tree, four levels. A tie goes to the earlier position.
   logic [WINDOW-1:0][MF_W-1:0] tree;
+  logic [WINDOW-1:0][3:0] tree_index;
 
   always_comb begin
     tree = line;
+    for (int i = 0; i < WINDOW; i++) tree_index[i] = 4'(i);
     for (int width = WINDOW / 2; width >= 1; width = width / 2) begin
       for (int i = 0; i < width; i++) begin
-        tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
+        if (tree[2*i] > tree[2*i+1]) begin
+          tree[i] = tree[2*i];
+          tree_index[i] = tree_index[2*i];
+        end else begin
+          tree[i] = tree[2*i+1];
+          tree_index[i] = tree_index[2*i+1];
+        end
       end
     end
     peak_now = tree[0];
+    peak_index_now = tree_index[0];
   end
 
   always_ff @(posedge clk) begin
@@ -438,6 +454,7 @@ module dvr_sync
   always_ff @(posedge clk) begin
     if (eval1) begin
       peak2 <= peak_now;
+      peak_index2 <= peak_index_now;
       energy2 <= energy;
       position2 <= position1;
     end
@@ -457,7 +474,7 @@ module dvr_sync
   always_comb begin
     earliest2 = '0;
     for (int i = 0; i < WINDOW; i++) begin
-      if ({line[i], 4'd0} >= level2) earliest2 = 4'(i);
+      if ({line[i], 4'd0} >= level2 && 5'(i) <= 5'(peak_index2) + 5'(REACH)) earliest2 = 4'(i);
     end
   end
 

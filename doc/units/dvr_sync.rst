@@ -76,9 +76,12 @@ The search runs over the positions around the expected end of T1, which is the e
 of T2, 96 sets after the coarse boundary. Positions from 20 before to 35 after it are taken in
 order. For each of the 41 windows of 16 positions, starting 20 before to 20 after, the unit
 forms the window's energy (the moving sum of squared outputs), its peak, and the earliest
-position whose output reaches ``ACQ.FINE_FRACTION`` / 16 of that peak. The window with the
-largest energy wins (the first one on a tie), and its earliest position is the first path of
-T2. The boundary is 64 + 2 sets before it, so the T1 window starts 2 sets inside the guard.
+position whose output reaches ``ACQ.FINE_FRACTION`` / 16 of that peak and lies at most 4
+positions ahead of the peak (the earlier position wins a tie for the peak). The window with
+the largest energy wins (the first one on a tie), and its earliest position is the first path
+of T2. The limit of 4 keeps noise out of the first path at 3 dB, where an output 9 positions
+ahead of the peak was seen to pass half of it, while the paths of 50 ns multipath lie within
+a few positions of the strongest. The boundary is 64 + 2 sets before it, so the T1 window starts 2 sets inside the guard.
 Searching T2 instead of T1 means every searched set was derotated with the coarse frequency
 already. The last output of the search arrives about 194 sets after the coarse boundary,
 during the header.
@@ -137,11 +140,11 @@ sqrt(4 / chains).
 In the ``stray`` cases every detection of a stray burst must time out, and every packet that
 the model receiver decodes must be acquired with the 3 dB tolerances above. A packet that
 the model loses as well may be missed or time out. A seed whose burst gives the model no
-detection is left out (seed 18 with four chains, 7 and 16 with two). The runs acquire 20 of
-23 packets with four chains and 17 of 22 with two, against 22 and 19 for the model, and both
-cases are listed as known issues. Every loss comes from the 3 dB statistics of the packet
-itself and would happen without the stray burst as well. The stray burst's timeout and the
-in-progress take worked on every seed.
+detection is left out (seed 18 with four chains, 7 and 16 with two). The runs acquire 22 of
+23 packets with four chains and 18 of 22 with two, against 22 and 20 for the model, and
+``small_stray`` is listed as a known issue. The stray burst's timeout and the in-progress
+take worked on every seed, and every loss comes from the 3 dB statistics of the packet
+itself, so it would happen without the stray burst as well.
 
 .. list-table::
    :header-rows: 1
@@ -154,13 +157,6 @@ in-progress take worked on every seed.
      - 7
      - No plateau qualifies in the packet's short training (its correlation stays at 0.42 to
        0.50), model and design
-   * - 4
-     - 12
-     - Boundary 11 sets early. The first position at half the window peak is a noise value,
-       and the NumPy rule gives the same position.
-   * - 4
-     - 23
-     - Matched-filter peak 1,162 against a bound of 1,200, acquisition timeout
    * - 2
      - 2
      - Model and design. The plateau in progress ends just before the timeout, and the next
@@ -171,12 +167,10 @@ in-progress take worked on every seed.
    * - 2
      - 12, 19
      - Matched-filter peak 592 and 594 against a bound of 600, acquisition timeout
-   * - 2
-     - 14
-     - Boundary 8 sets early (the NumPy rule gives 6 early)
-   * - 2
-     - 23
-     - The model's fine timing takes a window 13 samples early. The design acquires it.
+
+Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
+12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
+seed 23 with two chains (its window 13 samples early).
 
 The bound cannot simply come down to save the weak packets. On noise alone, the search's
 peak per chain exceeds 360 with one chain, 279 with two and 226 with four in 1% of 3,000

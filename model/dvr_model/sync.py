@@ -33,6 +33,7 @@ class SyncConfig:
     search_half_width: int = 20
     energy_window: int = 16
     first_fraction: float = 0.3
+    first_reach: int = 4
     last_fraction: float = 0.45
     last_span: int = 10
     backoff_first: int = 2
@@ -297,9 +298,12 @@ def fine_timing(samples, stf_end, cfg):
     starts = 2 * cfg.search_half_width + 1
     best = int(np.argmax(energy[:starts]))
 
-    # first and last samples above their fraction of the peak
-    above = np.flatnonzero(mf[best:] >= cfg.first_fraction * peak)
-    first_path = best + int(above[0]) if above.size else int(np.argmax(mf))
+    # first and last samples above their fraction of the peak. At 3 dB noise ahead
+    # of the channel's paths can pass the fraction, so the first path is looked for
+    # at most first_reach samples ahead of the peak.
+    lo = max(best, int(np.argmax(mf)) - cfg.first_reach)
+    above = np.flatnonzero(mf[lo:] >= cfg.first_fraction * peak)
+    first_path = lo + int(above[0]) if above.size else int(np.argmax(mf))
     span = mf[first_path:first_path + cfg.last_span + 1]
     late = np.flatnonzero(span >= cfg.last_fraction * peak)
     last_path = first_path + (int(late[-1]) if late.size else 0)

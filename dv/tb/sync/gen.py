@@ -53,6 +53,7 @@ HALF_WIDTH = 20
 WINDOW = 16
 PARTS = 1
 BACKOFF = 2
+REACH = 4
 NOISE_BOUND = 300
 FRACTION = 8
 
@@ -84,7 +85,8 @@ def fine_rule(samples, stf_end, chains):
     peak = window.max()
     if peak < NOISE_BOUND * chains:
         return None
-    earliest = int(np.flatnonzero(16 * window >= FRACTION * peak)[0])
+    near = np.arange(WINDOW) >= np.argmax(window) - REACH
+    earliest = int(np.flatnonzero((16 * window >= FRACTION * peak) & near)[0])
     return first + best + earliest - phy.FFT_SIZE - BACKOFF
 
 
