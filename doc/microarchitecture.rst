@@ -165,9 +165,8 @@ the short training, and the coarse CFO from the phase of the short-training corr
 fine CFO comes from the T1 and T2 correlation through the CORDIC. The fine boundary comes
 from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
 earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak and lies at
-most 4 samples ahead of it. If no fine
-boundary is found within ``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with
-cause 1 (acquisition timeout).
+most 4 samples ahead of it. If no fine boundary is found within ``ACQ.WINDOW`` x 16 samples
+of the detection, the packet closes with cause 1 (acquisition timeout).
 
 A detection can come late in the short training, most often at low SNR, where the
 correlation dips below the threshold and the plateau starts again. The detection's gain change
