@@ -262,8 +262,7 @@ module dvr_rx_harness
                   extra++;
                   $display("MISMATCH packet %0d: %s", index, problem);
                 end
-                if (index < scoreboard.expected.size())
-                  measure_latency(scoreboard.expected[index], packet, dir, index);
+                measure_latency(packet, dir, index);
               end
             end
           end
@@ -290,11 +289,22 @@ module dvr_rx_harness
   endtask
 
   // A set launched at transceiver cycle C is taken at the edge that host
-  // cycle C + 1 counts, and the host counts a beat at the edge it is taken
-  function automatic void measure_latency(dvr_expect_packet want, dvr_packet packet, string dir,
-                                          int index);
+  // cycle C + 1 counts, and the host counts a beat at the edge it is taken.
+  // The packet is matched by its header word, so that the figure survives an
+  // extra or missing record ahead of it.
+  function automatic void measure_latency(dvr_packet packet, string dir, int index);
+    dvr_expect_packet want;
     longint last_sample;
-    if (!want.has_air || want.cause != int'(CAUSE_NONE) || packet.payload.size() == 0) return;
+    if (packet.record.cause != int'(CAUSE_NONE) || packet.payload.size() == 0) return;
+    foreach (scoreboard.expected[i]) begin
+      if (scoreboard.expected[i].has_air && scoreboard.expected[i].has_header &&
+          scoreboard.expected[i].cause == int'(CAUSE_NONE) &&
+          scoreboard.expected[i].header == packet.record.words[2]) begin
+        want = scoreboard.expected[i];
+        break;
+      end
+    end
+    if (want == null) return;
     last_sample = wave_start_cycle + longint'(want.air_last) * CYCLES_PER_SAMPLE + 1;
     latency_cycles.push_back(int'(packet.payload_cycle - last_sample));
     latency_labels.push_back($sformatf("%s packet %0d", dir, index));

@@ -29,14 +29,26 @@ def fields_of(case_dir):
     return None
 
 
-def latency_table(name, log):
+def latency_table(name, case_dir):
+    """One row per case folder of the plan; a folder without a figure did not decode in order."""
+    log = case_dir / "log.txt"
+    plan = case_dir / "plan.txt"
+    if not log.exists() or not plan.exists():
+        return []
+    figures = {Path(folder).name: int(cycles)
+               for folder, _, cycles in LATENCY.findall(log.read_text(errors="replace"))}
     rows = []
-    for folder, _, cycles in LATENCY.findall(log.read_text(errors="replace")):
-        length, mcs, nss, sgi, narrow = fields_of(Path(folder))
-        micro = int(cycles) / 60.0
-        rows.append(f"{name:30} {nss:>7} {'short' if sgi else 'long':>6} "
-                    f"{'narrow' if narrow else 'normal':>7} {length:>6} {mcs:>4} {int(cycles):>7} "
-                    f"{micro:>8.2f} {'ok' if micro <= LIMIT_US else 'OVER':>5}")
+    for line in plan.read_text().splitlines():
+        folder = line.split()[0]
+        length, mcs, nss, sgi, narrow = fields_of(case_dir / folder)
+        mode = (f"{name:30} {nss:>7} {'short' if sgi else 'long':>6} "
+                f"{'narrow' if narrow else 'normal':>7} {length:>6} {mcs:>4}")
+        if folder not in figures:
+            rows.append(f"{mode} {'-':>7} {'-':>8} {'none':>5}")
+            continue
+        micro = figures[folder] / 60.0
+        rows.append(f"{mode} {figures[folder]:>7} {micro:>8.2f} "
+                    f"{'ok' if micro <= LIMIT_US else 'OVER':>5}")
     return rows
 
 
@@ -68,7 +80,8 @@ def main():
     for name, ok, why, took in results:
         print(f"{'PASS' if ok else 'FAIL':5} {name} ({took:.0f} s) {why}".rstrip())
         failed += not ok
-        table += latency_table(name, build / name / "log.txt")
+        if "latency" in name:
+            table += latency_table(name, build / name)
     if table:
         print(f"\n{'case':30} {'streams':>7} {'guard':>6} {'mode':>7} {'bytes':>6} {'mcs':>4} "
               f"{'cycles':>7} {'us':>8} {'limit':>5}")

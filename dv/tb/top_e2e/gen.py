@@ -112,7 +112,8 @@ def latency_rows(streams, full):
 
 
 def latency(chains, streams, full=False):
-    # The figure is timing, so draws that the model cannot decode at 40 dB are redrawn
+    # Full-rank 64-QAM needs 40 dB to decode in the model on most draws, and the
+    # figure is timing, so the draws it cannot decode are redrawn
     entries = [single(800 + i, 7, length, sgi, narrow, nss, ["snr=40"])
                for i, (nss, sgi, narrow, length) in enumerate(latency_rows(streams, full))]
     for entry in entries:
@@ -122,6 +123,12 @@ def latency(chains, streams, full=False):
 
 def latency_full(chains, streams):
     return latency(chains, streams, full=True)
+
+
+def high_snr(chains, streams):
+    # Packets 40 dB above the noise, with quiet air between them
+    return [dict(name="burst", seed=851, settings=["count=3", "gap=1000", "snr=40", "mcs=5"]),
+            single(852, 7, 300, 1, 1, extra=["snr=40"])]
 
 
 def reset(chains, streams):
@@ -140,6 +147,7 @@ SCENARIOS = {
     "short_guard": short_guard,
     "latency": latency,
     "latency_full": latency_full,
+    "high_snr": high_snr,
     "reset": reset,
 }
 
