@@ -90,6 +90,7 @@ module dvr_mimo_det
     logic [SC_IDX_W-1:0] subcarrier;
     modulation_e         modulation;
     logic                last;
+    logic                symbol_end;
     logic [TAG_W-1:0]    tag;
   } out_t;
 
@@ -475,7 +476,10 @@ module dvr_mimo_det
     out_entry.stream <= rot_row.stream;
     out_entry.subcarrier <= rot_row.subcarrier;
     out_entry.modulation <= rot_row.modulation;
-    out_entry.last <= rot_row.last && rot_row.step == rot_row.nss_m1;
+    // Every stream's row of the last subcarrier ends that stream's symbol in
+    // its own deinterleaver, the final row ends the symbol here
+    out_entry.last <= rot_row.last;
+    out_entry.symbol_end <= rot_row.last && rot_row.step == rot_row.nss_m1;
     out_entry.tag <= rot_row.tag;
   end
 
@@ -559,8 +563,8 @@ module dvr_mimo_det
             sinr_sum[s] <= (symbol_open ? sinr_sum[s] : '0) + MEAN_W'(out_head.sinr);
           else if (!symbol_open) sinr_sum[s] <= '0;
         end
-        symbol_open <= !out_head.last;
-        sinr_mean_valid <= out_head.last;
+        symbol_open <= !out_head.symbol_end;
+        sinr_mean_valid <= out_head.symbol_end;
       end else if (out_drop) begin
         symbol_open <= 1'b0;
       end
@@ -568,7 +572,7 @@ module dvr_mimo_det
   end
 
   always_ff @(posedge clk) begin
-    if (delivered && out_head.last) begin
+    if (delivered && out_head.symbol_end) begin
       sinr_mean_tag <= out_head.tag;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         logic [MEAN_W-1:0] total;

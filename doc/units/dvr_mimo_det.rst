@@ -168,8 +168,8 @@ All steps are on integers, every rounding is half up and every narrowing saturat
 
 Decisions of the other streams are cleared when a subcarrier starts, and the cancellation
 terms of streams not yet detected are zero anyway. The ``sinr`` of a soft symbol is the row's
-SINR unchanged (Q12.4, linear). ``last`` is set on the final stream row of the subcarrier that
-came with ``y_last``.
+SINR unchanged (Q12.4, linear). ``last`` is set on every stream's row of subcarrier 47, because each stream's own
+deinterleaver ends its symbol there, and the symbol ends for the mean SINR with the final row.
 
 Step 5 closes the loop from one row's decision to the next row in a single cycle. It holds up
 to four 22 by 4-bit products, a five-input sum, the subtraction and the slicer compares.

@@ -801,7 +801,7 @@ module tb_mimo;
              e.stream
              ));
       if (int'(symbols.subcarrier) != e.sc) fail("soft subcarrier index");
-      if (symbols.last != (e.sc == NUM_DATA_SC - 1 && e.step == nss - 1)) fail("soft last");
+      if (symbols.last != (e.sc == NUM_DATA_SC - 1)) fail("soft last");
       if (int'(symbols.tag) != e.pkt % 4) fail("soft tag");
       if (symbols.modulation != (e.legacy ? MOD_BPSK : MCS_TABLE[packets[e.pkt].mcs].modulation))
         fail("soft modulation");
