@@ -215,6 +215,11 @@ the row says otherwise.
        no detection lost
      - review 2
      - exists
+   * - ``high_snr``
+     - three packets 1,000 samples apart and one narrow-mode packet at 40 dB, one record each
+       and no detection in the noise between them
+     - false triggers
+     - exists
    * - top_preempt
      - packets 10 dB and 20 dB (saturating) stronger arriving in the header, training and
        payload, exactly two records, the first preempted with its byte count, the second
@@ -233,7 +238,8 @@ the row says otherwise.
      - exists
    * - ``latency_full``
      - as above for every stream count, both guards and both modes, with the table printed by
-       ``make latency``
+       ``make latency``. A figure is matched to its packet by the header word, so it survives
+       an extra record ahead of it
      - latency target
      - exists
    * - top_beamformed
