@@ -312,7 +312,9 @@ plateau, a false trigger and a weak packet that time out while the first packet 
 preemption after two data windows, signal loss, the watchdog before and after the header
 and in narrow mode against the formula above, a signal loss and a window overrun in the same
 cycle, a chain-mask change and a cleared enable, an FD overrun of a
-draining packet and a window overrun of the packet on air, a full table with a lost
+draining packet and a window overrun of the packet on air, a preemption during acquisition, a signal loss after
+the boundary and before the header, a window overrun in the cycle of a good header (header
+kept, no parameters, SINR ignored), a full table with a lost
 detection, no record space, a SINR sweep over both sides of every code step, and a reset in
 mid-traffic followed by a detection in the first cycle after reset.
 
