@@ -142,7 +142,12 @@ After an acquisition timeout the gain is unlocked but stays where it is, so a pl
 already in progress can be taken at its level, and the 160-sample rule of the AGC brings it
 back to the search gain if nothing qualifies. When any other cause closes the packet on air,
 detection re-arms within 2 us (unless ``CTRL.ENABLE`` was cleared). The AGC returns to the
-search gain, and its 0.8 us of settling is part of that time.
+search gain, and its 0.8 us of settling is part of that time. The correlator restarts at
+that moment whether the gain changes or not, so no product pairs the packet with what follows
+it. After a strong packet ends, such products normalized by the noise power alone would
+otherwise form a plateau on noise. The end of a packet that is no longer followed, after a
+header failure or a preemption, can still give that transient and a detection that times
+out.
 
 Preemption
 ~~~~~~~~~~
@@ -165,8 +170,11 @@ the short training, and the coarse CFO from the phase of the short-training corr
 fine CFO comes from the T1 and T2 correlation through the CORDIC. The fine boundary comes
 from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
 earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak and lies at
-most 4 samples ahead of it. If no fine boundary is found within ``ACQ.WINDOW`` x 16 samples
-of the detection, the packet closes with cause 1 (acquisition timeout).
+most 4 samples ahead of it. The boundary is taken only when the energy of the filter output
+over 8 consecutive samples shows T2, because with several transmit antennas the legacy cyclic
+shifts split the peak over up to four copies. If no fine boundary is found within
+``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with cause 1 (acquisition
+timeout).
 
 A detection can come late in the short training, most often at low SNR, where the
 correlation dips below the threshold and the plateau starts again. The detection's gain change

@@ -3,7 +3,8 @@
 // chain's power; this module runs plateau qualification, the arming and re-arm
 // rules, the gain law, RSSI, the coarse boundary from the falling edge of the
 // correlation, and the power-rise and signal-loss monitors. Every gain change
-// restarts the correlator, so a plateau never spans two gains.
+// and the end of every packet restarts the correlator, so a plateau never spans
+// two gains or the end of a packet.
 module dvr_agc_det
   import dvr_pkg::*;
 #(
@@ -405,8 +406,10 @@ module dvr_agc_det
   assign gain_change = gain_next != rf_gain;
 
   // Restart in the cycle of the change, so no set taken at the old gain is
-  // decided on after it
-  assign restart = rst_n && ((gain_change && cfg.enable) || mode_change);
+  // decided on after it. The end of a packet restarts as well when its gain was
+  // the search gain, because products of noise against the packet's last sets,
+  // normalized by the noise power alone, would qualify a plateau.
+  assign restart = rst_n && (((gain_change || (air_done && on_air)) && cfg.enable) || mode_change);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,7 +4,8 @@
 // 1-bit matched filter is searched for the 16-position window of maximum energy
 // around the expected end of T1. Inside that window the earliest position that
 // reaches ACQ.FINE_FRACTION/16 of the window peak is the first path of T2, and
-// the boundary is placed one body and a small backoff ahead of it.
+// the boundary is placed one body and a small backoff ahead of it, once the
+// filter's strongest 8 positions show more energy than noise gives.
 module dvr_sync
   import dvr_pkg::*;
 #(
@@ -42,6 +43,7 @@ module dvr_sync
   localparam int MF_W = 14;
   localparam int SQUARE_W = 2 * MF_W;
   localparam int ENERGY_W = SQUARE_W + 4;
+  localparam int SPAN_W = SQUARE_W + 3;
   localparam int WINDOW = 16;
   localparam int HALF_WIDTH = 20;
   localparam int LAST_COUNT = 2 * HALF_WIDTH + WINDOW - 1;
@@ -59,9 +61,16 @@ module dvr_sync
   // the channel lie within a few positions of it.
   localparam int REACH = 4;
 
-  // Peak needed per enabled chain, in the matched filter's units (8 per unit of
-  // correlation); a clean match gives 1,024 and noise about 80
-  localparam int NOISE_BOUND = 300;
+  // The legacy cyclic shifts of up to four transmit antennas split the peak over
+  // copies up to 6 positions apart, so the acquisition test sums the squared
+  // outputs over 8 positions instead of looking at the peak. The bounds are the
+  // rms over the span, summed over chains, that noise alone exceeds in one search
+  // in a thousand (one in 36 with one chain).
+  localparam int SPAN = 8;
+  localparam int SPAN_RMS_1 = 195;
+  localparam int SPAN_RMS_2 = 364;
+  localparam int SPAN_RMS_3 = 507;
+  localparam int SPAN_RMS_4 = 644;
 
   localparam int PROD_W = 2 * SAMPLE_W + 1;
   localparam int PSUM_W = PROD_W + CHAIN_W;
@@ -224,11 +233,11 @@ module dvr_sync
   // the last sample of T2 can be read once the boundary is known
   logic found;
   logic fine_take;
-  logic [31:0] best_position;
+  logic [31:0] best_start;
   logic [5:0] fine_end;
   logic [2*CORR_W-1:0] fine_history;
 
-  assign fine_end = best_position[5:0] + 6'(FFT_SIZE - 1 - BACKOFF);
+  assign fine_end = best_start[5:0] + 6'(FFT_SIZE - 1);
 
   dvr_ram_2p #(
       .WIDTH(2 * CORR_W),
@@ -386,15 +395,22 @@ module dvr_sync
   logic [WINDOW-1:0][MF_W-1:0] line;
   logic [WINDOW-1:0][SQUARE_W-1:0] square_line;
   logic [ENERGY_W-1:0] energy;
+  logic [SPAN_W-1:0] span_energy;
+  logic [SPAN_W-1:0] span_next;
+  logic [SPAN_W-1:0] span_best;
   logic eval1;
   logic last1;
   logic [31:0] position1;
+
+  assign span_next = span_energy + SPAN_W'(square0) - SPAN_W'(square_line[SPAN-1]);
 
   always_ff @(posedge clk) begin
     if (!rst_n || coarse_valid) begin
       line <= '0;
       square_line <= '0;
       energy <= '0;
+      span_energy <= '0;
+      span_best <= '0;
       eval1 <= 1'b0;
       last1 <= 1'b0;
     end else begin
@@ -404,6 +420,8 @@ module dvr_sync
         line <= {line[WINDOW-2:0], value0};
         square_line <= {square_line[WINDOW-2:0], square0};
         energy <= energy + ENERGY_W'(square0) - ENERGY_W'(square_line[WINDOW-1]);
+        span_energy <= span_next;
+        if (span_next > span_best) span_best <= span_next;
         position1 <= position0;
       end
     end
@@ -463,7 +481,6 @@ module dvr_sync
   logic [MF_W+3:0] level2;
   logic [3:0] earliest2;
   logic [3:0] earliest3;
-  logic [MF_W-1:0] peak3;
   logic [ENERGY_W-1:0] energy3;
   logic [31:0] position3;
   logic eval3;
@@ -491,16 +508,14 @@ module dvr_sync
   always_ff @(posedge clk) begin
     if (eval2) begin
       earliest3 <= earliest2;
-      peak3 <= peak2;
-      energy3 <= energy2;
+      energy3   <= energy2;
       position3 <= position2;
     end
   end
 
   // Running best window
   logic [ENERGY_W-1:0] best_energy;
-  logic [MF_W-1:0] best_peak;
-  logic [MF_W-1:0] bound;
+  logic [SPAN_W-1:0] bound;
   logic [2:0] chains_on;
 
   always_comb begin
@@ -509,18 +524,22 @@ module dvr_sync
   end
 
   always_ff @(posedge clk) begin
-    bound <= MF_W'(chains_on * 12'(NOISE_BOUND));
+    case (chains_on)
+      3'd1: bound <= SPAN_W'(SPAN * SPAN_RMS_1 * SPAN_RMS_1);
+      3'd2: bound <= SPAN_W'(SPAN * SPAN_RMS_2 * SPAN_RMS_2);
+      3'd3: bound <= SPAN_W'(SPAN * SPAN_RMS_3 * SPAN_RMS_3);
+      3'd4: bound <= SPAN_W'(SPAN * SPAN_RMS_4 * SPAN_RMS_4);
+      default: bound <= '1;
+    endcase
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || coarse_valid) begin
       best_energy <= '0;
-      best_peak <= '0;
-      best_position <= '0;
+      best_start  <= '0;
     end else if (eval3 && (energy3 > best_energy || best_energy == '0)) begin
       best_energy <= energy3;
-      best_peak <= peak3;
-      best_position <= position3 - 32'(earliest3);
+      best_start  <= position3 - 32'(earliest3) - 32'(BACKOFF);
     end
   end
 
@@ -529,7 +548,7 @@ module dvr_sync
     else decide <= last3 && searching;
   end
 
-  assign found = decide && best_peak >= bound;
+  assign found = decide && span_best >= bound;
 
   // Acquisition window from the detection
   always_ff @(posedge clk) begin
@@ -569,7 +588,7 @@ module dvr_sync
   end
 
   always_ff @(posedge clk) begin
-    if (found) boundary_index <= best_position - 32'(FFT_SIZE + BACKOFF);
+    if (found) boundary_index <= best_start - 32'(FFT_SIZE);
   end
 
 endmodule

@@ -81,11 +81,19 @@ The logarithms use a leading-one detector and a 64-entry table of the six bits b
 they are in units of 1/32 with an error below 0.012 (0.04 dB). All levels below are compared
 in this log domain.
 
-After every gain change the correlator drops the sets in flight, ignores the next 16 sets, and
-refills its sums from zero. A product counts only once both of its sets arrived after the
+After every gain change, and at ``air_done`` even when the gain stays, the correlator drops
+the sets in flight, ignores the next 16 sets, and refills its sums from zero. A product counts only once both of its sets arrived after the
 restart, and the power of a set counts only when its product does, so C and E always cover the
 same sets. A set is ready once 8 products are in the sums, and full once 32 are. Only ready
 sets take part in plateau decisions, and only full sets in the power monitors.
+
+The restart at ``air_done`` matters when a strong packet ends. For about 16 sets after its
+last sample, the products pair noise with the packet's last sets while E holds the noise
+power alone, so the magnitude of C over E rises far above 1 and can stay above the
+threshold for more than 32 sets (37 were seen at 40 dB). Without the restart this transient qualifies a plateau just
+after detection re-arms, and the false trigger closes with cause 1. A gain change at the end
+of the packet already restarts the correlator, so only a packet locked at the search gain
+needs the extra restart.
 
 Plateaus and detection
 ----------------------
@@ -231,5 +239,8 @@ and the design's estimate between 2 early and 4 late in the runs below.
        packet's plateau has already qualified and must be taken in progress
    * - ``tone``
      - The model's ``tone`` case: two detections and one long plateau
+   * - ``tail``
+     - One packet at 50 dB whose detection gain equals the search gain, with noise after
+       it: one detection and none on the transient at its end
    * - ``small_*``
      - ``mp10``, ``tone``, ``stray`` and ``stray_late`` with two chains

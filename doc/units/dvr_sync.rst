@@ -86,10 +86,37 @@ Searching T2 instead of T1 means every searched set was derotated with the coars
 already. The last output of the search arrives about 194 sets after the coarse boundary,
 during the header.
 
-The result is only taken when the winning window's peak reaches 300 per enabled chain.
-Otherwise, and when no coarse boundary arrives, ``acq_timeout`` is pulsed at the set
-``det_index`` + ``ACQ.WINDOW`` x 16 of the derotated stream, and any later search result for
-that detection is ignored.
+The result is only taken when T2 is present, which the unit judges from the energy of the
+filter outputs over 8 consecutive positions, the largest such energy anywhere in the search.
+A packet sent from several antennas carries its legacy fields with cyclic shifts of 0, -4,
+-2 and -6 samples, so the filter sees up to four copies of T2 within 6 positions, and the
+hard limiter splits the peak between them. A copy then gives about a third of the single
+antenna peak, while the 8-position energy collects all of them. The energy bound is given
+as the rms over the 8 positions, summed over the enabled chains:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Chains
+     - Bound
+     - Noise alone passes
+   * - 1
+     - 195
+     - 2.8% of searches
+   * - 2
+     - 364
+     - 0.12%
+   * - 3
+     - 507
+     - 0.12%
+   * - 4
+     - 644
+     - 0.10%
+
+When T2 is judged absent, and when no coarse boundary arrives, ``acq_timeout`` is pulsed at
+the set ``det_index`` + ``ACQ.WINDOW`` x 16 of the derotated stream, and any later search
+result for that detection is ignored.
 
 Fine frequency
 --------------
@@ -130,9 +157,8 @@ model's own acquisition on the same capture. The tolerances are:
 
 In the ``late`` cases a packet detected up to 148 sets into the short training must decode,
 and a later one may instead close with a timeout, after which the next packet must be
-detected. One chain at 3 dB is the exception: there the matched filter's peak can stay below
-its bound at any detection time (248 against 300 was seen), so a timeout is accepted for every
-packet. The boundary is held to the window above but not to the NumPy rule, which at 3 dB
+detected. One chain at 3 dB is the exception: there the matched filter's energy can stay
+below its bound at any detection time, so a timeout is accepted for every packet. The boundary is held to the window above but not to the NumPy rule, which at 3 dB
 moves between neighbouring paths. The coarse CFO must be within 52 kHz, a third of the fine
 range, and the fine CFO within 4 kHz at 20 dB and 9 kHz at 3 dB, both times
 sqrt(4 / chains).
@@ -144,7 +170,8 @@ detection is left out (seed 18 with four chains, 7 and 16 with two). The runs ac
 23 packets with four chains and 18 of 22 with two, against 22 and 20 for the model, and
 ``small_stray`` is listed as a known issue. The stray burst's timeout and the in-progress
 take worked on every seed, and every loss comes from the 3 dB statistics of the packet
-itself, so it would happen without the stray burst as well.
+itself, so it would happen without the stray burst as well. With the energy bound below, the
+two-chain run acquires 19 of 22: seeds 12 and 19 now acquire, and seed 10 times out.
 
 .. list-table::
    :header-rows: 1
@@ -165,17 +192,21 @@ itself, so it would happen without the stray burst as well.
      - 9
      - No plateau qualifies in the packet's short training, model and design
    * - 2
-     - 12, 19
-     - Matched-filter peak 592 and 594 against a bound of 600, acquisition timeout
+     - 10
+     - The 8-position energy stays under its bound at 3 dB, acquisition timeout
 
 Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
 seed 23 with two chains (its window 13 samples early).
 
-The bound cannot simply come down to save the weak packets. On noise alone, the search's
-peak per chain exceeds 360 with one chain, 279 with two and 226 with four in 1% of 3,000
-NumPy trials of the rule above, so at two chains a bound of 296 per chain would already pass
-noise once in a thousand searches.
+The energy bound replaced a bound of 300 per chain on the window peak. In 6,000 NumPy trials
+of the rule on noise per chain count, the bounds are passed as often as the table under Fine
+timing gives, where the old peak bound passed 13% of searches with one chain and 0.27% with
+two. On 60 packets per point in 50 ns multipath, from one, two and four transmit antennas and
+beamformed, at 10 and 30 dB, every packet passes the energy bound with two and four chains
+(the weakest 1.0 and 2.4 dB above it), while the peak bound missed up to 10 of 60 packets
+from four antennas. A noise pass only matters after a false trigger, which then closes with a
+header failure instead of a timeout, about 15 us later.
 
 The coarse tolerance only has to keep the residual well inside the fine range. On 60 packets
 at 10 dB with four chains the model's coarse-plus-fine error has a spread of 1.0 kHz and
@@ -195,19 +226,30 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
      - Three narrow-mode packets at 10 and 30 dB
    * - ``noltf``
      - A packet with its long training cut out: one detection, no boundary, a timeout
+   * - ``tx2_*``, ``tx4_*``, ``bf4_10``
+     - Six packets from two or four transmit antennas (``bf4`` beamformed, one stream) at 10
+       or 30 dB
    * - ``late<q>_<snr>``
      - Four packets at 20 or 3 dB with +60 kHz whose short training is cut at the front, so
        that the plateau qualifies q = 120, 130, 140 or 150 sets into the full short training
    * - ``small_*``
-     - ``mp10``, ``narrow30`` and ``noltf`` with two chains
+     - ``mp10``, ``narrow30``, ``noltf``, ``tx2_10``, ``tx4_10``, ``tx4_30`` and ``bf4_10``
+       with two chains
    * - ``one_late*``
      - the ``late`` cases with one chain
    * - ``stray``, ``small_stray``
      - The model's ``stray_trigger`` case at 3 dB on seeds 1 to 24, one after the other, with
        four and two chains
 
-In these runs every boundary was 2 sets ahead of the true T1 start (one was 1 ahead) and
-matched the NumPy rule. The fine estimate at 30 dB was within 60 units (0.07 kHz) of the
+In the one-antenna runs every boundary was 2 sets ahead of the true T1 start (one was 1
+ahead) and matched the NumPy rule. With several transmit antennas every packet acquires and
+matches the NumPy rule within 1 (one packet of ``tx4_10`` by 2), but the first path is the
+copy with the -6 shift, so the boundary lands 8 sets ahead of the T1 start with four
+antennas and 6 to 7 with two. These cases fail the 6-set window until the boundary also
+backs off from the last significant path, as the model does. That rule was tried with half
+the peak over 6 positions, and the 1-bit filter's sidelobes at 10 dB moved the window by 2
+to 3 sets between the design and the ideally derotated NumPy rule and put some one-antenna
+windows late. The fine estimate at 30 dB was within 60 units (0.07 kHz) of the
 model's. Note that the model's receiver finds a boundary on the header for the ``noltf``
 packet and closes it with a header CRC failure, because its coherent full-precision filter and
 its 0.2 peak bound accept the header. The design's 1-bit filter with its bound does not.

@@ -343,6 +343,11 @@ def receive(samples, cfg=None):
         if result.cause == CAUSE_PREEMPTED:
             detection = preempt
             continue
-        armed = max(result.end // scale + rearm, detection.index + 1)
+        # the gain return restarts the detector's sums
+        closed = result.end // scale
+        if closed < metric.size:
+            metric = sync.restart_metric(raw, metric, closed, scfg)
+            found = sync.plateaus(metric, power, scfg)
+        armed = max(closed + rearm, detection.index + 1)
         detection = sync.next_detection(found, armed, scfg)
     return results

@@ -9,6 +9,11 @@ from . import phy
 
 DELAY = phy.STF_PERIOD
 
+# After a gain change the detector ignores SETTLE samples, refills its sums from
+# zero and decides on a sample once READY products are in them
+SETTLE = 16
+READY = 8
+
 
 @dataclass
 class SyncConfig:
@@ -110,6 +115,25 @@ def delay_correlation(samples, length):
     energy = psum[n + 1] - psum[lo]
     metric = np.abs(corr) / np.maximum(energy, 1e-30)
     return metric, products
+
+
+def restart_metric(samples, metric, start, cfg):
+    """The normalized correlation with the detector's sums restarted at sample start.
+
+    The gain returns to the search gain when a packet closes, and the restart
+    keeps every product that spans the packet's end out of the sums. Without it
+    the correlation of noise against the packet's last samples, normalized by
+    the noise power alone, rises far above the threshold for about 40 samples
+    after a strong packet ends.
+    """
+    out = metric.copy()
+    first = min(start + SETTLE, metric.size)
+    out[start:first] = 0.0
+    if first < metric.size:
+        fresh, _ = delay_correlation(samples[:, first:], cfg.corr_length)
+        fresh[:DELAY + READY - 1] = 0.0
+        out[first:] = fresh
+    return out
 
 
 def moving_power(samples, length):

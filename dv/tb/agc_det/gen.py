@@ -27,6 +27,7 @@ CASES = {
     "stray": ("stray_trigger", [], 41),
     "stray_late": ("stray_trigger", ["snr=10", "left=60"], 42),
     "tone": ("tone", [], 51),
+    "tail": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
 }
 
 
@@ -75,7 +76,7 @@ def main(argv):
     capture = case.samples
 
     # Records the model receiver gives, one per detection
-    if kind in ("stray_trigger", "tone", "noise"):
+    if kind in ("stray_trigger", "tone", "noise") or name.startswith("tail"):
         detections = len(cases.expected_from_receiver(case))
     else:
         detections = len(case.sent)

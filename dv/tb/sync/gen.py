@@ -45,6 +45,11 @@ CASES = {
     "mp10_zero": (["snr=10", "count=4", "cfo=0", "length=60"], 63),
     "narrow30": (["snr=30", "count=3", "cfo=90000", "length=60", "narrow=1"], 64),
     "narrow10": (["snr=10", "count=3", "cfo=-70000", "length=60", "narrow=1"], 65),
+    "tx2_10": (["snr=10", "count=6", "cfo=-40000", "length=60", "nss=2"], 66),
+    "tx2_30": (["snr=30", "count=6", "cfo=150000", "length=60", "nss=2"], 67),
+    "tx4_10": (["snr=10", "count=6", "cfo=80000", "length=60", "nss=4"], 68),
+    "tx4_30": (["snr=30", "count=6", "cfo=-120000", "length=60", "nss=4"], 69),
+    "bf4_10": (["snr=10", "count=6", "cfo=30000", "length=60", "bf=1"], 70),
 }
 
 
@@ -54,8 +59,13 @@ WINDOW = 16
 PARTS = 1
 BACKOFF = 2
 REACH = 4
-NOISE_BOUND = 300
 FRACTION = 8
+
+# Least rms of the outputs over 8 consecutive positions, summed over chains, by
+# chain count. Noise alone exceeds it in about one search in a thousand with two
+# to four chains, and in one in 36 with one chain.
+SPAN = 8
+SPAN_RMS = {1: 195, 2: 364, 3: 507, 4: 644}
 
 
 def one_bit(values):
@@ -69,7 +79,7 @@ def part_magnitude(value):
 
 
 def fine_rule(samples, stf_end, chains):
-    """Boundary from the 1-bit matched filter rule, or None when the peak is below the bound."""
+    """Boundary from the 1-bit matched filter rule, or None when the span energy is below the bound."""
     template = np.conj(sync.ltf_template())
     first = stf_end + phy.LTF_GI + phy.FFT_SIZE - HALF_WIDTH
     count = 2 * HALF_WIDTH + WINDOW
@@ -79,12 +89,13 @@ def fine_rule(samples, stf_end, chains):
         block = one_bit(samples[:, k:k + phy.FFT_SIZE]) * template
         parts = block.reshape(chains, PARTS, -1).sum(axis=2)
         mf[i] = part_magnitude(parts).sum()
+    span = np.convolve(mf ** 2, np.ones(SPAN), mode="valid")
+    if span.max() < SPAN * SPAN_RMS[chains] ** 2:
+        return None
     energy = np.convolve(mf ** 2, np.ones(WINDOW), mode="valid")[:2 * HALF_WIDTH + 1]
     best = int(np.argmax(energy))
     window = mf[best:best + WINDOW]
     peak = window.max()
-    if peak < NOISE_BOUND * chains:
-        return None
     near = np.arange(WINDOW) >= np.argmax(window) - REACH
     earliest = int(np.flatnonzero((16 * window >= FRACTION * peak) & near)[0])
     return first + best + earliest - phy.FFT_SIZE - BACKOFF

@@ -264,8 +264,8 @@ module tb_sync;
 
   always @(posedge clk) begin
     if (trace && dut.decide) begin
-      $display("search end: peak %0d bound %0d first path %0d", dut.best_peak, dut.bound,
-               dut.best_position);
+      $display("search end: span energy %0d bound %0d window start %0d", dut.span_best, dut.bound,
+               dut.best_start);
     end
   end
 
