@@ -1,5 +1,6 @@
 // Channel estimator. For each packet we first sum the T1 - T2 and T1 + T2
-// powers over the used bins to get the noise variance and SNR, then stream
+// powers and the T2 x conj(T1) cross term over the used bins to get the noise
+// variance and SNR with the T1 to T2 phase taken out, then stream
 // the legacy estimate (T1 + T2) / 2 times L as a one-stream channel for the
 // header. Once the header parameters and every stream-training slot are in,
 // we remove the cover with additions only, smooth across subcarriers when the
@@ -118,6 +119,8 @@ module dvr_chest
     ST_IDLE,
     ST_SUM,
     ST_SUM_WAIT,
+    ST_ALIGN,
+    ST_ALIGNED,
     ST_NOISE,
     ST_LEGACY,
     ST_LEGACY_DRAIN,
@@ -406,10 +409,19 @@ module dvr_chest
   logic signed [BIN_W:0] add_im[NUM_CHAINS];
   logic [SQ_W-1:0] diff_sq[NUM_CHAINS];
   logic [SQ_W-1:0] add_sq[NUM_CHAINS];
+  logic signed [SQ_W-1:0] cross_first[NUM_CHAINS];
+  logic signed [SQ_W-1:0] cross_second[NUM_CHAINS];
+  logic signed [SQ_W-1:0] cross_term[NUM_CHAINS];
   logic [SUM_W-1:0] diff_chain_sum;
   logic [SUM_W-1:0] add_chain_sum;
+  logic signed [SUM_W-1:0] cross_chain_sum;
   logic [SUM_W-1:0] noise_sum;
   logic [SUM_W-1:0] signal_sum;
+  logic signed [SUM_W-1:0] cross_sum;
+  logic align_start;
+  logic align_valid;
+  logic [SUM_W-1:0] aligned_diff;
+  logic [SUM_W-1:0] aligned_add;
   logic [2:0] power_valid;
   logic power_busy;
 
@@ -426,11 +438,23 @@ module dvr_chest
     end
   end
 
+  // Im(T2 conj(T1)) in two products
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      cross_first[c]  <= SQ_W'(response_data[c].im * first_bin[c].re);
+      cross_second[c] <= SQ_W'(response_data[c].re * first_bin[c].im);
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
       diff_sq[c] <= SQ_W'(diff_re[c] * diff_re[c]) + SQ_W'(diff_im[c] * diff_im[c]);
       add_sq[c]  <= SQ_W'(add_re[c] * add_re[c]) + SQ_W'(add_im[c] * add_im[c]);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CHAINS; c++) cross_term[c] <= cross_first[c] - cross_second[c];
   end
 
   always_ff @(posedge clk) begin
@@ -447,6 +471,13 @@ module dvr_chest
   end
 
   always_ff @(posedge clk) begin
+    logic signed [SUM_W-1:0] cross_total;
+    cross_total = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) cross_total = cross_total + SUM_W'(cross_term[c]);
+    cross_chain_sum <= cross_total;
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || abort) power_valid <= '0;
     else power_valid <= {power_valid[1:0], response.valid && response.sum && response.read == 2'd1};
   end
@@ -455,9 +486,14 @@ module dvr_chest
     if (state == ST_IDLE) begin
       noise_sum  <= '0;
       signal_sum <= '0;
+      cross_sum  <= '0;
     end else if (power_valid[2]) begin
       noise_sum  <= noise_sum + diff_chain_sum;
       signal_sum <= signal_sum + add_chain_sum;
+      cross_sum  <= cross_sum + cross_chain_sum;
+    end else if (state == ST_ALIGN && align_valid) begin
+      noise_sum  <= aligned_diff;
+      signal_sum <= aligned_add;
     end
   end
 
@@ -477,14 +513,15 @@ module dvr_chest
     for (int c = 0; c < NUM_CHAINS; c++) enabled_chains = enabled_chains + 3'(chain_mask[c]);
   end
 
-  assign noise_start = (state == ST_SUM_WAIT && !power_busy) ||
+  assign align_start = state == ST_SUM_WAIT && !power_busy;
+  assign noise_start = state == ST_ALIGNED ||
       (state == ST_TRAIN_WAIT && have_param[current] &&
        (train_have[current] & ltf_mask(
       nss_of[current]
   )) == ltf_mask(
       nss_of[current]
   ));
-  assign noise_step = state == ST_SUM_WAIT ? '0 :
+  assign noise_step = state == ST_ALIGNED ? '0 :
       NOISE_STEP_W'(train_exponent[current]) - NOISE_STEP_W'(t1_exponent[current]);
 
   function automatic logic [3:0] ltf_mask(input logic [STREAM_W-1:0] nss_m1);
@@ -500,6 +537,13 @@ module dvr_chest
   ) u_noise (
       .clk(clk),
       .rst_n(rst_n),
+      .align_start(align_start),
+      .in_diff(noise_sum),
+      .in_add(signal_sum),
+      .in_cross(cross_sum),
+      .align_valid(align_valid),
+      .out_diff(aligned_diff),
+      .out_add(aligned_add),
       .in_valid(noise_start),
       .in_sum(noise_sum),
       .in_chains(enabled_chains),
@@ -561,7 +605,9 @@ module dvr_chest
           if (order_count != '0 && order_valid[0] && have_t1[order_tag[0]] && have_t2[order_tag[0]])
             state <= ST_SUM;
           ST_SUM: if (issue_done) state <= ST_SUM_WAIT;
-          ST_SUM_WAIT: if (!power_busy) state <= ST_NOISE;
+          ST_SUM_WAIT: if (!power_busy) state <= ST_ALIGN;
+          ST_ALIGN: if (align_valid) state <= ST_ALIGNED;
+          ST_ALIGNED: state <= ST_NOISE;
           ST_NOISE: if (noise_valid) state <= ST_LEGACY;
           ST_LEGACY: if (issue_done) state <= ST_LEGACY_DRAIN;
           ST_LEGACY_DRAIN: if (credits == CREDIT_W'(OUT_DEPTH)) state <= ST_TRAIN_WAIT;

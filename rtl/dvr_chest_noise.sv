@@ -1,4 +1,8 @@
-// Noise variance from the summed T1 - T2 power, normalized by chain count and exponent step
+// Noise variance of the chest. After the sum pass the T1 - T2 and T1 + T2
+// powers are first turned into phase-aligned sums, which take out the common
+// phase that the residual coarse CFO leaves between T1 and T2. The aligned
+// difference sum is then scaled to the noise variance per bin, once for the
+// legacy pass and again with the exponent step for the estimate pass.
 module dvr_chest_noise
   import dvr_pkg::*;
 #(
@@ -6,6 +10,13 @@ module dvr_chest_noise
 ) (
     input  logic                      clk,
     input  logic                      rst_n,
+    input  logic                      align_start,
+    input  logic        [  SUM_W-1:0] in_diff,
+    input  logic        [  SUM_W-1:0] in_add,
+    input  logic signed [  SUM_W-1:0] in_cross,
+    output logic                      align_valid,
+    output logic        [  SUM_W-1:0] out_diff,
+    output logic        [  SUM_W-1:0] out_add,
     input  logic                      in_valid,
     input  logic        [  SUM_W-1:0] in_sum,
     input  logic        [        2:0] in_chains,
@@ -14,12 +25,200 @@ module dvr_chest_noise
     output logic        [NOISE_W-1:0] out_noise
 );
 
+  localparam int PART_SUM_W = SUM_W + 3;
+  localparam int NORM_W = 32;
+  localparam int PART_W = NORM_W / 2;
+  localparam int SHIFT_W = $clog2(PART_SUM_W);
+  localparam int RADICAND_W = 2 * NORM_W;
+  localparam int ROOT_W = NORM_W;
+  localparam int REM_W = ROOT_W + 3;
+  localparam int MAG_W = ROOT_W + 16;
+  localparam int SQUARE_STEPS = 6;
+  localparam int ROOT_STEPS = ROOT_W / 2;
+
+  typedef enum logic [2:0] {
+    AL_IDLE,
+    AL_SCALE,
+    AL_SHIFT,
+    AL_SQUARE,
+    AL_ROOT,
+    AL_DONE
+  } align_state_e;
+
+  // With P = S - D and Q = 4 x cross, the aligned sums are S + D -/+ |P + jQ|
+  align_state_e align_state;
+  logic [PART_SUM_W-1:0] real_mag;
+  logic [PART_SUM_W-1:0] imag_mag;
+  logic [SUM_W:0] total;
+  logic [SHIFT_W-1:0] norm_shift;
+  logic [SHIFT_W-1:0] top_bit;
+  logic [NORM_W-1:0] real_part;
+  logic [NORM_W-1:0] imag_part;
+  logic [2:0] square_step;
+  logic [3:0] root_step;
+  logic product_valid;
+  logic [2*PART_W-1:0] product;
+  logic [5:0] product_shift;
+  logic [RADICAND_W-1:0] radicand;
+  logic [ROOT_W-1:0] root;
+  logic [REM_W-1:0] remainder;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_state <= AL_IDLE;
+    end else if (align_start) begin
+      align_state <= AL_SCALE;
+    end else begin
+      case (align_state)
+        AL_SCALE:  align_state <= AL_SHIFT;
+        AL_SHIFT:  align_state <= AL_SQUARE;
+        AL_SQUARE: if (!product_valid && square_step == 3'(SQUARE_STEPS)) align_state <= AL_ROOT;
+        AL_ROOT:   if (root_step == 4'(ROOT_STEPS - 1)) align_state <= AL_DONE;
+        AL_DONE:   align_state <= AL_IDLE;
+        default:   align_state <= AL_IDLE;
+      endcase
+    end
+  end
+
+  // Magnitudes of P and Q
+  logic signed [PART_SUM_W-1:0] real_signed;
+  logic signed [PART_SUM_W-1:0] imag_signed;
+
+  assign real_signed = PART_SUM_W'(in_add) - PART_SUM_W'(in_diff);
+  assign imag_signed = PART_SUM_W'(in_cross) <<< 2;
+
+  always_ff @(posedge clk) begin
+    if (align_start) begin
+      real_mag <= real_signed < 0 ? PART_SUM_W'(-real_signed) : PART_SUM_W'(real_signed);
+      imag_mag <= imag_signed < 0 ? PART_SUM_W'(-imag_signed) : PART_SUM_W'(imag_signed);
+      total <= (SUM_W + 1)'(in_add) + (SUM_W + 1)'(in_diff);
+    end
+  end
+
+  // Scale both parts to at most 2^31, rounding half up
+  always_comb begin
+    top_bit = '0;
+    for (int i = 0; i < PART_SUM_W; i++) if (real_mag[i] || imag_mag[i]) top_bit = SHIFT_W'(i + 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (align_state == AL_SCALE) begin
+      norm_shift <= top_bit > SHIFT_W'(NORM_W - 1) ? top_bit - SHIFT_W'(NORM_W - 1) : '0;
+    end
+    if (align_state == AL_SHIFT) begin
+      logic [PART_SUM_W-1:0] half;
+      half = norm_shift == '0 ? '0 : PART_SUM_W'(1) << (norm_shift - 1'b1);
+      real_part <= NORM_W'((real_mag + half) >> norm_shift);
+      imag_part <= NORM_W'((imag_mag + half) >> norm_shift);
+    end
+  end
+
+  // P^2 + Q^2 from 16-bit halves, one product per cycle
+  logic [PART_W-1:0] factor_a;
+  logic [PART_W-1:0] factor_b;
+  logic [NORM_W-1:0] square_part;
+
+  always_comb begin
+    square_part = square_step < 3'd3 ? real_part : imag_part;
+    case (square_step)
+      3'd0, 3'd3: begin
+        factor_a = square_part[NORM_W-1:PART_W];
+        factor_b = square_part[NORM_W-1:PART_W];
+      end
+      3'd1, 3'd4: begin
+        factor_a = square_part[NORM_W-1:PART_W];
+        factor_b = square_part[PART_W-1:0];
+      end
+      default: begin
+        factor_a = square_part[PART_W-1:0];
+        factor_b = square_part[PART_W-1:0];
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || align_state != AL_SQUARE) begin
+      square_step   <= '0;
+      product_valid <= 1'b0;
+    end else begin
+      product_valid <= square_step != 3'(SQUARE_STEPS);
+      if (square_step != 3'(SQUARE_STEPS)) square_step <= square_step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    product <= factor_a * factor_b;
+    case (square_step)
+      3'd0, 3'd3: product_shift <= 6'(2 * PART_W);
+      3'd1, 3'd4: product_shift <= 6'(PART_W + 1);
+      default: product_shift <= '0;
+    endcase
+  end
+
+  // Square root, two result bits per cycle, restoring
+  always_ff @(posedge clk) begin
+    if (align_state == AL_SHIFT) begin
+      radicand <= '0;
+    end else if (align_state == AL_SQUARE && product_valid) begin
+      radicand <= radicand + (RADICAND_W'(product) << product_shift);
+    end else if (align_state == AL_ROOT) begin
+      logic [ROOT_W-1:0] root_next;
+      logic [ REM_W-1:0] rem_next;
+      logic [ REM_W-1:0] trial;
+      root_next = root;
+      rem_next  = remainder;
+      for (int k = 0; k < 2; k++) begin
+        rem_next = {rem_next[REM_W-3:0], radicand[RADICAND_W-1-2*k-:2]};
+        trial = REM_W'({root_next, 2'b01});
+        if (rem_next >= trial) begin
+          rem_next  = rem_next - trial;
+          root_next = {root_next[ROOT_W-2:0], 1'b1};
+        end else begin
+          root_next = {root_next[ROOT_W-2:0], 1'b0};
+        end
+      end
+      root <= root_next;
+      remainder <= rem_next;
+      radicand <= radicand << 4;
+    end
+    if (align_state == AL_SQUARE) begin
+      root <= '0;
+      remainder <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || align_state != AL_ROOT) root_step <= '0;
+    else root_step <= root_step + 1'b1;
+  end
+
+  // Round the root to nearest and form S + D -/+ |P + jQ|
+  always_ff @(posedge clk) begin
+    if (align_state == AL_DONE) begin
+      logic [MAG_W-1:0] magnitude;
+      logic [MAG_W-1:0] low;
+      logic [MAG_W-1:0] high;
+      magnitude = MAG_W'(root) + MAG_W'(remainder > REM_W'(root));
+      magnitude = magnitude << norm_shift;
+      low = MAG_W'(total) > magnitude ? MAG_W'(total) - magnitude : '0;
+      high = MAG_W'(total) + magnitude;
+      out_diff <= low > MAG_W'({SUM_W{1'b1}}) ? '1 : SUM_W'(low);
+      out_add  <= high > MAG_W'({SUM_W{1'b1}}) ? '1 : SUM_W'(high);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) align_valid <= 1'b0;
+    else align_valid <= align_state == AL_DONE && !align_start;
+  end
+
   localparam int MANT_W = 16;
   localparam int LEAD_W = $clog2(SUM_W);
   localparam int TOTAL_W = 8;
   localparam int WIDE_W = 64;
 
-  // 2^Q / (1664 x chains), one 16-bit mantissa per chain count
+  // 2^Q / (3328 x chains), one 16-bit mantissa per chain count, since the
+  // aligned sum counts the difference power twice
   function automatic logic [MANT_W-1:0] recip_mant(input logic [2:0] chains);
     case (chains)
       3'd3: return MANT_W'(53773);
@@ -29,9 +228,9 @@ module dvr_chest_noise
 
   function automatic int recip_shift(input logic [2:0] chains);
     case (chains)
-      3'd2: return 27;
-      3'd3, 3'd4: return 28;
-      default: return 26;
+      3'd2: return 28;
+      3'd3, 3'd4: return 29;
+      default: return 27;
     endcase
   endfunction
 

@@ -22,9 +22,11 @@ anything (the buffer frees the slots itself).
 The work for one packet runs in these steps:
 
 #. Sum pass. T1 and T2 are read at the 52 used bins (104 reads) and we accumulate
-   ``D``, the sum of ``|T1 - T2|^2``, and ``S``, the sum of ``|T1 + T2|^2``, over all enabled
-   chains.
-#. Noise variance, SNR and kernel choice, from ``D`` and ``S``.
+   ``D``, the sum of ``|T1 - T2|^2``, ``S``, the sum of ``|T1 + T2|^2``, and ``X``, the sum
+   of ``Im(T2 conj(T1))``, over all enabled chains.
+#. Phase alignment, which turns ``D`` and ``S`` into the aligned sums ``D2`` and ``S2``
+   (27 cycles).
+#. Noise variance, SNR and kernel choice, from ``D2`` and ``S2``.
 #. Legacy pass. T1 and T2 are read again in output order and the estimate goes out with
    ``nss_m1 = 0``. The last reads release T1 and T2.
 #. Wait until the parameters and all N_LTF training slots of the tag are in.
@@ -79,14 +81,41 @@ s0 = 0, 1, 2 for N_LTF = 1, 2, 4::
 Only additions and subtractions are used, and the sum needs 19 bits. With one to four streams
 the result is exact, since there is no other rounding.
 
+Phase alignment
+~~~~~~~~~~~~~~~
+
+T1 and T2 enter the window buffer before the fine CFO is known, so they are derotated with the
+coarse estimate only. The coarse error (up to 4 kHz at 30 dB and 12 kHz at 10 dB, see
+``dvr_sync``) turns T2 against T1 by 2 pi x 3.2 us x CFO, which is 0.04 rad for 2 kHz. In
+``|T1 - T2|^2`` that phase counts as noise, and at high SNR it dominates. At 30 dB with four
+chains and a 2 kHz error the difference sum doubles, and every post-detection SINR of the
+packet comes out 3 dB low. We therefore measure the noise after turning T2 back by the phase
+of C, the sum of ``T2 conj(T1)``. With ``A``, the sum of ``|T1|^2 + |T2|^2``, the aligned sums
+are ``A - 2|C|`` and ``A + 2|C|``. We keep them doubled, so that they come out in integers::
+
+   P  = S - D                         (4 Re C)
+   Q  = 4 X                           (4 Im C)
+   D2 = max(S + D - |P + jQ|, 0)      (2 (A - 2|C|))
+   S2 = S + D + |P + jQ|              (2 (A + 2|C|))
+
+``|P + jQ|`` is computed as follows. Both parts are taken as magnitudes and scaled down by
+``r = max(n - 31, 0)``, where n is the bit length of the larger one, with rounding half up, so
+that each is at most 2^31. The squares are formed from 16-bit halves with one 16 x 16
+multiplier over six cycles, and a restoring square root takes two result bits per cycle. The
+root ``m`` is rounded to nearest (``m + 1`` when the remainder exceeds ``m``) and shifted back
+by ``r``. The scaling limits the error of ``D2`` to about 2^-31 of ``S + D``. That is
+5.6e-6 of ``D2`` at 40 dB, well below the 16-bit mantissa of the noise variance.
+
+When T1 and T2 have the same phase, ``D2`` is ``2 D`` up to rounding, and ``S2`` is ``2 S``.
+
 Noise variance
 ~~~~~~~~~~~~~~
 
-The noise variance per bin is D / (2 x 52 x N_c), where N_c is the number of enabled chains.
+The noise variance per bin is D2 / (4 x 52 x N_c), where N_c is the number of enabled chains.
 It leaves as a 24-bit value (``NOISE_W``) whose LSB is 16 squared ``chan_t`` LSBs, the format
 prep expects.
-We compute it without a divider. ``D`` is cut to a 16-bit mantissa ``m`` by dropping
-``r`` low bits (r = 0 when D < 2^16), and then::
+We compute it without a divider. ``D2`` is cut to a 16-bit mantissa ``m`` by dropping
+``r`` low bits (r = 0 when D2 < 2^16), and then::
 
    noise_var = min((m R + 2^(t-1)) >> t, 2^24 - 1),   t = Q + 2 e - r
 
@@ -95,15 +124,16 @@ where e is the exponent step below and R and Q depend on N_c.
 ==========  =======  ====
 N_c         R        Q
 ==========  =======  ====
-1           40330    26
-2           40330    27
-3           53773    28
-4           40330    28
+1           40330    27
+2           40330    28
+3           53773    29
+4           40330    29
 ==========  =======  ====
 
 The legacy beats use e = 0. The estimate pass uses e = exponent of the training slots minus
 exponent of T1, which is 1 under the scaling rule of the FFT, so the noise variance drops by
-a factor 4 with the bins it describes. A negative t shifts left instead.
+a factor 4 with the bins it describes. A negative t shifts left instead. The estimate pass
+reuses ``D2`` of the sum pass and does not repeat the alignment.
 
 The output saturates at 268,435,440 squared LSBs, a noise level of 16,384 LSB rms. The FFT
 exponent keeps the rms T1 bin at or below 8192 LSB, so even a packet of pure noise stays 6 dB
@@ -113,10 +143,10 @@ variance near 5,000,000 squared LSBs, which is sent as about 316,000.
 SNR and smoothing choice
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The SNR of the model, the mean of ``|H|^2`` over the noise variance, is S / 2D. We take base-2
-logarithms of ``S`` and ``D`` in units of 1/32 with ``dvr_agc_det_log2`` and form::
+The SNR of the model, the mean of ``|H|^2`` over the noise variance, is S2 / 2D2. We take
+base-2 logarithms of ``S2`` and ``D2`` in units of 1/32 with ``dvr_agc_det_log2`` and form::
 
-   snr_log = log2(S) - log2(D) - 32
+   snr_log = log2(S2) - log2(D2) - 32
    snr_db  = (385 snr_log + 128) >> 8          (1/16 dB)
 
 A threshold of T dB becomes ``(680 T + 32) >> 6`` in the same units. The kernel is chosen as
@@ -248,9 +278,11 @@ back by a raw estimate leaves before the next mean arrives, and that the noise v
 changes while the output queue is empty.
 
 The testbench in ``dv/tb/chest`` runs the chest on the real ``dvr_fdbuf``. ``gen.py`` builds
-random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, quantizes T1, T2 and
-the training symbols to 16-bit bins, and writes the expected beats from the integer rules
-above. Before writing them it checks the rules against the reference model on the same
+random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, turns T2 against T1
+by a residual CFO drawn from -12 to 12 kHz, quantizes T1, T2 and the training symbols to
+16-bit bins, and writes the expected beats from the integer rules above. In every third packet
+six parts of one chain are set so that ``S2`` lands at most 80 above a step of the logarithm,
+which makes the SNR report sensitive to an error of a single LSB in ``S2``. Before writing them it checks the rules against the reference model on the same
 integers: the legacy estimate and the cover removal within half an LSB per part, the noise
 variance within half an LSB plus 2^-14 relative, the SNR within 0.3 dB, the kernel equal to
 the model's choice (SNRs within 0.3 dB of a threshold are skipped), and the smoothing within
@@ -267,14 +299,14 @@ Results of ``python3 dv/run_tests.py chest``:
 Case               Build        Packets   Kernels none / 3 / 5        Data cadence          Smoothing
                                                                       (cycles, by N_ss)     error (LSB)
 =================  ===========  ========  ==========================  ====================  ============
-random_large       4 x 4        24        12 / 7 / 5                  2, 4, 6, 8            1.41
-mask_large         3 of 4 x 4   24        11 / 5 / 8                  2, 4, 6, 8            1.41
-smooth_large       4 x 4        16        4 / 9 / 3                   2, 4, 6, 8            1.44
-stall_large        4 x 4        24        12 / 7 / 5                  at least 2, 4, 6, 8   1.41
-random_small       2 x 2        24        12 / 6 / 6                  2, 4                  1.14
-smooth_small       2 x 2        16        4 / 9 / 3                   2, 4                  1.21
-lowsnr_large       4 x 4        16        0 / 3 / 13                  2, 4, 6, 8            1.42
-lowsnr_small       2 x 2        16        0 / 2 / 14                  2, 4                  1.15
+random_large       4 x 4        24        12 / 9 / 3                  2, 4, 6, 8            1.43
+mask_large         3 of 4 x 4   24        15 / 4 / 5                  2, 4, 6, 8            1.28
+smooth_large       4 x 4        16        4 / 10 / 2                  2, 4, 6, 8            1.37
+stall_large        4 x 4        24        12 / 9 / 3                  at least 2, 4, 6, 8   1.43
+random_small       2 x 2        24        12 / 5 / 7                  2, 4                  1.43
+smooth_small       2 x 2        16        4 / 10 / 2                  2, 4                  1.29
+lowsnr_large       4 x 4        16        0 / 3 / 13                  2, 4, 6, 8            1.33
+lowsnr_small       2 x 2        16        0 / 3 / 13                  2, 4                  1.20
 =================  ===========  ========  ==========================  ====================  ============
 
 The cadence is the measured spacing of data beats for N_ss = 1 to 4, and ``stall_large`` holds

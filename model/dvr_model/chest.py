@@ -30,10 +30,15 @@ def legacy_estimate(t1_bins, t2_bins):
     H = np.zeros_like(t1_bins)
     H[:, used] = 0.5 * (t1_bins[:, used] + t2_bins[:, used]) / ltf[used]
 
-    # T1 and T2 carry the same symbol, so half their difference power is the noise
-    noise_var = float(np.mean(np.abs(t1_bins[:, used] - t2_bins[:, used]) ** 2) / 2)
-    noise_var = max(noise_var, 1e-12)
-    signal = float(np.mean(np.abs(H[:, used]) ** 2))
+    # T1 and T2 carry the same symbol, so half their difference power is the
+    # noise. The receiver only has the coarse CFO on T1 and T2, so T2 is turned
+    # back by the common phase between them before the difference is taken.
+    t1, t2 = t1_bins[:, used], t2_bins[:, used]
+    count = t1.size
+    total = float(np.sum(np.abs(t1) ** 2 + np.abs(t2) ** 2))
+    cross = abs(np.sum(t2 * np.conj(t1)))
+    noise_var = max((total - 2 * cross) / (2 * count), 1e-12)
+    signal = (total + 2 * cross) / (4 * count)
     snr_db = 10 * np.log10(max(signal, 1e-30) / noise_var)
     return Legacy(H, noise_var, snr_db)
 

@@ -16,7 +16,10 @@ from dvr_model import chest, phy  # noqa: E402
 PILOT_K = [-21, -7, 7, 21]
 ORDER_K = PILOT_K + [k for k in range(-26, 27) if k != 0 and k not in PILOT_K]
 ORDER_BINS = np.array([k % 64 for k in ORDER_K])
-RECIP = {1: (40330, 26), 2: (40330, 27), 3: (53773, 28), 4: (40330, 28)}
+RECIP = {1: (40330, 27), 2: (40330, 28), 3: (53773, 29), 4: (40330, 29)}
+NORM_BITS = 31
+# residual CFO after the coarse estimate, which turns T2 against T1
+CFO_MAX = 12e3
 FRACTION = [round(32 * np.log2(1 + (i + 0.5) / 64)) for i in range(64)]
 MARGIN_DB = 0.3
 COS = [round(16384 * np.cos(2 * np.pi * m / 16)) for m in range(16)]
@@ -55,6 +58,31 @@ def noise_rule(total, chains, step):
     else:
         value = product << -shift_total
     return min(value, NOISE_MAX)
+
+
+def align_rule(diff_total, add_total, cross_total):
+    """Aligned sums S + D -/+ |P + jQ|, P = S - D and Q = 4 x cross, from parts scaled to 2^31."""
+    real, imag = abs(add_total - diff_total), abs(4 * cross_total)
+    shift = max(max(real, imag).bit_length() - NORM_BITS, 0)
+    half = (1 << shift) >> 1
+    real, imag = (real + half) >> shift, (imag + half) >> shift
+    radicand = real * real + imag * imag
+    root = math.isqrt(radicand)
+    root += radicand - root * root > root
+    magnitude = root << shift
+    total = add_total + diff_total
+    return max(total - magnitude, 0), total + magnitude
+
+
+def power_sums(t1, t2):
+    """Integer D, S and cross sums over the used bins of every chain."""
+    used = phy.USED_BINS
+    t1i = np.stack([t1.real, t1.imag]).astype(np.int64)[:, :, used]
+    t2i = np.stack([t2.real, t2.imag]).astype(np.int64)[:, :, used]
+    diff_total = int(((t1i - t2i) ** 2).sum())
+    add_total = int(((t1i + t2i) ** 2).sum())
+    cross_total = int((t2i[1] * t1i[0] - t2i[0] * t1i[1]).sum())
+    return diff_total, add_total, cross_total
 
 
 def log2_rule(x):
@@ -124,7 +152,7 @@ def quantize(x):
     return sat16(np.round(x.real)) + 1j * sat16(np.round(x.imag))
 
 
-def make_packet(rng, chains, mask, nss, beamformed, snr_target, level):
+def make_packet(rng, chains, mask, nss, beamformed, snr_target, level, turn):
     enabled = [c for c in range(chains) if (mask >> c) & 1]
     ltf = phy.ltf_bins()
     h_true = (rng.standard_normal((chains, nss, 64)) + 1j * rng.standard_normal((chains, nss, 64))) / np.sqrt(2)
@@ -135,7 +163,7 @@ def make_packet(rng, chains, mask, nss, beamformed, snr_target, level):
 
     legacy_h = level * h_true.sum(axis=1) / np.sqrt(nss)
     t1 = quantize(legacy_h * ltf + noise((chains, 64), 1))
-    t2 = quantize(legacy_h * ltf + noise((chains, 64), 1))
+    t2 = quantize(turn * legacy_h * ltf + noise((chains, 64), 1))
     n_ltf = phy.n_ltf(nss)
     train = []
     for n in range(n_ltf):
@@ -149,11 +177,11 @@ def make_packet(rng, chains, mask, nss, beamformed, snr_target, level):
     return t1, t2, train, enabled
 
 
-def land_on_boundary(t1, t2, chain, slack=40):
-    """Move the T1 + T2 power sum to at most slack above a step of its log2 rule.
+def land_sum(t1, t2, chain, target, slack):
+    """Set six parts of one chain so that the T1 + T2 power sum lands in [target, target + slack).
 
-    T1 and T2 move together on six parts of one chain, so the difference sum stays as it was.
-    A sum that is short by even one LSB per bin then reads one mantissa step lower.
+    T1 and T2 move together on those parts, so the difference sum stays as it was.
+    Returns False when the parts cannot reach the target.
     """
     used = phy.USED_BINS
     parts = [(b, attr) for b in used[:3] for attr in ("real", "imag")]
@@ -163,27 +191,18 @@ def land_on_boundary(t1, t2, chain, slack=40):
 
     total = int((np.abs(t1[:, used] + t2[:, used]) ** 2).round().sum())
     rest = total - sum((value(t1, b, a) + value(t2, b, a)) ** 2 for b, a in parts)
-    step = 1 << max(total.bit_length() - 7, 0)
-    target = -(-total // step) * step
-    for _ in range(256):
-        if log2_rule(target) == log2_rule(target - 1):
-            target += step
-            continue
-        remain = target + slack - 1 - rest
-        sums = []
-        for b, a in parts:
-            diff = value(t1, b, a) - value(t2, b, a)
-            root = math.isqrt(max(remain, 0))
-            if (root - diff) % 2:
-                root -= 1
-            root = max(root, abs(diff) % 2)
-            sums.append(root)
-            remain -= root * root
-        if 0 <= remain < slack:
-            break
-        target += step
-    else:
-        raise RuntimeError("no mantissa step reachable")
+    remain = target + slack - 1 - rest
+    sums = []
+    for b, a in parts:
+        diff = value(t1, b, a) - value(t2, b, a)
+        root = math.isqrt(max(remain, 0))
+        if (root - diff) % 2:
+            root -= 1
+        root = max(root, abs(diff) % 2)
+        sums.append(root)
+        remain -= root * root
+    if not 0 <= remain < slack:
+        return False
     for (b, a), total_part in zip(parts, sums):
         diff = value(t1, b, a) - value(t2, b, a)
         first, second = (total_part + diff) // 2, (total_part - diff) // 2
@@ -193,6 +212,44 @@ def land_on_boundary(t1, t2, chain, slack=40):
         else:
             t1[chain, b] = t1[chain, b].real + 1j * first
             t2[chain, b] = t2[chain, b].real + 1j * second
+    return True
+
+
+def land_on_boundary(t1, t2, chain, slack=40):
+    """Move the aligned T1 + T2 sum to at most 2 x slack above a step of its log2 rule.
+
+    The aligned sum grows by about twice the plain T1 + T2 sum, so we aim the plain sum
+    and correct from the result. T1 and T2 are made equal on the parts we move. A sum that is short by even one LSB per bin then reads
+    one mantissa step lower.
+    """
+    def aligned(a, b):
+        return align_rule(*power_sums(a, b))[1]
+
+    # T1 = T2 on the six parts, so that moving them leaves the cross sum alone
+    for b in phy.USED_BINS[:3]:
+        middle = np.floor((t1[chain, b].real + t2[chain, b].real) / 2)
+        middle = middle + 1j * np.floor((t1[chain, b].imag + t2[chain, b].imag) / 2)
+        t1[chain, b] = t2[chain, b] = middle
+    plain = power_sums(t1, t2)[1]
+    current = aligned(t1, t2)
+    step = 1 << max(current.bit_length() - 7, 0)
+    target = -(-current // step) * step
+    for _ in range(256):
+        if log2_rule(target) == log2_rule(target - 1):
+            target += step
+            continue
+        aim = plain + (target + slack - current) // 2
+        for _ in range(12):
+            first, second = t1.copy(), t2.copy()
+            if not land_sum(first, second, chain, aim, slack):
+                break
+            got = aligned(first, second)
+            if target <= got < target + 2 * slack:
+                t1[...], t2[...] = first, second
+                return
+            aim += (target + slack - got) // 2
+        target += step
+    raise RuntimeError("no mantissa step reachable")
 
 
 def main():
@@ -221,8 +278,9 @@ def main():
         level = float(rng.uniform(4000, 5000) if case == "lowsnr" else rng.uniform(1500, 5000))
         e1 = int(rng.integers(0, 4))
         e2 = e1 + int(rng.integers(0, 2))
+        turn = np.exp(2j * np.pi * float(rng.uniform(-CFO_MAX, CFO_MAX)) * phy.FFT_SIZE / 20e6)
         index += 1
-        t1, t2, train, enabled = make_packet(rng, chains, mask, nss, beamformed, snr_target, level)
+        t1, t2, train, enabled = make_packet(rng, chains, mask, nss, beamformed, snr_target, level, turn)
         if index % 3 == 1:
             land_on_boundary(t1, t2, enabled[0])
 
@@ -238,12 +296,7 @@ def main():
         cover_model = chest.remove_cover(train, nss)
 
         # integer rules
-        t1i = np.stack([t1.real, t1.imag]).astype(np.int64)
-        t2i = np.stack([t2.real, t2.imag]).astype(np.int64)
-        diff = t1i[:, :, used] - t2i[:, :, used]
-        add = t1i[:, :, used] + t2i[:, :, used]
-        diff_total = int((diff ** 2).sum())
-        add_total = int((add ** 2).sum())
+        diff_total, add_total = align_rule(*power_sums(t1, t2))
         nc = len(enabled)
         noise_legacy = noise_rule(diff_total, nc, 0)
         noise_mimo = noise_rule(diff_total, nc, e2 - e1)
