@@ -25,7 +25,7 @@ The work for one packet runs in these steps:
    ``D``, the sum of ``|T1 - T2|^2``, ``S``, the sum of ``|T1 + T2|^2``, and ``X``, the sum
    of ``Im(T2 conj(T1))``, over all enabled chains.
 #. Phase alignment, which turns ``D`` and ``S`` into the aligned sums ``D2`` and ``S2``
-   (27 cycles).
+   (29 cycles, which delay the legacy pass and the header result by as much).
 #. Noise variance, SNR and kernel choice, from ``D2`` and ``S2``.
 #. Legacy pass. T1 and T2 are read again in output order and the estimate goes out with
    ``nss_m1 = 0``. The last reads release T1 and T2.
