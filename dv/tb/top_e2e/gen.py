@@ -39,9 +39,14 @@ def mcs(chains, streams):
 
 
 def mcs_full(chains, streams):
+    # With two chains a few 64-QAM draws at 30 dB fade too deep for the model
+    # itself, and those are redrawn, because the payload is compared with it
     product = itertools.product(range(8), (0, 1), (0, 1), (5, 100, 1500, LENGTH_MAX))
-    return [single(300 + i, m, length, sgi, narrow)
-            for i, (m, sgi, narrow, length) in enumerate(product)]
+    entries = [single(300 + i, m, length, sgi, narrow)
+               for i, (m, sgi, narrow, length) in enumerate(product)]
+    for entry in entries:
+        entry["redraw"] = 3
+    return entries
 
 
 def header_errors(chains, streams):
