@@ -89,3 +89,32 @@ clean:
 .PHONY: latency
 latency:
 	python3 dv/tb/top_e2e/extra.py --build $(BUILD)/latency --jobs $(JOBS) latency_full
+
+# Synthesis and OpenSTA timing in IHP SG13G2 with the OpenROAD flow in FLOW_HOME, run by hand and not in CI
+SYN_WORK = $(abspath $(BUILD))/syn
+SYN_UNITS ?= dvr_fe dvr_agc_det dvr_sync dvr_fft_win dvr_fft dvr_fdbuf dvr_chest dvr_track \
+  dvr_mimo_prep dvr_coef_store dvr_mimo_det dvr_demap dvr_deint dvr_viterbi dvr_hdr dvr_payload \
+  dvr_pkt_ctrl dvr_outbuf dvr_regs
+SYN_TOPS ?= $(SYN_UNITS) dvr_rx
+SYN_PARAMS_dvr_rx = NUM_CHAINS 4 NUM_STREAMS 4
+SYN_PARAMS_dvr_rx_small = NUM_CHAINS 2 NUM_STREAMS 2
+SYN_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(SYN_WORK) NUM_CORES=2 DESIGN_NAME=$(patsubst %_small,%,$*) DESIGN_NICKNAME=$* \
+  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)"
+.PHONY: synth $(addprefix synth-,$(SYN_TOPS))
+
+synth: $(addprefix synth-,$(SYN_TOPS))
+	python3 syn/report.py --work $(SYN_WORK) $(SYN_TOPS)
+
+$(addprefix synth-,$(SYN_TOPS)): synth-%:
+	@test -d "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow"; exit 1; }
+	@mkdir -p $(SYN_WORK)/sta
+	$(SYN_FLOW) synth > $(SYN_WORK)/$*.log 2>&1 || { tail -n 30 $(SYN_WORK)/$*.log; exit 1; }
+	@vars() { for v in "$$@"; do $(SYN_FLOW) -s print-$$v | sed -n 's/^[A-Z_]*: //p'; done; }; \
+	results=$(SYN_WORK)/results/ihp-sg13g2/$*/base; \
+	DVR_STA_LEFS="$$(vars TECH_LEF SC_LEF ADDITIONAL_LEFS)" DVR_STA_SLOW_LIBS="$$(vars SLOW_LIB_FILES)" \
+	  DVR_STA_FAST_LIBS="$$(vars FAST_LIB_FILES)" DVR_STA_NETLIST=$$results/1_2_yosys.v \
+	  DVR_STA_TOP=$(patsubst %_small,%,$*) DVR_STA_SDC=$$results/1_synth.sdc \
+	  openroad -no_init -no_splash -threads 2 -exit syn/sta.tcl > $(SYN_WORK)/sta/$*.txt 2>&1 || \
+	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }
+	@echo "synth: $* done"

@@ -84,7 +84,7 @@ module dvr_ram_1p #(
 
     // Address split
     assign wdata_padded = {{(TILE_WIDTH * COLS - WIDTH) {1'b0}}, wdata};
-    assign tile_addr = addr[TILE_ADDR_W-1:0];
+    assign tile_addr = TILE_ADDR_W'(addr);
     if (ROWS > 1) begin : g_rows
       assign row_sel = ROW_W'(addr >> TILE_ADDR_W);
     end else begin : g_one_row

@@ -26,9 +26,9 @@ module dvr_ram_2p #(
   localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
 
   // Macro geometries and areas in square microns
-  localparam int NUM_KINDS = 8;
-  localparam int KIND_DEPTH[NUM_KINDS] = '{256, 256, 256, 512, 512, 512, 1024, 1024};
-  localparam int KIND_WIDTH[NUM_KINDS] = '{8, 16, 32, 8, 16, 32, 16, 32};
+  localparam int NUM_KINDS = 9;
+  localparam int KIND_DEPTH[NUM_KINDS] = '{256, 256, 256, 512, 512, 512, 1024, 1024, 64};
+  localparam int KIND_WIDTH[NUM_KINDS] = '{8, 16, 32, 8, 16, 32, 16, 32, 32};
   localparam int KIND_AREA[NUM_KINDS] = '{
       38148,
       57521,
@@ -37,7 +37,8 @@ module dvr_ram_2p #(
       88482,
       150650,
       155154,
-      264167
+      264167,
+      52621
   };
 
   function automatic int best_kind();
@@ -109,8 +110,8 @@ module dvr_ram_2p #(
 
     // Address split
     assign held_padded  = {{(TILE_WIDTH * COLS - WIDTH) {1'b0}}, held_data};
-    assign tile_wr_addr = held_addr[TILE_ADDR_W-1:0];
-    assign tile_rd_addr = rd_addr[TILE_ADDR_W-1:0];
+    assign tile_wr_addr = TILE_ADDR_W'(held_addr);
+    assign tile_rd_addr = TILE_ADDR_W'(rd_addr);
     if (ROWS > 1) begin : g_rows
       assign wr_row = ROW_W'(held_addr >> TILE_ADDR_W);
       assign rd_row = ROW_W'(rd_addr >> TILE_ADDR_W);
@@ -398,6 +399,26 @@ module dvr_ram_2p #(
                 .B_BIST_ADDR('0),
                 .B_BIST_DIN ('0),
                 .B_BIST_BM  ('0)
+            );
+          end
+          8: begin : g_64x32
+            RM_IHPSG13_2P_64x32_c2 u_sram (
+                .A_CLK (clk),
+                .A_MEN (tile_wr),
+                .A_WEN (tile_wr),
+                .A_REN (1'b0),
+                .A_ADDR(tile_wr_addr),
+                .A_DIN (din),
+                .A_DLY (1'b1),
+                .A_DOUT(),
+                .B_CLK (clk),
+                .B_MEN (tile_rd),
+                .B_WEN (1'b0),
+                .B_REN (tile_rd),
+                .B_ADDR(tile_rd_addr),
+                .B_DIN ('0),
+                .B_DLY (1'b1),
+                .B_DOUT(dout)
             );
           end
           default:

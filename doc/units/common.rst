@@ -90,13 +90,15 @@ masks to all ones and the BIST inputs to 0.
      - Macro types (words x bits)
    * - ``dvr_ram_2p``
      - ``RM_IHPSG13_2P_*_c2_bm_bist``: 256x8, 256x16, 256x32, 512x8, 512x16, 512x32,
-       1024x16, 1024x32
+       1024x16, 1024x32, and ``RM_IHPSG13_2P_64x32_c2`` (no bit mask or BIST)
    * - ``dvr_ram_1p``
      - ``RM_IHPSG13_1P_*_c2_bm_bist``: 256x16, 256x32, 512x16, 512x32, 1024x16, 1024x32,
        1024x64, 2048x64
 
-For example, the 256 x 24-bit window buffer becomes one 256x32 macro, and a 192 x 240-bit
-store becomes a row of eight 256x32 macros. The 2-port macros do not define the result of a
+For example, the 256 x 24-bit window buffer becomes one 256x32 macro, a 192 x 240-bit
+store becomes a row of eight 256x32 macros, and a 64-word memory uses the 64x32 type, which
+takes about half the area of a 256x32. An address narrower than the macro's is padded with
+zeros. The 2-port macros do not define the result of a
 read and a write to the same address in one cycle. To keep the old-data rule, we hold every
 write in a register for one cycle and write it to the macro late, and a read of the held
 address takes the held word instead of the macro output. The macro outputs take about 7 ns at
