@@ -417,7 +417,8 @@ For a packet that decodes to its end the fields hold the following.
   packet's snapshot of ``CTRL.CHAIN_MASK``, reads 0x80.
 - SINR of stream s is 4 x 10 log10 of the mean over the 48 data subcarriers of the linear
   post-detection SINR, rounded to the nearest integer and limited to 0 to 255. Streams that
-  the packet does not use read 0.
+  the packet does not use read 0. The SINR of each subcarrier saturates at 4095.9375
+  (36.1 dB) before the mean, so the code never exceeds 144.
 - CFO is the acquisition frequency plus the tracked frequency after the last tracked symbol,
   in units of fs / 2^24 with fs = 20 MHz, or 10 MHz in narrow mode. The acquisition frequency
   is the last coarse or fine estimate before the header result. CFO is positive when the

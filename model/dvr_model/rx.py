@@ -69,10 +69,14 @@ def _rssi(raw, chains, stf_end, length=phy.STF_LEN - phy.STF_PERIOD):
     return out
 
 
+# Largest post-detection SINR a coefficient row holds (Q12.4)
+ROW_SINR_MAX = 4095.9375
+
+
 def _sinr_record(sinr):
     out = [0] * 4
     for s in range(sinr.shape[1]):
-        mean = float(np.mean(sinr[:, s]))
+        mean = float(np.mean(np.minimum(sinr[:, s], ROW_SINR_MAX)))
         quarter_db = 4 * 10 * np.log10(max(mean, 1e-30))
         out[s] = int(np.clip(np.round(quarter_db), 0, 255))
     return out
