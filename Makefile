@@ -95,7 +95,8 @@ SYN_WORK = $(abspath $(BUILD))/syn
 SYN_UNITS ?= dvr_fe dvr_agc_det dvr_sync dvr_fft_win dvr_fft dvr_fdbuf dvr_chest dvr_track \
   dvr_mimo_prep dvr_coef_store dvr_mimo_det dvr_demap dvr_deint dvr_viterbi dvr_hdr dvr_payload \
   dvr_pkt_ctrl dvr_outbuf dvr_regs
-SYN_TOPS ?= $(SYN_UNITS) dvr_rx
+SYN_TOPS ?= dvr_rx dvr_rx_small
+override SYN_TOPS := $(if $(filter units,$(SYN_TOPS)),$(SYN_UNITS),$(SYN_TOPS))
 SYN_PARAMS_dvr_rx = NUM_CHAINS 4 NUM_STREAMS 4
 SYN_PARAMS_dvr_rx_small = NUM_CHAINS 2 NUM_STREAMS 2
 SYN_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

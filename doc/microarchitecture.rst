@@ -379,3 +379,38 @@ Survivor store      per decoder                            banked for traceback,
 Output buffer       8 KiB (2,048 x 32 bits plus tags)      payload and record beats, reads and writes interleaved
 Record staging      4 records of 8 words                   records that close before the packet ahead of them
 ==================  =====================================  ====================================================
+
+Synthesis
+---------
+
+``make synth`` runs the stock OpenROAD flow for the ``ihp-sg13g2`` platform from
+``syn/config.mk`` and ``syn/dvr_rx.sdc`` and times each netlist with OpenSTA at the slow
+(1.08 V, 125 C) and fast (1.32 V, -40 C) corners. It synthesizes the large and the small
+build of ``dvr_rx``, and ``SYN_TOPS=units`` synthesizes every receive-path unit on its own at
+the large-build parameters. Before timing we remove the buffer chains that ABC leaves and
+rebuffer the netlist for fanout, slew and capacitance without wires, as the floorplan step
+does. Without this, flop outputs that fan out to thousands of loads show slacks of -30 ns
+and worse, which placement would never produce. The reset port is left out of the timing,
+because the reset tree is built with the clock tree.
+
+Every unit synthesized so far meets 60 MHz at the slow corner with at least 7 ns of setup
+slack, so no pipeline needed splitting. The tightest are the channel estimator's smoothing
+(7.2 ns), the detector's row pipeline (7.4 ns) and the scaling of the pivot column in a QR
+step (7.5 ns). Hold is met at the fast corner except at the SRAM macro inputs, where the
+0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
+paths are fixed by the hold repair after clock tree synthesis.
+
+The area figures of the synthesized netlists include the buffers that ABC inserts, which
+are 30 % to 55 % of the cell area in the large units and are mostly replaced at placement.
+
+Survivor store area
+~~~~~~~~~~~~~~~~~~~
+
+The register-exchange survivors of one decoder are 3,776 flops with a multiplexer each,
+29,775 cells and 0.43 mm2 (0.38 mm2 without buffers). That is about 55 % of the decoder's
+0.70 mm2 of logic without buffers. The four decoders of the large build take about 2.8 mm2
+without buffers against about 39 mm2 for the rest of the receive path, where the four QR
+step stages of ``dvr_mimo_prep`` alone take 6.8 mm2 each, 2.7 mm2 of it in the slot
+macros. The survivors therefore dominate each decoder but not the design. A banked
+traceback would save at most the 1.5 mm2 of the four survivor stores, less its own RAM and
+traceback logic.

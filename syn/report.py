@@ -40,8 +40,8 @@ def synth_figures(work, name):
 
 
 def flop_memories(work, name):
-    """Addressed memories left to flops, as (cell, bits). Arrays whose ports
-    all have fixed indices are pipeline registers and are left out."""
+    """Addressed memories left to flops or logic, as (cell, bits, rom). Arrays
+    whose ports all have fixed indices are pipeline registers and are left out."""
     data = json.loads(read(work / "results" / PLATFORM / name / "base" / "mem.json"))
     found = []
     for module in data["modules"].values():
@@ -54,7 +54,8 @@ def flop_memories(work, name):
                 continue
             width = int(info["parameters"]["WIDTH"], 2)
             size = int(info["parameters"]["SIZE"], 2)
-            found.append((cell, width * size))
+            rom = int(info["parameters"]["WR_PORTS"], 2) == 0
+            found.append((cell, width * size, rom))
     return found
 
 
@@ -82,6 +83,7 @@ def main():
 
     rows = []
     errors = []
+    notes = []
     for name in args.designs:
         try:
             figures = synth_figures(args.work, name)
@@ -90,8 +92,12 @@ def main():
         except ReportError as error:
             errors.append(f"{name}: {error}")
             continue
-        for cell, bits in memories:
-            if bits > MACRO_MIN_BITS:
+        for cell, bits, rom in memories:
+            if bits <= MACRO_MIN_BITS:
+                continue
+            if rom:
+                notes.append(f"{name}: ROM {cell} of {bits} bits is built from logic")
+            else:
                 errors.append(f"{name}: memory {cell} of {bits} bits is built from flops")
         macros = " ".join(f"{n}x{kind[11:].split('_c')[0]}" for kind, n in figures["macros"].items())
         rows.append((name, figures, macros or "-", setup, hold, start, end))
@@ -106,6 +112,8 @@ def main():
     failing = [row[0] for row in rows if row[3] < 0 or row[4] < 0]
     if failing:
         print("negative slack: " + " ".join(failing))
+    for note in notes:
+        print("note: " + note)
     for error in errors:
         print("error: " + error)
     return 1 if errors else 0
