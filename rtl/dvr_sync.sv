@@ -2,9 +2,10 @@
 // goes through the CORDIC and sets the NCO, the T2 against T1 correlation at
 // the found boundary gives the fine correction through the same CORDIC, and the
 // 1-bit matched filter is searched for the 16-position window of maximum energy
-// around the expected end of T1. Inside that window the earliest position that
-// reaches ACQ.FINE_FRACTION/16 of the window peak is the first path of T2, and
-// the boundary is placed one body and a small backoff ahead of it, once the
+// around the expected end of T1. Inside that window the first path of T2 is the
+// earliest position at ACQ.FINE_FRACTION/16 of the peak, the last path the latest
+// pair of neighbouring positions at half the largest pair, and the boundary is
+// placed a body and a small backoff ahead of the later of the two, once the
 // filter's strongest 8 positions show more energy than noise gives.
 module dvr_sync
   import dvr_pkg::*;
@@ -48,6 +49,8 @@ module dvr_sync
   localparam int HALF_WIDTH = 20;
   localparam int LAST_COUNT = 2 * HALF_WIDTH + WINDOW - 1;
   localparam int COUNT_W = 6;
+  localparam int PAIR_W = MF_W + 1;
+  localparam int BACK_W = 5;
   localparam int FINE_DELAY = FFT_SIZE;
   localparam int FINE_LEN = FFT_SIZE;
   localparam int HISTORY = 64;
@@ -55,6 +58,15 @@ module dvr_sync
 
   // The boundary is placed this far ahead of the first path, inside the guard
   localparam int BACKOFF = 2;
+
+  // Legacy cyclic shifts put copies of T2 up to 6 positions ahead of the real
+  // one, so the boundary also backs off from the last path. The hard limiter
+  // splits a copy's peak between neighbours and its sidelobes pass a fraction
+  // of a single peak, so the last path is taken on sums of two neighbouring
+  // outputs, at half the largest sum and at most LAST_SPAN after the first path.
+  localparam int LAST_FRACTION = 8;
+  localparam int LAST_SPAN = 6;
+  localparam int LAST_BACKOFF = 4;
 
   // A first path lies at most this far ahead of the window peak. At 3 dB a noise
   // value further ahead can pass the fraction of the peak, while the paths of
@@ -427,19 +439,24 @@ module dvr_sync
     end
   end
 
-  // Window peak, then the earliest position at the fraction of it
+  // Window peak and largest pair, then the first path and the pairs at the
+  // last-path fraction, then the boundary offset
   logic [MF_W-1:0] peak_now;
   logic [3:0] peak_index_now;
+  logic [PAIR_W-1:0] pair_peak_now;
   logic [MF_W-1:0] peak2;
   logic [3:0] peak_index2;
+  logic [PAIR_W-1:0] pair_peak2;
   logic [ENERGY_W-1:0] energy2;
   logic [31:0] position2;
   logic eval2;
   logic last2;
 
-  // Pairwise maximum tree, four levels. A tie goes to the earlier position.
+  // Pairwise maximum trees, four levels. A tie goes to the earlier position.
   logic [WINDOW-1:0][MF_W-1:0] tree;
   logic [WINDOW-1:0][3:0] tree_index;
+  logic [WINDOW-1:0][PAIR_W-1:0] pair;
+  logic [WINDOW-1:0][PAIR_W-1:0] pair_tree;
 
   always_comb begin
     tree = line;
@@ -459,6 +476,19 @@ module dvr_sync
     peak_index_now = tree_index[0];
   end
 
+  // Pair k holds the outputs k and k + 1 positions before the newest one
+  always_comb begin
+    for (int k = 0; k < WINDOW - 1; k++) pair[k] = PAIR_W'(line[k]) + PAIR_W'(line[k+1]);
+    pair[WINDOW-1] = '0;
+    pair_tree = pair;
+    for (int width = WINDOW / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        pair_tree[i] = (pair_tree[2*i] > pair_tree[2*i+1]) ? pair_tree[2*i] : pair_tree[2*i+1];
+      end
+    end
+    pair_peak_now = pair_tree[0];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       eval2 <= 1'b0;
@@ -473,26 +503,32 @@ module dvr_sync
     if (eval1) begin
       peak2 <= peak_now;
       peak_index2 <= peak_index_now;
+      pair_peak2 <= pair_peak_now;
       energy2 <= energy;
       position2 <= position1;
     end
   end
 
   logic [MF_W+3:0] level2;
+  logic [PAIR_W+3:0] pair_level2;
   logic [3:0] earliest2;
+  logic [WINDOW-2:0] late_mask2;
   logic [3:0] earliest3;
+  logic [WINDOW-2:0] late_mask3;
   logic [ENERGY_W-1:0] energy3;
   logic [31:0] position3;
   logic eval3;
   logic last3;
 
   assign level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(cfg.fine_fraction);
+  assign pair_level2 = (PAIR_W + 4)'(pair_peak2) * (PAIR_W + 4)'(LAST_FRACTION);
 
   always_comb begin
     earliest2 = '0;
     for (int i = 0; i < WINDOW; i++) begin
       if ({line[i], 4'd0} >= level2 && 5'(i) <= 5'(peak_index2) + 5'(REACH)) earliest2 = 4'(i);
     end
+    for (int k = 0; k < WINDOW - 1; k++) late_mask2[k] = {pair[k], 4'd0} >= pair_level2;
   end
 
   always_ff @(posedge clk) begin
@@ -507,9 +543,51 @@ module dvr_sync
 
   always_ff @(posedge clk) begin
     if (eval2) begin
-      earliest3 <= earliest2;
-      energy3   <= energy2;
-      position3 <= position2;
+      earliest3  <= earliest2;
+      late_mask3 <= late_mask2;
+      energy3    <= energy2;
+      position3  <= position2;
+    end
+  end
+
+  // Newest pair at the fraction that starts at most LAST_SPAN positions after
+  // the first path. The boundary lies BACKOFF before the first path or
+  // LAST_BACKOFF before the last path's first output, whichever is later.
+  logic [BACK_W-1:0] first_back;
+  logic [BACK_W-1:0] last_back;
+  logic [BACK_W-1:0] back3;
+  logic [BACK_W-1:0] back4;
+  logic [ENERGY_W-1:0] energy4;
+  logic [31:0] position4;
+  logic eval4;
+  logic last4;
+
+  always_comb begin
+    first_back = BACK_W'(earliest3) + BACK_W'(BACKOFF);
+    last_back  = first_back;
+    for (int k = WINDOW - 2; k >= 0; k--) begin
+      if (late_mask3[k] && BACK_W'(k) + 1'b1 <= BACK_W'(earliest3) &&
+          BACK_W'(k) + BACK_W'(1 + LAST_SPAN) >= BACK_W'(earliest3))
+        last_back = BACK_W'(k) + BACK_W'(1 + LAST_BACKOFF);
+    end
+    back3 = (last_back < first_back) ? last_back : first_back;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval4 <= 1'b0;
+      last4 <= 1'b0;
+    end else begin
+      eval4 <= eval3 && searching;
+      last4 <= last3 && searching;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eval3) begin
+      back4     <= back3;
+      energy4   <= energy3;
+      position4 <= position3;
     end
   end
 
@@ -537,15 +615,15 @@ module dvr_sync
     if (!rst_n || coarse_valid) begin
       best_energy <= '0;
       best_start  <= '0;
-    end else if (eval3 && (energy3 > best_energy || best_energy == '0)) begin
-      best_energy <= energy3;
-      best_start  <= position3 - 32'(earliest3) - 32'(BACKOFF);
+    end else if (eval4 && (energy4 > best_energy || best_energy == '0)) begin
+      best_energy <= energy4;
+      best_start  <= position4 - 32'(back4);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) decide <= 1'b0;
-    else decide <= last3 && searching;
+    else decide <= last4 && searching;
   end
 
   assign found = decide && span_best >= bound;

@@ -61,6 +61,12 @@ BACKOFF = 2
 REACH = 4
 FRACTION = 8
 
+# Last path: the latest sum of two neighbouring outputs at LAST_FRACTION / 16 of
+# the largest one, at most LAST_SPAN positions after the first path
+LAST_FRACTION = 8
+LAST_SPAN = 6
+LAST_BACKOFF = 4
+
 # Least rms of the outputs over 8 consecutive positions, summed over chains, by
 # chain count. Noise alone exceeds it in about one search in a thousand with two
 # to four chains, and in one in 36 with one chain.
@@ -98,7 +104,13 @@ def fine_rule(samples, stf_end, chains):
     peak = window.max()
     near = np.arange(WINDOW) >= np.argmax(window) - REACH
     earliest = int(np.flatnonzero((16 * window >= FRACTION * peak) & near)[0])
-    return first + best + earliest - phy.FFT_SIZE - BACKOFF
+    pairs = window[:-1] + window[1:]
+    offset = np.arange(pairs.size) - earliest
+    late = np.flatnonzero((16 * pairs >= LAST_FRACTION * pairs.max()) & (offset >= 0) & (offset <= LAST_SPAN))
+    anchor = earliest - BACKOFF
+    if late.size:
+        anchor = max(anchor, int(late[-1]) - LAST_BACKOFF)
+    return first + best + anchor - phy.FFT_SIZE
 
 
 def model_cfo(capture, starts):
