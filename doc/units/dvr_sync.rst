@@ -81,7 +81,46 @@ positions ahead of the peak (the earlier position wins a tie for the peak). The 
 the largest energy wins (the first one on a tie), and its earliest position is the first path
 of T2. The limit of 4 keeps noise out of the first path at 3 dB, where an output 9 positions
 ahead of the peak was seen to pass half of it, while the paths of 50 ns multipath lie within
-a few positions of the strongest. The boundary is 64 + 2 sets before it, so the T1 window starts 2 sets inside the guard.
+a few positions of the strongest.
+
+The same window also gives the last path. The unit adds every two neighbouring outputs, and
+the last path is the later start of a pair, at most 6 positions after the first path, whose
+sum reaches half of the largest sum in the window. The boundary is placed a body (64 sets)
+ahead of the later of two points, 2 sets before the first path and 4 sets before the last
+path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Transmit antennas
+     - First path
+     - Last path
+     - Boundary
+   * - 1
+     - 0
+     - 0 to 2
+     - -2
+   * - 2
+     - -4
+     - 0 to 2
+     - -3 to -2
+   * - 4
+     - -6
+     - 0
+     - -4
+
+The table gives typical positions against the true start of T2 and T1. Packets from several
+antennas carry the legacy fields with cyclic shifts of 0, -4, -2 and -6 samples, so the first
+path is the earliest copy, and a boundary taken from it alone falls 6 to 8 sets ahead of T1,
+which is outside the guard. The model's older rule, the last output at 0.45 of the peak
+within 10 positions, does not carry over to the 1-bit filter. Its sidelobes at 10 dB reach
+half the peak 3 to 4 positions after a single path, which put some one-antenna windows late.
+The hard limiter also splits the peak of a copy over two positions. A pair sum collects a
+split peak, while a lone sidelobe usually stays under half of the largest sum. The span of 6
+reaches from the -6 copy to the unshifted one. The reference model uses the same rule on its
+full-precision filter.
+
 Searching T2 instead of T1 means every searched set was derotated with the coarse frequency
 already. The last output of the search arrives about 194 sets after the coarse boundary,
 during the header.
@@ -167,11 +206,16 @@ In the ``stray`` cases every detection of a stray burst must time out, and every
 the model receiver decodes must be acquired with the 3 dB tolerances above. A packet that
 the model loses as well may be missed or time out. A seed whose burst gives the model no
 detection is left out (seed 18 with four chains, 7 and 16 with two). The runs acquire 22 of
-23 packets with four chains and 18 of 22 with two, against 22 and 20 for the model, and
-``small_stray`` is listed as a known issue. The stray burst's timeout and the in-progress
-take worked on every seed, and every loss comes from the 3 dB statistics of the packet
-itself, so it would happen without the stray burst as well. With the energy bound below, the
-two-chain run acquires 19 of 22: seeds 12 and 19 now acquire, and seed 10 times out.
+23 packets with four chains and 19 of 22 with two, and the model decodes 22 and 19. The
+stray burst's timeout and the in-progress take worked on every seed, and every loss comes
+from the 3 dB statistics of the packet itself, so it would happen without the stray burst as
+well.
+
+Note that ``small_stray`` passes only because the model now loses seed 10 too. The design
+times out on it, as it did before the last-path rule. The model decodes its header but fails
+the payload CRC with the window 3 sets ahead of T1, where its older last-path rule (0.45 of
+the peak within 10 positions, backoff 3) placed the window 1 ahead and decoded it. No other
+stray seed changes its outcome in the model with one, two or four chains.
 
 .. list-table::
    :header-rows: 1
@@ -193,7 +237,8 @@ two-chain run acquires 19 of 22: seeds 12 and 19 now acquire, and seed 10 times 
      - No plateau qualifies in the packet's short training, model and design
    * - 2
      - 10
-     - The 8-position energy stays under its bound at 3 dB, acquisition timeout
+     - The 8-position energy stays under its bound at 3 dB, acquisition timeout. The model
+       fails the payload CRC.
 
 Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
@@ -241,15 +286,16 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
      - The model's ``stray_trigger`` case at 3 dB on seeds 1 to 24, one after the other, with
        four and two chains
 
-In the one-antenna runs every boundary was 2 sets ahead of the true T1 start (one was 1
-ahead) and matched the NumPy rule. With several transmit antennas every packet acquires and
-matches the NumPy rule within 1 (one packet of ``tx4_10`` by 2), but the first path is the
-copy with the -6 shift, so the boundary lands 8 sets ahead of the T1 start with four
-antennas and 6 to 7 with two. These cases fail the 6-set window until the boundary also
-backs off from the last significant path, as the model does. That rule was tried with half
-the peak over 6 positions, and the 1-bit filter's sidelobes at 10 dB moved the window by 2
-to 3 sets between the design and the ideally derotated NumPy rule and put some one-antenna
-windows late. The fine estimate at 30 dB was within 60 units (0.07 kHz) of the
-model's. Note that the model's receiver finds a boundary on the header for the ``noltf``
-packet and closes it with a header CRC failure, because its coherent full-precision filter and
-its 0.2 peak bound accept the header. The design's 1-bit filter with its bound does not.
+Against the true T1 start, the one-antenna boundaries of every case were 2 sets ahead (16
+of 119 were 1 ahead, 2 were 3 ahead, and one at 3 dB was on the start). With two transmit
+antennas they were 2 or 3 ahead, and with four antennas or beamformed 4 ahead with four
+chains (2 of 18 were 2 ahead) and 3 to 6 ahead with two chains. Every boundary at 10 and
+30 dB matched the NumPy rule within 1, and the fine estimate at 30 dB was within 76 units
+(0.09 kHz) of the model's. On 40 packets per point from one, two and four antennas and
+beamformed, at 10 and 30 dB with two and four chains, the NumPy rule placed 637 of 640
+windows 1 to 6 sets ahead of T1. The other three were 7 and 8 ahead, from four antennas with
+two chains, where no pair after the -6 copy reached half of the largest sum.
+
+Note that the model's receiver finds a boundary on the header for the ``noltf`` packet and
+closes it with a header CRC failure, because its coherent full-precision filter and its 0.2
+peak bound accept the header. The design's 1-bit filter with its bound does not.
