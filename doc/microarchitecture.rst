@@ -265,7 +265,11 @@ Top-level connections
 
 A few signals are formed in ``dvr_rx`` itself. The NCO runs at the sum of the acquisition
 frequency from ``dvr_sync`` and the tracking loop's ``nco_correction``, registered once. The
-NCO phase and the tracker's correction are both cleared by a detection. The front end holds
+NCO phase and the tracker's correction are both cleared by a detection. Slips repeat or drop
+derotated sets but never raw ones, so the sync unit's count runs ahead of the detector's by
+the inserts less the drops since ``CTRL.ENABLE`` was set. The detection and coarse-boundary
+indices are moved by that difference before they reach ``dvr_sync``, which would otherwise
+search in the wrong place once the slips of earlier packets add up. The front end holds
 its DC estimates while a packet is on air. The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, because the sync unit restarts its own count then and the boundary
 index must name the same set in both. The tracker gets the chest's pilot beats on a channel

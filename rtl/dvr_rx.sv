@@ -199,6 +199,22 @@ module dvr_rx
       .signal_loss   (signal_loss)
   );
 
+  // Slips repeat or drop derotated sets but never raw ones, so the sync unit's
+  // count of derotated sets runs ahead of the detector's raw count by the
+  // inserts less the drops since enable. The detector's indices are moved
+  // by that difference before acquisition compares them with its own count.
+  logic signed [31:0] slip_offset;
+  logic        [31:0] det_index_rot;
+  logic        [31:0] coarse_index_rot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cfg.enable) slip_offset <= '0;
+    else if (slip_ack) slip_offset <= slip_insert ? slip_offset + 1'b1 : slip_offset - 1'b1;
+  end
+
+  assign det_index_rot = det_index + slip_offset;
+  assign coarse_index_rot = coarse_index + slip_offset;
+
   // Timing and frequency acquisition
   logic        acq_abort;
   logic        nco_update;
@@ -214,9 +230,9 @@ module dvr_rx
       .cfg           (cfg),
       .rot_in        (rotated),
       .det_valid     (det_valid),
-      .det_index     (det_index),
+      .det_index     (det_index_rot),
       .coarse_valid  (coarse_valid),
-      .coarse_index  (coarse_index),
+      .coarse_index  (coarse_index_rot),
       .coarse_corr_re(coarse_corr_re),
       .coarse_corr_im(coarse_corr_im),
       .acq_abort     (acq_abort),
