@@ -90,6 +90,11 @@ clean:
 latency:
 	python3 dv/tb/top_e2e/extra.py --build $(BUILD)/latency --jobs $(JOBS) latency_full
 
+# Long top-level sweep over MCS, guards, modes and lengths, outside CI
+.PHONY: sweep
+sweep:
+	python3 dv/tb/top_e2e/extra.py --build $(BUILD)/sweep --jobs $(JOBS) mcs_full
+
 # Synthesis and OpenSTA timing in IHP SG13G2 with the OpenROAD flow in FLOW_HOME, run by hand and not in CI
 SYN_WORK = $(abspath $(BUILD))/syn
 SYN_UNITS ?= dvr_fe dvr_agc_det dvr_sync dvr_fft_win dvr_fft dvr_fdbuf dvr_chest dvr_track \
