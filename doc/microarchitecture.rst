@@ -397,10 +397,13 @@ does. Without this, flop outputs that fan out to thousands of loads show slacks 
 and worse, which placement would never produce. The reset port is left out of the timing,
 because the reset tree is built with the clock tree.
 
-Every unit synthesized so far meets 60 MHz at the slow corner with at least 7 ns of setup
-slack, so no pipeline needed splitting. The tightest are the channel estimator's smoothing
-(7.2 ns), the detector's row pipeline (7.4 ns) and the scaling of the pivot column in a QR
-step (7.5 ns). Hold is met at the fast corner except at the SRAM macro inputs, where the
+Every unit synthesized so far meets 60 MHz at the slow corner, so no pipeline needed
+splitting. The tightest is ``dvr_sync`` with 3.2 ns of setup slack, on a path from the
+configuration input through a product. All others keep at least 6 ns, the least being the gain
+computation in ``dvr_agc_det`` (6.1 ns), the channel estimator's smoothing (7.2 ns), the
+detector's row pipeline (7.4 ns) and the scaling of the pivot column in a QR step (7.5 ns).
+``dvr_mimo_prep`` is timed through one QR step stage and its row stage, because Yosys spends
+more than a quarter of an hour in resource sharing on the whole unit. Hold is met at the fast corner except at the SRAM macro inputs, where the
 0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
 paths are fixed by the hold repair after clock tree synthesis.
 
