@@ -6,8 +6,10 @@ instantiates ``dvr_rx`` with its two build parameters and connects it by name to
 transceiver model, an AXI4-Stream host model, an APB driver and a cycle watchdog. The bound
 checker ``dvr_rx_chk`` watches the ports of ``dvr_rx`` in every test that compiles it. A
 top-level test is a small module ``tb_<test>`` that instantiates the harness and calls its
-tasks. Everything is plain SystemVerilog with classes, mailboxes and tasks, and random numbers
-come from ``$urandom`` on fixed seeds.
+tasks. The stimulus and the expected records come from the reference model, which writes one
+folder per case, and a plan file lists the folders a test plays in order. Everything is plain
+SystemVerilog with classes, mailboxes and tasks, and random numbers come from ``$urandom`` on
+fixed seeds.
 
 .. list-table:: Components
    :header-rows: 1
@@ -30,19 +32,26 @@ come from ``$urandom`` on fixed seeds.
      - the harness
    * - ``dv/chk/dvr_rx_chk.sv``
      - port checker of ``dvr_rx`` and its ``bind``
+   * - ``model/dvr_model/cases.py``
+     - named cases of the model and the writers of the case files
+   * - ``dv/tb/top_e2e/``
+     - the top-level bench, its scenarios (``gen.py``) and the runner for long scenarios
+       (``extra.py``)
 
-A test of the integrated receiver looks like this::
+A top-level test that plays a plan looks like this::
 
     dvr_rx_harness #(.NUM_CHAINS(NUM_CHAINS), .NUM_STREAMS(NUM_STREAMS)) harness ();
 
     initial begin
       int mismatches;
       harness.reset();
-      harness.apb.write(12'h004, 32'h0000_00F1);
-      harness.run_case(outdir(), mismatches);
+      harness.run_plan(outdir(), mismatches);
       if (mismatches != 0) test_fail("packets differ from the model");
       test_pass();
     end
+
+Every case switches the receiver on through its own ``config.txt``, so the test does not
+write ``CTRL`` itself.
 
 Clocking convention
 -------------------
@@ -71,19 +80,176 @@ Harness tasks
    * - ``release_reset(cycles, align_strobe)``
      - releases ``rst_n`` after the given cycles and returns on that edge, so an access
        started right after the call lands in the first cycle out of reset. With
-       ``align_strobe`` that cycle also carries a sample strobe.
-   * - ``run_case(dir, mismatches, drain_cycles)``
+       ``align_strobe`` that cycle also carries a sample strobe. The record tallies of the
+       counter check start again from zero.
+   * - ``run_case(dir, mismatches, drain_cycles, tail_cycles)``
      - applies ``config.txt`` if present, loads ``expect.txt`` and ``wave.txt``, plays the
-       wave, scores every packet the host collects until all expected packets have arrived or
-       ``drain_cycles`` (20,000 by default) have passed after the wave, and returns the number
-       of mismatches
+       wave and scores every packet the host collects. It stops once all expected packets
+       have arrived and ``tail_cycles`` (2,000) more have passed, or ``drain_cycles``
+       (20,000 by default) plus the tail after the wave. It returns the number of
+       mismatches.
+   * - ``run_plan(dir, mismatches)``
+     - runs every case folder of ``dir/plan.txt`` in order through ``run_case``, then
+       ``check_counters``, and adds the mismatches of both and one more if the host saw framing
+       errors
+   * - ``check_counters(mismatches)``
+     - reads ``STATUS``, the counters and ``IRQ_STATUS`` and compares them with the records
+       seen since the last reset
    * - ``wait_cycles(n)``
      - waits n falling edges
 
 The harness also keeps the time base of the record. Cycle 0 is the first cycle out of reset,
 and ``run_case`` converts the STF start of every expected packet into a cycle for the
 detection time check. Sequence numbers are expected to start at the number of records since
-the last reset.
+the last reset. ``run_case`` stops the test if the wave has a different number of chains
+from the build.
+
+Besides the scoreboard, ``run_case`` checks two things on every record. The record's
+``GAIN`` must have been driven on ``rf_gain``, either as the gain in effect at the detection
+or as a change between the detection and the first beat of the packet. The detection cycle
+is taken from ``DET_TIME`` of the record. A change noted up to four cycles ahead of it still
+counts, because the transceiver notes a new index only at its next sample set. Each failure
+adds one mismatch. For a decoded packet with payload, ``run_case`` also measures the latency
+(see below).
+
+Case files
+----------
+
+``cases.write_sequence`` in the model builds each case of a scenario with a fixed seed, runs
+the model receiver on it, and writes one folder per case (``case00``, ``case01`` and so on)
+and a ``plan.txt`` that lists them. Generation stops with an error if the model does not
+give the causes the scenario asks for, by default one decoded packet with the sent payload for
+every packet sent. A folder holds three files.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - File
+     - Contents
+   * - ``config.txt``
+     - ``write <address> <data>`` lines in hex, performed in order by ``apply_config``. The
+       model writes ``CTRL`` with ``ENABLE``, ``NARROW`` and ``CHAIN_MASK`` because
+       ``ENABLE`` resets to 0. Lines starting with ``#`` are skipped.
+   * - ``wave.txt``
+     - the capture, described under the transceiver model below
+   * - ``expect.txt``
+     - one block per record the model receiver gives, in detection order
+
+Here is the ``smoke`` scenario of the small build. Its ``plan.txt`` reads::
+
+    case00 1000 0 20000 0.000707107
+    case01 1000 0 20000 0.000707107
+
+``case00/config.txt`` switches the receiver on with chains 0 and 1 enabled::
+
+    write 004 00000031
+
+and ``case00/expect.txt`` reads as follows, with the 100 payload bytes left out::
+
+    packets 1
+    packet 0 start 400
+    fields 100 0 1 0 0 4 0
+    result 0 1 1 100
+    rssi -28 -30 -128 -128
+    sinr 139 0 0 0
+    cfo -50 sco 17
+    header 02000064
+    symbols 34
+    slips 0
+    gain 72
+    air 400 3679
+    payload 100
+    ...
+    end
+
+A block of ``expect.txt`` starts with ``packet <index> start <sample>``, where the start is
+the first sample of the short training in ``wave.txt``. Then come six fixed lines: ``fields``
+(LENGTH, MCS, N_ss, SGI, BF, SEED and the narrow flag), ``result`` (cause, header CRC ok,
+payload CRC ok and delivered bytes), ``rssi`` for four chains, ``sinr`` for four streams and
+``cfo <n> sco <n>`` in record units. Optional lines follow, and then ``payload <bytes>`` with
+up to 32 bytes in hex per line and ``end``. A ``result`` line that carries a fifth word
+(``transmitter``) comes from a prediction made without the model receiver, and such files
+have no optional lines. The reader skips the optional lines that are absent, and the checks
+that need them are left out.
+
+.. list-table:: Optional lines of ``expect.txt``
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Line
+     - Meaning
+   * - ``header <hex>``
+     - record word 2 as the model decoded it, 0 when the header was never reached
+   * - ``symbols <n>``
+     - data symbols the model counted (``DATA_SYMS``)
+   * - ``slips <n>``
+     - net sample slips of the model (``SLIPS``)
+   * - ``gain <n>``
+     - the gain index that puts the strongest chain of the model's RSSI at ``AGC.TARGET``
+       (20 dB) below full scale, limited to 0 to 127
+   * - ``air <first> <last>``
+     - first and last sample of the packet in ``wave.txt``
+   * - ``truncated <min> <max>``
+     - the packet must be flagged truncated with ``min`` to ``max`` payload bytes. A
+       scenario adds it where the buffer rule predicts truncation.
+
+A line of ``plan.txt`` holds the folder, the host's ready probability in 1/1000, a stall in
+cycles from the start of the case, the drain limit in cycles and the noise sigma of the case.
+Lines with fewer than four fields are skipped, and a plan without a case fails the test.
+
+Plans, noise and counters
+-------------------------
+
+``run_plan`` sets the host's backpressure for each case, seeded with the case number, starts
+the stall and calls ``run_case``. When the plan line gives a sigma, the transceiver plays
+noise of that sigma between and after the captures. The capture already carries noise at the
+same level, and we keep the air noisy between cases because exact zeros never reach a real
+receiver. The noise stays on for the rest of the test.
+
+After the last case, ``run_plan`` lets the host take every beat and calls
+``check_counters``, which reads the registers below and counts one mismatch for each that
+differs. The records are those the host collected since the last reset.
+
+.. list-table:: Counter check
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Register
+     - Expected
+   * - ``STATUS``
+     - ``IN_FLIGHT`` and ``OUT_WORDS`` 0
+   * - ``CNT_DET``, ``CNT_RECORD``
+     - the number of records
+   * - ``CNT_ACQ_TIMEOUT`` to ``CNT_INTERNAL``
+     - the records with causes 1 to 8
+   * - ``CNT_PAY_CRC``
+     - records with cause 0 whose payload CRC was checked and failed
+   * - ``CNT_TRUNC``
+     - records flagged truncated
+   * - ``CNT_LOST_DET``, ``CNT_DROP``
+     - 0
+   * - ``IRQ_STATUS``
+     - ``RECORD``, ``HDR_CRC``, ``PAY_CRC`` and ``TRUNCATED`` set exactly when a matching
+       record was seen, ``ABORT`` exactly when a record has a cause other than 0 and 2, and
+       ``LOST_DET`` and ``DROPPED`` clear. ``FFT_OVERFLOW`` is not predicted and is masked.
+
+Latency
+-------
+
+The latency of a packet runs from its last sample to its last payload byte. It ends in the
+host cycle in which the last payload beat was taken. It starts one cycle after the transceiver
+launched the sample ``last`` of the ``air`` line, which happens ``3 x last`` cycles after the
+first set of the wave, because the design takes a set on the edge after its launch. The harness
+finds the expected packet by comparing record word 2 with the ``header`` line of the expected
+packets that have cause 0 and an ``air`` line, so an extra or missing record ahead of a packet
+does not shift its figure. Records with another cause, without payload or without a match are
+not measured.
+
+Every figure is printed as ``latency <case> packet <n>: <cycles> cycles, <us> us`` and kept
+in the harness. ``tb_top_e2e`` compares them with the limit in the ``latency`` and
+``latency_full`` scenarios, 1,200 cycles (20 us) unless ``+latency_limit`` is given. A
+figure above the limit is a mismatch, and a run without any figure fails.
 
 Transceiver model
 -----------------
@@ -147,7 +313,8 @@ every cycle, set with ``set_backpressure(permille, seed)``. ``stall(n)`` holds `
 for n cycles before the random draws resume. Every accepted beat goes to the packet being
 collected, and a packet is handed to the ``packets`` mailbox when its eighth record word or
 any beat with ``tlast`` arrives. Each packet carries its payload bytes, its record words, the
-decoded record and a list of framing errors. The host flags these cases:
+decoded record, a list of framing errors and the host cycles of its first beat, its last payload
+beat and its last beat. The host flags these cases:
 
 - a payload beat after a record word,
 - a payload ``tkeep`` that is not 0x1, 0x3, 0x7 or 0xF, or a payload beat after a partial one,
@@ -174,7 +341,8 @@ Scoreboard
 
 ``dvr_scoreboard`` compares collected packets with ``expect.txt`` in order and counts every
 difference as a mismatch. ``report`` adds one mismatch for missing packets and prints the
-summary.
+summary. The part of a rule that names an optional line applies only when the packet has
+that line.
 
 .. list-table::
    :header-rows: 1
@@ -193,24 +361,47 @@ summary.
    * - payload CRC checked
      - set exactly when the expected cause is 0
    * - truncated
-     - clear, unless ``allow_truncation`` is set, in which case the payload may be a prefix
+     - set when the packet has a ``truncated`` line and clear otherwise. With
+       ``allow_truncation`` any packet may be truncated.
    * - header fields
-     - LENGTH, MCS, N_ss, SGI, BF and SEED exact when the header CRC passed. Word 2 is 0 for
-       cause 1.
-   * - data symbols
-     - N_SYM for cause 0, and 0 for causes 1 to 3
+     - LENGTH, MCS, N_ss, SGI, BF and SEED exact when the model's header CRC passed
+   * - word 2
+     - 0 for cause 1, and equal to the ``header`` line for every other cause
+   * - DATA_SYMS
+     - N_SYM of LENGTH, MCS and N_ss for a complete packet with cause 0, and 0 for causes 1
+       to 3. A truncated packet with cause 0 must show the ``symbols`` line exactly, and
+       causes 4 to 8 must be within 1 of it.
+   * - BYTES
+     - equal to the payload bytes delivered
    * - payload
-     - BYTES equals the bytes sent, and both equal the expected bytes exactly
+     - for causes 0 to 3 exactly the expected bytes, with BYTES equal to the count of the
+       ``result`` line. After causes 4 to 8 any whole-word prefix of the expected bytes is
+       accepted, that is a multiple of 4 bytes and no more than expected. A truncated packet
+       must deliver a multiple of 4 bytes within the bounds of its ``truncated`` line, and
+       with ``allow_truncation`` any prefix. The delivered bytes must equal the expected ones
+       as far as both go.
    * - RSSI
      - within ``rssi_tol`` (2 dB), 0x80 exactly for absent and disabled chains
    * - SINR
      - 0 for causes 1 to 3 and for unused streams, otherwise within ``sinr_tol`` (2 units)
+       when the header CRC passed
    * - CFO, SCO
-     - when the header passed, within ``cfo_tol_hz`` (2 kHz, converted with the mode's sample
-       rate) and ``sco_tol`` (33 units, 2 ppm)
+     - within ``cfo_tol_hz`` (2 kHz, converted with the mode's sample rate) and ``sco_tol``
+       (33 units, 2 ppm) when the header CRC passed or the packet has a ``header`` line,
+       because the model receiver gives its estimates for every cause
+   * - SLIPS
+     - within ``slips_tol`` (1) of the ``slips`` line
+   * - GAIN
+     - within ``gain_tol`` (2) of the ``gain`` line. If that holds, GAIN must also be within 1
+       of the same rule applied to the record's own RSSI (64 - 20 - the strongest RSSI,
+       limited to 0 to 127), which is skipped when every chain is absent.
    * - detection time
-     - between ``det_early`` (48) cycles before and ``det_late`` (960) cycles after the STF
-       start. A ``det_late`` of 0 turns the check off.
+     - between ``det_early`` (48) cycles before and ``det_late`` cycles after the STF start.
+       ``det_late`` is 960 by default, the length of the short and long training, and 0
+       turns the check off.
+
+For example, a record with cause 4 whose model delivered 1,200 bytes passes with 0, 4 or
+1,196 bytes matching the start of the expected payload, and fails with 1,201 or with 1,204.
 
 Port checker
 ------------
@@ -256,20 +447,28 @@ Run-time options
      - Meaning
    * - ``+outdir=DIR``
      - folder of the case files (set by the runner)
+   * - ``+scenario=NAME``
+     - scenario of ``top_e2e``, also passed to ``gen.py``
+   * - ``+chains=N``, ``+streams=N``
+     - chains and streams of the model cases. The runner hands every option of a ``runs``
+       line to ``gen.py``, and only ``gen.py`` reads these two.
    * - ``+max_cycles=N``
      - watchdog limit in cycles
    * - ``+host_ready=N``, ``+host_seed=S``
-     - host ``tready`` probability in 1/1000 and its seed
+     - host ``tready`` probability in 1/1000 and its seed. ``run_plan`` sets the host for
+       every case, so these have no effect in ``top_e2e``.
    * - ``+rssi_tol``, ``+sinr_tol``, ``+cfo_tol_hz``, ``+sco_tol``, ``+det_late``
      - scoreboard tolerances
+   * - ``+latency_limit=N``
+     - latency limit of ``top_e2e`` in cycles, 1,200 by default
    * - ``+stub_top``
      - see below
 
-``+stub_top`` is for the early top level, whose APB port answers every access with
-``PSLVERR``, also in reset, and which holds ``rf_gain`` at 0. It turns off the checker's
-completer rules and the reset gain, and ``top_reset`` then expects ``PSLVERR`` on every access
-instead of the register map. It must be removed from ``dv/tb/top_reset/runs`` once the
-registers are wired into ``dvr_rx``.
+``+stub_top`` was written for the early top level, whose APB port answered every access with
+``PSLVERR``, also in reset, and which held ``rf_gain`` at 0. It turns off the checker's
+completer rules and the reset gain, and ``top_reset`` then expects ``PSLVERR`` on every
+access instead of the register map. The registers are now wired into ``dvr_rx``, so no run
+passes it any more.
 
 Tests
 -----
@@ -301,8 +500,131 @@ Tests
      - both builds: outputs after reset, stream idle and ``irq`` low, an APB access, a sample
        strobe and ``tready`` in the first cycle after each of three resets, a reset in the
        access phase of a read under noise and backpressure, and an empty case through
-       ``run_case``. Register values are checked against the register map without
-       ``+stub_top``.
-     - passes with ``+stub_top``
+       ``run_case``. Reset values of ``ID``, ``CTRL``, ``STATUS``, ``AGC``, ``IRQ_STATUS``,
+       ``IRQ_ENABLE`` and ``CNT_DROP`` and ``PSLVERR`` on unmapped offsets and read-only
+       registers are checked against the register map.
+     - passes in both builds
+   * - top_e2e
+     - the top-level scenarios below, 11 in CI in both builds
+     - ``smoke`` passes in both builds
 
-The tests run with ``python3 dv/run_tests.py xcvr host top_reset``.
+The tests run with ``python3 dv/run_tests.py xcvr host top_reset top_e2e``.
+
+Top-level scenarios
+-------------------
+
+The top-level scenarios share one bench, ``dv/tb/top_e2e``, so that each build is compiled
+once. ``tb_top_e2e`` resets the receiver, runs the plan that ``gen.py`` wrote for
+``+scenario`` and then checks the latency figures of the two latency scenarios. A case is
+named ``top_e2e.<scenario>_<build>`` with the build ``large`` (4 chains, 4 streams) or
+``small`` (2 chains, 2 streams), for example ``top_e2e.order_small``. The CI scenarios are
+listed in ``dv/tb/top_e2e/runs``. Unless the table says otherwise, every packet is sent with
+one stream, the long guard and 100 bytes at MCS 4 in normal mode, at -30 dBFS per chain and
+30 dB above the noise in 50 ns multipath, with 400 samples of noise on either side, and the
+host takes every beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Scenario
+     - Run by
+     - Contents
+   * - ``smoke``
+     - CI
+     - one 100-byte packet at MCS 0 and one at MCS 7
+   * - ``mcs``
+     - CI
+     - nine packets covering every MCS, both guards and both modes, from 5 to 4,095 bytes
+   * - ``mcs_full``
+     - ``make sweep``
+     - every MCS, guard and mode at 5, 100, 1,500 and 4,095 bytes, 128 cases. A draw that the
+       model itself cannot decode is redrawn with another seed, up to three times, because the
+       payload is compared with the model.
+   * - ``short_guard``
+     - CI
+     - six packets with the short guard, whose first data windows lie ahead of the header
+       result, from one data symbol at MCS 7 and MCS 3 to 700 bytes at MCS 1, in both modes
+   * - ``header_errors``
+     - CI
+     - a header CRC failure and four unsupported headers (MCS 9, LDPC, SEED 0 and one stream
+       more than the two enabled chains), each followed by a packet that decodes
+   * - ``back_to_back``
+     - CI
+     - three bursts with packets 40 samples (2 us, the re-arm time) apart. Six 300-byte
+       packets at MCS 5 are taken at 35% ready, four 1,000-byte packets at MCS 2 with the
+       short guard at full rate, and four 120-byte packets at MCS 6 in narrow mode at 50%
+       ready.
+   * - ``stall_8k``
+     - CI
+     - three 4,095-byte packets at MCS 7, 2,000 samples apart, with the host stalled until
+       600 samples after the end of the second. The second must be truncated to exactly 4,000
+       bytes, which is what the 2,048-word buffer leaves once the first packet and its record,
+       the second's record and the 8 spare words are taken. The third must be complete.
+   * - ``stall_2ms``
+     - CI
+     - forty 64-byte packets at MCS 4, 40 samples apart, while the host holds off for 120,000
+       cycles (2 ms). Every packet must arrive complete.
+   * - ``order``
+     - CI
+     - a packet, a 160-sample burst of short training that times out, a packet, a short
+       training 8 dB above the noise without long training that times out, and a packet, in
+       normal and narrow mode. The records must show causes 0, 1, 0, 1 and 0. The small build
+       uses other seeds because with two chains the model finds a fine boundary in the noise
+       after a lone short training on most draws.
+   * - ``high_snr``
+     - CI
+     - three packets at MCS 5, 1,000 samples apart, and one 300-byte packet at MCS 7 with the
+       short guard in narrow mode, all 40 dB above the noise, one record each
+   * - ``latency``
+     - CI
+     - MCS 7 at 40 dB with the short guard in normal mode, with 1 and ``NUM_STREAMS``
+       streams, each as one data symbol and as 4,095 bytes. Draws the model
+       cannot decode are redrawn up to five times, because the figure is about timing.
+   * - ``latency_full``
+     - ``make latency``
+     - as ``latency`` for every stream count from 1 to ``NUM_STREAMS``, both guards and both
+       modes, 32 cases in the large build and 16 in the small one
+   * - ``reset``
+     - CI
+     - three 600-byte packets at MCS 3, 200 samples apart, in noise with 60% ready, and a
+       reset once 8 payload bytes of the second packet have reached the host. Then come the
+       checks listed below, followed by one 100-byte packet at MCS 2 played through the plan.
+
+The ``reset`` scenario checks, in order:
+
+- an APB read of ``STATUS``, a sample strobe and ``tready`` in the first cycle after the
+  reset, and ``STATUS`` at its reset value with no wait state,
+- no partial packet kept by the host,
+- the packets completed before the reset against the start of the expected packets, without
+  the detection time check,
+- no stream beat while the rest of the capture plays into the receiver, which is disabled
+  after the reset,
+- a record with sequence number 0 for the packet after the reset.
+
+Long runs
+---------
+
+Scenarios too long for CI are run by ``extra.py``, which compiles both builds, runs every
+scenario it is given in both and prints a ``PASS`` or ``FAIL`` line per case. It takes
+``--build``, ``--jobs`` (2 by default) and ``--seed``, for example
+``python3 dv/tb/top_e2e/extra.py --build build/extra latency_full``. Two make targets use it,
+and neither runs in CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Target
+     - Runs
+     - Prints
+   * - ``make latency``
+     - ``latency_full`` in ``$(BUILD)/latency``
+     - the case results and a table with the streams, guard, mode, bytes, MCS, cycles,
+       microseconds and ``ok`` or ``OVER`` against 20 us for every case. A case without a
+       figure shows ``none`` because its packet did not decode in order.
+   * - ``make sweep``
+     - ``mcs_full`` in ``$(BUILD)/sweep``
+     - the case results
+
+Both use ``JOBS`` parallel jobs, half the cores by default.
