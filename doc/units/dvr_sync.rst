@@ -113,13 +113,19 @@ path.
 The table gives typical positions against the true start of T2 and T1. Packets from several
 antennas carry the legacy fields with cyclic shifts of 0, -4, -2 and -6 samples, so the first
 path is the earliest copy, and a boundary taken from it alone falls 6 to 8 sets ahead of T1,
-which is outside the guard. The model's older rule, the last output at 0.45 of the peak
-within 10 positions, does not carry over to the 1-bit filter. Its sidelobes at 10 dB reach
-half the peak 3 to 4 positions after a single path, which put some one-antenna windows late.
-The hard limiter also splits the peak of a copy over two positions. A pair sum collects a
-split peak, while a lone sidelobe usually stays under half of the largest sum. The span of 6
-reaches from the -6 copy to the unshifted one. The reference model uses the same rule on its
-full-precision filter.
+which is outside the guard. The model's rule on single outputs (below) does not carry over
+to the 1-bit filter, because the filter's sidelobes at 10 dB reach half the peak 3 to 4
+positions after a single path and put some one-antenna windows late. The hard limiter also
+splits the peak of a copy over two positions. A pair sum collects a split peak, while a lone
+sidelobe usually stays under half of the largest sum. The span of 6 reaches from the -6 copy
+to the unshifted one.
+
+The reference model takes the last output at 0.45 of the peak within 10 positions of the
+first path, with a backoff of 3, on its full-precision filter. It places one-antenna windows
+0 to 3 sets ahead of T1, where the design places them 2 ahead. We tried the pair rule in the
+model too, but its SCO estimates then moved by 5 to 15 units, and two top-level cases
+(``mcs_large`` and ``back_to_back_large``) went past their SCO tolerance of 33, so the model
+keeps its rule.
 
 Searching T2 instead of T1 means every searched set was derotated with the coarse frequency
 already. The last output of the search arrives about 194 sets after the coarse boundary,
@@ -206,16 +212,10 @@ In the ``stray`` cases every detection of a stray burst must time out, and every
 the model receiver decodes must be acquired with the 3 dB tolerances above. A packet that
 the model loses as well may be missed or time out. A seed whose burst gives the model no
 detection is left out (seed 18 with four chains, 7 and 16 with two). The runs acquire 22 of
-23 packets with four chains and 19 of 22 with two, and the model decodes 22 and 19. The
-stray burst's timeout and the in-progress take worked on every seed, and every loss comes
-from the 3 dB statistics of the packet itself, so it would happen without the stray burst as
-well.
-
-Note that ``small_stray`` passes only because the model now loses seed 10 too. The design
-times out on it, as it did before the last-path rule. The model decodes its header but fails
-the payload CRC with the window 3 sets ahead of T1, where its older last-path rule (0.45 of
-the peak within 10 positions, backoff 3) placed the window 1 ahead and decoded it. No other
-stray seed changes its outcome in the model with one, two or four chains.
+23 packets with four chains and 19 of 22 with two, against 22 and 20 for the model, and
+``small_stray`` fails on seed 10. The stray burst's timeout and the in-progress take worked
+on every seed, and every loss comes from the 3 dB statistics of the packet itself, so it
+would happen without the stray burst as well.
 
 .. list-table::
    :header-rows: 1
@@ -237,8 +237,7 @@ stray seed changes its outcome in the model with one, two or four chains.
      - No plateau qualifies in the packet's short training, model and design
    * - 2
      - 10
-     - The 8-position energy stays under its bound at 3 dB, acquisition timeout. The model
-       fails the payload CRC.
+     - The 8-position energy stays under its bound at 3 dB, acquisition timeout
 
 Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost

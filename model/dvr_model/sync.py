@@ -39,10 +39,10 @@ class SyncConfig:
     energy_window: int = 16
     first_fraction: float = 0.3
     first_reach: int = 4
-    last_fraction: float = 0.5
-    last_span: int = 6
+    last_fraction: float = 0.45
+    last_span: int = 10
     backoff_first: int = 2
-    backoff_last: int = 4
+    backoff_last: int = 3
     min_peak_ratio: float = 0.2
 
 
@@ -328,16 +328,9 @@ def fine_timing(samples, stf_end, cfg):
     lo = max(best, int(np.argmax(mf)) - cfg.first_reach)
     above = np.flatnonzero(mf[lo:] >= cfg.first_fraction * peak)
     first_path = lo + int(above[0]) if above.size else int(np.argmax(mf))
-
-    # The last path is the latest sum of two neighbouring outputs in the window
-    # that reaches last_fraction of the window's largest sum. The sums smooth out
-    # the hard limiter's split peaks in the design's filter, which shares the rule.
-    window_mf = mf[best:best + cfg.energy_window]
-    pairs = window_mf[:-1] + window_mf[1:]
-    offset = np.arange(pairs.size) + best - first_path
-    late = np.flatnonzero((pairs >= cfg.last_fraction * pairs.max()) & (offset >= 0)
-                          & (offset <= cfg.last_span))
-    last_path = best + int(late[-1]) if late.size else first_path
+    span = mf[first_path:first_path + cfg.last_span + 1]
+    late = np.flatnonzero(span >= cfg.last_fraction * peak)
+    last_path = first_path + (int(late[-1]) if late.size else 0)
 
     window = max(first_path - cfg.backoff_first, last_path - cfg.backoff_last)
     return first + window, first + first_path, first + last_path
