@@ -506,7 +506,8 @@ Tests
      - passes in both builds
    * - top_e2e
      - the top-level scenarios below, 11 in CI in both builds
-     - ``smoke`` passes in both builds
+     - ``smoke`` and ``header_errors`` pass in both builds, ``order`` and ``latency``
+       fail in both
 
 The tests run with ``python3 dv/run_tests.py xcvr host top_reset top_e2e``.
 
