@@ -95,7 +95,21 @@ module dvr_sync
   logic [31:0] index;
 
   assign enable = cfg.enable;
-  assign accept = rot_in.valid && enable;
+
+  // A slip insert repeats a set in the very next cycle, but the correlators
+  // need three cycles per set. The repeat is counted and kept out of them,
+  // which costs nothing because slips only happen after acquisition.
+  logic [1:0] set_gap;
+  logic       spaced;
+
+  assign spaced = set_gap == 2'd3;
+  assign accept = rot_in.valid && enable && spaced;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) set_gap <= 2'd3;
+    else if (accept) set_gap <= 2'd1;
+    else if (!spaced) set_gap <= set_gap + 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) index <= '0;

@@ -4,6 +4,7 @@ module dvr_sync_chk (
     input logic        rst_n,
     input logic        enable,
     input logic        set_valid,
+    input logic        set_skipped,
     input logic        det_valid,
     input logic        acq_abort,
     input logic        coarse_valid,
@@ -57,6 +58,11 @@ module dvr_sync_chk (
       boundary_valid |-> boundary_index - last_coarse >= 32'(EARLIEST) &&
                          boundary_index - last_coarse <= 32'(LATEST));
 
+  // Only a slip's repeated set is kept out of the correlators, never one
+  // that acquisition needs
+  skip_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) set_skipped |-> !open);
+
   cordic_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) cordic_in_valid |-> cordic_gap > 1);
 
@@ -66,7 +72,8 @@ bind dvr_sync dvr_sync_chk u_dvr_sync_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .enable         (cfg.enable),
-    .set_valid      (rot_in.valid),
+    .set_valid      (accept),
+    .set_skipped    (rot_in.valid && cfg.enable && !accept),
     .det_valid      (det_valid),
     .acq_abort      (acq_abort),
     .coarse_valid   (coarse_valid),
