@@ -4,9 +4,10 @@ Design review
 Before design work started, the architecture was reviewed against the requirements by
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
-second review of the revised plan found two more cases (S1 and S2 below). The table keeps the
-result. None of the top-level tests named here has run yet. Where a unit bench covers the case
-at unit level it is named too, and those benches are part of the test suite.
+second review of the revised plan found two more cases (S1 and S2 below), and a code review of
+the landed units found two more (C1 and C2). The table keeps the result. Top-level cases are
+named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
+All of them are part of the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -25,16 +26,17 @@ at unit level it is named too, and those benches are part of the test suite.
      - high
      - A packet table takes one entry per detection in detection order. Records that close
        early wait in record staging and enter the output buffer strictly in detection order.
-     - dv/tb/top_order; at unit level dv/tb/pkt_ctrl and dv/tb/outbuf (order)
-     - unit tests pass, top level planned
+     - top_e2e.order (both builds); at unit level dv/tb/pkt_ctrl and dv/tb/outbuf (order)
+     - unit tests pass; the top-level case fails on false detections in noise
    * - 2
      - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
        16-record queue fills with only 1 KiB of the buffer used, and detection stops.
      - high
      - Records are stored with the payload in the 8 KiB buffer. Record space is reserved at
        detection, and detection is armed only while a table entry and record space are free.
-     - dv/tb/top_host_stall; at unit level dv/tb/outbuf (burst, stall)
-     - unit tests pass, top level planned
+     - top_e2e.stall_2ms and top_e2e.stall_8k; at unit level dv/tb/outbuf (burst, stall)
+     - unit tests and stall_8k pass; stall_2ms keeps order and truncation but fails on the
+       SCO of some short packets
    * - 3
      - A packet 10 dB stronger arrives mid-payload. The abort sent the AGC back to the search
        gain and re-armed detection, so the stronger packet was lost in re-acquisition or
@@ -42,7 +44,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - high
      - The preempting plateau is the new packet's detection. The old tag is flushed and the
        AGC steps down from its current gain by the measured rise.
-     - dv/tb/top_preempt; at unit level dv/tb/pkt_ctrl
+     - top-level preemption case planned; at unit level dv/tb/pkt_ctrl
      - unit tests pass, top level planned
    * - 4
      - 4 streams, MCS 7, short guard, 4,095 bytes. With two deinterleaver buffers each swap
@@ -51,7 +53,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - high
      - Three buffers per stream with valid/ready to the detector. The deinterleaver is no
        longer an abort cause.
-     - dv/tb/top_max_packet; at unit level dv/tb/deint (no idle decoder cycle)
+     - top-level case planned; at unit level dv/tb/deint (no idle decoder cycle)
      - unit tests pass, top level planned
    * - 5
      - A one-symbol packet with 4 streams and the short guard. The tracker needed pilot
@@ -60,8 +62,9 @@ at unit level it is named too, and those benches are part of the test suite.
      - high
      - The estimator sends the pilot subcarriers first, and prep takes one data subcarrier
        every 2 x N_ss cycles. The worst case is now about 920 cycles.
-     - dv/tb/top_latency
-     - planned
+     - top_e2e.latency (both builds) and make latency
+     - one and two streams within 20 us; three and four streams do not yet decode at the top
+       level
    * - 6
      - MCS 7 at one decision per cycle. A survivor store in one 2-port macro gives two
        accesses per cycle, but a column write and the traceback need three to five.
@@ -76,7 +79,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - medium
      - The AGC target leaves 6 dB of headroom, and training and data use the preamble's FFT
        exponent plus one (as settled in S1).
-     - dv/tb/top_beamformed
+     - top-level beamformed case planned
      - planned
    * - 8
      - A continuous tone 10 dB above the noise keeps the correlation high. Detection fires,
@@ -85,7 +88,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - After an acquisition timeout detection re-arms only on a correlation fall or a power
        rise (refined in S2), and a plateau longer than the short training is rejected and
        counted.
-     - dv/tb/top_tone; at unit level dv/tb/agc_det (tone)
+     - top-level tone case planned; at unit level dv/tb/agc_det (tone)
      - unit tests pass, top level planned
    * - 9
      - The header result time of 520 cycles left out the front end and the header's tracker
@@ -93,8 +96,9 @@ at unit level it is named too, and those benches are part of the test suite.
      - low
      - Corrected to about 620 cycles. The window buffer then holds about 125 of its 256
        samples since the end of S1.
-     - dv/tb/top_short_guard
-     - planned
+     - top_e2e.short_guard (both builds)
+     - the header result and window placement hold in both builds; the small build fails on
+       the SCO of a short packet
    * - S1
      - Choosing the FFT scale again on the first stream-training symbol. With two streams
        whose channel columns nearly cancel on one chain, S1 is weak there while S2 and the
@@ -103,7 +107,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - The exponent is chosen once per packet on T1 over all enabled chains. T1, T2 and the
        header use it, training and data use it plus one, and the noise variance is scaled to
        match. S1 never chooses a scale.
-     - dv/tb/top_cover_cancel; at unit level dv/tb/fft_win (level: exponent from T1 only)
+     - top-level case planned; at unit level dv/tb/fft_win (level: exponent from T1 only)
      - unit tests pass, top level planned
    * - S2
      - A false trigger on noise is still in its acquisition window when a real packet starts.
@@ -113,7 +117,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - During each detection we latch a correlation fall and a power rise beyond the
        preemption margin. If either is latched at the timeout, detection re-arms at once and
        may accept a plateau already in progress.
-     - dv/tb/top_stray_trigger; at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
+     - top-level case planned; at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
      - unit tests pass, top level planned
    * - C1
      - At 3 dB the plateau often qualifies late. Qualified 120 samples into the short
@@ -124,7 +128,7 @@ at unit level it is named too, and those benches are part of the test suite.
      - The 128-sample CFO sum from before the gain change is held and added to the refilled
        one until the falling edge is found. Detections up to 150 samples into the short
        training decode, and later ones close with cause 1 and re-arm at once.
-     - dv/tb/top_late_detection; at unit level dv/tb/sync (late, one_late)
+     - top-level case planned; at unit level dv/tb/sync (late, one_late)
      - unit tests pass, top level planned
    * - C2
      - After a stray trigger at 3 dB the real packet was lost on some seeds.
@@ -134,7 +138,7 @@ at unit level it is named too, and those benches are part of the test suite.
        peak, in the model and the design, is now limited to 4 samples ahead of it. A packet
        without a qualifying plateau, or whose matched-filter peak stays under its bound, is
        still lost, as listed with its seed in the sync unit note.
-     - dv/tb/top_stray_trigger; at unit level dv/tb/sync (stray, small_stray) and the
+     - top-level case planned; at unit level dv/tb/sync (stray, small_stray) and the
        model's test_stray_trigger_seeds
      - unit tests run, two seeds at two chains lost to the peak bound, top level planned
 

@@ -342,28 +342,60 @@ The next packet starts cleanly, because truncation is decided per word and per p
 Budgets
 -------
 
-All figures are 60 MHz cycles for the large build with four streams.
+All figures are 60 MHz cycles for the large build with four streams. The budget column is the
+plan, rebalanced where a unit's pipeline came out longer and the 20 us requirement still
+holds. The measured column comes from each unit's own bench.
 
-===========================  ===========================================  =========================================================
-Stage                        Throughput                                   Latency after its input is complete
-===========================  ===========================================  =========================================================
-Front end                    one sample set per 3 cycles                  30
-Window and FFT               128 cycles per symbol per pipeline           220 from the last sample of a window to the last bin
-Tracker                      one symbol per symbol period                 64
-Chest and prep               one subcarrier per 2 x N_ss cycles           32 for pilots, then 384 plus 40 of pipeline
-Detector and demapper        one stream row per cycle, 192 per symbol     24
-Deinterleaver and Viterbi    one trellis step per cycle, no gap           150 for the final traceback
-Payload and output           one word per cycle                           30
-===========================  ===========================================  =========================================================
+===========================  ========================================  =====================================  ======================================
+Stage                        Throughput                                Latency budget after the input         Measured
+===========================  ========================================  =====================================  ======================================
+Front end                    one sample set per 3 cycles               30                                     11, or 20 in narrow mode (``fe``)
+Window and FFT               128 cycles per symbol per pipeline        220 from a window's last sample        215 for training and data (``fft_win``)
+                                                                       to its last bin
+Tracker                      one symbol per symbol period              64                                     54 (``track``)
+Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 90 with the five-tap kernel
+                                                                                                              (``chest``)
+Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (478 with
+                                                                                                              smoothing), prep 99 to 123 (``chest``,
+                                                                                                              ``mimo``)
+Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
+Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            69 (``viterbi``)
+Payload and output           one word per cycle                        30                                     not measured on its own
+===========================  ========================================  =====================================  ======================================
+
+Prep was planned at 40 cycles of pipeline and takes up to 123, because each QR step reads
+its pivot column back through a norm and a reciprocal square root before it can project the
+others. The budget was moved to 130 instead of splitting the stages further, since the chain
+below keeps more than 250 cycles of margin.
 
 A data symbol with the short guard lasts 216 cycles. At MCS 7 each decoder then needs 216
 steps per symbol and is busy on every cycle, so any gap in its input adds to the latency for
 the rest of the packet. The worst case is a packet whose only data symbol directly follows the
-training, with four streams and the short guard. Counted from its last sample, the FFT
-finishes at 250, the tracker at 314 and prep at 490, the detector ends at 518, the decoder at
-741 and its traceback at 891, and the last byte leaves at about 920 cycles, against the
-required 1,200 (20 us). A long packet gives the same figure, because the decoder keeps pace
-with the air from its first symbol on. The FD buffer peaks at 6 of its 8 slots.
+training, with four streams and the short guard. Counted from its last sample, with the
+measured unit figures, the chain runs as follows.
+
+#. The last training slot completes 10 cycles after the data symbol's last sample (the two
+   windows end 216 cycles apart and take the same 226 cycles through the front end and FFT).
+   The header result of such a packet came long before, so the estimate pass starts at once.
+#. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 280.
+#. The chest sends its last data beat at 412 (488 with smoothing), and prep writes the last
+   row at 535 (611).
+#. The detector follows prep row by row and ends at 555 (631).
+#. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
+   steps by 775 (851). The final traceback ends at 844 (920).
+#. The last byte leaves at about 875 cycles (950 with smoothing), against the required 1,200.
+
+A long packet gives the same figure, because the decoder keeps pace with the air from its
+first symbol on. With one stream the estimate pass waits for the header result instead, and
+the one- and two-stream packets that ``make latency`` measures take between 565
+and 827 cycles end to end. Four-stream packets have not been measured end to end, because they do not
+yet acquire at the top level.
+
+The FD buffer holds the four training slots until the estimate pass has read them, about 400
+cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
+its 8 slots, and the detector, at 192 cycles per symbol against 216 on the air, then catches
+up. The window buffer holds the windows that wait for a late header result for at most 381
+cycles (``fft_win``), well inside the 200 samples after which a window counts as stale.
 
 Memories
 --------
