@@ -170,7 +170,10 @@ the short training, and the coarse CFO from the phase of the short-training corr
 fine CFO comes from the T1 and T2 correlation through the CORDIC. The fine boundary comes
 from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
 earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak and lies at
-most 4 samples ahead of it. The boundary is taken only when the energy of the filter output
+most 4 samples ahead of it. The last path is the latest pair of neighbouring outputs, at most
+6 samples after the first path, whose sum reaches half of the window's largest pair, and the
+T1 window starts at the later of 2 samples before the first path and 4 before the last path.
+The boundary is taken only when the energy of the filter output
 over 8 consecutive samples shows T2, because with several transmit antennas the legacy cyclic
 shifts split the peak over up to four copies. If no fine boundary is found within
 ``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with cause 1 (acquisition
@@ -270,7 +273,9 @@ derotated sets but never raw ones, so the sync unit's count runs ahead of the de
 the inserts less the drops since ``CTRL.ENABLE`` was set. The detection and coarse-boundary
 indices are moved by that difference before they reach ``dvr_sync``, which would otherwise
 search in the wrong place once the slips of earlier packets add up. The front end holds
-its DC estimates while a packet is on air. The window unit's sample index is held at 0 while
+its DC estimates while a packet is on air, and for 16 sets (the transceiver's settling time)
+after every gain change and after a packet leaves the air, so that neither a gain step nor
+the packet's multipath tail enters them. The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, because the sync unit restarts its own count then and the boundary
 index must name the same set in both. The tracker gets the chest's pilot beats on a channel
 interface of its own, because it takes every pilot beat and never stalls, while prep drops
@@ -388,7 +393,7 @@ measured unit figures, the chain runs as follows.
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead, and
 the one- and two-stream packets that ``make latency`` measures take between 565
-and 827 cycles end to end. Four-stream packets have not been measured end to end, because they do not
+and 743 cycles end to end. Four-stream packets have not been measured end to end, because they do not
 yet acquire at the top level.
 
 The FD buffer holds the four training slots until the estimate pass has read them, about 400

@@ -129,6 +129,33 @@ module dvr_rx
   logic [NUM_CHAINS-1:0]    sat_inc;
   logic                     drop_inc;
 
+  // DC estimates are held while a packet is on air, and for the transceiver's
+  // settling time after every gain change and after a packet leaves the air,
+  // so that neither a gain step nor the packet's tail enters them
+  localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
+
+  logic [GAIN_W-1:0]   gain_before;
+  logic                on_air_before;
+  logic [SETTLE_W-1:0] dc_settle;
+  logic                dc_restart;
+  logic                dc_hold;
+
+  assign dc_restart = rf_gain != gain_before || (on_air_before && !stat.on_air);
+  assign dc_hold = stat.on_air || dc_restart || dc_settle != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_before <= '0;
+      on_air_before <= 1'b0;
+      dc_settle <= '0;
+    end else begin
+      gain_before <= rf_gain;
+      on_air_before <= stat.on_air;
+      if (dc_restart) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
+      else if (raw.valid && dc_settle != '0) dc_settle <= dc_settle - 1'b1;
+    end
+  end
+
   // The NCO runs at the acquisition estimate plus the tracking loop's residual
   always_ff @(posedge clk) begin
     if (!rst_n) nco_freq <= '0;
@@ -146,7 +173,7 @@ module dvr_rx
       .adc_valid     (adc_valid),
       .adc_i         (adc_i),
       .adc_q         (adc_q),
-      .dc_hold       (stat.on_air),
+      .dc_hold       (dc_hold),
       .nco_freq      (nco_freq),
       .nco_reset     (det_valid),
       .slip_valid    (slip_valid),
