@@ -24,9 +24,9 @@ arrives every 6 cycles instead of 3, and nothing else changes.
 
 The boundary event carries the index of the first sample of the T1 window in ``data[15:0]``,
 counted the same way by the sync unit, which sees the same derotated stream. The window start
-is the one the reference model's fine timing returns, so it already contains the model's
-backoff, the later of 2 samples before the first path and 3 before the last significant path.
-That backoff keeps the legacy cyclic shifts of up to -6 samples inside the guard, and the
+already contains the sync unit's backoff, the later of 2 samples before the first path and 4
+before the last significant pair of matched-filter outputs (the reference model backs off 3
+before its last significant output). That backoff keeps the legacy cyclic shifts of up to -6 samples inside the guard, and the
 window unit adds no offset of its own. The event must arrive less than 192 samples after that
 index, so T1 is still in the buffer. In practice it arrives during T2.
 
