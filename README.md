@@ -47,56 +47,65 @@ four chains and four streams, the small build two and two, both from one RTL thr
 
 ## Status
 
-The specification, the shared definitions, the reference model, the testbench library and
-every unit of the receive path are written, each unit with its own bench. The units are not
-yet wired into `dvr_rx` beyond the register block: its ports are final and its APB
-registers work, but the receive path is not connected, so the stream stays idle and
-`rf_gain` follows `AGC.SEARCH_GAIN`. Wiring the single-stream path end to end and the
-top-level tests are the next step.
+The whole receive path is wired into `dvr_rx` in both builds, from the front end through
+acquisition, the FFT, channel estimation, MIMO detection, tracking and decoding to packet
+control, the output buffer and the register block. One-stream packets decode bit-exact at
+the top level with every MCS, both guards, in normal and narrow mode, with their records
+matching the model. Two-stream packets decode in part of the points of `make latency`, and
+three- and four-stream packets mostly fail acquisition or the header at the top level (see
+Known issues). The top-level tests run the model's waveforms through the transceiver,
+host and APB models of `dv/lib` and compare every payload byte and every record field with
+the model.
 
 | part | state | checked by |
 |---|---|---|
 | specification (`doc/`) | air interface, microarchitecture, ports, registers, record, test plan, design review | reStructuredText parse; worked example against the model |
 | reference model (`model/`) | transmitter, channel, receiver with preemption and signal loss, case writer | `model/tests` (pytest) |
-| testbench library (`dv/lib`) | transceiver, host and APB models, scoreboard, harness, port checker | `xcvr`, `host`, `top_reset` |
+| testbench library (`dv/lib`) | transceiver, host and APB models, scoreboard, harness, port checker | `xcvr`, `host`, `top_reset`, `top_e2e` |
+| `dvr_rx` | every unit wired, header route, per-stream LLR split, NCO sum, slip index offset | `top_e2e`, `top_reset` |
 | common blocks | RAM wrappers, FIFO, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*` |
-| `dvr_regs` | APB4 register map, snapshot, counters, interrupt; wired in `dvr_rx` | `regs`, `top_reset` |
+| `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e` |
 | `dvr_fe` | strobe rule, DC removal, saturation count, half-band decimator, NCO, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection, plateau rules, re-arm rule, preemption and loss monitors | `agc_det` |
-| `dvr_sync` | coarse and fine CFO through one CORDIC, 1-bit matched filter boundary, acquisition timeout | `sync` |
-| `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun | `fft_win` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection, plateau rules, re-arm rule, restart at every packet end, preemption and loss monitors | `agc_det` |
+| `dvr_sync` | coarse and fine CFO through one CORDIC, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
+| `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
 | `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf` |
-| `dvr_chest` | legacy estimate, noise variance and SNR, cover removal, smoothing by SNR, pilots first | `chest` |
+| `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, streamed smoothing by SNR, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp, second-order loop, NCO correction, slips | `track` |
-| `dvr_mimo_prep`, `dvr_coef_store`, `dvr_mimo_det` | sorted MMSE QR and D^-2 M^H, ordered cancellation, SINR | `mimo` |
+| `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H, rows per legacy or MIMO pass | `mimo` |
+| `dvr_mimo_det` | FD-buffer reader, phase and ramp per symbol, ordered cancellation, SINR | `mimo` |
 | `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
 | `dvr_deint` | three-buffer deinterleaver and depuncturer | `deint` |
 | `dvr_viterbi` | 64-state decoder, register exchange, one step per cycle | `viterbi` |
-| `dvr_hdr` | header CRC-8, fields, support check, symbol count | `hdr` |
+| `dvr_hdr` | header CRC-8, fields, support check against the snapshot, symbol count | `hdr` |
 | `dvr_payload` | stream merge, descrambler, CRC-32, byte packing | `payload` |
 | `dvr_pkt_ctrl` | packet table, causes, watchdog, record assembly, flushes | `pkt_ctrl` |
 | `dvr_outbuf` | 8 KiB buffer, record staging, truncation, AXI4-Stream | `outbuf` |
 
-Measured figures, each from the bench named (`make test` runs them all):
+Measured figures, each from the bench or target named (`make test` runs the benches):
 
-| figure | requirement | measured | bench |
+| figure | requirement | measured | bench or target |
 |---|---|---|---|
+| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 743 cycles (9.4 to 12.4 us) in the 24 of 48 mode and length points that decoded, which include every one-stream point of the large build | `make latency` |
+| payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
+| truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
+| record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
 | FFT latency, last sample in to last bin out | inside the 220-cycle window and FFT budget | 84 cycles | `fft` |
 | window and FFT latency, stream-training and data windows | at most 220 cycles | 215 cycles | `fft_win` |
 | front-end latency | at most 30 cycles | 11 cycles (20 in narrow mode) | `fe` |
 | tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 54 cycles | `track` |
+| detector latency, complete slot with its phase to first soft symbol | at most 24 cycles | 20 cycles (21 to 23 with stalls) | `mimo` |
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
 | prep input rate | one subcarrier per 2 x N_ss cycles | exactly 2 x N_ss | `mimo` |
 | detector output rate with four streams | 192 cycles per symbol | 192 | `mimo` |
-| fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window (6 samples early to 0 late) | 1 to 2 samples early in 25 packets | `sync` |
-| coarse CFO error at 10 dB, four chains | within 12 kHz (the unit's documented bound) | at most 5.7 kHz | `sync` |
+| fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every `sync` case | `sync` |
 | channel matrix cadence into prep | one subcarrier per 2 x N_ss cycles | exactly 2, 4, 6, 8 cycles for 1 to 4 streams | `chest` |
 | Viterbi final traceback | at most 150 cycles | 69 cycles (depth 64), 101 (depth 96) | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
-| truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged with 3,968 bytes, next complete | `outbuf` |
-| mutants killed or proved equivalent | every row, or a listed reason | 31 of 40 killed, 4 proved equivalent, 5 listed below | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two listed | 31 of 40 killed, 8 proved equivalent, 1 waived (`M032`) | `make mutants`, `make equiv` |
+| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 3.21 ns worst (`dvr_sync`) | `make synth SYN_TOPS=units` |
 
 ## Build and test
 
@@ -108,18 +117,51 @@ make lint test elab mutants equiv
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the large and small builds and on every unit |
-| `make test` | every testbench under `dv/tb` on fixed seeds with assertions on, and the model's pytest suite; ends with `N passed, N failed` |
-| `make elab` | Yosys (`read_slang`) on both builds and every unit, failing on any latch, combinational loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the large and small builds and on every unit, one check per build and unit in parallel (`CHECK_JOBS`), each logged under `build/lint` |
+| `make test` | every testbench under `dv/tb` on fixed seeds with assertions on, the top-level scenarios of `top_e2e` in both builds, and the model's pytest suite; ends with `N passed, N failed` |
+| `make elab` | Yosys (`read_slang`) on both builds and every unit in parallel, failing on any latch, combinational loop, undriven or multiply driven net, logs under `build/elab` |
 | `make mutants` | applies every row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the bench case named in the row, which must fail |
-| `make equiv` | proves with eqy that each surviving mutant in `EQUIV_IDS` is equivalent to the original RTL; ends with `N passed, N failed` |
+| `make equiv` | proves by induction with SymbiYosys that each surviving mutant in `EQUIV_IDS` is equivalent to the original RTL; ends with `N passed, N failed` |
+| `make latency` | last sample to last payload byte for one to four streams, both guards, normal and narrow mode, short and 4,095-byte packets, printed against 20 us (outside CI) |
+| `make sweep` | the long top-level sweep over MCS, guards, modes and lengths (outside CI) |
+| `make synth` | OpenROAD synthesis in IHP SG13G2 and OpenSTA timing at the slow and fast corners, of both builds or, with `SYN_TOPS=units`, of every unit (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
 One test or a group of tests runs with `python3 dv/run_tests.py NAME...`, where a name
 is matched as a prefix. Logs go to `build/tests/<case>/log.txt`.
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, eqy with SymbiYosys, Verible, Python
-3.11 with NumPy, SciPy and pytest.
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla, Verible,
+the OpenROAD flow with the `ihp-sg13g2` platform, Python 3.11 with NumPy, SciPy and pytest.
+
+## Synthesis
+
+Each unit at its large-build parameters, from `make synth SYN_TOPS=units`. The area includes
+the buffers that ABC leaves before placement, and every hold miss is at an SRAM macro pin,
+which is left to the hold repair after clock tree synthesis. The whole builds have not been
+synthesized yet (see Known issues).
+
+| unit | instances in the large build | cells | area (mm²) | SRAM macros | worst setup slack, slow (ns) | worst hold slack, fast (ns) |
+|---|---|---|---|---|---|---|
+| `dvr_fe` | 1 | 171,741 | 1.64 | none | 9.90 | 0.10 |
+| `dvr_agc_det` | 1 | 132,175 | 1.96 | 2 x 2P 256x32, 5 x 2P 64x32 | 6.14 | -0.22 |
+| `dvr_sync` | 1 | 190,815 | 2.18 | 3 x 2P 64x32 | 3.21 | -0.15 |
+| `dvr_fft_win` | 1 | 23,636 | 0.69 | 4 x 2P 256x32 | 9.37 | -0.25 |
+| `dvr_fft` | 2 | 49,678 | 0.60 | none | 9.78 | 0.10 |
+| `dvr_fdbuf` | 1 | 6,247 | 0.69 | 4 x 2P 512x32 | 9.39 | -0.24 |
+| `dvr_chest` | 1 | 566,609 | 5.19 | none | 7.17 | 0.10 |
+| `dvr_track` | 1 | 225,639 | 2.27 | none | 8.98 | 0.10 |
+| `dvr_mimo_prep`, one QR step | 4 | 684,230 | 9.40 | 28 x 2P 256x32 | 7.51 | -0.25 |
+| `dvr_mimo_prep`, row stage | 1 | 190,446 | 1.91 | none | 9.35 | 0.10 |
+| `dvr_coef_store` | 1 | 3,156 | 0.93 | 9 x 2P 256x32 | 10.90 | -0.24 |
+| `dvr_mimo_det` | 1 | 236,881 | 2.38 | none | 7.38 | 0.10 |
+| `dvr_demap` | 1 | 20,756 | 0.20 | none | 8.72 | 0.10 |
+| `dvr_deint` | 4 | 28,735 | 0.44 | none | 9.45 | 0.10 |
+| `dvr_viterbi` | 4 | 101,797 | 1.54 | none | 8.98 | 0.10 |
+| `dvr_hdr` | 1 | 1,170 | 0.02 | none | 11.74 | 0.10 |
+| `dvr_payload` | 1 | 3,225 | 0.04 | none | 8.75 | 0.10 |
+| `dvr_pkt_ctrl` | 1 | 10,954 | 0.17 | none | 8.59 | 0.10 |
+| `dvr_outbuf` | 1 | 8,568 | 1.08 | 6 x 2P 1024x16 | 8.82 | -0.14 |
+| `dvr_regs` | 1 | 6,298 | 0.09 | none | 8.41 | 0.10 |
 
 ## Layout
 
@@ -130,6 +172,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, eqy with SymbiYosys, Ver
 | `model/` | the floating-point reference model (`dvr_model`) and its tests |
 | `doc/` | the specification in reStructuredText, `doc/interface.rst` for ports and registers |
 | `sw/` | the register header for software and its generator |
+| `syn/` | the OpenROAD flow configuration, SDC, timing script and report script of `make synth` |
 
 ## Known issues
 
@@ -137,49 +180,74 @@ Each line names a failing test, a surviving mutant, a missed target or a missing
 and why. Tests and mutants listed by name still run in `make test` and `make mutants`, and
 their failure is reported but does not fail the run.
 
+Failing top-level tests (`top_e2e`, both builds where named):
+- `top_e2e.high_snr_large`: at 40 dB a packet closes with an acquisition timeout or a detection on noise follows a packet's end, where the model decodes and sees nothing.
+- `top_e2e.high_snr_small`: as `top_e2e.high_snr_large`.
+- `top_e2e.order_large`: a detection on noise after the weak packet's timeout preempts the next packet (cause 4), and a timeout record carries the coarse CFO where the model gives 0.
+- `top_e2e.order_small`: as `top_e2e.order_large`, and the SCO of one packet differs by more than 2 ppm.
+- `top_e2e.latency_large`: three- and four-stream packets time out in acquisition or fail the header, and detections on noise follow some packets. Every packet that decodes meets 20 us.
+- `top_e2e.latency_small`: as `top_e2e.latency_large` for two-stream packets.
+- `top_e2e.mcs_large`: a detection on noise after one packet's end.
+- `top_e2e.mcs_small`: the SCO of a short narrow-mode packet is 6 ppm from the model's estimate, against the 2 ppm the test plan allows.
+- `top_e2e.short_guard_small`: the SCO of two short packets differs from the model's by more than 2 ppm.
+- `top_e2e.stall_2ms_large`: the SCO of 2 of the 64-byte packets differs from the model's by more than 2 ppm. Order, truncation and counters are right.
+- `top_e2e.stall_2ms_small`: as `top_e2e.stall_2ms_large`, for 6 packets.
+
+The SCO of a packet of a few symbols is an estimate of the tracking loop after a few updates,
+and the design's loop and the model's disagree by up to 6 ppm there. The specification gives
+no accuracy for short packets, so the test plan's 2 ppm stands until one is set. The
+detections on noise come after a packet leaves the air, with gains of 88 to 113 and RSSI at
+the noise level. They are not yet explained: the front end now holds its DC estimate for the
+settling time after every gain change and after each packet, which removed one source.
+
+Failing unit test:
+- `sync.small_stray`: with two chains at 3 dB, stray-trigger seed 10 times out because the 8-position matched-filter energy stays under its bound.
+
 Integration and features not built yet:
-- The receive path is not wired into `dvr_rx`, so no packet is received at the top level.
-  The top-level tests of the test plan (end to end, ordering, host stall, preemption, tone,
-  latency) are not written, and `make coverage`, `make formal`, `make synth` and `make pnr`
-  do not exist yet. No unit has been synthesized or timed, so 60 MHz rests on how the
-  pipelines are split, not on a timing report.
-- `dvr_mimo_det` takes the received vector on plain ports, not through the FD-buffer read
-  interface, and `dvr_hdr` takes the chain mask from the live configuration rather than the
-  packet's snapshot.
+- Three- and four-stream packets mostly do not decode at the top level, so the four-stream
+  targets (216 Mbit/s, implementation loss with all streams active) are not shown. With
+  several transmit antennas the T1 window lands up to 6 samples ahead of T1, where one antenna
+  gives the designed 2 (`sync`).
+- The top-level cases for preemption, a continuous tone, beamformed packets, a cancelling
+  cover, the longest four-stream packet, late detection and stray triggers are in the test
+  plan but not written. The long sweep (`make sweep`) fails from its first narrow-mode
+  4,095-byte packet on, in every later packet, in a run made before the last two fixes to the
+  acquisition input; it has not been rerun.
+- `make coverage`, `make formal` and `make pnr` do not exist yet. The requirement targets for
+  implementation loss, detection at 3 dB, false alarms on 10 ms of noise and offset tolerance
+  have no measurement yet.
+- Synthesis of the whole builds (`make synth`) did not finish within 40 minutes, and
+  `dvr_mimo_prep` as a whole stalls in Yosys resource sharing, so the figures above are per
+  unit and its QR step stage. Those figures predate the 64 x 32 macro type, which would take
+  about 1.2 mm2 off each QR step. Hold slack is negative at the fast corner at every SRAM
+  macro input (down to -0.25 ns) until the hold repair after clock tree synthesis.
 
 Missed budgets, measured by the bench named:
-- `dvr_mimo_prep` latency is 100 to 124 cycles against the 40 of the budget, and
-  `dvr_mimo_det` latency 34 against 24 (`mimo`), which moves the worst-case prep finish from
-  about 490 to about 574 cycles after the last sample.
 - `dvr_fft_win` meets 220 cycles for stream-training and data windows (215), but T1 and T2
   take 374 cycles (494 in narrow mode) because they cannot start before the fine boundary,
   and windows queued behind a late header result take up to 381 cycles (`fft_win`).
-- The prep step stages and `dvr_rsqrt` use 24 x 24 and 18 x 22 multipliers, above the one
-  16 x 16 multiplier per stage that the clock allows, and are untimed.
-
-- With smoothing on, `dvr_chest` sends the pilot channels only after its whole smoothing
-  pass, 244 cycles after the last training slot in the large build against the 32-cycle
-  budget (`chest`).
-- If a detection comes within about 40 samples of the end of the short training, the
-  coarse boundary can come out late, because the correlator refills after the detection's
-  gain change (found by reasoning in `dvr_agc_det`, no test yet).
+- A detection later than 150 samples into the short training closes with an acquisition
+  timeout (`sync` late cases).
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 4
   of the 212 round-trip cases (basic mode, MCS 6 and 7), kept as strict expected failures in
   `model/tests/test_roundtrip.py`. At 50 dB all decode. The requirement of bit-exact
   payloads at 30 dB is therefore not shown for four streams at MCS 6 and 7.
-- The model's post-detection SINR is about 3 dB optimistic at high SNR, because the noise
-  variance leaves out the channel-estimation error.
-- The stray-trigger case at 3 dB SNR decodes for seed 3, but 2 of 10 other seeds lose the
-  real packet.
+- The model's post-detection SINR is about 2 to 4 dB optimistic at every SNR against the
+  true channel, from channel-estimation error. The design computes it the same way, so the
+  record comparison is not affected.
+- Stray trigger at 3 dB: the model decodes 22 of 23 seeds with four chains and 20 of 22 with
+  two. Seeds 7 (four chains), 9 and 2 (two chains) are lost, in the model and the design, for
+  lack of a qualifying plateau in their own short training.
+- The model places the T1 window from its last significant output, the design from the last
+  significant pair of outputs, so their windows can differ by a sample or two.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
-- `M005`: equivalent by inspection (the extra loop pass writes past the array and is dropped); eqy did not finish within 3 minutes.
-- `M023`: likely equivalent (a buffer's drop flag is cleared when it fills), but eqy compares the flag register by register and reports the different reset value, so the argument needs a proof from reset.
-- `M032`: equivalent by inspection (training indices never exceed 3, so the wider index selects the same entry); eqy did not finish within 3 minutes.
-- `M034`: equivalent by inspection (the wider part-select is truncated by the 3-bit cast); eqy did not finish within 3 minutes.
-- `M037`: clearing a new entry's header fields to ones instead of zeros is not seen, most likely because records without a header mask the field; not yet analysed, and eqy did not finish within 3 minutes.
+- `M032`: waived in the table. The mutant selects a bit beyond the 2-bit index, which slang
+  rejects. Verilator writes the same entry and a four-state simulator would drop the write,
+  so it can be neither killed nor proved.
+- `M005`, `M034` and `M037` are proved equivalent for the small build's parameters only.
 
 Other weaknesses:
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire; a missing
@@ -187,4 +255,7 @@ Other weaknesses:
 - Counter saturation at 2^32 is proved by k-induction in a SymbiYosys run in `dv/tb/regs`, which
   CI does not run, and is not simulated.
 - After a slip insert the front end emits the repeated sample set one cycle after the
-  original, so a reader of the derotated samples must accept one set per cycle.
+  original. The window unit takes it, and the sync unit counts it but keeps it out of its
+  correlators, which need three cycles per set.
+- The cell counts of `dvr_chest` (567,000) and of each QR step (684,000) are large for what
+  they compute, and have not been looked into.
