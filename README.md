@@ -210,9 +210,12 @@ Integration and features not built yet:
   gives the designed 2 (`sync`).
 - The top-level cases for preemption, a continuous tone, beamformed packets, a cancelling
   cover, the longest four-stream packet, late detection and stray triggers are in the test
-  plan but not written. The long sweep (`make sweep`) fails from its first narrow-mode
-  4,095-byte packet on, in every later packet, in a run made before the last two fixes to the
-  acquisition input; it has not been rerun.
+  plan but not written.
+- The long sweep (`make sweep`) passes its first 31 cases in the large build but then times
+  out in acquisition on every later packet, in normal and narrow mode, from the first
+  narrow-mode case on (a 4,095-byte packet that decodes when played alone after reset). State
+  left by the earlier cases breaks acquisition, and the cause is not found yet. The last run
+  was made before the DC hold after gain changes.
 - `make coverage`, `make formal` and `make pnr` do not exist yet. The requirement targets for
   implementation loss, detection at 3 dB, false alarms on 10 ms of noise and offset tolerance
   have no measurement yet.
