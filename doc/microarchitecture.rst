@@ -276,8 +276,11 @@ search in the wrong place once the slips of earlier packets add up. The front en
 its DC estimates while a packet is on air, and for 16 sets (the transceiver's settling time)
 after every gain change and after a packet leaves the air, so that neither a gain step nor
 the packet's multipath tail enters them. The window unit's sample index is held at 0 while
-``CTRL.ENABLE`` is clear, because the sync unit restarts its own count then and the boundary
-index must name the same set in both. The tracker gets the chest's pilot beats on a channel
+``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that
+all three set counts restart together and the boundary index names the same set in each. The
+same happens for two cycles at every write that changes ``CTRL.NARROW`` or
+``CTRL.CHAIN_MASK``, because the front end's restart then drops the sets in flight on its raw
+and derotated paths, and the two paths do not hold the same number. The tracker gets the chest's pilot beats on a channel
 interface of its own, because it takes every pilot beat and never stalls, while prep drops
 them. The FD buffer, the chest and the header check take the chain mask from the packet's
 snapshot, and the front end, AGC and acquisition take the live configuration.

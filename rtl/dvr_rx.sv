@@ -118,6 +118,26 @@ module dvr_rx
       .irq     (irq)
   );
 
+  // A mode or chain-mask change restarts the front end, which drops the sets
+  // in flight on its raw and derotated paths, and the two paths do not hold
+  // the same number. The set counts of detection, acquisition and the window
+  // buffer are therefore restarted with it, as when the receiver is disabled.
+  logic restart_before;
+  logic count_restart;
+  cfg_t cfg_search;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) restart_before <= 1'b0;
+    else restart_before <= restart;
+  end
+
+  assign count_restart = !cfg.enable || restart || restart_before;
+
+  always_comb begin
+    cfg_search = cfg;
+    cfg_search.enable = !count_restart;
+  end
+
   // Front end
   logic                     det_valid;
   logic signed [FREQ_W-1:0] acq_freq;
@@ -206,7 +226,7 @@ module dvr_rx
   ) u_agc_det (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg           (cfg),
+      .cfg           (cfg_search),
       .raw_in        (raw),
       .room          (room),
       .acq_timeout   (acq_timeout),
@@ -235,7 +255,7 @@ module dvr_rx
   logic        [31:0] coarse_index_rot;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !cfg.enable) slip_offset <= '0;
+    if (!rst_n || count_restart) slip_offset <= '0;
     else if (slip_ack) slip_offset <= slip_insert ? slip_offset + 1'b1 : slip_offset - 1'b1;
   end
 
@@ -254,7 +274,7 @@ module dvr_rx
   ) u_sync (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg           (cfg),
+      .cfg           (cfg_search),
       .rot_in        (rotated),
       .det_valid     (det_valid),
       .det_index     (det_index_rot),
@@ -281,7 +301,7 @@ module dvr_rx
   ) u_fft_win (
       .clk         (clk),
       .rst_n       (rst_n),
-      .index_clear (!cfg.enable),
+      .index_clear (count_restart),
       .samples     (rotated),
       .boundary    (boundary),
       .pkt         (pkt),

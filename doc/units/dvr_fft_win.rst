@@ -210,8 +210,9 @@ Ports
      - Clock and synchronous active-low reset
    * - ``index_clear``
      - in
-     - Holds the write index at 0, driven while ``CTRL.ENABLE`` is clear so that the index
-       restarts together with the sync unit's count
+     - Holds the write index at 0, driven while ``CTRL.ENABLE`` is clear and for two cycles
+       after a mode or chain-mask change, so that the index restarts together with the sync
+       unit's count
    * - ``samples``
      - ``dvr_sample_if.dst``
      - Derotated sample sets, with the front end's drops and repeats applied
