@@ -211,11 +211,12 @@ Integration and features not built yet:
 - The top-level cases for preemption, a continuous tone, beamformed packets, a cancelling
   cover, the longest four-stream packet, late detection and stray triggers are in the test
   plan but not written.
-- The long sweep (`make sweep`) passes its first 31 cases in the large build but then times
-  out in acquisition on every later packet, in normal and narrow mode, from the first
-  narrow-mode case on (a 4,095-byte packet that decodes when played alone after reset). State
-  left by the earlier cases breaks acquisition, and the cause is not found yet. The last run
-  was made before the DC hold after gain changes.
+- The long sweep (`make sweep`) matches the model in 100 of its 128 large-build cases and in
+  93 of the 128 small-build ones. Most failures are
+  narrow-mode packets of 100 and 1,500 bytes that a detection on the noise before them takes
+  first, so the packet preempts it and the record shows cause 4, and the rest are SCO
+  figures of short packets. An earlier run, before the set counts were restarted with mode
+  changes, lost every packet after the seventh mode change.
 - `make coverage`, `make formal` and `make pnr` do not exist yet. The requirement targets for
   implementation loss, detection at 3 dB, false alarms on 10 ms of noise and offset tolerance
   have no measurement yet.
