@@ -140,7 +140,7 @@ All of them are part of the test suite.
        still lost, as listed with its seed in the sync unit note.
      - top-level case planned; at unit level dv/tb/sync (stray, small_stray) and the
        model's test_stray_trigger_seeds
-     - unit tests run, two seeds at two chains lost to the peak bound, top level planned
+     - unit tests run, one seed at two chains (10) lost to the energy bound, top level planned
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -163,7 +163,7 @@ once. Its ``gen.py`` writes one scenario (``+scenario=NAME``) as a list of case 
 ``plan.txt``, each with its host setup, and the testbench plays them in order and then checks
 the counters. A case is named ``top_e2e.<scenario>_<build>``, for example
 ``top_e2e.order_small``. Scenarios too long for CI run with
-``python3 dv/tb/top_e2e/extra.py SCENARIO...``, and ``make latency`` runs ``latency_full``
+``python3 dv/tb/top_e2e/extra.py SCENARIO...``, ``make sweep`` runs ``mcs_full`` and ``make latency`` runs ``latency_full``
 that way and prints the latency table. Every case runs at 30 dB in 50 ns multipath unless
 the row says otherwise.
 
