@@ -11,7 +11,7 @@ module dvr_fft_win
     input logic clk,
     input logic rst_n,
 
-    // Sample count restarts with the sync unit's count while disabled
+    // Sample count restarts together with the acquisition counts
     input logic index_clear,
 
     dvr_sample_if.dst samples,
