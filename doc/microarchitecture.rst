@@ -111,9 +111,9 @@ saturation, as the Interface page gives under Gain index. Detection runs a delay
 autocorrelation on every enabled chain, sums it over chains and normalizes it by the summed
 power. A plateau starts when this ratio rises to ``DET.THRESHOLD``/256 or above, and it
 qualifies once it has lasted ``DET.PLATEAU`` samples. A qualified plateau is a detection if
-detection is armed at that moment. On detection the AGC sets the gain that brings the mean
-chain power to ``AGC.TARGET`` dB below full scale, and locks it for the packet after the 16
-settling samples. The target includes 6 dB of headroom for beamformed data, which can arrive 6
+detection is armed at that moment. On detection the AGC sets the gain that brings the
+strongest enabled chain to ``AGC.TARGET`` dB below full scale, and locks it for the packet after
+the 16 settling samples. The target includes 6 dB of headroom for beamformed data, which can arrive 6
 dB above the preamble.
 
 Detection is armed while all of these hold: ``CTRL.ENABLE`` is set, at least one chain is
