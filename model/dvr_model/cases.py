@@ -393,7 +393,8 @@ def case_stray_trigger(opts, rng):
 
     stray = stray[:, :length]
     trigger = Sent(start=gap, info=None, narrow=bool(opts["narrow"]), rssi=[RSSI_ABSENT] * 4,
-                   cfo=0, sco=0, cause=CAUSE_ACQ_TIMEOUT, hdr_crc_ok=0, pay_crc_ok=0, delivered=0)
+                   cfo=record_cfo(opts["cfo"], opts["narrow"]), sco=0, cause=CAUSE_ACQ_TIMEOUT,
+                   hdr_crc_ok=0, pay_crc_ok=0, delivered=0)
     capture = _assemble(opts, rng, [(stray, trigger, gap), (received, sent, start)],
                         start + received.shape[1] + gap, noise)
     return _finish(opts, capture, [trigger, sent])
@@ -427,8 +428,8 @@ def case_order(opts, rng):
 
     def timeout_record(start):
         return Sent(start=start, info=None, narrow=bool(opts["narrow"]), rssi=[RSSI_ABSENT] * 4,
-                    cfo=0, sco=0, cause=CAUSE_ACQ_TIMEOUT, hdr_crc_ok=0, pay_crc_ok=0,
-                    delivered=0)
+                    cfo=record_cfo(opts["cfo"], opts["narrow"]), sco=0, cause=CAUSE_ACQ_TIMEOUT,
+                    hdr_crc_ok=0, pay_crc_ok=0, delivered=0)
 
     first, first_sent, link = _packet(opts, rng)
     stray = _stf_burst(opts, rng, link, opts["stray_len"], opts["level"])

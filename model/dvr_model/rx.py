@@ -91,6 +91,7 @@ class _Packet:
         self.origin = lo
         self.samples = sync.rotate(samples[:, lo:], acq.cfo, lo)
         self.tracker = Tracker()
+        self.tracked = 0
         self.position = acq.t1_start + phy.FFT_SIZE // 2
 
     def bins(self, start):
@@ -111,20 +112,33 @@ class _Packet:
         cycles = self.acq.cfo + self.tracker.freq / (2 * np.pi)
         return int(np.round(cycles * 2**24))
 
+    def cfo_at(self, sample, cfg):
+        """Record CFO of a packet closed at sample: the estimates known by then plus tracking."""
+        fall = self.acq.stf_end + cfg.corr_length // 2 - 1
+        cycles = self.acq.coarse_cfo + self.tracker.freq / (2 * np.pi)
+        if sample >= fall + cfg.fine_delay:
+            cycles += self.acq.fine_cfo
+        return int(np.round(cycles * 2**24))
+
     @property
     def sco_record(self):
         return int(np.clip(np.round(self.tracker.rate * 2**24), -32768, 32767))
 
 
-def _decode_header(packet, legacy, header_start):
+def _decode_header(packet, legacy, header_start, closed):
+    """Header fields and CRC result, None without samples, or CLOSED when a window was cut."""
     hdr_coef = mimo.prep_basic(legacy.H[:, phy.DATA_BINS].T[:, :, None], legacy.noise_var)
     llrs = []
     for n in range(phy.HDR_SYMS):
-        bins = packet.bins(header_start + n * phy.SYM_LONG + phy.GI_LONG)
+        window = header_start + n * phy.SYM_LONG + phy.GI_LONG
+        if closed(window):
+            return CLOSED
+        bins = packet.bins(window)
         if bins is None:
             return None
         expected = legacy.H[:, phy.PILOT_BINS] * phy.pilots(0, n)[None, :]
         packet.tracker.update(bins[:, phy.PILOT_BINS], expected)
+        packet.tracked += 1
         bins = bins * packet.tracker.correction()[None, :]
         soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, hdr_coef, 1)
         llr = demap(soft[:, 0], sinr[:, 0], 1).reshape(-1)
@@ -148,6 +162,10 @@ def _partial_payload(llrs, fields, symbols):
     return phy.bits_to_bytes(bits[: 8 * count])
 
 
+# Header decoding stopped by the close of the packet
+CLOSED = "closed"
+
+
 def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     """Demodulate one acquired packet.
 
@@ -167,8 +185,9 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     def close_early():
         result.cause = stop_cause
         result.end = int(stop) * scale
-        if result.hdr is not None:
-            result.cfo, result.sco = packet.cfo_record, packet.sco_record
+        result.cfo = packet.cfo_at(stop, cfg.acquisition)
+        if packet.tracked:
+            result.sco = packet.sco_record
             result.slips = -packet.tracker.slips
         return result
 
@@ -179,9 +198,9 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     # header
     header_start = t1 + 2 * phy.FFT_SIZE
     training_start = header_start + phy.HDR_LEN
-    if closed(training_start - phy.FFT_SIZE):
+    decoded = _decode_header(packet, legacy, header_start, closed)
+    if decoded is CLOSED:
         return close_early()
-    decoded = _decode_header(packet, legacy, header_start)
     result.end = int(training_start) * scale
     if decoded is None:
         result.cause = CAUSE_SIGNAL_LOST
@@ -275,6 +294,13 @@ def _timeout_record(raw, chains, detection, scfg, scale):
     return record
 
 
+def _close_timeout(record, cause, closed, coarse, scale):
+    """Close a record during acquisition, with the coarse CFO if its falling edge came first."""
+    record.cause, record.end = cause, closed * scale
+    if coarse is not None and coarse[0] < closed:
+        record.cfo = int(np.round(coarse[1] * 2**24))
+
+
 def receive(samples, cfg=None):
     """Every packet in the capture, in detection order, one record per detection.
 
@@ -316,13 +342,14 @@ def receive(samples, cfg=None):
 
         # acquisition timeout, unless a stronger plateau comes first
         if acq is None:
+            coarse = sync.coarse_estimate(metric, products, detection, scfg)
             record = _timeout_record(raw, chains, detection, scfg, scale)
             results.append(record)
             if preempt is not None and preempt.index <= timeout:
-                record.cause, record.end = CAUSE_PREEMPTED, preempt.index * scale
+                _close_timeout(record, CAUSE_PREEMPTED, preempt.index, coarse, scale)
                 detection = preempt
                 continue
-            record.end = timeout * scale
+            _close_timeout(record, CAUSE_ACQ_TIMEOUT, timeout, coarse, scale)
 
             # a fall or rise since the detection re-arms at once
             fall = sync.rearm_after(metric, power, detection.power, detection.index + 1, scfg)

@@ -34,6 +34,10 @@ class SyncConfig:
     loss_time: int = 10 * 16
     rearm_time: float = 2e-6
 
+    # the fine estimate joins the acquisition frequency this many samples after
+    # the falling edge, once the matched-filter search has ended
+    fine_delay: int = 194
+
     # matched filter search, fractions of its peak
     search_half_width: int = 20
     energy_window: int = 16
@@ -262,6 +266,18 @@ def falling_edge(metric, detection, cfg):
     if fall - detection.plateau_start > cfg.max_plateau:
         return None
     return fall - cfg.corr_length // 2 + 1
+
+
+def coarse_estimate(metric, products, detection, cfg):
+    """(falling-edge sample, coarse CFO) of a detection, or None without a falling edge.
+
+    The record of a packet that closes during acquisition carries this
+    estimate from the falling edge on.
+    """
+    stf_end = falling_edge(metric, detection, cfg)
+    if stf_end is None:
+        return None
+    return stf_end + cfg.corr_length // 2 - 1, coarse_cfo(products, stf_end)
 
 
 def coarse_cfo(products, stf_end):

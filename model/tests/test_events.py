@@ -180,3 +180,45 @@ def test_rearm_waits_for_fall_or_rise():
     found = sync.plateaus(metric, power, SUPERVISION)
     assert [p.start for p in found] == [50, 600]
     assert sync.next_detection(found, timeout, SUPERVISION).index == 600 + SUPERVISION.plateau - 1
+
+
+def test_timeout_record_carries_coarse_cfo():
+    # A short training alone has its falling edge, so the coarse estimate is in the record
+    case = cases.build("order", 2, ["cfo=-80e3"])
+    records = receive(case)
+    assert [r.cause for r in records] == [0, 1, 0, 1, 0]
+    # the stray burst comes at 30 dB and the weak packet at 8 dB
+    want = cases.record_cfo(-80e3, False)
+    for record, tolerance in zip(records[1::2], (4e3, 12e3)):
+        assert abs(record.cfo - want) <= cases.record_cfo(tolerance, False)
+        assert record.sco == 0 and record.slips == 0
+
+
+def test_timeout_without_falling_edge_has_no_cfo():
+    # A tone never falls, so its record has no estimate
+    case = cases.build("tone", 5, ["cfo=50e3"])
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE]
+    assert records[0].cfo == 0
+
+
+@pytest.mark.parametrize("field", ["header", "training"])
+def test_preempted_before_payload_keeps_acquisition_cfo(field):
+    rng = np.random.default_rng(41)
+    link = channel.multipath(rng, 4, 1)
+    offset = 30e3
+    waves = [transmit(TxParams(length=100, mcs=2, nss=1, seed=0x21 + n), rng=rng) for n in range(2)]
+    first = channel.propagate(waves[0][0], link, -30.0, offset, rng=rng)
+    second = channel.propagate(waves[1][0], link, -20.0, offset, rng=rng)
+    lead = 400
+    arrival = lead + waves[0][1].offsets[field] + 20
+    capture = np.zeros((4, arrival + second.shape[1] + lead), complex)
+    channel.place(capture, first, lead)
+    channel.place(capture, second, arrival)
+    capture += channel.awgn(rng, 4, capture.shape[1], 1e-6)
+
+    # the first header symbol has been tracked before the close in both cases
+    first_record = rx.receive(capture, rx.RxConfig())[0]
+    assert first_record.cause == rx.CAUSE_PREEMPTED
+    assert abs(first_record.cfo - cases.record_cfo(offset, False)) <= cases.record_cfo(2e3, False)
+    assert first_record.sco != 0
