@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+"""Requirement target runs outside CI: detection at 3 dB, offset tolerance, implementation loss."""
+
+import argparse
+import concurrent.futures
+import json
+import math
+import re
+import sys
+from pathlib import Path
+
+from scipy.stats import beta
+
+TB = Path(__file__).resolve().parent
+ROOT = TB.parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+BUILDS = {
+    "large": (["-GNUM_CHAINS=4", "-GNUM_STREAMS=4"], ["+chains=4", "+streams=4"]),
+    "small": (["-GNUM_CHAINS=2", "-GNUM_STREAMS=2"], ["+chains=2", "+streams=2"]),
+}
+CAUSE_NONE = 0
+CASE_LINE = re.compile(r"^case \S+: (\d+) sent, (\d+) detected, (\d+) records, (\d+) false", re.M)
+
+# Targets
+DETECT_MIN = 0.99
+OFFSET_LOSS_DB = 0.5
+IMPL_LOSS_DB = 1.0
+PER_POINT = 0.10
+
+
+def chunks(total, size):
+    first = 0
+    while first < total:
+        yield first, min(size, total - first)
+        first += size
+
+
+def run_all(build, jobs, seed, runs):
+    """Runs (name, build, run args) cases; returns {name: (ok, why, seconds)}."""
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(jobs) as case_pool:
+        used = sorted({b for _, b, _ in runs})
+        builds = {b: pool.submit(run_tests.build_tb, TB, BUILDS[b][0], build) for b in used}
+        futures = [case_pool.submit(run_tests.run_case, TB, name, BUILDS[b][0],
+                                    args + BUILDS[b][1], build, seed, builds[b])
+                   for name, b, args in runs]
+        results = {}
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, why, took = future.result()
+            results[name] = (ok, why, took)
+            print(f"{'PASS' if ok else 'FAIL':5} {name} ({took:.0f} s) {why}".rstrip(), flush=True)
+    return results
+
+
+def read_got(case_dir):
+    """Records per case folder: (cause, pay_crc_ok, packet index, payload hex)."""
+    out = {}
+    for got in sorted(case_dir.glob("case*/got.txt")):
+        rows = []
+        for line in got.read_text().splitlines():
+            words = line.split()
+            if not words or words[0] != "record":
+                rows.append(None)
+                continue
+            word0 = int(words[1], 16)
+            index = int(words[words.index("packet") + 1])
+            at = words.index("bytes")
+            payload = words[at + 2] if len(words) > at + 2 else ""
+            rows.append(((word0 >> 16) & 0xF, (word0 >> 21) & 1, index, payload.lower()))
+        out[got.parent.name] = rows
+    return out
+
+
+def decoded(case_dir):
+    """(design, model, packets) decode counts of one case, or None if it cannot be evaluated."""
+    sent_file = case_dir / "sent.json"
+    if not sent_file.exists():
+        return None
+    sent = json.loads(sent_file.read_text())
+    got = read_got(case_dir)
+    design = model = packets = 0
+    for entry in sent:
+        if entry["folder"] not in got:
+            return None
+        records = [r for r in got[entry["folder"]] if r is not None]
+        for index, packet in enumerate(entry["packets"]):
+            packets += 1
+            model += bool(packet["model"])
+            design += any(cause == CAUSE_NONE and crc_ok and owner == index
+                          and payload == packet["payload"]
+                          for cause, crc_ok, owner, payload in records)
+    return design, model, packets
+
+
+def snr_at(points, per_target):
+    """SNR at which PER first falls to per_target, interpolated on log PER; None if never."""
+    for (snr_a, per_a, n_a), (snr_b, per_b, n_b) in zip(points, points[1:]):
+        if per_a > per_target >= per_b:
+            low_a = math.log10(max(per_a, 0.5 / n_a))
+            low_b = math.log10(max(per_b, 0.5 / n_b))
+            target = math.log10(per_target)
+            return snr_a + (snr_b - snr_a) * (low_a - target) / (low_a - low_b)
+    return None
+
+
+def floats(text):
+    return [float(v) for v in text.split(",") if v]
+
+
+def lower_bound(successes, trials, confidence=0.95):
+    """One-sided Clopper-Pearson lower bound of a success probability."""
+    if successes == 0:
+        return 0.0
+    return float(beta.ppf(1 - confidence, successes, trials - successes + 1))
+
+
+# Detection at 3 dB
+
+def detect(args, build):
+    runs = []
+    for b in args.builds:
+        for first, count in chunks(args.packets, args.chunk or 50):
+            runs.append((f"{TB.name}.detect_{b}_{first:04d}", b,
+                         ["+scenario=detect", f"+count={count}", f"+first={first}",
+                          f"+snr={args.snr or '3'}"]))
+    results = run_all(build, args.jobs, args.seed, runs)
+
+    failed = 0
+    print(f"\n{'build':6} {'packets':>7} {'detected':>8} {'fraction':>8} {'95% low':>8} "
+          f"{'false':>5} {'target':>6} {'state':>5}")
+    for b in args.builds:
+        sent = detected = false = 0
+        broken = False
+        for name, run_build, _ in runs:
+            if run_build != b:
+                continue
+            ok, why, _ = results[name]
+            lines = CASE_LINE.findall((build / name / "log.txt").read_text(errors="replace"))
+            if not ok or not lines:
+                broken = True
+            for s, d, _, f in lines:
+                sent, detected, false = sent + int(s), detected + int(d), false + int(f)
+        fraction = detected / sent if sent else 0.0
+        good = not broken and sent == args.packets and fraction >= DETECT_MIN
+        failed += not good
+        print(f"{b:6} {sent:>7} {detected:>8} {fraction:>8.3f} {lower_bound(detected, sent):>8.3f} "
+              f"{false:>5} {DETECT_MIN:>6.2f} {'ok' if good else 'MISS':>5}"
+              + ("  (a run failed, see its log)" if broken else ""))
+    print(f"A packet counts as detected when a record of any cause has its detection from 16 "
+          f"samples before the short training to the end of the long training. '95% low' is the "
+          f"one-sided Clopper-Pearson bound on the detection probability, so 99% is shown with "
+          f"95% confidence only from 299 packets without a miss.")
+    return failed
+
+
+# PER runs shared by offsets and implementation loss
+
+def per_runs(args, build, scenario, settings_list, snrs_of, chunk):
+    """Runs every (build, setting, SNR) point and returns {key: [(snr, design, model, n)]}."""
+    runs = []
+    keys = {}
+    for b in args.builds:
+        for label, extra in settings_list:
+            for snr in snrs_of(b):
+                for first, count in chunks(args.packets, chunk):
+                    name = f"{TB.name}.{scenario}_{b}_{label}_snr{snr:g}_{first:04d}"
+                    runs.append((name, b, [f"+scenario={scenario}", f"+snr={snr:g}",
+                                           f"+count={count}", f"+first={first}"] + extra))
+                    keys.setdefault((b, label, snr), []).append(name)
+    results = run_all(build, args.jobs, args.seed, runs)
+
+    table = {}
+    broken = []
+    for (b, label, snr), names in keys.items():
+        design = model = packets = 0
+        for name in names:
+            counts = decoded(build / name) if results[name][0] else None
+            if counts is None:
+                broken.append(name)
+                continue
+            design, model, packets = design + counts[0], model + counts[1], packets + counts[2]
+        table.setdefault((b, label), []).append((snr, design, model, packets))
+    return table, broken
+
+
+def per_table(rows):
+    for snr, design, model, packets in rows:
+        if packets == 0:
+            print(f"    {snr:6.1f} dB  no packet evaluated")
+            continue
+        print(f"    {snr:6.1f} dB  {packets:4} packets  PER design {1 - design / packets:5.2f}  "
+              f"model {1 - model / packets:5.2f}")
+
+
+def curve(rows, which):
+    return [(snr, 1 - (design if which == "design" else model) / packets, packets)
+            for snr, design, model, packets in rows if packets]
+
+
+# Offset tolerance
+
+def offsets(args, build):
+    settings = [("zero", ["+cfo=0", "+sco=0"])]
+    for cfo, sco in ((200e3, 40.0), (-200e3, -40.0)):
+        settings.append((f"cfo{cfo / 1e3:+.0f}k_sco{sco:+.0f}", [f"+cfo={cfo:g}", f"+sco={sco:g}"]))
+    snrs = floats(args.snr or "3,6,9")
+    table, broken = per_runs(args, build, "offsets", settings, lambda b: snrs, args.chunk or 3)
+
+    failed = len(broken)
+    print(f"\nOffset tolerance, 4,095-byte BPSK rate 1/2 packets, {args.packets} per point, "
+          f"SNR at {PER_POINT:.0%} PER interpolated on log PER")
+    for b in args.builds:
+        reference = snr_at(curve(table[(b, "zero")], "design"), PER_POINT)
+        for label, _ in settings:
+            rows = table[(b, label)]
+            print(f"  {b} {label}")
+            per_table(rows)
+            found = snr_at(curve(rows, "design"), PER_POINT)
+            model_found = snr_at(curve(rows, "model"), PER_POINT)
+            if label == "zero":
+                print(f"    design {fmt(found)} dB, model {fmt(model_found)} dB at {PER_POINT:.0%} PER")
+                failed += found is None
+                continue
+            loss = None if found is None or reference is None else found - reference
+            good = loss is not None and loss <= OFFSET_LOSS_DB
+            failed += not good
+            print(f"    design {fmt(found)} dB at {PER_POINT:.0%} PER, loss against zero offsets "
+                  f"{fmt(loss)} dB, target {OFFSET_LOSS_DB} dB: {'ok' if good else 'MISS'}")
+    for name in broken:
+        print(f"  not evaluated: {name}")
+    return failed
+
+
+def fmt(value):
+    return "-" if value is None else f"{value:.2f}"
+
+
+# Implementation loss
+
+def impl_loss(args, build):
+    snrs = floats(args.snr or "30,33,36,39,42,45")
+    table, broken = per_runs(args, build, "impl_loss", [("mcs7", [])], lambda b: snrs,
+                             args.chunk or 50)
+
+    failed = len(broken)
+    print(f"\nImplementation loss, 200-byte MCS 7 packets with all streams, 50 ns multipath, "
+          f"CFO and SCO at -13.7 ppm of 5,320 MHz, {args.packets} packets per point")
+    for b in args.builds:
+        rows = table[(b, "mcs7")]
+        print(f"  {b}")
+        per_table(rows)
+        design = snr_at(curve(rows, "design"), PER_POINT)
+        model = snr_at(curve(rows, "model"), PER_POINT)
+        loss = None if design is None or model is None else design - model
+        good = loss is not None and loss <= IMPL_LOSS_DB
+        failed += not good
+        print(f"    SNR at {PER_POINT:.0%} PER: design {fmt(design)} dB, model {fmt(model)} dB, "
+              f"loss {fmt(loss)} dB, target {IMPL_LOSS_DB} dB: {'ok' if good else 'MISS'}")
+    for name in broken:
+        print(f"  not evaluated: {name}")
+    return failed
+
+
+TARGETS = {"detect": (detect, 200), "offsets": (offsets, 3), "impl_loss": (impl_loss, 400)}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "targets"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--packets", type=int, help="packets per build, or per point of a PER run")
+    parser.add_argument("--chunk", type=int, help="packets per simulation")
+    parser.add_argument("--snr", help="comma-separated SNR points in dB")
+    parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=list(BUILDS))
+    parser.add_argument("target", choices=list(TARGETS))
+    args = parser.parse_args()
+
+    function, default_packets = TARGETS[args.target]
+    args.packets = args.packets or default_packets
+    build = Path(args.build).resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    failed = function(args, build)
+    print(f"{args.target}: {'target met' if failed == 0 else f'{failed} missed or not evaluated'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
