@@ -335,8 +335,7 @@ module dvr_track
   logic signed [RATE_W-1:0] rate;
   logic signed [DRIFT_W-1:0] epoch_drift;
   logic signed [SLIP_W-1:0] requested;
-  logic [POS_W-1:0] drift_origin;
-  logic [POS_W-1:0] phase_origin;
+  logic [POS_W-1:0] origin;
   logic nco_enable;
 
   logic new_packet;
@@ -347,8 +346,7 @@ module dvr_track
   // Prediction, one step per cycle after the job starts
   logic [POS_W-1:0] position;
   logic [POS_W-1:0] epoch_position;
-  logic [POS_W-1:0] drift_step;
-  logic [POS_W-1:0] phase_step;
+  logic [POS_W-1:0] step;
   logic signed [RATE_W+STEP_W:0] rate_step;
   logic signed [RATE_W+STEP_W:0] rate_epoch;
   logic signed [DRIFT_W-1:0] drift_predicted;
@@ -382,10 +380,9 @@ module dvr_track
         epoch_position <= TRAIN_EPOCH_BASE + (POS_W'(ltf) << 5) + (POS_W'(ltf) << 3);
       end
       3'd2: begin
-        drift_step <= position - drift_origin;
-        phase_step <= position - (switching ? epoch_position : phase_origin);
-        rate_step  <= rate * $signed({1'b0, clamp_step(position - drift_origin)});
-        rate_epoch <= rate * $signed({1'b0, clamp_step(epoch_position - drift_origin)});
+        step <= position - (switching ? epoch_position : origin);
+        rate_step <= rate * $signed({1'b0, clamp_step(position - origin)});
+        rate_epoch <= rate * $signed({1'b0, clamp_step(epoch_position - origin)});
       end
       3'd3: begin
         drift_predicted <= drift + DRIFT_W'(rate_step >>> (RATE_FRAC - DRIFT_FRAC));
@@ -412,18 +409,17 @@ module dvr_track
     endcase
   end
 
-  // 1 / steps for the loop gains
+  // 1 / step for both loop gains. On the switch to the MIMO estimate the
+  // errors are measured against that estimate, so the step runs from its epoch.
   logic step_valid;
   logic [15:0] step_mant;
   logic signed [7:0] step_exp;
-  logic step_user;
   /* verilator lint_off UNUSEDSIGNAL */  // steps are never zero
   logic step_zero;
+  logic step_user;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [15:0] drift_mant;
-  logic signed [7:0] drift_exp;
-  logic [15:0] phase_mant;
-  logic signed [7:0] phase_exp;
+  logic [15:0] gain_mant;
+  logic signed [7:0] gain_exp;
 
   dvr_recip #(
       .IN_W  (POS_W),
@@ -431,9 +427,9 @@ module dvr_track
   ) u_step_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (predict_step == 3'd3 || predict_step == 3'd4),
-      .in_data  (predict_step == 3'd3 ? drift_step : phase_step),
-      .in_user  (predict_step == 3'd4),
+      .in_valid (predict_step == 3'd3),
+      .in_data  (step),
+      .in_user  (1'b0),
       .out_valid(step_valid),
       .out_mant (step_mant),
       .out_exp  (step_exp),
@@ -442,13 +438,9 @@ module dvr_track
   );
 
   always_ff @(posedge clk) begin
-    if (step_valid && !step_user) begin
-      drift_mant <= step_mant;
-      drift_exp  <= step_exp;
-    end
-    if (step_valid && step_user) begin
-      phase_mant <= step_mant;
-      phase_exp  <= step_exp;
+    if (step_valid) begin
+      gain_mant <= step_mant;
+      gain_exp  <= step_exp;
     end
   end
 
@@ -500,8 +492,8 @@ module dvr_track
     if (state == JOB_RUN && measured) begin
       phase_new <= phase_predicted + phase_error_used;
       drift_new <= drift_predicted + DRIFT_W'(drift_error_used);
-      freq_product <= phase_error_used * $signed({1'b0, phase_mant});
-      rate_product <= drift_error_used * $signed({1'b0, drift_mant});
+      freq_product <= phase_error_used * $signed({1'b0, gain_mant});
+      rate_product <= drift_error_used * $signed({1'b0, gain_mant});
     end
   end
 
@@ -539,8 +531,7 @@ module dvr_track
       requested <= '0;
       last_insert <= 1'b0;
       last_drop <= 1'b0;
-      drift_origin <= LEGACY_EPOCH;
-      phase_origin <= LEGACY_EPOCH;
+      origin <= LEGACY_EPOCH;
       nco_enable <= 1'b0;
     end else begin
       if (state == JOB_IDLE && queue_pop && !head_dead && new_packet) begin
@@ -555,19 +546,17 @@ module dvr_track
         requested <= '0;
         last_insert <= 1'b0;
         last_drop <= 1'b0;
-        drift_origin <= LEGACY_EPOCH;
-        phase_origin <= LEGACY_EPOCH;
+        origin <= LEGACY_EPOCH;
         nco_enable <= 1'b1;
       end
 
       if (update_commit) begin
         phase <= phase_new;
         drift <= drift_new;
-        freq <= freq + freq_increment(freq_product, phase_exp);
-        rate <= rate + rate_increment(rate_product, drift_exp);
+        freq <= freq + freq_increment(freq_product, gain_exp);
+        rate <= rate + rate_increment(rate_product, gain_exp);
         epoch_drift <= epoch_predicted;
-        drift_origin <= position;
-        phase_origin <= position;
+        origin <= position;
         if (job.kind == SYM_DATA) loop_mimo <= 1'b1;
       end
 

@@ -183,9 +183,17 @@ For a symbol at window start x with tag slip count s, after a symbol at x0:
 
 On the first data symbol the loop switches to the MIMO estimate. It keeps ``freq``, ``drift``
 and ``rate``, predicts the phase as 0 and sets ``epoch`` to the predicted drift at the MIMO
-epoch plus the slips of the last training symbol. T of the frequency update is then measured
-from the MIMO epoch. A header symbol with index 0, or a symbol of a tag other than the loop's,
-starts a new packet with every register at 0 and both origins at 32.
+epoch plus the slips of the last training symbol. Both errors of that symbol are measured
+against the new estimate, so T of both updates runs from the MIMO epoch. With one training
+symbol and the long guard this is 384 - 304 = 80 samples. Measuring the drift update from the
+last header symbol instead (160 samples) halves the first data symbol's weight in ``rate``,
+and the drift error there is often the largest of the packet, because it also carries the
+timing difference between the two estimates. A packet of a few data symbols then reports an
+SCO several ppm away from the converged loop's. The reference model measures T from the last
+training symbol, which gives the same T for one training symbol.
+
+A header symbol with index 0, or a symbol of a tag other than the loop's, starts a new packet
+with every register at 0 and the origin x0 at 32.
 
 Slips
 -----

@@ -143,7 +143,7 @@ def main():
         phase = tracker.phase
         freq = tracker.freq
         drift = drift_pred + drift_error
-        rate += tracker.drift_gain * drift_error / step_drift
+        rate += tracker.drift_gain * drift_error / step_phase
         tau = tau_use
         drift_origin = phase_origin = x
         mimo = mimo or kind == "data"
