@@ -133,6 +133,8 @@ def _channel(opts, rng, n_tx):
         return channel.line_of_sight(rng, n_rx, n_tx)
     if kind == "identity":
         return channel.fixed(np.eye(n_rx, n_tx))
+    if kind == "cover":
+        return channel.cover_cancel(n_rx, n_tx)
     raise ValueError(f"unknown channel {kind}")
 
 
@@ -577,7 +579,7 @@ def write_wave(path, samples):
         np.savetxt(f, table, fmt="%.8g")
 
 
-def write_expect(path, expected):
+def write_expect(path, expected, lost=None):
     lines = [f"packets {len(expected)}"]
     for index, e in enumerate(expected):
         lines.append(f"packet {index} start {e.start}")
@@ -608,6 +610,10 @@ def write_expect(path, expected):
         for offset in range(0, len(e.payload), 32):
             lines.append(e.payload[offset:offset + 32].hex().upper())
         lines.append("end")
+
+    # Optional: detections the case loses for lack of a table entry or record space
+    if lost is not None:
+        lines.append(f"lost {lost}")
     Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -616,12 +622,12 @@ def write_config(path, registers):
     Path(path).write_text("\n".join(lines) + "\n")
 
 
-def write_files(out, case, expected):
+def write_files(out, case, expected, lost=None):
     """Write wave.txt, expect.txt and, when needed, config.txt of a built case."""
     out = Path(out)
     out.mkdir(parents=True, exist_ok=True)
     write_wave(out / "wave.txt", case.samples)
-    write_expect(out / "expect.txt", expected)
+    write_expect(out / "expect.txt", expected, lost)
     config = out / "config.txt"
     if case.registers:
         write_config(config, case.registers)
@@ -673,11 +679,13 @@ def write_sequence(out, entries, chains, streams):
     """Write one case folder per entry and the plan.txt that runs them in order.
 
     An entry is a dict with name, seed and settings, and optionally causes
-    (see check_decoded), ready (permille), stall and drain (cycles), and
-    adjust, a function of (case, expected) that may change the expected
-    records and returns a dict of entry keys to override. redraw allows that
-    many further seeds (seed + 1000, + 2000, ...) when the model does not give
-    the causes, for cases that measure something other than the decoding.
+    (see check_decoded, or "model" to take whatever the model gives), ready
+    (permille), stall and drain (cycles), lost (detections lost for lack of
+    space), and adjust, a function of (case, expected) that may change the
+    expected records and returns a dict of entry keys to override. redraw
+    allows that many further seeds (seed + 1000, + 2000, ...) when the model
+    does not give the causes, for cases that measure something other than the
+    decoding.
     """
     out = Path(out)
     rows = []
@@ -686,6 +694,8 @@ def write_sequence(out, entries, chains, streams):
         for draw in range(entry.get("redraw", 0) + 1):
             case = build(entry["name"], entry["seed"] + 1000 * draw, settings)
             expected = expected_from_receiver(case)
+            if entry.get("causes") == "model":
+                break
             try:
                 check_decoded(case, expected, entry.get("causes"))
                 break
@@ -696,7 +706,7 @@ def write_sequence(out, entries, chains, streams):
         if "adjust" in entry:
             entry.update(entry["adjust"](case, expected) or {})
         folder = f"case{index:02d}"
-        write_files(out / folder, case, expected)
+        write_files(out / folder, case, expected, entry.get("lost"))
         opts = parse_settings(entry["name"], settings)
         sigma = float(np.sqrt(_noise_power(opts) / 2))
         rows.append((folder, entry.get("ready", 1000), entry.get("stall", 0),

@@ -101,6 +101,22 @@ def line_of_sight(rng, n_rx, n_tx):
     return fixed(np.outer(rx_phase, tx_phase))
 
 
+def cover_cancel(n_rx, n_tx):
+    """One path per antenna pair, with signs from the training cover and delays that undo the stream shifts.
+
+    Antenna s arrives -STREAM_SHIFTS[s] samples late with the sign of cover row r, column s on
+    chain r. The first stream-training symbol then cancels on every chain whose cover row
+    differs in sign from the first one, while later training symbols and the data add up
+    there. The columns stay orthogonal on every subcarrier.
+    """
+    delays = [-phy.STREAM_SHIFTS[s] for s in range(n_tx)]
+    taps = np.zeros((n_rx, n_tx, max(delays) + 1), complex)
+    for r in range(n_rx):
+        for s in range(n_tx):
+            taps[r, s, delays[s]] = phy.P_MATRIX[r % phy.MAX_STREAMS, s]
+    return Channel(taps)
+
+
 # Offsets
 
 def apply_cfo(wave, cfo_hz, fs=FS, phase=0.0):

@@ -72,6 +72,12 @@ def _rssi(raw, chains, stf_end, length=phy.STF_LEN - phy.STF_PERIOD):
 # Largest post-detection SINR a coefficient row holds (Q12.4)
 ROW_SINR_MAX = 4095.9375
 
+# Cycles from a window's last sample to the tracker's figures for it, the window
+# and FFT budget plus the tracker budget. A packet that closes earlier records
+# the figures of the symbol before.
+TRACK_DELAY_CYCLES = 220 + 64
+CYCLES_PER_SAMPLE = 3
+
 
 def _sinr_record(sinr):
     out = [0] * 4
@@ -85,13 +91,14 @@ def _sinr_record(sinr):
 class _Packet:
     """Demodulation state of one packet after acquisition."""
 
-    def __init__(self, samples, acq):
+    def __init__(self, samples, acq, scale=1):
         self.acq = acq
+        self.report_delay = int(round(TRACK_DELAY_CYCLES / (CYCLES_PER_SAMPLE * scale)))
         lo = max(acq.stf_end - phy.STF_LEN, 0)
         self.origin = lo
         self.samples = sync.rotate(samples[:, lo:], acq.cfo, lo)
         self.tracker = Tracker()
-        self.tracked = 0
+        self.reports = []
         self.position = acq.t1_start + phy.FFT_SIZE // 2
 
     def bins(self, start):
@@ -112,13 +119,25 @@ class _Packet:
         cycles = self.acq.cfo + self.tracker.freq / (2 * np.pi)
         return int(np.round(cycles * 2**24))
 
-    def cfo_at(self, sample, cfg):
-        """Record CFO of a packet closed at sample: the estimates known by then plus tracking."""
+    def track(self, window, pilot_bins, expected):
+        """Tracker update from the symbol whose window starts at window, noting when it reports."""
+        self.tracker.update(pilot_bins, expected)
+        ready = window + phy.FFT_SIZE + self.report_delay
+        self.reports.append((ready, self.tracker.freq, self.tracker.rate, self.tracker.slips))
+
+    def figures_at(self, sample, cfg):
+        """CFO, SCO and SLIPS of a record closed at sample, from what was known by then."""
         fall = self.acq.stf_end + cfg.corr_length // 2 - 1
-        cycles = self.acq.coarse_cfo + self.tracker.freq / (2 * np.pi)
+        cycles = self.acq.coarse_cfo
         if sample >= fall + cfg.fine_delay:
             cycles += self.acq.fine_cfo
-        return int(np.round(cycles * 2**24))
+        known = [report for report in self.reports if report[0] <= sample]
+        if not known:
+            return int(np.round(cycles * 2**24)), 0, 0
+        _, freq, rate, slips = known[-1]
+        cycles += freq / (2 * np.pi)
+        sco = int(np.clip(np.round(rate * 2**24), -32768, 32767))
+        return int(np.round(cycles * 2**24)), sco, -slips
 
     @property
     def sco_record(self):
@@ -137,8 +156,7 @@ def _decode_header(packet, legacy, header_start, closed):
         if bins is None:
             return None
         expected = legacy.H[:, phy.PILOT_BINS] * phy.pilots(0, n)[None, :]
-        packet.tracker.update(bins[:, phy.PILOT_BINS], expected)
-        packet.tracked += 1
+        packet.track(window, bins[:, phy.PILOT_BINS], expected)
         bins = bins * packet.tracker.correction()[None, :]
         soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, hdr_coef, 1)
         llr = demap(soft[:, 0], sinr[:, 0], 1).reshape(-1)
@@ -176,7 +194,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     start = acq.t1_start - phy.STF_LEN - phy.LTF_GI
     result = PacketResult(start=int(start) * scale, cause=CAUSE_NONE)
     result.rssi = _rssi(raw, chains, acq.stf_end)
-    packet = _Packet(raw, acq)
+    packet = _Packet(raw, acq, scale)
     stop, stop_cause, onset = close or (raw.shape[1], CAUSE_SIGNAL_LOST, raw.shape[1])
 
     def closed(window_start):
@@ -185,10 +203,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     def close_early():
         result.cause = stop_cause
         result.end = int(stop) * scale
-        result.cfo = packet.cfo_at(stop, cfg.acquisition)
-        if packet.tracked:
-            result.sco = packet.sco_record
-            result.slips = -packet.tracker.slips
+        result.cfo, result.sco, result.slips = packet.figures_at(stop, cfg.acquisition)
         return result
 
     # legacy estimate
@@ -262,7 +277,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
             return result
         pilot_values = np.array([phy.pilots(s, phy.HDR_SYMS + i) for s in range(nss)])
         expected = np.einsum("prs,sp->rp", pilot_channel, pilot_values)
-        packet.tracker.update(bins[:, phy.PILOT_BINS], expected)
+        packet.track(window, bins[:, phy.PILOT_BINS], expected)
         bins = bins * packet.tracker.correction()[None, :]
         soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, coef, entry.nbpsc)
         for s in range(nss):

@@ -47,6 +47,11 @@ def test_preempt_in_payload(rise):
     assert second.detected == first.end
     assert case.sent[1].start < second.detected < case.sent[1].start + phy.STF_LEN
 
+    # The symbols that overlap the stronger packet have not been reported by the
+    # close, so the figures come from clean symbols (no offsets in this case)
+    assert abs(first.cfo) <= cases.record_cfo(2e3, False)
+    assert abs(first.sco) <= cases.record_sco(2.0)
+
 
 @pytest.mark.parametrize("field", ["header", "training"])
 def test_preempt_before_payload(field):
@@ -217,8 +222,9 @@ def test_preempted_before_payload_keeps_acquisition_cfo(field):
     channel.place(capture, second, arrival)
     capture += channel.awgn(rng, 4, capture.shape[1], 1e-6)
 
-    # the first header symbol has been tracked before the close in both cases
+    # In the header the close comes before the tracker reports the first header
+    # symbol, in the training after it reported both
     first_record = rx.receive(capture, rx.RxConfig())[0]
     assert first_record.cause == rx.CAUSE_PREEMPTED
     assert abs(first_record.cfo - cases.record_cfo(offset, False)) <= cases.record_cfo(2e3, False)
-    assert first_record.sco != 0
+    assert (first_record.sco == 0) == (field == "header")
