@@ -19,6 +19,7 @@ module dvr_rx_harness
   localparam logic [11:0] REG_CNT_PAY_CRC = 12'h068;
   localparam logic [11:0] REG_CNT_TRUNC = 12'h06C;
   localparam logic [11:0] REG_CNT_LOST_DET = 12'h070;
+  localparam logic [11:0] REG_CNT_FFT_OVF = 12'h078;
   localparam logic [11:0] REG_CNT_DROP = 12'h07C;
   localparam int IRQ_RECORD = 0;
   localparam int IRQ_HDR_CRC = 1;
@@ -139,6 +140,9 @@ module dvr_rx_harness
   int records_truncated = 0;
   int lost_detections = 0;
 
+  // With +no_fft_overflow the counter check also wants CNT_FFT_OVF at 0
+  bit no_fft_overflow = 0;
+
   // Last sample of each decoded packet to its last payload byte
   longint wave_start_cycle = 0;
   int latency_cycles[$];
@@ -155,6 +159,7 @@ module dvr_rx_harness
     if ($value$plusargs("cfo_tol_hz=%d", value)) scoreboard.cfo_tol_hz = value;
     if ($value$plusargs("sco_tol=%d", value)) scoreboard.sco_tol = value;
     if ($value$plusargs("det_late=%d", value)) scoreboard.det_late = value;
+    no_fft_overflow = $test$plusargs("no_fft_overflow");
   end
 
   task automatic wait_cycles(int cycles);
@@ -240,6 +245,7 @@ module dvr_rx_harness
 
     gain_before = xcvr.gain_target;
     xcvr.clear_statistics();
+    lost_detections += expect_file.lost;
     scoreboard.load(expect_file.packets);
     scoreboard.first_seq = int'(host.packets_seen - packets_at_reset);
 
@@ -343,11 +349,18 @@ module dvr_rx_harness
     irq_expected[IRQ_LOST_DET] = lost_detections > 0;
     apb.read(REG_IRQ_STATUS, value);
 
-    // An FFT overflow is not predicted here
+    // An FFT overflow is predicted only where the plan asks for none
     if ((value & ~(32'(1) << IRQ_FFT_OVERFLOW)) != irq_expected) begin
       mismatches++;
       $display("MISMATCH counters: IRQ_STATUS %h, expected %h apart from FFT_OVERFLOW", value,
                irq_expected);
+    end
+    if (no_fft_overflow) begin
+      if (value[IRQ_FFT_OVERFLOW]) begin
+        mismatches++;
+        $display("MISMATCH counters: IRQ_STATUS.FFT_OVERFLOW set");
+      end
+      check_counter(REG_CNT_FFT_OVF, 0, "CNT_FFT_OVF", mismatches);
     end
   endtask
 

@@ -280,6 +280,9 @@ package dvr_tb_pkg;
   // Reader for expect.txt
   class dvr_expect_file;
     dvr_expect_packet packets[$];
+
+    // Detections lost for lack of a table entry or record space, from an optional last line
+    int lost;
     string path;
     int line_number;
     int fd;
@@ -318,6 +321,7 @@ package dvr_tb_pkg;
 
       path        = file_path;
       line_number = 0;
+      lost        = 0;
       packets.delete();
       fd = $fopen(path, "r");
       if (fd == 0) return {"cannot open ", path};
@@ -437,6 +441,10 @@ package dvr_tb_pkg;
         if (line != "end") return {"expected 'end' at ", where()};
         packets.push_back(packet);
       end
+
+      line = next_line();
+      if (line.len() > 0 && $sscanf(line, "lost %d", lost) != 1)
+        return {"expected 'lost' or the end of the file at ", where()};
 
       $fclose(fd);
       return "";

@@ -7,7 +7,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "model"))
-from dvr_model import cases, phy  # noqa: E402
+from dvr_model import cases, phy, sync  # noqa: E402
 
 # Output buffer words, and the words a record takes and reserves
 BUFFER_WORDS = 2048
@@ -85,10 +85,73 @@ def stall_8k(chains, streams):
                  settings=["count=3", "gap=2000", f"length={LENGTH_MAX}", "mcs=7"])]
 
 
+def buffer_rule(stall):
+    """adjust function that applies the output buffer's rules while the host holds off.
+
+    Each detection reserves its record's 8 words if 8 unreserved words are free and is
+    otherwise lost, leaving no record. A payload word goes in only while 8 unreserved words
+    remain after it. Payload and record are taken as written 1,200 cycles after the
+    packet's last sample, or at the acquisition timeout, and the host reads one word per
+    cycle once the stall is over.
+    """
+    def adjust(case, expected):
+        events = []
+        for index, e in enumerate(expected):
+            detected = CYCLES_PER_SAMPLE * (e.start + phy.STF_LEN)
+            if e.air is not None:
+                done = CYCLES_PER_SAMPLE * e.air[1] + 1200
+            else:
+                done = detected + CYCLES_PER_SAMPLE * sync.SyncConfig().window
+            events += [(detected, 0, index), (done, 1, index)]
+        written = reserved = lost = 0
+        clock = 0
+        dropped = set()
+        for time, kind, index in sorted(events):
+            if time > stall:
+                written -= min(written, time - max(clock, stall))
+            clock = time
+            unreserved = BUFFER_WORDS - written - reserved
+            if kind == 0:
+                if unreserved < RECORD_WORDS:
+                    dropped.add(index)
+                    lost += 1
+                else:
+                    reserved += RECORD_WORDS
+            elif index not in dropped:
+                words = -(-len(expected[index].payload) // 4)
+                kept = max(0, min(words, unreserved - RECORD_WORDS))
+                if kept < words:
+                    expected[index].truncated = (4 * kept, 4 * kept)
+                written += kept + RECORD_WORDS
+                reserved -= RECORD_WORDS
+        for index in sorted(dropped, reverse=True):
+            del expected[index]
+        return dict(lost=lost)
+
+    return adjust
+
+
 def stall_2ms(chains, streams):
-    # 64-byte packets back to back while the host holds off for 2 ms
-    return [dict(name="burst", seed=611, stall=120000, drain=60000,
+    # 64-byte packets back to back while the host holds off for 2 ms. The forty
+    # packets take 960 words, so the buffer never fills and no detection is lost.
+    return [dict(name="burst", seed=611, stall=120000, drain=60000, adjust=buffer_rule(120000),
                  settings=["count=40", "gap=40", "length=64", "mcs=4"])]
+
+
+def stall_full(chains, streams):
+    # Five 4,095-byte packets while the host holds off past the fourth. The second
+    # is truncated to 4,000 bytes, the third keeps its record and no payload, the
+    # fourth finds no record space and is a lost detection, and the fifth comes
+    # after the host has drained the buffer.
+    count, gap = 5, 2000
+
+    def adjust(case, expected):
+        stall = CYCLES_PER_SAMPLE * (expected[3].air[1] + 600)
+        overrides = buffer_rule(stall)(case, expected)
+        return dict(overrides, stall=stall)
+
+    return [dict(name="burst", seed=621, adjust=adjust, drain=60000,
+                 settings=[f"count={count}", f"gap={gap}", f"length={LENGTH_MAX}", "mcs=7"])]
 
 
 def order(chains, streams):
@@ -136,6 +199,80 @@ def high_snr(chains, streams):
             single(852, 7, 300, 1, 1, extra=["snr=40"])]
 
 
+def preempt(chains, streams):
+    # Packets 10 dB and 20 dB stronger arriving in the middle of the payload. The
+    # 20 dB one clips the converter until the gain steps down.
+    return [dict(name="preempt", seed=1001, causes=[4, 0], settings=["rise=10", "at=0.5"]),
+            dict(name="preempt", seed=1002, causes=[4, 0],
+                 settings=["rise=20", "at=0.5", "mcs=2", "length=600"])]
+
+
+def tone(chains, streams):
+    # A 1 ms tone 10 dB above the noise, then a packet
+    return [dict(name="tone", seed=1011, causes=[1, 0],
+                 settings=["tone_len=20000", "tone_inr=10", "tone_freq=1e6"])]
+
+
+def beamformed(chains, streams):
+    # Beamformed packets from four antennas, up to 6 dB above the preamble
+    rows = [(1, 7, 300), (1, 3, 1000), (min(2, streams), 7, 300), (min(2, streams), 5, 64)]
+    entries = [single(1020 + i, mcs, length, nss=nss, extra=["bf=1", "n_tx=4"])
+               for i, (nss, mcs, length) in enumerate(rows)]
+    for entry in entries:
+        entry["redraw"] = 3
+    return entries
+
+
+def cover_cancel(chains, streams):
+    # The first stream-training symbol cancels on every chain whose cover row
+    # differs from the first, while the later training symbols and the data add
+    # up there. The paths of this channel lie 4 to 12 samples apart, and the T1
+    # window taken from the last legacy copy then lets 1 to 3 samples of the next
+    # symbol into stream 0's windows, so the model decodes 16-QAM but not 64-QAM.
+    counts = sorted({2, streams})
+    entries = [single(1040 + i, mcs, 400, nss=nss, extra=["channel=cover"])
+               for i, (nss, mcs) in enumerate((n, m) for n in counts for m in (3, 4))]
+    for entry in entries:
+        entry["redraw"] = 3
+    return entries
+
+
+def max_packet(chains, streams):
+    # The longest four-stream packet, from the design review, timed like latency
+    entry = single(1060, 7, LENGTH_MAX, sgi=1, nss=streams)
+    entry["redraw"] = 20
+    return [entry]
+
+
+def late_detect(chains, streams):
+    # A stray burst times out while the packet's short training is under way, so
+    # the packet is taken at the timeout, 140 and 120 samples into its short training
+    return [dict(name="stray_trigger", seed=1070 + i, causes=[1, 0],
+                 settings=["snr=30", "mcs=4", "length=300", f"left={left}"])
+            for i, left in enumerate((20, 40))]
+
+
+def stray(chains, streams):
+    # Stray-trigger seeds at 3 dB. The model loses some packets for lack of a
+    # plateau in their own short training, so every record comes from the model.
+    return [dict(name="stray_trigger", seed=seed, causes="model") for seed in range(1, 7)]
+
+
+def false_trigger_drain(chains, streams):
+    # The review's first case: a multi-stream MCS 7 short-guard packet still decodes
+    # when a false trigger, detected as soon as detection re-arms, times out
+    # Full-rank 64-QAM needs 40 dB in the model on most draws, as in latency. With
+    # two chains the model finds a fine boundary in the noise after the lone short
+    # training on every draw tried, and the loss monitor then closes it with cause 5.
+    if chains > 2:
+        causes, seed, snr = [0, 1, 0, 1, 0], 1090, 40
+    else:
+        causes, seed, snr = [0, 5, 0, 1, 0], 9, 30
+    return [dict(name="order", seed=seed, causes=causes, redraw=10,
+                 settings=[f"nss={streams}", "mcs=7", "sgi=1", "length=1000", "after=0",
+                           f"snr={snr}"])]
+
+
 def reset(chains, streams):
     return [single(901, 2, 100)]
 
@@ -154,6 +291,15 @@ SCENARIOS = {
     "latency_full": latency_full,
     "high_snr": high_snr,
     "reset": reset,
+    "stall_full": stall_full,
+    "preempt": preempt,
+    "tone": tone,
+    "beamformed": beamformed,
+    "cover_cancel": cover_cancel,
+    "max_packet": max_packet,
+    "late_detect": late_detect,
+    "stray": stray,
+    "false_trigger_drain": false_trigger_drain,
 }
 
 

@@ -126,7 +126,7 @@ module tb_top_e2e
     end
     harness.run_plan(dir, mismatches);
 
-    if (scenario == "latency" || scenario == "latency_full") begin
+    if (scenario == "latency" || scenario == "latency_full" || scenario == "max_packet") begin
       int limit;
       limit = plusarg_int("latency_limit", LATENCY_LIMIT);
       foreach (harness.latency_cycles[i]) begin
