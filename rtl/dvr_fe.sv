@@ -24,6 +24,7 @@ module dvr_fe
 
     // Control from AGC, acquisition, tracking and the window unit
     input  logic                     dc_hold,
+    input  logic                     dc_rewind,
     input  logic signed [FREQ_W-1:0] nco_freq,
     input  logic                     nco_reset,
     input  logic                     slip_valid,
@@ -39,6 +40,7 @@ module dvr_fe
 );
 
   localparam int PRODUCT_SHIFT = 15;
+  localparam int MARK_W = $clog2(2 * STF_LEN);
   localparam logic signed [SAMPLE_W-1:0] CODE_MAX = SAMPLE_W'((1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [SAMPLE_W-1:0] CODE_MIN = SAMPLE_W'(1 <<< (SAMPLE_W - 1));
 
@@ -119,6 +121,25 @@ module dvr_fe
     end
   end
 
+  // The estimates learn the short training of a packet until it is detected,
+  // so a snapshot is taken every STF_LEN unheld sets (2 x STF_LEN in narrow
+  // mode, where the estimator still runs at 20 MS/s) and the detection
+  // rewinds each estimate to the older snapshot, from before the packet.
+  logic [MARK_W-1:0] mark_count;
+  logic [MARK_W-1:0] mark_last;
+  logic dc_mark;
+
+  assign mark_last = cfg_narrow ? MARK_W'(2 * STF_LEN - 1) : MARK_W'(STF_LEN - 1);
+  assign dc_mark = set_valid && !dc_hold && mark_count == mark_last;
+
+  always_ff @(posedge clk) begin
+    if (restart || dc_rewind) begin
+      mark_count <= '0;
+    end else if (set_valid && !dc_hold) begin
+      mark_count <= dc_mark ? '0 : mark_count + 1'b1;
+    end
+  end
+
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
     dvr_fe_dc #(
         .DC_SHIFT(DC_SHIFT)
@@ -127,6 +148,8 @@ module dvr_fe
         .rst_n     (rst_n),
         .clear     (restart),
         .hold      (dc_hold),
+        .mark      (dc_mark),
+        .rewind    (dc_rewind),
         .in_valid  (set_valid),
         .in_sample (set_data[c]),
         .out_sample(dc_data[c])

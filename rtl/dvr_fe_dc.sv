@@ -1,6 +1,8 @@
 // DC removal for one chain with a first-order IIR estimate. Every set has the
 // rounded estimate subtracted and saturated to 12 bits, and unless hold is
-// high the estimate then moves 2^-DC_SHIFT of the way towards the set.
+// high the estimate then moves 2^-DC_SHIFT of the way towards the set. Two
+// snapshots of the estimate, taken on mark, let rewind return it to a value
+// from before a packet's short training.
 module dvr_fe_dc
   import dvr_pkg::*;
 #(
@@ -10,6 +12,8 @@ module dvr_fe_dc
     input  logic    rst_n,
     input  logic    clear,
     input  logic    hold,
+    input  logic    mark,
+    input  logic    rewind,
     input  logic    in_valid,
     input  sample_t in_sample,
     output sample_t out_sample
@@ -31,6 +35,10 @@ module dvr_fe_dc
 
   logic signed [ACC_W-1:0] acc_re;
   logic signed [ACC_W-1:0] acc_im;
+  logic signed [ACC_W-1:0] newer_re;
+  logic signed [ACC_W-1:0] newer_im;
+  logic signed [ACC_W-1:0] older_re;
+  logic signed [ACC_W-1:0] older_im;
   logic signed [OFFSET_W-1:0] offset_re;
   logic signed [OFFSET_W-1:0] offset_im;
   logic signed [ACC_W:0] error_re;
@@ -44,9 +52,30 @@ module dvr_fe_dc
     if (!rst_n || clear) begin
       acc_re <= '0;
       acc_im <= '0;
+    end else if (rewind) begin
+      acc_re <= older_re;
+      acc_im <= older_im;
     end else if (in_valid && !hold) begin
       acc_re <= acc_re + ACC_W'(error_re >>> DC_SHIFT);
       acc_im <= acc_im + ACC_W'(error_im >>> DC_SHIFT);
+    end
+  end
+
+  // Snapshots, the older one is between one and two mark periods old
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      newer_re <= '0;
+      newer_im <= '0;
+      older_re <= '0;
+      older_im <= '0;
+    end else if (rewind) begin
+      newer_re <= older_re;
+      newer_im <= older_im;
+    end else if (mark) begin
+      newer_re <= acc_re;
+      newer_im <= acc_im;
+      older_re <= newer_re;
+      older_im <= newer_im;
     end
   end
 

@@ -151,7 +151,8 @@ module dvr_rx
 
   // DC estimates are held while a packet is on air, and for the transceiver's
   // settling time after every gain change and after a packet leaves the air,
-  // so that neither a gain step nor the packet's tail enters them
+  // so that neither a gain step nor the packet's tail enters them. Every
+  // detection rewinds them to a snapshot from before its short training.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
@@ -194,6 +195,7 @@ module dvr_rx
       .adc_i         (adc_i),
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
+      .dc_rewind     (det_valid),
       .nco_freq      (nco_freq),
       .nco_reset     (det_valid),
       .slip_valid    (slip_valid),

@@ -39,6 +39,9 @@ Ports
    * - ``dc_hold``
      - in
      - 1 freezes the DC estimates (packet on air, gain settling)
+   * - ``dc_rewind``
+     - in
+     - One-cycle pulse at detection, returns every DC estimate to its older snapshot
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
@@ -110,6 +113,28 @@ estimate at most 2^-5 LSB below a constant input, so the held value rounds to d 
 moved it. The estimator should be held for the whole packet and during the 16 sets after a gain
 change, because it would otherwise follow the packet's own low-frequency content and the
 settling transient.
+
+The hold can only start at detection, and by then the estimator has already run over part
+of the short training. Its tones at multiples of 1.25 MHz pass the loop with a gain of about
+0.02, so a short training 40 dB above the noise leaves an error of around 1 LSB in the held
+estimate. That error stays in the raw stream after the packet until the loop has forgotten
+it, and on noise of under 1 LSB rms it correlates perfectly at delay 16. In the top-level
+runs at 40 dB it qualified a plateau about 70 sets after almost every packet end, and each
+false detection held the estimate again for its acquisition timeout.
+
+To avoid this, each chain keeps two snapshots of its estimate. Every ``STF_LEN`` (160) sets
+with ``dc_hold`` low, counted at the DC stage, the newer snapshot takes the estimate and the
+older one takes the newer. In narrow mode the period is 320 sets, because the estimator
+runs at 20 MS/s there. A ``dc_rewind`` pulse copies the older snapshot into the estimate and
+into the newer snapshot and restarts the period count. The older snapshot is between one and
+two periods old, counted in unheld sets, so it predates every short training that can still
+be acquired (detections later than 150 sets close with an acquisition timeout). A rewind
+acts on the sets whose DC stage comes at least 2 cycles after the pulse, and the set in the
+DC stage in the pulse cycle does not update the estimate. A restart clears both snapshots.
+
+The receiver pulses ``dc_rewind`` with every detection. A false detection on noise rewinds
+to an estimate that is just as good, and a preempting detection finds both snapshots equal
+to the value restored at the first detection, because they do not move during the hold.
 
 Half-band decimator
 -------------------
@@ -235,6 +260,11 @@ spacing, repeat placement, the slip handshake and the counter strobes. Run it wi
      - Settling within 31 sets of the formula for every offset, residual 0 or 1 LSB
    * - ``dc_narrow``
      - The same packet in narrow mode, bit-exact only
+     - Pass
+   * - ``rewind_large``, ``rewind_narrow``, ``rewind_small``
+     - The ``dc`` packet with the hold starting 120 sets into it (240 in narrow mode) and a
+       rewind there. Bit-exact, and the residual over the held part within 1.5 LSB as in
+       ``dc``.
      - Pass
    * - ``sat_large``, ``sat_small``
      - Clipped model packet at 0 dBFS with chain 1 disabled, exact count per chain

@@ -24,6 +24,8 @@ NCO_INDEX_W = 10
 ROT_SHIFT = 15
 FS = 20e6
 LATENCY_MAX = 30
+MARK_PERIOD = 160
+REWIND_DELAY = 120
 
 
 def adc(x):
@@ -91,14 +93,29 @@ def take_sets(valid, data_i, data_q, mask, chains):
     return np.array(sets).reshape(-1, chains, 2), np.array(cycles, dtype=np.int64), drops
 
 
-def remove_dc(sets, holds):
+def remove_dc(sets, holds, rewinds, narrow):
+    """DC removal with snapshots every STF_LEN unheld sets (twice that in narrow mode).
+    A rewind after set n returns the estimate to the older snapshot."""
     acc = np.zeros(sets.shape[1:], dtype=np.int64)
+    newer = np.zeros_like(acc)
+    older = np.zeros_like(acc)
+    count = 0
+    period = MARK_PERIOD * (2 if narrow else 1)
     out = np.zeros_like(sets)
     for n in range(sets.shape[0]):
         estimate = (acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
         out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
         if not holds[n]:
+            if count == period - 1:
+                older, newer = newer, acc.copy()
+                count = 0
+            else:
+                count += 1
             acc = acc + (((sets[n] << DC_FRAC) - acc) >> DC_SHIFT)
+        if rewinds[n]:
+            acc = older.copy()
+            newer = older.copy()
+            count = 0
     return out
 
 
@@ -209,6 +226,21 @@ def case_dc(rng, chains, narrow):
             settle = int(np.ceil(np.log(2.5 / level) / np.log(1 - 2.0 ** -DC_SHIFT)))
             measure.append(f"dc_settle {c} {rail} {offsets[c, rail]} {settle}")
     return valid, data_i, data_q, hold_sets, nco, [], measure
+
+
+def case_rewind(rng, chains, narrow):
+    # Hold from a detection late in the short training, with a rewind, so the
+    # estimate learned on the short training is replaced by the one before it
+    valid, data_i, data_q, hold_sets, nco, slips, measure = case_dc(rng, chains, narrow)
+    start = int(np.argmax(hold_sets))
+    detect = REWIND_DELAY * (2 if narrow else 1)
+    hold_sets[start:start + detect] = False
+    measure = [line for line in measure if not line.startswith("dc_window ")]
+    if not narrow:
+        end = start + int(np.sum(hold_sets))
+        measure.insert(0, f"dc_window {start} {end} {start + detect}")
+    measure.append(f"rewind {start + detect - 1}")
+    return valid, data_i, data_q, hold_sets, nco, slips, measure
 
 
 def case_sat(rng, chains, narrow):
@@ -351,7 +383,7 @@ def case_restart(rng, chains, narrow):
         [f"mask_change {change} {((1 << chains) - 1) & ~1}"]
 
 
-CASES = dict(dc=case_dc, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
+CASES = dict(dc=case_dc, rewind=case_rewind, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
              slip=case_slip, rate=case_rate, restart=case_restart)
 
 
@@ -403,9 +435,18 @@ def main():
         for n, t in enumerate(set_cycles):
             if first_set + n < hold_sets.shape[0] and hold_sets[first_set + n]:
                 hold_wire[t:t + 3] = 1
-        holds = np.array([hold_wire[t + 2] for t in set_cycles], dtype=bool)
+        holds = np.array([hold_wire[t + 2] & 1 for t in set_cycles], dtype=bool)
 
-        clean = remove_dc(sets, holds)
+        # a rewind pulse comes one cycle after the DC stage of its set
+        rewinds = np.zeros(sets.shape[0], dtype=bool)
+        for line in measure:
+            if line.startswith("rewind "):
+                n = int(line.split()[1]) - first_set
+                if 0 <= n < sets.shape[0]:
+                    rewinds[n] = True
+                    hold_wire[set_cycles[n] + 3] |= 2
+
+        clean = remove_dc(sets, holds, rewinds, narrow)
         if narrow:
             raw_list.append(decimate(clean))
             cycle_list.append(set_cycles[1::2][:raw_list[-1].shape[0]])
@@ -452,7 +493,7 @@ def main():
         f.write(f"drop {drops}\n")
         f.write(f"latency {LATENCY_MAX}\n")
         for line in measure:
-            if not line.startswith(("mask ", "mask_change ")):
+            if not line.startswith(("mask ", "mask_change ", "rewind ")):
                 f.write(line + "\n")
         f.write("end\n")
     print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "

@@ -24,6 +24,7 @@ module tb_fe;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i = '0;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q = '0;
   logic dc_hold = 1'b0;
+  logic dc_rewind = 1'b0;
   logic signed [FREQ_W-1:0] nco_freq = '0;
   logic nco_reset = 1'b0;
   logic slip_valid = 1'b0;
@@ -47,6 +48,7 @@ module tb_fe;
       .adc_i         (adc_i),
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
+      .dc_rewind     (dc_rewind),
       .nco_freq      (nco_freq),
       .nco_reset     (nco_reset),
       .slip_valid    (slip_valid),
@@ -392,6 +394,7 @@ module tb_fe;
           adc_q[c] <= SAMPLE_W'(stim_data[current][c][1]);
         end
         dc_hold <= stim_hold[current][0];
+        dc_rewind <= stim_hold[current][1];
         cfg_chain_mask <= NUM_CHAINS'(stim_mask[current]);
       end else begin
         adc_valid <= '0;
@@ -446,7 +449,8 @@ module tb_fe;
              used, worst, $sqrt(sum_square / used), worst_margin);
   endtask
 
-  task automatic check_dc(string line, ref int window_first, ref int window_last);
+  task automatic check_dc(string line, ref int window_first, ref int window_last,
+                          ref int hold_first);
     int chain;
     int rail;
     int offset;
@@ -468,14 +472,14 @@ module tb_fe;
     begin
       real sum = 0.0;
       real mean;
-      int held = raw_seen[window_first][chain][rail]
-          - (raw_input[window_first][chain][rail] - offset);
-      for (int n = window_first; n < window_last; n++) begin
+      int held = raw_seen[hold_first][chain][rail]
+          - (raw_input[hold_first][chain][rail] - offset);
+      for (int n = hold_first; n < window_last; n++) begin
         int residual = raw_seen[n][chain][rail] - (raw_input[n][chain][rail] - offset);
         if (residual != held) fail($sformatf("DC estimate moved during hold at set %0d", n));
         sum += real'(residual);
       end
-      mean = sum / real'(window_last - window_first);
+      mean = sum / real'(window_last - hold_first);
       $display("dc: chain %0d rail %0d residual over the held packet %.3f LSB", chain, rail, mean);
       if (mean > DC_RESIDUAL_LIMIT || mean < -DC_RESIDUAL_LIMIT) begin
         fail("residual DC above the limit during the packet");
@@ -531,6 +535,7 @@ module tb_fe;
   task automatic check_results();
     int window_first = 0;
     int window_last = 0;
+    int hold_first = 0;
     bit check_rate = 0;
     if (raw_index != raw_count) fail($sformatf("%0d raw sets, expected %0d", raw_index, raw_count));
     if (rot_index != rot_count)
@@ -556,12 +561,14 @@ module tb_fe;
     foreach (measure_lines[i]) begin
       string line = measure_lines[i];
       if (line.substr(0, 9) == "dc_window ") begin
-        void'($sscanf(line, "dc_window %d %d", window_first, window_last));
+        // a third value starts the held part later, after a rewind
+        if ($sscanf(line, "dc_window %d %d %d", window_first, window_last, hold_first) != 3)
+          hold_first = window_first;
       end
     end
     foreach (measure_lines[i]) begin
       string line = measure_lines[i];
-      if (line.substr(0, 9) == "dc_settle ") check_dc(line, window_first, window_last);
+      if (line.substr(0, 9) == "dc_settle ") check_dc(line, window_first, window_last, hold_first);
       if (line.substr(0, 4) == "tone ") check_tone(line);
       if (line.substr(0, 10) == "phase_check") check_phase();
       if (line.substr(0, 9) == "check_rate") check_rate = 1;
