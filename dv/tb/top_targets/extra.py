@@ -37,8 +37,19 @@ def chunks(total, size):
         first += size
 
 
-def run_all(build, jobs, seed, runs):
-    """Runs (name, build, run args) cases; returns {name: (ok, why, seconds)}."""
+def run_all(build, jobs, seed, runs, evaluate_only=False):
+    """Runs (name, build, run args) cases; returns {name: (ok, why, seconds)}.
+
+    With evaluate_only the logs of an earlier run are read instead.
+    """
+    if evaluate_only:
+        results = {}
+        for name, _, _ in runs:
+            log = build / name / "log.txt"
+            text = log.read_text(errors="replace") if log.exists() else ""
+            ok = bool(re.search(r"^TEST PASSED", text, re.M)) and "TEST FAILED" not in text
+            results[name] = (ok, "" if ok else "no passing log", 0.0)
+        return results
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool, \
             concurrent.futures.ThreadPoolExecutor(jobs) as case_pool:
         used = sorted({b for _, b, _ in runs})
@@ -96,12 +107,14 @@ def decoded(case_dir):
 
 def snr_at(points, per_target):
     """SNR at which PER first falls to per_target, interpolated on log PER; None if never."""
-    for (snr_a, per_a, n_a), (snr_b, per_b, n_b) in zip(points, points[1:]):
+    for (snr_a, per_a, _), (snr_b, per_b, _) in zip(points, points[1:]):
         if per_a > per_target >= per_b:
-            low_a = math.log10(max(per_a, 0.5 / n_a))
-            low_b = math.log10(max(per_b, 0.5 / n_b))
-            target = math.log10(per_target)
-            return snr_a + (snr_b - snr_a) * (low_a - target) / (low_a - low_b)
+            # Interpolate on log PER, or linearly when a point has no error
+            if per_b == 0:
+                return snr_a + (snr_b - snr_a) * (per_a - per_target) / per_a
+            low_a = math.log10(per_a)
+            low_b = math.log10(per_b)
+            return snr_a + (snr_b - snr_a) * (low_a - math.log10(per_target)) / (low_a - low_b)
     return None
 
 
@@ -125,13 +138,14 @@ def detect(args, build):
             runs.append((f"{TB.name}.detect_{b}_{first:04d}", b,
                          ["+scenario=detect", f"+count={count}", f"+first={first}",
                           f"+snr={args.snr or '3'}"]))
-    results = run_all(build, args.jobs, args.seed, runs)
+    results = run_all(build, args.jobs, args.seed, runs, args.evaluate)
 
     failed = 0
     print(f"\n{'build':6} {'packets':>7} {'detected':>8} {'fraction':>8} {'95% low':>8} "
-          f"{'false':>5} {'target':>6} {'state':>5}")
+          f"{'false':>5} {'model':>6} {'target':>6} {'state':>5}")
     for b in args.builds:
         sent = detected = false = 0
+        model = []
         broken = False
         for name, run_build, _ in runs:
             if run_build != b:
@@ -142,16 +156,21 @@ def detect(args, build):
                 broken = True
             for s, d, _, f in lines:
                 sent, detected, false = sent + int(s), detected + int(d), false + int(f)
+            sent_file = build / name / "sent.json"
+            if sent_file.exists():
+                model += [p["model"] for e in json.loads(sent_file.read_text()) for p in e["packets"]]
         fraction = detected / sent if sent else 0.0
+        model_text = (f"{sum(model) / len(model):.3f}" if model and None not in model else "-")
         good = not broken and sent == args.packets and fraction >= DETECT_MIN
         failed += not good
         print(f"{b:6} {sent:>7} {detected:>8} {fraction:>8.3f} {lower_bound(detected, sent):>8.3f} "
-              f"{false:>5} {DETECT_MIN:>6.2f} {'ok' if good else 'MISS':>5}"
+              f"{false:>5} {model_text:>6} {DETECT_MIN:>6.2f} {'ok' if good else 'MISS':>5}"
               + ("  (a run failed, see its log)" if broken else ""))
     print(f"A packet counts as detected when a record of any cause has its detection from 16 "
           f"samples before the short training to the end of the long training. '95% low' is the "
           f"one-sided Clopper-Pearson bound on the detection probability, so 99% is shown with "
-          f"95% confidence only from 299 packets without a miss.")
+          f"95% confidence only from 299 packets without a miss. 'model' is the fraction the "
+          f"floating-point receiver detects on the same captures.")
     return failed
 
 
@@ -169,7 +188,7 @@ def per_runs(args, build, scenario, settings_list, snrs_of, chunk):
                     runs.append((name, b, [f"+scenario={scenario}", f"+snr={snr:g}",
                                            f"+count={count}", f"+first={first}"] + extra))
                     keys.setdefault((b, label, snr), []).append(name)
-    results = run_all(build, args.jobs, args.seed, runs)
+    results = run_all(build, args.jobs, args.seed, runs, args.evaluate)
 
     table = {}
     broken = []
@@ -205,7 +224,7 @@ def offsets(args, build):
     settings = [("zero", ["+cfo=0", "+sco=0"])]
     for cfo, sco in ((200e3, 40.0), (-200e3, -40.0)):
         settings.append((f"cfo{cfo / 1e3:+.0f}k_sco{sco:+.0f}", [f"+cfo={cfo:g}", f"+sco={sco:g}"]))
-    snrs = floats(args.snr or "3,6,9")
+    snrs = floats(args.snr or "3,6,9,12")
     table, broken = per_runs(args, build, "offsets", settings, lambda b: snrs, args.chunk or 3)
 
     failed = len(broken)
@@ -274,6 +293,8 @@ def main():
     parser.add_argument("--packets", type=int, help="packets per build, or per point of a PER run")
     parser.add_argument("--chunk", type=int, help="packets per simulation")
     parser.add_argument("--snr", help="comma-separated SNR points in dB")
+    parser.add_argument("--evaluate", action="store_true",
+                        help="evaluate the logs of an earlier run without simulating")
     parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=list(BUILDS))
     parser.add_argument("target", choices=list(TARGETS))
     args = parser.parse_args()

@@ -56,10 +56,16 @@ SCENARIOS = {
 }
 
 
-def model_decodes(case, sent):
-    """True when the floating-point receiver returns the packet's payload with cause 0."""
+def model_verdict(case, sent, scenario):
+    """Whether the floating-point receiver detects the packet (detect) or decodes it (PER runs).
+
+    The model's records carry the start of the packet whose short training they were detected in.
+    """
     for record in cases.expected_from_receiver(case):
-        if record.result[0] == cases.CAUSE_NONE and record.payload == sent.info.payload:
+        if record.start != sent.start:
+            continue
+        if scenario == "detect" or (record.result[0] == cases.CAUSE_NONE
+                                    and record.payload == sent.info.payload):
             return True
     return False
 
@@ -71,7 +77,7 @@ def main():
     name = opts.get("scenario")
     if name not in SCENARIOS:
         raise SystemExit(f"unknown scenario {name}; scenarios: {', '.join(SCENARIOS)}")
-    with_model = opts.get("model", "1") != "0" and name in ("offsets", "impl_loss")
+    with_model = opts.get("model", "1") != "0" and name != "false_alarm"
 
     rows = []
     summary = []
@@ -89,10 +95,10 @@ def main():
         lines = []
         for sent in case.sent:
             last = sent.start + sent.info.n_samples - 1
-            decoded = model_decodes(case, sent) if with_model else None
+            verdict = model_verdict(case, sent, name) if with_model else None
             lines.append(f"packet {sent.start} {last}")
             packets.append(dict(start=sent.start, last=last, payload=sent.info.payload.hex(),
-                                model=decoded))
+                                model=verdict))
         (path / "sent.txt").write_text("".join(line + "\n" for line in lines))
         summary.append(dict(folder=folder, seed=seed, settings=settings, packets=packets))
 
