@@ -45,12 +45,6 @@ module dvr_rx_chk
   /* verilator lint_on PROCASSINIT */
   always @(posedge clk) if (!rst_n) reset_seen <= 1;
 
-  // The placeholder top level (+stub_top) answers every APB access, also in
-  // reset, with PSLVERR and holds rf_gain at 0, so the rules of the register
-  // port and the reset gain are left out for it
-  bit spec_rules = 1;
-  initial spec_rules = !$test$plusargs("stub_top");
-
   wire stream_wait = m_axis_tvalid && !m_axis_tready;
   wire apb_access = psel && penable;
   wire apb_done = psel && penable && pready;
@@ -65,7 +59,7 @@ module dvr_rx_chk
   else fail("irq high after a reset cycle");
 
   reset_gain :
-  assert property (@(posedge clk) spec_rules && !rst_n |=> rf_gain == GAIN_W'(RESET_GAIN))
+  assert property (@(posedge clk) !rst_n |=> rf_gain == GAIN_W'(RESET_GAIN))
   else fail($sformatf("rf_gain %0d after a reset cycle", rf_gain));
 
   // Known outputs
@@ -149,19 +143,19 @@ module dvr_rx_chk
   // APB4 completer: no wait states, no transfer in reset, error and read
   // data only in the access phase
   apb_ready_is_reset :
-  assert property (@(posedge clk) spec_rules |-> pready == rst_n)
+  assert property (@(posedge clk) pready == rst_n)
   else fail($sformatf("pready %b with rst_n %b", pready, rst_n));
 
   apb_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_rules && !apb_access |-> !pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) !apb_access |-> !pslverr)
   else fail("pslverr outside an access phase");
 
   apb_data_in_read :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_rules && !(apb_access && !pwrite) |-> prdata == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) !(apb_access && !pwrite) |-> prdata == 0)
   else fail("prdata not 0 outside a read access phase");
 
   apb_failed_read_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_rules && apb_done && !pwrite && pslverr |-> prdata == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) apb_done && !pwrite && pslverr |-> prdata == 0)
   else fail("failed read returned data");
 
 endmodule

@@ -28,7 +28,6 @@ module tb_top_reset
       .WATCHDOG_CYCLES(200_000)
   ) harness ();
 
-  bit stub_top;
   int checks = 0;
 
   function automatic void check(bit condition, string what);
@@ -42,21 +41,14 @@ module tb_top_reset
       @(negedge harness.clk);
       check(harness.m_axis_tvalid === 1'b0, {label, ": m_axis_tvalid not low"});
       check(harness.irq === 1'b0, {label, ": irq not low"});
-      if (stub_top) check(!$isunknown(harness.rf_gain), {label, ": rf_gain unknown"});
-      else
-        check(harness.rf_gain === 7'(GAIN_RESET), $sformatf(
-              "%s: rf_gain %0d", label, harness.rf_gain));
+      check(harness.rf_gain === 7'(GAIN_RESET), $sformatf("%s: rf_gain %0d", label, harness.rf_gain
+            ));
     end
   endtask
 
-  // Checks a response against the register map, or against the placeholder
-  // port that answers everything with PSLVERR
+  // Checks a response against the register map
   task automatic check_response(bit write, logic [11:0] address, logic [31:0] data, bit error,
                                 bit expect_error, logic [31:0] expected, string label);
-    if (stub_top) begin
-      check(error, $sformatf("%s: access to %h answered without PSLVERR", label, address));
-      return;
-    end
     check(error == expect_error, $sformatf(
           "%s: access to %h gave PSLVERR %0b", label, address, error));
     if (!write)
@@ -88,8 +80,7 @@ module tb_top_reset
       check_idle(600, label);
     join
     check_response(write, address, data, error, expect_error, expected, label);
-    if (!stub_top)
-      check(harness.apb.last_wait_states == 0, {label, ": first access had wait states"});
+    check(harness.apb.last_wait_states == 0, {label, ": first access had wait states"});
   endtask
 
   task automatic access_check(bit write, logic [11:0] address, logic [31:0] wdata,
@@ -104,8 +95,6 @@ module tb_top_reset
   initial begin
     logic [31:0] data;
     bit error;
-
-    stub_top = $test$plusargs("stub_top");
 
     // Power-up reset
     reset_with_first_cycle_access(0, REG_ID, 32'h0, 4'h0, 3'b000, 0, ID_VALUE, "power-up");
@@ -139,14 +128,12 @@ module tb_top_reset
         harness.xcvr.idle_sigma = 0.0;
         harness.host.set_backpressure(1000, 13);
         harness.release_reset(10, 1);
-        if (!stub_top) check_first_cycle("mid-traffic", 1);
+        check_first_cycle("mid-traffic", 1);
       end
     join
     check_response(0, REG_STATUS, data, error, 0, STATUS_RESET, "mid-traffic");
-    if (!stub_top) begin
-      check(harness.apb.last_in_reset, "mid-traffic: read did not span the reset");
-      check(harness.apb.last_wait_states == 0, "mid-traffic: read waited after reset");
-    end
+    check(harness.apb.last_in_reset, "mid-traffic: read did not span the reset");
+    check(harness.apb.last_wait_states == 0, "mid-traffic: read waited after reset");
     check(harness.host.current == null, "host kept a partial packet across reset");
     check_idle(600, "mid-traffic");
 
@@ -170,11 +157,9 @@ module tb_top_reset
       fd = $fopen({dir, "/expect.txt"}, "w");
       $fdisplay(fd, "packets 0");
       $fclose(fd);
-      if (!stub_top) begin
-        fd = $fopen({dir, "/config.txt"}, "w");
-        $fdisplay(fd, "write 034 00000000");
-        $fclose(fd);
-      end
+      fd = $fopen({dir, "/config.txt"}, "w");
+      $fdisplay(fd, "write 034 00000000");
+      $fclose(fd);
       harness.run_case(dir, mismatches, 2000);
       check(mismatches == 0, "empty case produced packets");
       check_idle(10, "empty case");
@@ -182,9 +167,8 @@ module tb_top_reset
 
     check(harness.host.framing_errors == 0, "framing errors on the stream");
     check(harness.host.reset_beats == 0, "stream transfer during reset");
-    $display("top_reset: %0d checks, %0d APB accesses, %0d error responses, %0d stream beats%s",
-             checks, harness.apb.accesses, harness.apb.error_responses, harness.host.beats,
-             stub_top ? ", checked as the placeholder top level" : "");
+    $display("top_reset: %0d checks, %0d APB accesses, %0d error responses, %0d stream beats",
+             checks, harness.apb.accesses, harness.apb.error_responses, harness.host.beats);
     test_pass();
   end
 
