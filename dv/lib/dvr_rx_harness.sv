@@ -19,6 +19,7 @@ module dvr_rx_harness
   localparam logic [11:0] REG_CNT_PAY_CRC = 12'h068;
   localparam logic [11:0] REG_CNT_TRUNC = 12'h06C;
   localparam logic [11:0] REG_CNT_LOST_DET = 12'h070;
+  localparam logic [11:0] REG_CNT_LONG_PLATEAU = 12'h074;
   localparam logic [11:0] REG_CNT_FFT_OVF = 12'h078;
   localparam logic [11:0] REG_CNT_DROP = 12'h07C;
   localparam int IRQ_RECORD = 0;
@@ -140,8 +141,10 @@ module dvr_rx_harness
   int records_truncated = 0;
   int lost_detections = 0;
 
-  // With +no_fft_overflow the counter check also wants CNT_FFT_OVF at 0
+  // With +no_fft_overflow the counter check also wants CNT_FFT_OVF at 0, and
+  // with +long_plateaus=N it wants CNT_LONG_PLATEAU at N
   bit no_fft_overflow = 0;
+  int long_plateaus = -1;
 
   // Last sample of each decoded packet to its last payload byte
   longint wave_start_cycle = 0;
@@ -160,6 +163,7 @@ module dvr_rx_harness
     if ($value$plusargs("sco_tol=%d", value)) scoreboard.sco_tol = value;
     if ($value$plusargs("det_late=%d", value)) scoreboard.det_late = value;
     no_fft_overflow = $test$plusargs("no_fft_overflow");
+    long_plateaus   = plusarg_int("long_plateaus", -1);
   end
 
   task automatic wait_cycles(int cycles);
@@ -362,6 +366,8 @@ module dvr_rx_harness
       end
       check_counter(REG_CNT_FFT_OVF, 0, "CNT_FFT_OVF", mismatches);
     end
+    if (long_plateaus >= 0)
+      check_counter(REG_CNT_LONG_PLATEAU, long_plateaus, "CNT_LONG_PLATEAU", mismatches);
   endtask
 
   task automatic check_counter(logic [11:0] address, int expected, string name,
