@@ -37,18 +37,26 @@ def chunks(total, size):
         first += size
 
 
-def run_all(build, jobs, seed, runs, evaluate_only=False):
+def passed_before(build, name):
+    log = build / name / "log.txt"
+    text = log.read_text(errors="replace") if log.exists() else ""
+    return bool(re.search(r"^TEST PASSED", text, re.M)) and "TEST FAILED" not in text
+
+
+def run_all(build, jobs, seed, runs, reuse=None):
     """Runs (name, build, run args) cases; returns {name: (ok, why, seconds)}.
 
-    With evaluate_only the logs of an earlier run are read instead.
+    reuse "all" reads the logs of an earlier run instead, and "passed" runs
+    only the cases without a passing log.
     """
-    if evaluate_only:
-        results = {}
+    results = {}
+    if reuse:
         for name, _, _ in runs:
-            log = build / name / "log.txt"
-            text = log.read_text(errors="replace") if log.exists() else ""
-            ok = bool(re.search(r"^TEST PASSED", text, re.M)) and "TEST FAILED" not in text
-            results[name] = (ok, "" if ok else "no passing log", 0.0)
+            if passed_before(build, name) or reuse == "all":
+                ok = passed_before(build, name)
+                results[name] = (ok, "" if ok else "no passing log", 0.0)
+        runs = [run for run in runs if run[0] not in results]
+    if not runs:
         return results
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool, \
             concurrent.futures.ThreadPoolExecutor(jobs) as case_pool:
@@ -57,7 +65,6 @@ def run_all(build, jobs, seed, runs, evaluate_only=False):
         futures = [case_pool.submit(run_tests.run_case, TB, name, BUILDS[b][0],
                                     args + BUILDS[b][1], build, seed, builds[b])
                    for name, b, args in runs]
-        results = {}
         for future in concurrent.futures.as_completed(futures):
             name, ok, why, took = future.result()
             results[name] = (ok, why, took)
@@ -138,7 +145,7 @@ def detect(args, build):
             runs.append((f"{TB.name}.detect_{b}_{first:04d}", b,
                          ["+scenario=detect", f"+count={count}", f"+first={first}",
                           f"+snr={args.snr or '3'}"]))
-    results = run_all(build, args.jobs, args.seed, runs, args.evaluate)
+    results = run_all(build, args.jobs, args.seed, runs, args.reuse)
 
     failed = 0
     print(f"\n{'build':6} {'packets':>7} {'detected':>8} {'fraction':>8} {'95% low':>8} "
@@ -188,7 +195,7 @@ def per_runs(args, build, scenario, settings_list, snrs_of, chunk):
                     runs.append((name, b, [f"+scenario={scenario}", f"+snr={snr:g}",
                                            f"+count={count}", f"+first={first}"] + extra))
                     keys.setdefault((b, label, snr), []).append(name)
-    results = run_all(build, args.jobs, args.seed, runs, args.evaluate)
+    results = run_all(build, args.jobs, args.seed, runs, args.reuse)
 
     table = {}
     broken = []
@@ -224,7 +231,7 @@ def offsets(args, build):
     settings = [("zero", ["+cfo=0", "+sco=0"])]
     for cfo, sco in ((200e3, 40.0), (-200e3, -40.0)):
         settings.append((f"cfo{cfo / 1e3:+.0f}k_sco{sco:+.0f}", [f"+cfo={cfo:g}", f"+sco={sco:g}"]))
-    snrs = floats(args.snr or "3,6,9,12")
+    snrs = floats(args.snr or "-3,0,3,6")
     table, broken = per_runs(args, build, "offsets", settings, lambda b: snrs, args.chunk or 3)
 
     failed = len(broken)
@@ -293,8 +300,9 @@ def main():
     parser.add_argument("--packets", type=int, help="packets per build, or per point of a PER run")
     parser.add_argument("--chunk", type=int, help="packets per simulation")
     parser.add_argument("--snr", help="comma-separated SNR points in dB")
-    parser.add_argument("--evaluate", action="store_true",
-                        help="evaluate the logs of an earlier run without simulating")
+    parser.add_argument("--reuse", choices=["all", "passed"],
+                        help="evaluate earlier logs without simulating (all), or simulate only "
+                             "the cases without a passing log (passed)")
     parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=list(BUILDS))
     parser.add_argument("target", choices=list(TARGETS))
     args = parser.parse_args()

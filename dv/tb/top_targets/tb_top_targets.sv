@@ -63,8 +63,10 @@ module tb_top_targets
       harness.apb.read(REG_STATUS, status);
       if (status[4:1] == 0 && status[27:16] == 0 && harness.host.current == null) break;
       if (waited >= DRAIN_CYCLES) begin
-        problem($sformatf("%s: receiver still busy %0d cycles after the capture, STATUS %h", dir,
-                          waited, status));
+        problem(
+            $sformatf(
+            "%s: receiver still busy %0d cycles after the capture, STATUS %h", dir, waited, status
+            ));
         break;
       end
       harness.wait_cycles(POLL_CYCLES);
@@ -105,19 +107,26 @@ module tb_top_targets
     detected = 0;
     false_records = 0;
     records = 0;
-    while (harness.host.packets.try_get(packet) > 0) begin
+    while (harness.host.packets.try_get(
+        packet
+    ) > 0) begin
       longint det_sample;
       int owner;
       if (packet.record == null || packet.errors.size() != 0) begin
-        problem($sformatf("%s: packet without a complete record, %0d framing errors", dir,
-                          packet.errors.size()));
+        problem(
+            $sformatf(
+            "%s: packet without a complete record, %0d framing errors", dir, packet.errors.size()));
         $fwrite(fd, "broken\n");
         continue;
       end
-      if (packet.record.seq != (records_total & 16'hFFFF) || packet.record.mark != int'(RECORD_MARK))
+      if (packet.record.seq != (records_total & 32'hFFFF) || packet.record.mark != int'(RECORD_MARK))
         problem($sformatf(
-                "%s: record %0d has sequence %0d and mark %h", dir, records_total,
-                packet.record.seq, packet.record.mark));
+                "%s: record %0d has sequence %0d and mark %h",
+                dir,
+                records_total,
+                packet.record.seq,
+                packet.record.mark
+                ));
       records++;
       records_total++;
 
@@ -201,8 +210,12 @@ module tb_top_targets
     $display("targets: %0d cases, %0d sent, %0d detected, %0d records, %0d false", count,
              sent_total, detected_total, records_total, false_total);
     if (detected_total < min_detected)
-      problem($sformatf("%0d of %0d packets detected, at least %0d needed", detected_total,
-                        sent_total, min_detected));
+      problem($sformatf(
+              "%0d of %0d packets detected, at least %0d needed",
+              detected_total,
+              sent_total,
+              min_detected
+              ));
     if (max_false >= 0 && false_total > max_false)
       problem($sformatf("%0d false triggers, at most %0d allowed", false_total, max_false));
     if (problems != 0) test_fail($sformatf("%0d problems", problems));
