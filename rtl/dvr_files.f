@@ -18,6 +18,7 @@ dvr_stat_if.sv
 dvr_ram_1p.sv
 dvr_ram_2p.sv
 dvr_fifo.sv
+dvr_tag_queue.sv
 dvr_agc_det_log2.sv
 dvr_agc_det_corr.sv
 dvr_agc_det.sv

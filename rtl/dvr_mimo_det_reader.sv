@@ -37,14 +37,12 @@ module dvr_mimo_det_reader
 
   localparam int SLOT_W = 3;
   localparam int QUEUE_DEPTH = 8;
-  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int READ_LATENCY = 2;
   localparam int VEC_DEPTH = 4;
   localparam int VEC_COUNT_W = $clog2(VEC_DEPTH + 1);
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    logic [TAG_W-1:0]  tag;
     sym_kind_e         kind;
     logic [SYM_W-1:0]  index;
   } slot_entry_t;
@@ -59,7 +57,6 @@ module dvr_mimo_det_reader
   } announce_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
     sym_kind_e          kind;
     logic [SYM_W-1:0]   index;
     logic [PHASE_W-1:0] phase;
@@ -109,98 +106,71 @@ module dvr_mimo_det_reader
   end
 
   // Completed slots
-  slot_entry_t slots[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] slot_dead;
-  logic [QUEUE_W:0] slot_write;
-  logic [QUEUE_W:0] slot_read;
+  slot_entry_t slot_in;
+  slot_entry_t slot_head;
+  logic [TAG_W-1:0] slot_head_tag;
   logic slot_push;
   logic slot_pop;
   logic slot_empty;
-  slot_entry_t slot_head;
   logic slot_head_dead;
+  /* verilator lint_off UNUSEDSIGNAL */  // eight entries cover every FD buffer slot
+  logic slot_full;
+  logic strobe_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign slot_push = slot_done.valid && (announced.kind == SYM_HDR || announced.kind == SYM_DATA);
-  assign slot_empty = slot_write == slot_read;
-  assign slot_head = slots[slot_read[QUEUE_W-1:0]];
-  assign slot_head_dead = slot_dead[slot_read[QUEUE_W-1:0]];
+  assign slot_in   = '{slot: announced.slot, kind: announced.kind, index: announced.index};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_write <= '0;
-      slot_read  <= '0;
-      slot_dead  <= '0;
-    end else begin
-      if (pkt.flush_valid) begin
-        for (int e = 0; e < QUEUE_DEPTH; e++) begin
-          if (slots[e].tag == pkt.flush_tag) slot_dead[e] <= 1'b1;
-        end
-      end
-      if (slot_push) begin
-        slot_write <= slot_write + 1'b1;
-        slot_dead[slot_write[QUEUE_W-1:0]] <= pkt.flush_valid && pkt.flush_tag == announced.tag;
-      end
-      if (slot_pop) slot_read <= slot_read + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_push) begin
-      slots[slot_write[QUEUE_W-1:0]] <= '{
-          slot: announced.slot,
-          tag: announced.tag,
-          kind: announced.kind,
-          index: announced.index
-      };
-    end
-  end
+  dvr_tag_queue #(
+      .WIDTH($bits(slot_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_slots (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (slot_push),
+      .push_tag   (announced.tag),
+      .push_data  (slot_in),
+      .pop        (slot_pop),
+      .flush_valid(pkt.flush_valid),
+      .flush_tag  (pkt.flush_tag),
+      .empty      (slot_empty),
+      .full       (slot_full),
+      .head_tag   (slot_head_tag),
+      .head_data  (slot_head),
+      .head_dead  (slot_head_dead)
+  );
 
   // Phase and ramp strobes. Each belongs to a slot we still hold, so the
   // queue cannot hold more entries than the FD buffer has slots.
-  strobe_entry_t strobes[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] strobe_dead;
-  logic [QUEUE_W:0] strobe_write;
-  logic [QUEUE_W:0] strobe_read;
+  strobe_entry_t strobe_in;
+  strobe_entry_t strobe_head;
+  logic [TAG_W-1:0] strobe_head_tag;
   logic strobe_push;
   logic strobe_pop;
   logic strobe_empty;
-  strobe_entry_t strobe_head;
   logic strobe_head_dead;
 
   assign strobe_push = corr_valid && !(pkt.flush_valid && pkt.flush_tag == corr_tag);
-  assign strobe_empty = strobe_write == strobe_read;
-  assign strobe_head = strobes[strobe_read[QUEUE_W-1:0]];
-  assign strobe_head_dead = strobe_dead[strobe_read[QUEUE_W-1:0]];
+  assign strobe_in   = '{kind: corr_kind, index: corr_index, phase: corr_phase, ramp: corr_ramp};
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      strobe_write <= '0;
-      strobe_read  <= '0;
-      strobe_dead  <= '0;
-    end else begin
-      if (pkt.flush_valid) begin
-        for (int e = 0; e < QUEUE_DEPTH; e++) begin
-          if (strobes[e].tag == pkt.flush_tag) strobe_dead[e] <= 1'b1;
-        end
-      end
-      if (strobe_push) begin
-        strobe_write <= strobe_write + 1'b1;
-        strobe_dead[strobe_write[QUEUE_W-1:0]] <= 1'b0;
-      end
-      if (strobe_pop) strobe_read <= strobe_read + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (strobe_push) begin
-      strobes[strobe_write[QUEUE_W-1:0]] <= '{
-          tag: corr_tag,
-          kind: corr_kind,
-          index: corr_index,
-          phase: corr_phase,
-          ramp: corr_ramp
-      };
-    end
-  end
+  dvr_tag_queue #(
+      .WIDTH($bits(strobe_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_strobes (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (strobe_push),
+      .push_tag   (corr_tag),
+      .push_data  (strobe_in),
+      .pop        (strobe_pop),
+      .flush_valid(pkt.flush_valid),
+      .flush_tag  (pkt.flush_tag),
+      .empty      (strobe_empty),
+      .full       (strobe_full),
+      .head_tag   (strobe_head_tag),
+      .head_data  (strobe_head),
+      .head_dead  (strobe_head_dead)
+  );
 
   // Job start once the head slot has its strobe
   logic slot_live;
@@ -218,9 +188,9 @@ module dvr_mimo_det_reader
   logic vec_pop;
 
   assign slot_live = !slot_empty && !slot_head_dead &&
-      !(pkt.flush_valid && pkt.flush_tag == slot_head.tag);
+      !(pkt.flush_valid && pkt.flush_tag == slot_head_tag);
   assign strobe_live = !strobe_empty && !strobe_head_dead;
-  assign head_match = strobe_head.tag == slot_head.tag && strobe_head.kind == slot_head.kind &&
+  assign head_match = strobe_head_tag == slot_head_tag && strobe_head.kind == slot_head.kind &&
       strobe_head.index == slot_head.index;
   assign start = !reading && slot_live && strobe_live && head_match;
   assign slot_pop = !slot_empty && (slot_head_dead || start);
@@ -243,10 +213,10 @@ module dvr_mimo_det_reader
   always_ff @(posedge clk) begin
     if (start) begin
       job_slot <= slot_head.slot;
-      job.tag <= slot_head.tag;
+      job.tag <= slot_head_tag;
       job.legacy <= slot_head.kind == SYM_HDR;
-      job.nss_m1 <= slot_head.kind == SYM_HDR ? '0 : nss_m1_of[slot_head.tag];
-      job.modulation <= slot_head.kind == SYM_HDR ? MOD_BPSK : modulation_of[slot_head.tag];
+      job.nss_m1 <= slot_head.kind == SYM_HDR ? '0 : nss_m1_of[slot_head_tag];
+      job.modulation <= slot_head.kind == SYM_HDR ? MOD_BPSK : modulation_of[slot_head_tag];
       job.phase <= strobe_head.phase;
       job.ramp <= strobe_head.ramp;
     end

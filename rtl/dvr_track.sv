@@ -39,7 +39,6 @@ module dvr_track
 
   localparam int SLOT_W = 3;
   localparam int QUEUE_DEPTH = 8;
-  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int JOB_W = 2;
   localparam int POS_W = 18;
   localparam int STEP_W = 10;
@@ -80,6 +79,13 @@ module dvr_track
     logic [SYM_W-1:0]         index;
     logic signed [SLIP_W-1:0] slips;
   } job_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]        slot;
+    sym_kind_e                kind;
+    logic [SYM_W-1:0]         index;
+    logic signed [SLIP_W-1:0] slips;
+  } symbol_t;
 
   typedef enum logic [1:0] {
     JOB_IDLE,
@@ -122,51 +128,52 @@ module dvr_track
   end
 
   // Symbol queue
-  job_t queue[QUEUE_DEPTH];
-  logic [QUEUE_DEPTH-1:0] queue_dead;
-  logic [QUEUE_W:0] queue_write;
-  logic [QUEUE_W:0] queue_read;
+  symbol_t queue_in;
+  symbol_t queue_head;
+  logic [TAG_W-1:0] queue_head_tag;
   logic queue_push;
   logic queue_pop;
   logic queue_empty;
+  /* verilator lint_off UNUSEDSIGNAL */  // eight entries cover every FD buffer slot
+  logic queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   job_t head;
   logic head_dead;
 
   assign queue_push = slot_done.valid && (announced.kind == SYM_HDR || announced.kind == SYM_DATA);
-  assign queue_empty = queue_write == queue_read;
-  assign head = queue[queue_read[QUEUE_W-1:0]];
-  assign head_dead = queue_dead[queue_read[QUEUE_W-1:0]];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_write <= '0;
-      queue_read  <= '0;
-      queue_dead  <= '0;
-    end else begin
-      if (flush_valid) begin
-        for (int e = 0; e < QUEUE_DEPTH; e++) begin
-          if (queue[e].tag == flush_tag) queue_dead[e] <= 1'b1;
-        end
-      end
-      if (queue_push) begin
-        queue_write <= queue_write + 1'b1;
-        queue_dead[queue_write[QUEUE_W-1:0]] <= flush_valid && flush_tag == announced.tag;
-      end
-      if (queue_pop) queue_read <= queue_read + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (queue_push) begin
-      queue[queue_write[QUEUE_W-1:0]] <= '{
+  assign queue_in = '{
           slot: announced.slot,
-          tag: announced.tag,
           kind: announced.kind,
           index: announced.index,
           slips: announced.slips
       };
-    end
-  end
+
+  dvr_tag_queue #(
+      .WIDTH($bits(symbol_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (queue_push),
+      .push_tag   (announced.tag),
+      .push_data  (queue_in),
+      .pop        (queue_pop),
+      .flush_valid(flush_valid),
+      .flush_tag  (flush_tag),
+      .empty      (queue_empty),
+      .full       (queue_full),
+      .head_tag   (queue_head_tag),
+      .head_data  (queue_head),
+      .head_dead  (head_dead)
+  );
+
+  assign head = '{
+          slot: queue_head.slot,
+          tag: queue_head_tag,
+          kind: queue_head.kind,
+          index: queue_head.index,
+          slips: queue_head.slips
+      };
 
   // Pilot channels
   logic legacy_valid;

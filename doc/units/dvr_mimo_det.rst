@@ -19,12 +19,13 @@ that the next row can use it. Soft symbols leave through a 48-entry FIFO with va
 Reading the FD buffer
 ---------------------
 
-The reader (``dvr_mimo_det_reader``) keeps two queues of eight entries. The first holds the
-header and data slots in the order of their completion events on ``slot_done``, the second
-the tracker's strobes with their phase and ramp. Every strobe belongs to a slot that the
-detector has not released yet, so neither queue can hold more entries than the FD buffer has
-slots. When the head slot and the head strobe are both present they must name the same tag,
-kind and index (the checker asserts this), and the reader then starts on that symbol.
+The reader (``dvr_mimo_det_reader``) keeps two queues of eight entries, both instances of the
+common ``dvr_tag_queue``. The first holds the header and data slots in the order of their
+completion events on ``slot_done``, the second the tracker's strobes with their phase and ramp.
+Every strobe belongs to a slot that the detector has not released yet, so neither queue can
+hold more entries than the FD buffer has slots. When the head slot and the head strobe are both
+present they must name the same tag, kind and index (the checker asserts this), and the reader
+then starts on that symbol.
 
 The 48 data subcarriers are read in order, d = 0 to 47. Data subcarrier d sits at frequency
 k = -26 to 26 without 0 and the pilots at -21, -7, 7 and 21, and its FD bin is k mod 64, so
@@ -85,12 +86,13 @@ point.
 Flushes
 -------
 
-``pkt.flush_valid`` drops every queued slot and strobe of ``pkt.flush_tag``, stops the reads of
-a symbol of that tag without releasing its slot (the FD buffer frees it), and discards what is
-already inside. Vectors and rows of other tags can sit in front of the flushed ones, so the
-reader and the core each count their entries per tag. On a flush the count becomes the number
-still to be dropped, and entries of that tag are removed without a handshake as they reach the
-head of the vector FIFO or the output FIFO. A soft symbol of the flushed tag that is waiting on
+``pkt.flush_valid`` marks every queued slot and strobe of ``pkt.flush_tag`` dead, and the
+reader pops a dead head without starting on it. The flush also stops the reads of a symbol of
+that tag without releasing its slot (the FD buffer frees it), and discards what is already
+inside. Vectors and rows of other tags can sit in front of the flushed ones, so the reader and
+the core each count their entries per tag. On a flush the count becomes the number still to be
+dropped, and entries of that tag are removed without a handshake as they reach the head of the
+vector FIFO or the output FIFO. A soft symbol of the flushed tag that is waiting on
 ``soft_out`` is withdrawn in the flush cycle itself. No mean SINR is reported for a flushed
 symbol.
 
@@ -276,13 +278,14 @@ of the model on that subcarrier lies within 0.1 constellation units of a thresho
 the hardware may then decide the other way, nor when the row has a cancellation term outside
 ±32. The cases with ``+stall`` drop ``soft_out.ready`` at random in 30% or 40% of the cycles.
 
-The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts that the head slot and the head strobe
-name the same symbol, that neither queue overflows, that FD data returns two cycles after
-every read into a vector FIFO with room, that a vector is only taken with rows of its own tag
-and pass, that only written rows are read and the output FIFO space was reserved, the output
-handshake (which only a flush of the waiting symbol's tag may end), and that nothing of a
-flushed tag leaves until a vector of that tag is taken again. The FD buffer's own checker
-catches any read or release of a slot that the detector does not own.
+The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts that the head slot and the head strobe name
+the same symbol, that FD data returns two cycles after every read into a vector FIFO with room,
+that a vector is only taken with rows of its own tag and pass, that only written rows are read
+and the output FIFO space was reserved, the output handshake (which only a flush of the waiting
+symbol's tag may end), and that nothing of a flushed tag leaves until a vector of that tag is
+taken again. The FD buffer's own checker catches any read or release of a slot that the
+detector does not own, and the queue checker ``dv/chk/dvr_tag_queue_chk.sv`` that neither queue
+overflows and that a flush kills exactly the entries of its tag.
 
 .. list-table:: Measured, ``python3 dv/run_tests.py mimo``
    :header-rows: 1

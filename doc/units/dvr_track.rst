@@ -6,14 +6,14 @@ buffer is measured on its four pilots, and a second-order loop turns the measure
 common phase and an SCO ramp for the detector, a residual frequency for the NCO and, when the
 window has drifted by more than half a sample, a slip request for the window unit.
 
-The tracker keeps a small queue of completed symbols and works on one at a time. For the
-symbol at the head it reads the pilot bins 43, 57, 7 and 21 (k = -21, -7, 7, 21) on all
-chains, correlates each bin with the expected pilot of its chain and sums over chains. The
-four sums go through the one CORDIC of the unit, which gives an angle and a magnitude per
-pilot. We subtract the predicted phase and ramp from the angles and fit a common phase and a
-slope, with the pilot magnitudes as weights. The loop then updates its phase, frequency,
-drift and rate. A symbol takes at most 59 cycles from its last bin to the detector output,
-against a symbol period of at least 216 cycles, so one symbol in work is enough.
+The tracker keeps a small queue of completed symbols (a ``dvr_tag_queue``) and works on one at
+a time. For the symbol at the head it reads the pilot bins 43, 57, 7 and 21 (k = -21, -7, 7,
+21) on all chains, correlates each bin with the expected pilot of its chain and sums over
+chains. The four sums go through the one CORDIC of the unit, which gives an angle and a
+magnitude per pilot. We subtract the predicted phase and ramp from the angles and fit a common
+phase and a slope, with the pilot magnitudes as weights. The loop then updates its phase,
+frequency, drift and rate. A symbol takes at most 59 cycles from its last bin to the detector
+output, against a symbol period of at least 216 cycles, so one symbol in work is enough.
 
 Ports
 -----
@@ -186,10 +186,10 @@ and ``rate``, predicts the phase as 0 and sets ``epoch`` to the predicted drift 
 epoch plus the slips of the last training symbol. Both errors of that symbol are measured
 against the new estimate, so T of both updates runs from the MIMO epoch. With one training
 symbol and the long guard this is 384 - 304 = 80 samples. Measuring the drift update from the
-last header symbol instead (160 samples) halves the first data symbol's weight in ``rate``,
-and the drift error there is often the largest of the packet, because it also carries the
-timing difference between the two estimates. A packet of a few data symbols then reports an
-SCO several ppm away from the converged loop's. The reference model measures T from the last
+last header symbol instead (160 samples) halves the first data symbol's weight in ``rate``, and
+the drift error there is often the largest of the packet, because it also carries the timing
+difference between the two estimates. A packet of a few data symbols then reports an SCO
+several ppm away from the converged loop's. The reference model measures T from the last
 training symbol, which gives the same T for one training symbol.
 
 A header symbol with index 0, or a symbol of a tag other than the loop's, starts a new packet

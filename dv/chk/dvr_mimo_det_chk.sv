@@ -1,13 +1,11 @@
-// Detector checks: reader queues and reads, row gate, reserved FIFO space, flushes
+// Detector checks: reader heads and reads, row gate, reserved FIFO space, flushes
 module dvr_mimo_det_chk
   import dvr_pkg::*;
 #(
-    parameter int ROW_ADDR_W  = 8,
-    parameter int FIFO_DEPTH  = 48,
-    parameter int CREDIT_W    = 6,
-    parameter int OUT_W       = 64,
-    parameter int QUEUE_DEPTH = 8,
-    parameter int QUEUE_W     = 3
+    parameter int ROW_ADDR_W = 8,
+    parameter int FIFO_DEPTH = 48,
+    parameter int CREDIT_W   = 6,
+    parameter int OUT_W      = 64
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -35,12 +33,6 @@ module dvr_mimo_det_chk
     input logic                  slot_live,
     input logic                  strobe_live,
     input logic                  head_match,
-    input logic                  slot_push,
-    input logic [     QUEUE_W:0] slot_write,
-    input logic [     QUEUE_W:0] slot_read,
-    input logic                  strobe_push,
-    input logic [     QUEUE_W:0] strobe_write,
-    input logic [     QUEUE_W:0] strobe_read,
     input logic                  read_fire,
     input logic                  rsp_valid,
     input logic                  vec_in_ready
@@ -58,14 +50,6 @@ module dvr_mimo_det_chk
   a_strobe_match :
   assert property (@(posedge clk) disable iff (!rst_n)
     !reading && slot_live && strobe_live |-> head_match);
-
-  // Queues never overflow
-  a_slot_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slot_push |-> (QUEUE_W + 1)'(slot_write - slot_read) < (QUEUE_W + 1)'(QUEUE_DEPTH));
-  a_strobe_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    strobe_push |-> (QUEUE_W + 1)'(strobe_write - strobe_read) < (QUEUE_W + 1)'(QUEUE_DEPTH));
 
   // FD data two cycles after each read, with room in the vector FIFO
   a_response :
@@ -155,12 +139,6 @@ bind dvr_mimo_det dvr_mimo_det_chk #(
     .slot_live(u_reader.slot_live),
     .strobe_live(u_reader.strobe_live),
     .head_match(u_reader.head_match),
-    .slot_push(u_reader.slot_push),
-    .slot_write(u_reader.slot_write),
-    .slot_read(u_reader.slot_read),
-    .strobe_push(u_reader.strobe_push),
-    .strobe_write(u_reader.strobe_write),
-    .strobe_read(u_reader.strobe_read),
     .read_fire(u_reader.read_fire),
     .rsp_valid(fd_rd.rsp_valid),
     .vec_in_ready(u_reader.vec_in_ready)

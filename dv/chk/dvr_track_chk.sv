@@ -1,16 +1,11 @@
 // Bound checker for dvr_track
 module dvr_track_chk
   import dvr_pkg::*;
-#(
-    parameter int QUEUE_W = 3
-) (
+(
     input logic clk,
     input logic rst_n,
 
     input logic [1:0] state,
-    input logic [QUEUE_W:0] queue_write,
-    input logic [QUEUE_W:0] queue_read,
-    input logic queue_push,
     input logic [2:0] read_count,
     input logic [2:0] response_count,
 
@@ -51,11 +46,6 @@ module dvr_track_chk
   a_response_expected :
   assert property (rsp_valid |-> state != JOB_IDLE);
 
-  // Queue never overflows, the FD buffer has only eight slots
-  a_queue_room :
-  assert property (queue_push |-> (QUEUE_W + 1)'(queue_write - queue_read) != (QUEUE_W + 1)'(
-                   1 << QUEUE_W));
-
   // Outputs
   a_corr_pulse :
   assert property (corr_valid |=> !corr_valid);
@@ -69,15 +59,10 @@ module dvr_track_chk
 
 endmodule
 
-bind dvr_track dvr_track_chk #(
-    .QUEUE_W(QUEUE_W)
-) u_dvr_track_chk (
+bind dvr_track dvr_track_chk u_dvr_track_chk (
     .clk(clk),
     .rst_n(rst_n),
     .state(state),
-    .queue_write(queue_write),
-    .queue_read(queue_read),
-    .queue_push(queue_push),
     .read_count(read_count),
     .response_count(response_count),
     .req_valid(fd_rd.req_valid),

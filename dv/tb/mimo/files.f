@@ -9,6 +9,7 @@ rtl/dvr_bin_if.sv
 rtl/dvr_fdrd_if.sv
 rtl/dvr_ram_2p.sv
 rtl/dvr_fifo.sv
+rtl/dvr_tag_queue.sv
 rtl/dvr_cmult.sv
 rtl/dvr_recip_rom.sv
 rtl/dvr_recip.sv
@@ -23,6 +24,7 @@ rtl/dvr_mimo_det_reader.sv
 rtl/dvr_mimo_det_phasor.sv
 rtl/dvr_mimo_det.sv
 dv/chk/dvr_fifo_chk.sv
+dv/chk/dvr_tag_queue_chk.sv
 dv/chk/dvr_ram_2p_chk.sv
 dv/chk/dvr_fdbuf_chk.sv
 dv/chk/dvr_mimo_prep_chk.sv
