@@ -9,7 +9,8 @@ testbench models: the transceiver model (gain, settling, clipping and 12-bit qua
 given on the Air interface page), the APB driver and the AXI4-Stream host with random
 backpressure. Unless a test says otherwise, every top-level case runs in both builds.
 
-The State column says whether the testbench exists in ``dv/tb``. No result is claimed here.
+The State column says whether the testbench exists in ``dv/tb``. A top-level case that exists
+but fails on the design says so, with the reason.
 
 Checks in every top-level test
 ------------------------------
@@ -36,7 +37,8 @@ rules on every packet:
 - a packet flagged truncated only where the test expects it, with the byte count that the
   buffer rule gives,
 - counters and ``IRQ_STATUS`` read at the end agree with the records seen, with no packet in
-  flight and an empty output buffer,
+  flight and an empty output buffer, and ``CNT_LOST_DET`` equals the detections that the
+  case's buffer rule loses (none unless the row says so),
 - the cycle watchdog of the testbench never fires.
 
 Unit tests
@@ -212,25 +214,39 @@ the row says otherwise.
      - exists
    * - ``stall_2ms``
      - forty 64-byte packets back to back while the host holds off for 2 ms, all complete and
-       no detection lost
+       no detection lost. The buffer rule below is applied, but the forty packets take only 960
+       of the 2,048 words, so it truncates nothing and loses no detection
      - review 2
      - exists
+   * - ``stall_full``
+     - five 4,095-byte packets while the host holds off past the fourth. The second is
+       truncated to 4,000 bytes, the third keeps its record with no payload, the fourth finds
+       no record space and counts once in ``CNT_LOST_DET`` without a record, and the fifth is
+       complete
+     - review 2, lost detection
+     - exists; fails in the large build, where ``CNT_LOST_DET`` reads 2
    * - ``high_snr``
      - three packets 1,000 samples apart and one narrow-mode packet at 40 dB, one record each
        and no detection in the noise between them
      - false triggers
      - exists
-   * - top_preempt
-     - packets 10 dB and 20 dB (saturating) stronger arriving in the header, training and
-       payload, exactly two records, the first preempted with its byte count, the second
-       decoded
+   * - ``preempt``
+     - a packet 10 dB and one 20 dB (saturating) stronger arriving in the middle of the
+       payload, exactly two records each, the first preempted with its byte count and the
+       figures of its last symbol reported before the close, the second decoded
      - review 3, corner case
+     - exists
+   * - top_preempt_phases
+     - as ``preempt`` with the stronger packet arriving in the header and in the training
+       (covered in the model's tests only)
+     - review 3
      - planned
-   * - top_max_packet
+   * - ``max_packet``
      - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
-       zero decoder idle cycles after the first data symbol
+       large build only. The decoder's idle cycles are not visible at the ports and are
+       checked by ``deint`` and ``viterbi``
      - review 4
-     - planned
+     - exists
    * - ``latency``
      - last sample to last payload byte at most 20 us for one-symbol and 4,095-byte MCS 7
        packets with 1 and NUM_STREAMS streams, short guard, normal mode, 40 dB
@@ -242,31 +258,44 @@ the row says otherwise.
        an extra record ahead of it
      - latency target
      - exists
-   * - top_beamformed
-     - beamformed 1- and 2-stream packets from 4 antennas at 30 dB, bit-exact, ``CNT_FFT_OVF``
-       0
+   * - ``beamformed``
+     - beamformed 1- and 2-stream packets from 4 antennas at 30 dB, MCS 3 to 7, bit-exact,
+       ``CNT_FFT_OVF`` 0
      - review 7
-     - planned
-   * - top_tone
-     - a 1 ms tone 10 dB above the noise gives at most one record and one rejected plateau, and
-       a packet after the tone decodes
+     - exists
+   * - ``tone``
+     - a 1 ms tone 10 dB above the noise gives one acquisition-timeout record and one rejected
+       plateau (``CNT_LONG_PLATEAU`` 1), and a packet after the tone decodes
      - review 8
-     - planned
+     - exists
    * - ``short_guard``
      - 1-stream packets with the short guard, whose first data windows lie ahead of the
        header result, one data symbol to 700 bytes, both modes
      - review 9
      - exists
-   * - top_cover_cancel
-     - 2- and 4-stream packets whose channel columns cancel on one chain, bit-exact at 30 dB,
-       ``CNT_FFT_OVF`` 0
+   * - ``cover_cancel``
+     - 2- and NUM_STREAMS-stream 16-QAM packets on a channel with one path per antenna pair,
+       delayed to undo the stream shifts and signed by the cover rows, so S1 cancels on every
+       chain whose cover row differs from the first while the later training symbols and the
+       data add up there, bit-exact at 30 dB, ``CNT_FFT_OVF`` 0
      - S1
-     - planned
-   * - top_stray_trigger
-     - a noise burst triggers, and a packet starts within its acquisition window, giving an
-       acquisition timeout record and then the decoded packet
-     - S2
-     - planned
+     - exists; fails, see below
+   * - ``stray``
+     - stray-trigger seeds 1 to 6 at 3 dB (two chains in the small build, four in the large):
+       an acquisition-timeout record for the burst, then the packet as the model receives it
+     - S2, C2
+     - exists; fails, see below
+   * - ``late_detect``
+     - a stray burst at 30 dB whose timeout falls 140 and 120 samples into a packet's short
+       training, so the packet is detected that late and still decodes
+     - C1
+     - exists
+   * - ``false_trigger_drain``
+     - the review's first case: a NUM_STREAMS-stream MCS 7 short-guard packet at 40 dB (30 dB
+       in the small build) still decoding when a false trigger, detected as soon as detection
+       re-arms, closes early, then a weak packet that times out and a third packet
+     - review 1
+     - exists; fails, see below
    * - top_saturation
      - packet 30 dB over the target level, so the ADC saturates through the whole short
        training, one record, ``CNT_SAT`` counts, the next packet decodes
@@ -321,6 +350,36 @@ the row says otherwise.
        busy gives cause 8, the receiver searches again within 2 us
      - watchdog, internal cause
      - planned
+
+The buffer rule that ``stall_2ms`` and ``stall_full`` apply to the model's records works in
+detection order. Each detection reserves the record's 8 words if 8 unreserved words are free
+and is otherwise lost, leaving no record. A payload word goes in only while 8 unreserved words
+remain after it. A packet's payload and record are taken as written 1,200 cycles after its
+last sample, and the host reads one word per cycle once its stall is over. No top-level case
+fills the packet table, because a packet leaves it once its record is in the buffer, which the
+host cannot hold off, and four packets are never decoding at once. A lost detection for lack
+of a table entry is therefore covered by ``pkt_ctrl`` alone.
+
+The new top-level cases that fail on the design fail for these reasons:
+
+- ``cover_cancel``: the model places T1 from its last single matched-filter output and the
+  design from the last pair, and on this channel, whose legacy copies spread over 4 to 6
+  samples, the model's window lets 1 to 3 samples of the next symbol in. Its SINR is then
+  up to 7 dB below the design's. With the model's window moved 2 samples earlier the two agree
+  within 1 code. Apart from that, the design fails the payload CRC of both 4-stream packets,
+  whose SINR is within 2 codes of the model's, while the model decodes them.
+- ``stray``: at 3 dB the SCO of a 100-byte packet differs from the model's by up to 17 ppm, and
+  with two chains the design times out on seed 2, whose header the model decodes and whose
+  payload CRC then fails in the model.
+- ``false_trigger_drain``: as ``order``, a detection on noise after the weak packet's timeout
+  is preempted by the last packet. With two chains the model finds a boundary in the noise
+  after the false trigger and closes it on signal loss, where the design times out.
+- ``order`` and ``false_trigger_drain``: the weak packet's record carries the coarse CFO, which
+  at 8 dB differs from the model's by about 4 kHz against the 2 kHz allowed. The sync unit
+  allows its coarse estimate 12 kHz at 10 dB, and the test plan gives no separate tolerance
+  for a record that carries the coarse estimate alone.
+- ``stall_full`` in the large build: ``CNT_LOST_DET`` reads 2 where the rule loses one
+  detection. Records, truncation and payloads match.
 
 Target runs
 -----------

@@ -226,9 +226,10 @@ def beamformed(chains, streams):
 def cover_cancel(chains, streams):
     # The first stream-training symbol cancels on every chain whose cover row
     # differs from the first, while the later training symbols and the data add
-    # up there. The paths of this channel lie 4 to 12 samples apart, and the T1
-    # window taken from the last legacy copy then lets 1 to 3 samples of the next
-    # symbol into stream 0's windows, so the model decodes 16-QAM but not 64-QAM.
+    # up there. The paths of this channel lie up to 12 samples apart, and the
+    # model's T1 window, taken from the last legacy copy, then lets 1 to 3 samples
+    # of the next symbol into stream 0's windows, so the model decodes 16-QAM but
+    # not 64-QAM.
     counts = sorted({2, streams})
     entries = [single(1040 + i, mcs, 400, nss=nss, extra=["channel=cover"])
                for i, (nss, mcs) in enumerate((n, m) for n in counts for m in (3, 4))]
@@ -260,7 +261,7 @@ def stray(chains, streams):
 
 def false_trigger_drain(chains, streams):
     # The review's first case: a multi-stream MCS 7 short-guard packet still decodes
-    # when a false trigger, detected as soon as detection re-arms, times out
+    # when a false trigger, detected as soon as detection re-arms, closes early.
     # Full-rank 64-QAM needs 40 dB in the model on most draws, as in latency. With
     # two chains the model finds a fine boundary in the noise after the lone short
     # training on every draw tried, and the loss monitor then closes it with cause 5.
