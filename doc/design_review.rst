@@ -26,17 +26,21 @@ All of them are part of the test suite.
      - high
      - A packet table takes one entry per detection in detection order. Records that close
        early wait in record staging and enter the output buffer strictly in detection order.
-     - top_e2e.order (both builds); at unit level dv/tb/pkt_ctrl and dv/tb/outbuf (order)
-     - unit tests pass; the top-level case fails on false detections in noise
+     - top_e2e.order and top_e2e.false_trigger_drain (both builds); at unit level
+       dv/tb/pkt_ctrl and dv/tb/outbuf (order)
+     - unit tests pass; both top-level cases fail on a detection in noise after the weak
+       packet's timeout and on that packet's coarse CFO (about 4 kHz off)
    * - 2
      - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
        16-record queue fills with only 1 KiB of the buffer used, and detection stops.
      - high
      - Records are stored with the payload in the 8 KiB buffer. Record space is reserved at
        detection, and detection is armed only while a table entry and record space are free.
-     - top_e2e.stall_2ms and top_e2e.stall_8k; at unit level dv/tb/outbuf (burst, stall)
+     - top_e2e.stall_2ms, top_e2e.stall_8k and top_e2e.stall_full; at unit level
+       dv/tb/outbuf (burst, stall)
      - unit tests and stall_8k pass; stall_2ms keeps order and truncation but fails on the
-       SCO of some short packets
+       SCO of some short packets; stall_full fails in the large build, where CNT_LOST_DET
+       reads 2 for one lost detection
    * - 3
      - A packet 10 dB stronger arrives mid-payload. The abort sent the AGC back to the search
        gain and re-armed detection, so the stronger packet was lost in re-acquisition or
@@ -44,8 +48,8 @@ All of them are part of the test suite.
      - high
      - The preempting plateau is the new packet's detection. The old tag is flushed and the
        AGC steps down from its current gain by the measured rise.
-     - top-level preemption case planned; at unit level dv/tb/pkt_ctrl
-     - unit tests pass, top level planned
+     - top_e2e.preempt (both builds), in the payload only; at unit level dv/tb/pkt_ctrl
+     - unit tests and top_e2e.preempt pass
    * - 4
      - 4 streams, MCS 7, short guard, 4,095 bytes. With two deinterleaver buffers each swap
        costs the decoder 16 cycles, which gives 25.8 us latency, and a busy buffer aborted the
@@ -53,8 +57,8 @@ All of them are part of the test suite.
      - high
      - Three buffers per stream with valid/ready to the detector. The deinterleaver is no
        longer an abort cause.
-     - top-level case planned; at unit level dv/tb/deint (no idle decoder cycle)
-     - unit tests pass, top level planned
+     - top_e2e.max_packet (large build); at unit level dv/tb/deint (no idle decoder cycle)
+     - unit tests and top_e2e.max_packet pass
    * - 5
      - A one-symbol packet with 4 streams and the short guard. The tracker needed pilot
        channels that the estimator sent last, so the latency came to about 1,150 of the
@@ -79,8 +83,8 @@ All of them are part of the test suite.
      - medium
      - The AGC target leaves 6 dB of headroom, and training and data use the preamble's FFT
        exponent plus one (as settled in S1).
-     - top-level beamformed case planned
-     - planned
+     - top_e2e.beamformed (both builds)
+     - passes
    * - 8
      - A continuous tone 10 dB above the noise keeps the correlation high. Detection fires,
        times out, re-arms and fires again, about 100 records per ms.
@@ -88,8 +92,8 @@ All of them are part of the test suite.
      - After an acquisition timeout detection re-arms only on a correlation fall or a power
        rise (refined in S2), and a plateau longer than the short training is rejected and
        counted.
-     - top-level tone case planned; at unit level dv/tb/agc_det (tone)
-     - unit tests pass, top level planned
+     - top_e2e.tone (both builds); at unit level dv/tb/agc_det (tone)
+     - unit tests and top_e2e.tone pass
    * - 9
      - The header result time of 520 cycles left out the front end and the header's tracker
        pass.
@@ -107,8 +111,10 @@ All of them are part of the test suite.
      - The exponent is chosen once per packet on T1 over all enabled chains. T1, T2 and the
        header use it, training and data use it plus one, and the noise variance is scaled to
        match. S1 never chooses a scale.
-     - top-level case planned; at unit level dv/tb/fft_win (level: exponent from T1 only)
-     - unit tests pass, top level planned
+     - top_e2e.cover_cancel (both builds); at unit level dv/tb/fft_win (level: exponent
+       from T1 only)
+     - unit tests pass; cover_cancel fails, because the model's T1 window takes in part of
+       the next symbol, and the design fails the payload CRC of both 4-stream packets
    * - S2
      - A false trigger on noise is still in its acquisition window when a real packet starts.
        After the timeout detection waited for the correlation to fall, which happened only
@@ -117,8 +123,9 @@ All of them are part of the test suite.
      - During each detection we latch a correlation fall and a power rise beyond the
        preemption margin. If either is latched at the timeout, detection re-arms at once and
        may accept a plateau already in progress.
-     - top-level case planned; at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
-     - unit tests pass, top level planned
+     - top_e2e.stray (both builds); at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
+     - unit tests pass; stray fails on the SCO at 3 dB (up to 17 ppm off) and, with two
+       chains, a timeout on seed 2
    * - C1
      - At 3 dB the plateau often qualifies late. Qualified 120 samples into the short
        training, the detection's gain change restarts the correlator, which is ready again
@@ -128,8 +135,8 @@ All of them are part of the test suite.
      - The 128-sample CFO sum from before the gain change is held and added to the refilled
        one until the falling edge is found. Detections up to 150 samples into the short
        training decode, and later ones close with cause 1 and re-arm at once.
-     - top-level case planned; at unit level dv/tb/sync (late, one_late)
-     - unit tests pass, top level planned
+     - top_e2e.late_detect (both builds); at unit level dv/tb/sync (late, one_late)
+     - unit tests and top_e2e.late_detect pass
    * - C2
      - After a stray trigger at 3 dB the real packet was lost on some seeds.
      - medium
@@ -138,9 +145,10 @@ All of them are part of the test suite.
        peak, in the model and the design, is now limited to 4 samples ahead of it. A packet
        without a qualifying plateau, or whose matched-filter peak stays under its bound, is
        still lost, as listed with its seed in the sync unit note.
-     - top-level case planned; at unit level dv/tb/sync (stray, small_stray) and the
+     - top_e2e.stray (both builds); at unit level dv/tb/sync (stray, small_stray) and the
        model's test_stray_trigger_seeds
-     - unit tests run, one seed at two chains (10) lost to the energy bound, top level planned
+     - unit tests run, one seed at two chains (10) lost to the energy bound; stray fails as
+       in S2
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -194,6 +194,12 @@ that need them are left out.
      - the packet must be flagged truncated with ``min`` to ``max`` payload bytes. A
        scenario adds it where the buffer rule predicts truncation.
 
+After the last block the file may end with ``lost <n>``, the detections that the scenario's
+buffer rule loses for lack of record space. Such a detection leaves no record, so it has no
+block. ``run_case`` adds n to the lost detections since the last reset, and
+``check_counters`` then expects that sum in ``CNT_LOST_DET``. The ``stall_2ms`` and
+``stall_full`` scenarios write the line, and a file without it means no lost detection.
+
 A line of ``plan.txt`` holds the folder, the host's ready probability in 1/1000, a stall in
 cycles from the start of the case, the drain limit in cycles and the noise sigma of the case.
 Lines with fewer than four fields are skipped, and a plan without a case fails the test.
@@ -227,12 +233,20 @@ differs. The records are those the host collected since the last reset.
      - records with cause 0 whose payload CRC was checked and failed
    * - ``CNT_TRUNC``
      - records flagged truncated
-   * - ``CNT_LOST_DET``, ``CNT_DROP``
+   * - ``CNT_LOST_DET``
+     - the sum of the ``lost`` lines
+   * - ``CNT_DROP``
      - 0
+   * - ``CNT_FFT_OVF``
+     - 0, read only with ``+no_fft_overflow``
+   * - ``CNT_LONG_PLATEAU``
+     - N, read only with ``+long_plateaus=N``
    * - ``IRQ_STATUS``
      - ``RECORD``, ``HDR_CRC``, ``PAY_CRC`` and ``TRUNCATED`` set exactly when a matching
-       record was seen, ``ABORT`` exactly when a record has a cause other than 0 and 2, and
-       ``LOST_DET`` and ``DROPPED`` clear. ``FFT_OVERFLOW`` is not predicted and is masked.
+       record was seen, ``ABORT`` exactly when a record has a cause other than 0 and 2,
+       ``LOST_DET`` exactly when ``CNT_LOST_DET`` is expected above 0, and ``DROPPED``
+       clear. ``FFT_OVERFLOW`` is not predicted and is masked, except that
+       ``+no_fft_overflow`` requires it clear.
 
 Latency
 -------
@@ -247,9 +261,10 @@ does not shift its figure. Records with another cause, without payload or withou
 not measured.
 
 Every figure is printed as ``latency <case> packet <n>: <cycles> cycles, <us> us`` and kept
-in the harness. ``tb_top_e2e`` compares them with the limit in the ``latency`` and
-``latency_full`` scenarios, 1,200 cycles (20 us) unless ``+latency_limit`` is given. A
-figure above the limit is a mismatch, and a run without any figure fails.
+in the harness. ``tb_top_e2e`` compares them with the limit in the ``latency``,
+``latency_full`` and ``max_packet`` scenarios, 1,200 cycles (20 us) unless
+``+latency_limit`` is given. A figure above the limit is a mismatch, and a run without any
+figure fails.
 
 Transceiver model
 -----------------
@@ -461,14 +476,12 @@ Run-time options
      - scoreboard tolerances
    * - ``+latency_limit=N``
      - latency limit of ``top_e2e`` in cycles, 1,200 by default
-   * - ``+stub_top``
-     - see below
-
-``+stub_top`` was written for the early top level, whose APB port answered every access with
-``PSLVERR``, also in reset, and which held ``rf_gain`` at 0. It turns off the checker's
-completer rules and the reset gain, and ``top_reset`` then expects ``PSLVERR`` on every
-access instead of the register map. The registers are now wired into ``dvr_rx``, so no run
-passes it any more.
+   * - ``+no_fft_overflow``
+     - the counter check also requires ``CNT_FFT_OVF`` at 0 and ``IRQ_STATUS.FFT_OVERFLOW``
+       clear, for scenarios in which no FFT may overflow (``beamformed``, ``cover_cancel``)
+   * - ``+long_plateaus=N``
+     - the counter check also requires ``CNT_LONG_PLATEAU`` at N, the plateaus rejected for
+       their length (``tone`` passes 1)
 
 Tests
 -----
@@ -505,20 +518,22 @@ Tests
        registers are checked against the register map.
      - passes in both builds
    * - top_e2e
-     - the top-level scenarios below, 11 in CI in both builds
-     - ``smoke`` and ``header_errors`` pass in both builds, ``order`` and ``latency``
-       fail in both
+     - the top-level scenarios below, 20 in CI, all but ``max_packet`` in both builds
+     - ``smoke`` and ``header_errors`` pass in both builds, ``order`` and ``latency`` fail
+       in both. Of the newer ones ``cover_cancel``, ``stray``, ``false_trigger_drain`` and
+       ``stall_full_large`` fail, for the reasons the test plan gives.
 
-The tests run with ``python3 dv/run_tests.py xcvr host top_reset top_e2e``.
+The tests run with ``python3 dv/run_tests.py xcvr host top_reset top_e2e top_targets``.
 
 Top-level scenarios
 -------------------
 
 The top-level scenarios share one bench, ``dv/tb/top_e2e``, so that each build is compiled
 once. ``tb_top_e2e`` resets the receiver, runs the plan that ``gen.py`` wrote for
-``+scenario`` and then checks the latency figures of the two latency scenarios. A case is
-named ``top_e2e.<scenario>_<build>`` with the build ``large`` (4 chains, 4 streams) or
-``small`` (2 chains, 2 streams), for example ``top_e2e.order_small``. The CI scenarios are
+``+scenario`` and then checks the latency figures of the latency scenarios and
+``max_packet``. A case is named ``top_e2e.<scenario>_<build>`` with the build ``large``
+(4 chains, 4 streams) or ``small`` (2 chains, 2 streams), for example
+``top_e2e.order_small``. The CI scenarios are
 listed in ``dv/tb/top_e2e/runs``. Unless the table says otherwise, every packet is sent with
 one stream, the long guard and 100 bytes at MCS 4 in normal mode, at -30 dBFS per chain and
 30 dB above the noise in 50 ns multipath, with 400 samples of noise on either side, and the
@@ -566,6 +581,12 @@ host takes every beat.
      - CI
      - forty 64-byte packets at MCS 4, 40 samples apart, while the host holds off for 120,000
        cycles (2 ms). Every packet must arrive complete.
+   * - ``stall_full``
+     - CI
+     - five 4,095-byte packets at MCS 7, 2,000 samples apart, with the host stalled until 600
+       samples after the end of the fourth. The buffer rule of the test plan truncates the
+       second to 4,000 bytes, leaves the third its record without payload and loses the
+       fourth's detection (``lost 1``). The fifth must be complete.
    * - ``order``
      - CI
      - a packet, a 160-sample burst of short training that times out, a packet, a short
@@ -591,6 +612,49 @@ host takes every beat.
      - three 600-byte packets at MCS 3, 200 samples apart, in noise with 60% ready, and a
        reset once 8 payload bytes of the second packet have reached the host. Then come the
        checks listed below, followed by one 100-byte packet at MCS 2 played through the plan.
+   * - ``preempt``
+     - CI
+     - a packet preempted halfway through its payload by one 10 dB stronger, and a 600-byte
+       packet at MCS 2 preempted by one 20 dB stronger that clips the converter. Each gives a
+       cause-4 record with the bytes so far, then the stronger packet decodes.
+   * - ``tone``
+     - CI
+     - a 1 ms tone at 1 MHz, 10 dB above the noise, then a packet. The tone must give one
+       acquisition-timeout record and one rejected plateau (``+long_plateaus=1``), and the
+       packet must decode.
+   * - ``beamformed``
+     - CI
+     - beamformed packets from four transmit antennas, one stream at MCS 7 and MCS 3 and two
+       streams at MCS 7 and MCS 5, with ``+no_fft_overflow``. Draws the model cannot decode
+       are redrawn up to three times.
+   * - ``cover_cancel``
+     - CI
+     - 400-byte 16-QAM packets with 2 and ``NUM_STREAMS`` streams on a channel with one path
+       per antenna pair, delayed to undo the stream shifts and signed by the cover rows. The
+       first stream-training symbol cancels on every chain whose cover row differs from the
+       first, while the later training and the data add up there. Run with
+       ``+no_fft_overflow``.
+   * - ``max_packet``
+     - CI, large build
+     - one 4,095-byte packet with four streams at MCS 7 and the short guard, bit-exact and
+       within the latency limit. Draws the model cannot decode are redrawn up to 20 times.
+   * - ``late_detect``
+     - CI
+     - a stray burst at 30 dB that times out 140 and then 120 samples into a 300-byte packet's
+       short training, so the packet is detected that late. Each case must give an
+       acquisition-timeout record and the decoded packet.
+   * - ``stray``
+     - CI
+     - the model's stray-trigger seeds 1 to 6 at 3 dB, a burst that times out followed by a
+       packet. Every record is taken from the model receiver, which loses some packets for
+       lack of a plateau in their own short training.
+   * - ``false_trigger_drain``
+     - CI
+     - the ``order`` sequence led by a 1,000-byte ``NUM_STREAMS``-stream packet at MCS 7 with
+       the short guard, 40 dB above the noise (30 dB in the small build), with the false
+       trigger's short training right after its end, so it is detected as soon as detection
+       re-arms. The records must show causes 0, 1, 0, 1 and 0, or 0, 5, 0, 1 and 0 in the
+       small build, where the model closes the false trigger on signal loss.
 
 The ``reset`` scenario checks, in order:
 
@@ -629,3 +693,20 @@ and neither runs in CI.
      - the case results
 
 Both use ``JOBS`` parallel jobs, half the cores by default.
+
+Target bench
+------------
+
+``dv/tb/top_targets`` measures the requirements' targets through the same harness. Its
+``gen.py`` writes model captures with a ``sent.txt`` of packet starts, and
+``tb_top_targets`` plays them, logs every record in ``got.txt`` and counts a record as a
+packet's detection when it was detected between 16 samples before that packet's short
+training and the end of its long training, and as a false trigger otherwise. Every run also
+requires ``CNT_DET`` and ``CNT_RECORD`` equal to the records received, ``CNT_LOST_DET`` at 0
+and no framing error. CI runs two cases per build, ``false_alarm`` with at most 5 false
+triggers on 10 ms of noise and ``detect`` with at least 19 of 20 short MCS 0 packets detected
+at 3 dB. The make targets ``detect``, ``offsets`` and ``impl_loss`` run ``extra.py`` in
+``$(BUILD)/targets`` and print the detected fraction at 3 dB against 99%, the loss of
+4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets (0.5 dB allowed), and
+the SNR at 10% PER of 200-byte MCS 7 packets with all streams against the model (1.0 dB
+allowed).
