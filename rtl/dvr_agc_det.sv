@@ -40,7 +40,9 @@ module dvr_agc_det
 
     output logic lost_det,
     output logic long_plateau,
-    output logic signal_loss
+    output logic signal_loss,
+
+    output logic tail_active
 );
 
   localparam int LEVEL_W = LOG_W + 2;
@@ -53,6 +55,10 @@ module dvr_agc_det
   localparam int PLATEAU_LIMIT = 200;
   localparam int SEARCH_HOLD = STF_LEN;
   localparam int WINDOW_HALF = 15;
+  localparam int TAIL_W = 12;
+
+  // A 3 dB drop, exactly one octave in log units
+  localparam int TAIL_DROP_LOG = 32;
 
   // 32 / (10 log10 2) and 10 log10 2 / 2, both scaled by 2^10
   localparam int LOG_PER_DB = 10885;
@@ -129,12 +135,15 @@ module dvr_agc_det
   logic rise_locked;
   logic rise_plateau;
   logic below_loss;
+  logic [LOG_W:0] tail_log;
+  logic tail_below;
 
   assign level_now = LEVEL_W'(log_corr) - LEVEL_W'({log_power, 1'b0});
   assign fell = ready && !above;
   assign rise_locked = full && (LOG_W + 1)'(log_power) > locked_log + (LOG_W + 1)'(preempt_log);
   assign rise_plateau = full && (LOG_W + 1)'(log_power) > plateau_log + (LOG_W + 1)'(preempt_log);
   assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(loss_log) < locked_log;
+  assign tail_below = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log;
 
   // Plateau tracking
   logic [RUN_W-1:0] run;
@@ -274,6 +283,12 @@ module dvr_agc_det
   logic [GAIN_W-1:0] gain_next;
   logic [7:0] since_change;
   logic falling_edge;
+  logic tail_seen;
+  logic [TAIL_W-1:0] tail_age;
+  logic tail_end;
+
+  // The tail ends when the power falls, or after 2^TAIL_W sets
+  assign tail_end = tail_active && tick && (tail_below || tail_age == '1);
 
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
@@ -294,6 +309,10 @@ module dvr_agc_det
       plateau_log <= '0;
       loss_count <= '0;
       loss_done <= 1'b0;
+      tail_active <= 1'b0;
+      tail_seen <= 1'b0;
+      tail_age <= '0;
+      tail_log <= '0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
       if (tick && ready) begin
@@ -348,6 +367,24 @@ module dvr_agc_det
       if (det_valid) begin
         locked_log <= power_log1 + log_step(delta_hold);
       end
+
+      // Packet tail. A packet that timed out or was closed early is still on
+      // air, and the DC estimates must not learn it, so the tail is held until
+      // the power falls 3 dB below the locked level, which follows every gain
+      // change.
+      if (gain_change) tail_log <= tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
+      if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
+      if (tail_active && tick) begin
+        if (tail_age != '1) tail_age <= tail_age + 1'b1;
+        if (full && !tail_below) tail_seen <= 1'b1;
+      end
+      if (tail_end) tail_active <= 1'b0;
+      if ((acq_timeout || air_done) && on_air) begin
+        tail_active <= 1'b1;
+        tail_seen <= 1'b0;
+        tail_age <= '0;
+      end
+      if (held && room) tail_active <= 1'b0;
 
       if (acq_timeout && on_air) begin
         on_air <= 1'b0;
@@ -408,8 +445,10 @@ module dvr_agc_det
   // Restart in the cycle of the change, so no set taken at the old gain is
   // decided on after it. The end of a packet restarts as well when its gain was
   // the search gain, because products of noise against the packet's last sets,
-  // normalized by the noise power alone, would qualify a plateau.
-  assign restart = rst_n && (((gain_change || (air_done && on_air)) && cfg.enable) || mode_change);
+  // normalized by the noise power alone, would qualify a plateau. For the same
+  // reason the end of a tail that still carried the packet restarts.
+  assign restart = rst_n && (((gain_change || (air_done && on_air) || (tail_end && tail_seen)) &&
+      cfg.enable) || mode_change);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -149,29 +149,35 @@ module dvr_rx
   logic [NUM_CHAINS-1:0]    sat_inc;
   logic                     drop_inc;
 
-  // DC estimates are held while a packet is on air, and for the transceiver's
-  // settling time after every gain change and after a packet leaves the air,
-  // so that neither a gain step nor the packet's tail enters them. Every
-  // detection rewinds them to a snapshot from before its short training.
+  // DC estimates are held while a packet is on air or in its tail after an
+  // early close, and for the transceiver's settling time after every gain
+  // change and after the packet, so that neither a gain step nor the packet
+  // enters them. Every detection rewinds them to a snapshot from before its
+  // short training. They learn at the search gain only: noise at a raised
+  // gain moves them by several LSB, which is far above the noise once the
+  // gain returns, and the detector would take it for a plateau.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
-  logic                on_air_before;
+  logic                busy_before;
+  logic                dc_busy;
+  logic                tail_active;
   logic [SETTLE_W-1:0] dc_settle;
   logic                dc_restart;
   logic                dc_hold;
 
-  assign dc_restart = rf_gain != gain_before || (on_air_before && !stat.on_air);
-  assign dc_hold = stat.on_air || dc_restart || dc_settle != '0;
+  assign dc_busy = stat.on_air || tail_active || rf_gain != cfg_search.agc_search_gain;
+  assign dc_restart = rf_gain != gain_before || (busy_before && !dc_busy);
+  assign dc_hold = dc_busy || dc_restart || dc_settle != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_before <= '0;
-      on_air_before <= 1'b0;
+      busy_before <= 1'b0;
       dc_settle <= '0;
     end else begin
       gain_before <= rf_gain;
-      on_air_before <= stat.on_air;
+      busy_before <= dc_busy;
       if (dc_restart) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
       else if (raw.valid && dc_settle != '0) dc_settle <= dc_settle - 1'b1;
     end
@@ -245,7 +251,8 @@ module dvr_rx
       .coarse_corr_im(coarse_corr_im),
       .lost_det      (lost_det),
       .long_plateau  (long_plateau),
-      .signal_loss   (signal_loss)
+      .signal_loss   (signal_loss),
+      .tail_active   (tail_active)
   );
 
   // Slips repeat or drop derotated sets but never raw ones, so the sync unit's

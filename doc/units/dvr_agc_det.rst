@@ -57,6 +57,10 @@ Ports
    * - ``lost_det``, ``long_plateau``, ``signal_loss``
      - out
      - Event strobes for ``CNT_LOST_DET``, ``CNT_LONG_PLATEAU`` and cause 5
+   * - ``tail_active``
+     - out
+     - A packet closed by ``acq_timeout`` or ``air_done`` may still be on air (register),
+       see Packet tail
 
 Set indices count every set that arrives while ``CTRL.ENABLE`` is set, from 0, and wrap at
 2^32. ``dvr_sync`` counts the derotated sets the same way, so an index means the same set in
@@ -179,6 +183,26 @@ set after the refill already lies past the falling edge. The edge is then found 
 and the coarse boundary comes out more than 20 sets late, beyond the reach of the fine
 search, so ``dvr_sync`` times out and the packet closes with cause 1. In the ``late`` runs of
 the ``dvr_sync`` bench, detections up to 150 sets into the short training decoded.
+
+Packet tail
+-----------
+
+Packet control raises ``air_done`` at the end of the packet, but also when it closes the
+packet early, for example on a header CRC failure or an unsupported header, and a packet
+whose acquisition times out keeps going as well. The rest of such a packet is still on air.
+The front end must not learn its DC estimates from it, and its end produces the same
+transient in the correlator as the end of a packet at the search gain. So ``tail_active``
+is set at every ``acq_timeout`` or ``air_done`` while a packet is on air and stays set until
+a full set shows a summed power more than 3 dB below the locked level, or until 4,096 sets
+have passed. A false trigger on noise never shows that drop, so its tail lasts the whole
+4,096 sets (205 us). The locked level for this test follows every later gain change, for
+example the return to the search gain at ``air_done``. A detection clears the tail.
+
+When at least one full set of the tail was not below that level, the packet was still on
+air, and the end of the tail restarts the correlator like ``air_done`` does. After a packet
+that ran to its end, the first full set after the restart shows the noise, so the tail ends
+there without another restart. The receiver holds the DC estimates while ``tail_active`` is
+set, and for the settling time after it falls.
 
 Monitors
 --------

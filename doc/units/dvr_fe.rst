@@ -136,6 +136,15 @@ The receiver pulses ``dc_rewind`` with every detection. A false detection on noi
 to an estimate that is just as good, and a preempting detection finds both snapshots equal
 to the value restored at the first detection, because they do not move during the hold.
 
+The receiver also holds the estimates whenever the gain differs from ``AGC.SEARCH_GAIN``,
+and while ``dvr_agc_det`` reports the tail of a packet that timed out or was closed early.
+The estimator's own noise is the input noise divided by 16 (K = 7). After a false detection
+on noise the gain is raised by 25 to 50 dB for the acquisition timeout and the 160 sets
+that follow, and noise of around 45 LSB rms there moves the estimate by about 3 LSB. Back at
+the search gain, where the noise can be below 1 LSB rms, such an error is a strong DC
+component, and it qualified the next false plateau. Learning only at the search gain keeps
+the estimate on the scale where it is used between packets.
+
 Half-band decimator
 -------------------
 

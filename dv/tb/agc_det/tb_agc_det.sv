@@ -33,6 +33,7 @@ module tb_agc_det;
   logic lost_det;
   logic long_plateau;
   logic signal_loss;
+  logic tail_active;
 
   logic [NUM_CHAINS-1:0] adc_valid;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i;
@@ -80,7 +81,8 @@ module tb_agc_det;
       .coarse_corr_im(coarse_corr_im),
       .lost_det      (lost_det),
       .long_plateau  (long_plateau),
-      .signal_loss   (signal_loss)
+      .signal_loss   (signal_loss),
+      .tail_active   (tail_active)
   );
 
   dvr_watchdog #(.DEFAULT_CYCLES(WATCHDOG_CYCLES)) watchdog (.clk(clk));
