@@ -125,20 +125,24 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }
 	@echo "synth: $* done"
 
+# Target runs below resume from earlier logs with TARGET_REUSE=passed, or only print with all
+TARGET_REUSE ?=
+TARGET_FLAGS = --build $(BUILD)/targets --jobs $(JOBS) $(if $(TARGET_REUSE),--reuse $(TARGET_REUSE))
+
 # Packets at 3 dB SNR per chain in both builds, detected fraction against 99%, outside CI
 DETECT_PACKETS ?= 600
 .PHONY: detect
 detect:
-	python3 dv/tb/top_targets/extra.py --build $(BUILD)/targets --jobs $(JOBS) --packets $(DETECT_PACKETS) detect
+	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(DETECT_PACKETS) detect
 
 # PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB, outside CI
 OFFSET_PACKETS ?= 3
 .PHONY: offsets
 offsets:
-	python3 dv/tb/top_targets/extra.py --build $(BUILD)/targets --jobs $(JOBS) --packets $(OFFSET_PACKETS) offsets
+	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(OFFSET_PACKETS) offsets
 
 # PER of the design and the model for MCS 7 with all streams, loss at 10% PER against 1.0 dB, outside CI
 IMPL_PACKETS ?= 400
 .PHONY: impl_loss
 impl_loss:
-	python3 dv/tb/top_targets/extra.py --build $(BUILD)/targets --jobs $(JOBS) --packets $(IMPL_PACKETS) impl_loss
+	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(IMPL_PACKETS) impl_loss
