@@ -165,6 +165,60 @@ keeps its own occupancy count and checks ``count``, ``full`` and ``empty`` again
 no word is accepted while full and none is offered while empty, that ``out_data`` holds
 while it waits for ``out_ready``, and that a flush empties the FIFO.
 
+Tag queue
+---------
+
+``dvr_tag_queue`` is a small flop queue of tagged entries for units that must forget a
+flushed packet without losing the order of the others. A flush marks every queued entry of
+``flush_tag`` dead, and an entry pushed in the cycle of a flush of its own tag is dead from
+the start. Dead entries keep their place. The user pops a dead head without using it, so the
+entries of other tags behind it come out in order. The tracker's symbol queue and the
+detector reader's slot and strobe queues are tag queues.
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``WIDTH``
+     - 16
+     - Entry width in bits, without the tag
+   * - ``DEPTH``
+     - 8
+     - Capacity in entries, a power of two
+
+.. list-table:: Ports
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``push``, ``push_tag``, ``push_data``
+     - in
+     - Appends an entry. The user must not push into a full queue
+   * - ``pop``
+     - in
+     - Removes the head. The user must not pop an empty queue
+   * - ``flush_valid``, ``flush_tag``
+     - in
+     - Marks every entry of the tag dead, including one pushed in the same cycle
+   * - ``empty``, ``full``
+     - out
+     - Occupancy flags
+   * - ``head_tag``, ``head_data``, ``head_dead``
+     - out
+     - The oldest entry, valid while ``empty`` is low
+
+Push and pop can happen in the same cycle, and a pushed entry is at the head one cycle later
+if the queue was empty. Only the pointers and dead flags are reset. The checker
+``dv/chk/dvr_tag_queue_chk.sv`` asserts the flags against an occupancy count, no push when
+full and no pop when empty, that a flush kills exactly the held entries of its tag and that a
+dead entry stays dead. The ``common_tag_queue`` bench drives random pushes, pops and flushes
+at rates that change every 500 cycles against a scoreboard, with depths 2, 8 and 16.
+
 Complex multiplier
 ------------------
 
@@ -407,6 +461,9 @@ the arithmetic blocks come from NumPy in the bench's ``gen.py``.
      - Random push and pop with stalls in fill, drain and streaming phases, random flushes,
        a scoreboard of the data order, ``count``, ``full``, ``empty`` and ``out_valid`` every
        cycle, flop and RAM storage, with the checker bound
+   * - ``common_tag_queue``
+     - Random pushes, pops and flushes against a scoreboard at depths 2, 8 and 16, with the
+       checker bound
    * - ``common_cmult``
      - All corner combinations of -2^(w-1), -2^(w-1)+1, -1, 0, 1 and 2^(w-1)-1 in both
        modes, and 20,000 random inputs, bit-exact, in five width and shift settings
