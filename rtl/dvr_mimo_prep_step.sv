@@ -153,6 +153,8 @@ module dvr_mimo_prep_step
   prod_t [NUM_ROWS-1:0] q_prod_im;
   logic signed [EXPO_W-1:0] q_exp;
   chan_t [NUM_ROWS-1:0] q;
+  logic signed [CH_W:0] q_sum[NUM_ROWS];
+  logic signed [CH_W:0] q_diff[NUM_ROWS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) q_valid <= 1'b0;
@@ -177,11 +179,19 @@ module dvr_mimo_prep_step
     end
   end
 
+  // The sum and difference of the parts of q let the complex products with q
+  // take three real multiplies instead of four
   always_ff @(posedge clk) begin
     if (q_valid) begin
       for (int k = 0; k < NUM_ROWS; k++) begin
-        q[k].re <= CH_W'(saturate(shift_round(64'(q_prod_re[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
-        q[k].im <= CH_W'(saturate(shift_round(64'(q_prod_im[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
+        logic signed [CH_W-1:0] q_re;
+        logic signed [CH_W-1:0] q_im;
+        q_re = CH_W'(saturate(shift_round(64'(q_prod_re[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
+        q_im = CH_W'(saturate(shift_round(64'(q_prod_im[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
+        q[k].re   <= q_re;
+        q[k].im   <= q_im;
+        q_sum[k]  <= (CH_W + 1)'(q_re) + (CH_W + 1)'(q_im);
+        q_diff[k] <= (CH_W + 1)'(q_re) - (CH_W + 1)'(q_im);
       end
     end
   end
@@ -287,6 +297,22 @@ module dvr_mimo_prep_step
   prod_t upd_im[NUM_ROWS];
   logic [NORM_W-1:0] square[NUM_ROWS];
 
+  // Square from the partial products on and above the diagonal, each row
+  // of cross terms shifted once more to count it twice. This takes a third
+  // less area than a multiply.
+  function automatic logic [2*ENTRY_W-1:0] square_of(input logic signed [ENTRY_W-1:0] value);
+    logic [  ENTRY_W-1:0] magnitude;
+    logic [2*ENTRY_W-1:0] total;
+    magnitude = value < 0 ? ENTRY_W'(-value) : ENTRY_W'(value);
+    total = '0;
+    for (int i = 0; i < ENTRY_W; i++) begin
+      logic [ENTRY_W-1:0] row;
+      row = magnitude & {ENTRY_W{magnitude[i]}} & ~((ENTRY_W'(2) << i) - ENTRY_W'(1));
+      total += ((2 * ENTRY_W)'(magnitude[i]) << (2 * i)) + ((2 * ENTRY_W)'(row) << (i + 1));
+    end
+    return total;
+  endfunction
+
   always_comb begin
     token_word = '0;
     token_word.side = job.side;
@@ -327,8 +353,12 @@ module dvr_mimo_prep_step
       x_ctx[0].token, x_ctx[0].dot, x_ctx[0].update
     };
     for (int k = 0; k < NUM_ROWS; k++) begin
-      dot_re[k] <= q[k].re * x_word[0].entry[k].re + q[k].im * x_word[0].entry[k].im;
-      dot_im[k] <= q[k].re * x_word[0].entry[k].im - q[k].im * x_word[0].entry[k].re;
+      logic signed [ENTRY_W:0] entry_sum;
+      logic signed [DOT_W+2:0] common;
+      entry_sum = (ENTRY_W + 1)'(x_word[0].entry[k].re) + (ENTRY_W + 1)'(x_word[0].entry[k].im);
+      common = q[k].re * entry_sum;
+      dot_re[k] <= common - x_word[0].entry[k].im * q_diff[k];
+      dot_im[k] <= common - x_word[0].entry[k].re * q_sum[k];
     end
   end
 
@@ -359,8 +389,12 @@ module dvr_mimo_prep_step
     r3_r <= r2_r;
     r3_square <= NORM_W'(r2_r.re) * NORM_W'(r2_r.re) + NORM_W'(r2_r.im) * NORM_W'(r2_r.im);
     for (int k = 0; k < NUM_ROWS; k++) begin
-      upd_re[k] <= r2_r.re * q[k].re - r2_r.im * q[k].im;
-      upd_im[k] <= r2_r.re * q[k].im + r2_r.im * q[k].re;
+      logic signed [ENTRY_W:0] r_sum;
+      prod_t common;
+      r_sum  = (ENTRY_W + 1)'(r2_r.re) + (ENTRY_W + 1)'(r2_r.im);
+      common = q[k].re * r_sum;
+      upd_re[k] <= common - r2_r.im * q_sum[k];
+      upd_im[k] <= common - r2_r.re * q_diff[k];
     end
   end
 
@@ -413,8 +447,8 @@ module dvr_mimo_prep_step
       x_ctx[4].token, x_ctx[4].dot, x_ctx[4].update
     };
     for (int k = 0; k < NUM_ROWS; k++) begin
-      square[k] <= NORM_W'(x_word[4].entry[k].re) * NORM_W'(x_word[4].entry[k].re) +
-          NORM_W'(x_word[4].entry[k].im) * NORM_W'(x_word[4].entry[k].im);
+      square[k] <= NORM_W'(square_of(x_word[4].entry[k].re)) +
+          NORM_W'(square_of(x_word[4].entry[k].im));
     end
   end
 
