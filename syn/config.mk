@@ -17,6 +17,9 @@ export SDC_FILE = $(SYN_DIR)/dvr_rx.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Booth multipliers with a carry-save tree instead of the default shift-and-add
+# array of Kogge-Stone adders, which takes about a quarter less area per product
+export SYNTH_OPERATIONS_ARGS = -booth
 # ABC's speed script takes several times longer on the large units, and the
 # area script still buffers and sizes for the clock period
 export ABC_AREA = 1

@@ -21,12 +21,21 @@ def read(path):
     return path.read_text()
 
 
+def synth_stat(work, name):
+    return read(work / "reports" / PLATFORM / name / "base" / "synth_stat.txt")
+
+
 def synth_figures(work, name):
-    text = read(work / "reports" / PLATFORM / name / "base" / "synth_stat.txt")
+    text = synth_stat(work, name)
+    # A hierarchical netlist lists every module and then the totals, which
+    # follow the design hierarchy header
+    totals = text.split("=== design hierarchy ===", 1)[-1]
     cells = {}
-    for count, kind in re.findall(r"^\s+(\d+)\s+\S+\s+((?:sg13g2|RM_IHPSG13)\w+)\s*$", text, re.M):
+    for count, kind in re.findall(r"^\s+(\d+)\s+\S+\s+((?:sg13g2|RM_IHPSG13)\w+)\s*$", totals, re.M):
         cells[kind] = cells.get(kind, 0) + int(count)
-    area = re.search(r"Chip area for (?:top )?module '\\?" + name + r"':\s*([\d.]+)", text)
+    area = re.search(r"Chip area for top module '\\?" + name + r"':\s*([\d.]+)", text) or re.search(
+        r"Chip area for module '\\?" + name + r"':\s*([\d.]+)", text
+    )
     if not cells or not area:
         raise ReportError(f"no cell table or area for {name}")
     flops = sum(n for kind, n in cells.items() if re.match(r"sg13g2_(s?df|dl[hl])", kind))
@@ -37,6 +46,45 @@ def synth_figures(work, name):
         "flops": flops,
         "macros": macros,
     }
+
+
+def unit_figures(work, name):
+    """Cells and area of each unit directly below the top of a hierarchical
+    netlist, summed over the instances of one module, as (module, instances,
+    cells, area). Generate scopes are part of the instance path."""
+    text = synth_stat(work, name)
+    if "=== design hierarchy ===" not in text:
+        raise ReportError(f"{name} is not hierarchical")
+    listing = text.split("=== design hierarchy ===", 1)[1].split("+----------Count", 2)[1]
+    entries = []
+    for count, area, module in re.findall(r"^\s+(\d+)\s+([\d.E+-]+)\s+(\S+)\s*$", listing, re.M):
+        kind, _, path = module.partition("$")
+        if path:
+            entries.append((kind, path, int(count), 0.0 if area == "-" else float(area)))
+    slacks = unit_slacks(work, name)
+    units = {}
+    for kind, path, count, area in entries:
+        if any(path.startswith(other + ".") for _, other, _, _ in entries):
+            continue
+        instance = path.split(".", 1)[1]
+        instances, cells, total, slack = units.get(kind, (0, 0, 0.0, None))
+        if instance in slacks:
+            slack = slacks[instance] if slack is None else min(slack, slacks[instance])
+        units[kind] = (instances + 1, cells + count, total + area, slack)
+    if not units:
+        raise ReportError(f"no units in the hierarchy of {name}")
+    return sorted(((kind, *figures) for kind, figures in units.items()), key=lambda row: -row[3])
+
+
+def unit_slacks(work, name):
+    """Worst setup slack at the slow corner of the endpoints in each instance
+    below the top, where the timing script was asked for it."""
+    text = read(work / "sta" / f"{name}.txt")
+    part = text.split("setup per unit, slow corner\n", 1)
+    if len(part) < 2:
+        return {}
+    found = re.findall(r"^(\S+)\s+(-?[\d.]+)\s*$", part[1], re.M)
+    return {unit.replace("\\", ""): float(slack) for unit, slack in found}
 
 
 def flop_memories(work, name):
@@ -78,6 +126,7 @@ def timing(work, name):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--units", action="store_true", help="also list the units of a hierarchical netlist")
     parser.add_argument("designs", nargs="+")
     args = parser.parse_args()
 
@@ -112,6 +161,18 @@ def main():
     failing = [row[0] for row in rows if row[3] < 0 or row[4] < 0]
     if failing:
         print("negative slack: " + " ".join(failing))
+    if args.units:
+        for name, *_ in rows:
+            try:
+                units = unit_figures(args.work, name)
+            except ReportError as error:
+                errors.append(f"{name}: {error}")
+                continue
+            print(f"\nunits of {name}")
+            print("{:<24} {:>9} {:>8} {:>12} {:>10}".format("module", "instances", "cells", "area um2", "setup slow"))
+            for kind, instances, cells, area, slack in units:
+                shown = "-" if slack is None else f"{slack:.3f}"
+                print(f"{kind:<24} {instances:>9} {cells:>8} {area:>12.0f} {shown:>10}")
     for note in notes:
         print("note: " + note)
     for error in errors:

@@ -32,3 +32,24 @@ puts "setup, slow corner"
 report_checks -scenes slow -path_delay max -fields {fanout cap slew} -digits 3
 puts "hold, fast corner"
 report_checks -scenes fast -path_delay min -digits 3
+
+# Worst setup endpoint of each unit below the top, for hierarchical netlists
+if { [info exists ::env(DVR_STA_UNITS)] && $::env(DVR_STA_UNITS) } {
+  set worst [dict create]
+  foreach path_end [find_timing_paths -path_delay max -scenes slow \
+                      -group_path_count $::env(DVR_STA_UNITS) -endpoint_path_count 1] {
+    set pin [get_full_name [$path_end pin]]
+    set unit [lindex [split $pin /] 0]
+    if { $unit eq $pin } {
+      set unit "(outputs)"
+    }
+    set slack [$path_end slack]
+    if { ![dict exists $worst $unit] || $slack < [dict get $worst $unit] } {
+      dict set worst $unit $slack
+    }
+  }
+  puts "setup per unit, slow corner"
+  dict for {unit slack} $worst {
+    puts [format "%-32s %8.3f" $unit [expr {$slack * 1e9}]]
+  }
+}
