@@ -231,8 +231,10 @@ def offsets(args, build):
     settings = [("zero", ["+cfo=0", "+sco=0"])]
     for cfo, sco in ((200e3, 40.0), (-200e3, -40.0)):
         settings.append((f"cfo{cfo / 1e3:+.0f}k_sco{sco:+.0f}", [f"+cfo={cfo:g}", f"+sco={sco:g}"]))
-    snrs = floats(args.snr or "-3,0,1,2,3,6")
-    table, broken = per_runs(args, build, "offsets", settings, lambda b: snrs, args.chunk or 3)
+    # Points around each build's knee, which detection sets with four chains
+    snrs = {"large": "-3,0,1,2,3,6", "small": "3,6,7,8,9,12"}
+    table, broken = per_runs(args, build, "offsets", settings,
+                             lambda b: floats(args.snr or snrs[b]), args.chunk or 3)
 
     failed = len(broken)
     print(f"\nOffset tolerance, 4,095-byte BPSK rate 1/2 packets, {args.packets} per point, "
