@@ -266,5 +266,10 @@ and the design's estimate between 2 early and 4 late in the runs below.
    * - ``tail``
      - One packet at 50 dB whose detection gain equals the search gain, with noise after
        it: one detection and none on the transient at its end
+   * - ``tail_early``
+     - The ``tail`` packet closed by ``air_done`` 400 sets after its start. ``tail_active``
+       must be set from the close to the packet's end and fall within 64 sets after it, and
+       no detection may follow. Without the restart at the end of the tail, a detection on
+       noise followed 48 sets after the packet.
    * - ``small_*``
      - ``mp10``, ``tone``, ``stray`` and ``stray_late`` with two chains

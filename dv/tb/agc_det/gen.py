@@ -28,7 +28,11 @@ CASES = {
     "stray_late": ("stray_trigger", ["snr=10", "left=60"], 42),
     "tone": ("tone", [], 51),
     "tail": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
+    "tail_early": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
 }
+
+# Sets after the start of the packet at which packet control closes it early
+EARLY_CLOSE = {"tail_early": 400}
 
 
 def codes(x, gain):
@@ -96,6 +100,9 @@ def main(argv):
         lines.append(f"packet {sent.start} {end} {target} " + " ".join(str(v) for v in rssi))
         lines.append(f"steps {len(steps)}")
         lines += [f"step {value}" for value in steps]
+
+    if name in EARLY_CLOSE:
+        lines.append(f"close {packets[0].start + EARLY_CLOSE[name]}")
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "expect.txt").write_text("\n".join(lines) + "\n")

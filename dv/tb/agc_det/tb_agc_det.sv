@@ -132,6 +132,7 @@ module tb_agc_det;
       packet_rssi.push_back(rssi);
       packet_steps.push_back(steps);
     end
+    void'($fscanf(fd, "close %d\n", close_at));
     $fclose(fd);
 
     error = wave.read({outdir(), "/wave.txt"});
@@ -162,6 +163,11 @@ module tb_agc_det;
   int lost_count = 0;
   int timeout_due = -1;
   int done_due = -1;
+
+  // Early close by packet control, and the tail it must leave until the packet ends
+  int close_at = -1;
+  int tail_first = -1;
+  int tail_last = -1;
   logic [GAIN_W-1:0] last_gain = 7'd64;
   logic det_last = 1'b0;
 
@@ -188,6 +194,7 @@ module tb_agc_det;
         det_rssis.push_back(det_rssi);
         p = packet_of(at);
         if (p < 0) timeout_due = at + timeout;
+        else if (close_at >= 0) done_due = close_at;
         else done_due = packet_end[p];
         $display("detection at %0d gain %0d preempt %0d packet %0d", at, det_gain, det_preempt, p);
       end
@@ -196,6 +203,8 @@ module tb_agc_det;
         coarse_after.push_back(det_at.size() - 1);
         $display("coarse boundary %0d", wave_sample(int'(coarse_index)));
       end
+      if (tail_active && tail_first < 0) tail_first = sent;
+      if (tail_active) tail_last = sent;
       if (long_plateau) long_count++;
       if (lost_det) lost_count++;
       det_last <= det_valid;
@@ -252,6 +261,16 @@ module tb_agc_det;
     if (long_count != want_long)
       test_fail($sformatf("%0d long plateaus, expected %0d", long_count, want_long));
     if (lost_count != 0) test_fail($sformatf("%0d lost detections with room", lost_count));
+
+    // The tail must cover the rest of the packet and end within 64 sets of it
+    if (close_at >= 0) begin
+      $display("early close at %0d, tail from %0d to %0d, packet ends at %0d", close_at,
+               tail_first, tail_last, packet_end[0]);
+      if (tail_first < 0 || tail_first > close_at + 2)
+        test_fail("no tail after the early close");
+      if (tail_last < packet_end[0] || tail_last > packet_end[0] + 64)
+        test_fail($sformatf("tail ended at %0d, packet ends at %0d", tail_last, packet_end[0]));
+    end
 
     for (int p = 0; p < num_packets; p++) begin
       int hits = 0;
