@@ -29,7 +29,8 @@ All of them are part of the test suite.
      - top_e2e.order and top_e2e.false_trigger_drain (both builds); at unit level
        dv/tb/pkt_ctrl and dv/tb/outbuf (order)
      - unit tests pass; both top-level cases fail on a detection in noise after the weak
-       packet's timeout and on that packet's coarse CFO (about 4 kHz off)
+       packet's timeout, which the last packet preempts, and order and the small build of
+       false_trigger_drain also on the weak packet's coarse CFO (about 4 kHz off)
    * - 2
      - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
        16-record queue fills with only 1 KiB of the buffer used, and detection stops.
@@ -113,8 +114,9 @@ All of them are part of the test suite.
        match. S1 never chooses a scale.
      - top_e2e.cover_cancel (both builds); at unit level dv/tb/fft_win (level: exponent
        from T1 only)
-     - unit tests pass; cover_cancel fails, because the model's T1 window takes in part of
-       the next symbol, and the design fails the payload CRC of both 4-stream packets
+     - unit tests pass; cover_cancel fails in both builds on the SINR, because the model's T1
+       window takes in part of the next symbol, on the SCO, and on the payload CRC of a
+       4-stream packet
    * - S2
      - A false trigger on noise is still in its acquisition window when a real packet starts.
        After the timeout detection waited for the correlation to fall, which happened only
@@ -124,8 +126,8 @@ All of them are part of the test suite.
        preemption margin. If either is latched at the timeout, detection re-arms at once and
        may accept a plateau already in progress.
      - top_e2e.stray (both builds); at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
-     - unit tests pass; stray fails on the SCO at 3 dB (up to 17 ppm off) and, with two
-       chains, a timeout on seed 2
+     - unit tests pass; stray fails in both builds on the SCO at 3 dB (up to 17 ppm off)
+       and, with two chains, a timeout on seed 2
    * - C1
      - At 3 dB the plateau often qualifies late. Qualified 120 samples into the short
        training, the detection's gain change restarts the correlator, which is ready again
