@@ -431,7 +431,9 @@ Synthesis
 ``syn/config.mk`` and ``syn/dvr_rx.sdc`` and times each netlist with OpenSTA at the slow
 (1.08 V, 125 C) and fast (1.32 V, -40 C) corners. It synthesizes the large and the small
 build of ``dvr_rx``, and ``SYN_TOPS=units`` synthesizes every receive-path unit on its own at
-the large-build parameters. Before timing we remove the buffer chains that ABC leaves and
+the large-build parameters. Every module keeps its hierarchy through synthesis, so Yosys
+runs resource sharing and ABC one module at a time, and multipliers are mapped to Booth
+partial products with a carry-save tree. Before timing we remove the buffer chains that ABC leaves and
 rebuffer the netlist for fanout, slew and capacitance without wires, as the floorplan step
 does. Without this, flop outputs that fan out to thousands of loads show slacks of -30 ns
 and worse, which placement would never produce. The reset port is left out of the timing,
@@ -442,13 +444,28 @@ splitting. The tightest is ``dvr_sync`` with 3.2 ns of setup slack, on a path fr
 configuration input through a product. All others keep at least 6 ns, the least being the gain
 computation in ``dvr_agc_det`` (6.1 ns), the channel estimator's smoothing (7.2 ns), the
 detector's row pipeline (7.4 ns) and the scaling of the pivot column in a QR step (7.5 ns).
-``dvr_mimo_prep`` is timed through one QR step stage and its row stage, because Yosys spends
-more than a quarter of an hour in resource sharing on the whole unit. Hold is met at the fast corner except at the SRAM macro inputs, where the
+Hold is met at the fast corner except at the SRAM macro inputs, where the
 0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
 paths are fixed by the hold repair after clock tree synthesis.
 
 The area figures of the synthesized netlists include the buffers that ABC inserts, which
 are 30 % to 55 % of the cell area in the large units and are mostly replaced at placement.
+
+Most of the remaining logic is multipliers that work in parallel. A registered 24 x 16
+product maps to about 2,900 cells (0.031 mm2) with Booth encoding, and to 4,000 cells with
+the flow's default shift-and-add array of Kogge-Stone adders. Counted in partial-product
+bits before mapping, the large build held 257,000 before the QR step was reworked, and the
+four QR step stages of ``dvr_mimo_prep`` held 166,000 of them, because each stage multiplies
+all eight rows of a column by q for the projection and again for the update, in one cycle.
+The channel estimator follows with 33,000, of which 25,000 are in the smoothing (the ramp
+rotation of twelve entries and the mean of sixteen per beat), then the detector (12,000)
+and the tracker (9,000). In the large build no addressed array above 4,096 bits is left in
+flops, and the only larger tables in logic are the front end's two 512 x 15 sine ROMs.
+
+The QR step now takes each complex product with q in three real multiplies, since the sum
+and difference of the parts of q are registered with q, and forms each square from the
+partial products on and above the diagonal. The results are bit-exact and the latency is
+unchanged, and a stage drops from 41,500 to about 32,000 partial-product bits.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~

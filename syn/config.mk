@@ -20,6 +20,10 @@ export SYNTH_ARGS = -noabc
 # Booth multipliers with a carry-save tree instead of the default shift-and-add
 # array of Kogge-Stone adders, which takes about a quarter less area per product
 export SYNTH_OPERATIONS_ARGS = -booth
+# Every module keeps its hierarchy, so resource sharing and ABC run one
+# module at a time. Flattened, ABC used 5 GB on a single QR step stage and
+# resource sharing searched the whole large build at once.
+export SYNTH_HIERARCHICAL = 1
 # ABC's speed script takes several times longer on the large units, and the
 # area script still buffers and sizes for the clock period
 export ABC_AREA = 1

@@ -49,12 +49,12 @@ def synth_figures(work, name):
 
 
 def unit_figures(work, name):
-    """Cells and area of each unit directly below the top of a hierarchical
-    netlist, summed over the instances of one module, as (module, instances,
-    cells, area). Generate scopes are part of the instance path."""
+    """Cells, area and worst setup slack of each unit directly below the top
+    of a hierarchical netlist, over the instances of one module, as (module,
+    instances, cells, area, slack). A flat netlist has no units."""
     text = synth_stat(work, name)
     if "=== design hierarchy ===" not in text:
-        raise ReportError(f"{name} is not hierarchical")
+        return []
     listing = text.split("=== design hierarchy ===", 1)[1].split("+----------Count", 2)[1]
     entries = []
     for count, area, module in re.findall(r"^\s+(\d+)\s+([\d.E+-]+)\s+(\S+)\s*$", listing, re.M):
@@ -167,6 +167,8 @@ def main():
                 units = unit_figures(args.work, name)
             except ReportError as error:
                 errors.append(f"{name}: {error}")
+                continue
+            if not units:
                 continue
             print(f"\nunits of {name}")
             print("{:<24} {:>9} {:>8} {:>12} {:>10}".format("module", "instances", "cells", "area um2", "setup slow"))
