@@ -272,10 +272,18 @@ NCO phase and the tracker's correction are both cleared by a detection. Slips re
 derotated sets but never raw ones, so the sync unit's count runs ahead of the detector's by
 the inserts less the drops since ``CTRL.ENABLE`` was set. The detection and coarse-boundary
 indices are moved by that difference before they reach ``dvr_sync``, which would otherwise
-search in the wrong place once the slips of earlier packets add up. The front end holds
-its DC estimates while a packet is on air, and for 16 sets (the transceiver's settling time)
-after every gain change and after a packet leaves the air, so that neither a gain step nor
-the packet's multipath tail enters them. The window unit's sample index is held at 0 while
+search in the wrong place once the slips of earlier packets add up.
+
+The DC estimates need care, because noise at the search gain is under 1 LSB rms and an
+offset of 1 LSB already looks like a delay-16 correlation above the detection threshold. The
+front end therefore learns its estimates only at the search gain, and holds them while a
+packet is on air or in its tail (``tail_active`` from ``dvr_agc_det``, the rest of a packet
+that closed early), and for 16 sets (the transceiver's settling time) after every gain change
+and after the tail ends. Every detection also pulses ``dc_rewind``, which returns each
+estimate to a snapshot taken before any short training that can still be acquired, since the
+estimator has already run over part of it.
+
+The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that
 all three set counts restart together and the boundary index names the same set in each. The
 same happens for two cycles at every write that changes ``CTRL.NARROW`` or
