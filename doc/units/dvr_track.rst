@@ -219,6 +219,17 @@ acquisition frequency plus ``figure_cfo``, in fs / 2^24 as the Interface page gi
 ``figure_slips`` counts +1 per insert, which is the record's sign, while the tags count -1
 per insert. Note that the reference model counts slips with the sign of the tags.
 
+A new frequency reaches the NCO a few cycles after the update, about 270 cycles after the
+symbol's last sample entered the window buffer (220 for the window and FFT, about 50 in the
+tracker). With the long guard a symbol lasts 240 cycles, so a data symbol's update lands near
+the start of the second symbol after it, and the loop runs with two symbols of delay. The
+header updates wait for the legacy pilot set and come out late. With one stream they land
+after the only stream-training symbol, but with two or more they land while the second
+training symbol arrives, so the training symbols are not all derotated at the same
+frequency. Holding them back until the first data symbol moved the recorded SCO of 28 two-stream
+short packets by at most 15 units of 2^-24 and brought none of the three farthest from the
+reference model any closer, so the tracker sends them at once.
+
 Flush
 -----
 
