@@ -451,7 +451,8 @@ Every unit synthesized so far meets 60 MHz at the slow corner, so no pipeline ne
 splitting. The tightest is ``dvr_sync`` with 3.2 ns of setup slack, on a path from the
 configuration input through a product. All others keep at least 6 ns, the least being the gain
 computation in ``dvr_agc_det`` (6.1 ns), the channel estimator's smoothing (7.2 ns), the
-detector's row pipeline (7.4 ns) and the scaling of the pivot column in a QR step (7.5 ns).
+detector's row pipeline (7.4 ns) and the scaling of the pivot column into q in a QR step
+(6.0 ns, with the sum and difference of its parts now formed in the same cycle).
 Hold is met at the fast corner except at the SRAM macro inputs, where the
 0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
 paths are fixed by the hold repair after clock tree synthesis.
@@ -473,7 +474,9 @@ flops, and the only larger tables in logic are the front end's two 512 x 15 sine
 The QR step now takes each complex product with q in three real multiplies, since the sum
 and difference of the parts of q are registered with q, and forms each square from the
 partial products on and above the diagonal. The results are bit-exact and the latency is
-unchanged, and a stage drops from 41,500 to about 32,000 partial-product bits.
+unchanged. With Booth mapping a stage now takes 523,000 cells and 6.7 mm2, 1.5 mm2 of it in
+its 28 slot macros of 64 x 32 bits, against 684,000 cells and 9.4 mm2 before. About half of
+those cells (255,000, 2.0 mm2) are ABC's buffers.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~
@@ -481,8 +484,10 @@ Survivor store area
 The register-exchange survivors of one decoder are 3,776 flops with a multiplexer each,
 29,775 cells and 0.43 mm2 (0.38 mm2 without buffers). That is about 55 % of the decoder's
 0.70 mm2 of logic without buffers. The four decoders of the large build take about 2.8 mm2
-without buffers against about 39 mm2 for the rest of the receive path, where the four QR
-step stages of ``dvr_mimo_prep`` alone take 6.8 mm2 each, 2.7 mm2 of it in the slot
-macros. The survivors therefore dominate each decoder but not the design. A banked
+without buffers against about 31 mm2 for the rest of the receive path, where the four QR
+step stages of ``dvr_mimo_prep`` alone take 4.8 mm2 each without buffers, 1.5 mm2 of it in
+the slot macros. In cells, the four survivor stores are 119,000 and the four decoders
+407,000 of the roughly 4.5 million of the large build, summed over its units. The survivors
+therefore dominate each decoder but not the design. A banked
 traceback would save at most the 1.5 mm2 of the four survivor stores, less its own RAM and
 traceback logic.
