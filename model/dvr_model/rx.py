@@ -241,8 +241,8 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     # shares the loop's epoch. The FFT exponent step for training and data has
     # no effect in floating point.
     training = []
-    for n in range(n_ltf):
-        window = training_start + n * phy.SYM_LONG + phy.GI_LONG
+    training_windows = training_start + phy.GI_LONG + phy.SYM_LONG * np.arange(n_ltf)
+    for window in training_windows:
         if closed(window):
             return close_early()
         bins = packet.bins(window)
@@ -257,6 +257,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
         H = chest.smooth(H, legacy.snr_db, phy.STREAM_SHIFTS[:nss])
         coef = mimo.prep_basic(H[phy.DATA_BINS], legacy.noise_var)
     pilot_channel = H[phy.PILOT_BINS]
+    mimo_epoch = float(np.mean(training_windows))
     result.sinr = _sinr_record(coef.sinr_by_stream())
 
     # data symbols
@@ -275,6 +276,11 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
             result.cause = CAUSE_SIGNAL_LOST
             result.n_sym = i
             return result
+
+        # The first data symbol is measured against the MIMO estimate, so both loop
+        # gains take their step from that estimate's epoch, not from the last window.
+        if i == 0:
+            packet.tracker.measure_from(window - mimo_epoch)
         pilot_values = np.array([phy.pilots(s, phy.HDR_SYMS + i) for s in range(nss)])
         expected = np.einsum("prs,sp->rp", pilot_channel, pilot_values)
         packet.track(window, bins[:, phy.PILOT_BINS], expected)

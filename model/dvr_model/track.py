@@ -43,6 +43,10 @@ class Tracker:
             self.offset += 1
             self.slips += 1
 
+    def measure_from(self, samples):
+        """Take the next update's step as the given distance instead of the last advance."""
+        self._step = samples
+
     @property
     def residual_drift(self):
         return self.drift + self.offset
