@@ -189,8 +189,7 @@ symbol and the long guard this is 384 - 304 = 80 samples. Measuring the drift up
 last header symbol instead (160 samples) halves the first data symbol's weight in ``rate``, and
 the drift error there is often the largest of the packet, because it also carries the timing
 difference between the two estimates. A packet of a few data symbols then reports an SCO
-several ppm away from the converged loop's. The reference model measures T from the last
-training symbol, which gives the same T for one training symbol.
+several ppm away from the converged loop's.
 
 A header symbol with index 0, or a symbol of a tag other than the loop's, starts a new packet
 with every register at 0 and the origin x0 at 32.
