@@ -384,29 +384,62 @@ The new top-level cases that fail on the design fail for these reasons:
 Target runs
 -----------
 
-These long runs measure the requirements' targets and run outside CI.
+The requirement targets are measured by ``dv/tb/top_targets``, a top-level testbench on the
+shared harness. Its ``gen.py`` writes one case folder per capture with the packets sent
+(``sent.txt`` for the testbench, ``sent.json`` with the payloads for the scripts) and, on the
+same capture, the verdict of the floating-point receiver. The testbench plays the folders in
+order, waits after each capture until ``STATUS`` shows nothing on air, in flight or in the
+output buffer, and writes every record with its payload to ``got.txt``.
+
+A packet counts as detected when a record of any cause has its detection from 16 samples
+before the short training to the end of the long training, and as decoded when that record
+has cause 0, a good CRC-32 and exactly the payload that was sent. Every run also checks that
+each detection was closed by exactly one record: consecutive sequence numbers, ``CNT_DET`` and
+``CNT_RECORD`` equal to the records seen, ``CNT_LOST_DET`` at 0 and no framing error. A
+missing record, a receiver still busy 600,000 cycles after its capture, a crash or a time-out
+fails the run, and the scripts report such a point as not evaluated, which fails the target.
+
+The long runs use ``dv/tb/top_targets/extra.py``, which splits each point into simulations of
+a few packets. ``--reuse passed`` resumes an interrupted run and ``--reuse all`` prints the
+tables again from the logs. Each target exits non-zero when it is missed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 19 74 7
+   :widths: 16 50 26 8
 
    * - Run
-     - Measures
+     - Runs
+     - Pass rule
      - State
-   * - target_impl_loss
-     - PER against SNR for 64-QAM 3/4 with all streams, 200-byte packets, 50 ns exponential
-       multipath, CFO and SCO at -13.7 ppm of 5,320 MHz, 400 packets per point, loss at 10% PER
-       at most 1.0 dB from the model
-     - planned
-   * - target_detection
-     - at least 99% of packets detected at 3 dB SNR per chain
-     - planned
-   * - target_false_alarm
-     - at most 5 false triggers in 10 ms of noise, each closed by a record
-     - planned
-   * - target_offsets
-     - +-200 kHz CFO and +-40 ppm SCO on 4,095-byte BPSK packets cost at most 0.5 dB
-     - planned
+   * - ``top_targets.false_alarm``
+     - 10 ms of noise (``noise`` case, 200,000 samples per chain at -60 dBFS), both builds, in
+       ``make test``
+     - at most 5 records, every detection closed by one record
+     - exists
+   * - ``top_targets.detect``
+     - 20 one-stream 40-byte MCS 0 packets at 3 dB SNR per chain, each on its own 50 ns
+       multipath draw, both builds, in ``make test``
+     - at least 19 detected
+     - exists
+   * - ``make detect``
+     - as above with ``DETECT_PACKETS`` packets per build (600 by default), with the
+       one-sided 95% Clopper-Pearson bound and the model's fraction on the same captures
+     - detected fraction at least 0.99
+     - exists
+   * - ``make offsets``
+     - 4,095-byte MCS 0 packets at zero offsets, at +200 kHz with +40 ppm and at -200 kHz with
+       -40 ppm, ``OFFSET_PACKETS`` per point (3 by default) at -3, 0, 1, 2, 3 and 6 dB in the large build and 3, 6, 7, 8, 9 and 12 dB in the small one
+     - SNR at 10% PER, interpolated on log PER, at most 0.5 dB above zero offsets
+     - exists
+   * - ``make impl_loss``
+     - 200-byte MCS 7 packets with ``NUM_STREAMS`` streams, 50 ns multipath, CFO -72.9 kHz and
+       SCO -13.7 ppm (-13.7 ppm of 5,320 MHz), ``IMPL_PACKETS`` per point (400 by default) at
+       30 to 45 dB in 3 dB steps, design and model on the same captures
+     - SNR at 10% PER of the design at most 1.0 dB above the model's
+     - exists
+
+Note that 99% detection is shown with 95% confidence only from 299 packets without a miss,
+and that a few packets per point resolve the offset loss only coarsely.
 
 Cover points
 ------------
