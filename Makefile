@@ -110,7 +110,7 @@ SYN_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURD
 .PHONY: synth $(addprefix synth-,$(SYN_TOPS))
 
 synth: $(addprefix synth-,$(SYN_TOPS))
-	python3 syn/report.py --work $(SYN_WORK) $(SYN_TOPS)
+	python3 syn/report.py --work $(SYN_WORK) --units $(SYN_TOPS)
 
 $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow"; exit 1; }
@@ -121,6 +121,7 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	DVR_STA_LEFS="$$(vars TECH_LEF SC_LEF ADDITIONAL_LEFS)" DVR_STA_SLOW_LIBS="$$(vars SLOW_LIB_FILES)" \
 	  DVR_STA_FAST_LIBS="$$(vars FAST_LIB_FILES)" DVR_STA_NETLIST=$$results/1_2_yosys.v \
 	  DVR_STA_TOP=$(patsubst %_small,%,$*) DVR_STA_SDC=$$results/1_synth.sdc \
+	  DVR_STA_UNITS=$(if $(filter dvr_rx dvr_rx_small,$*),200000,0) \
 	  openroad -no_init -no_splash -threads 2 -exit syn/sta.tcl > $(SYN_WORK)/sta/$*.txt 2>&1 || \
 	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }
 	@echo "synth: $* done"
