@@ -286,9 +286,11 @@ module dvr_agc_det
   logic tail_seen;
   logic [TAIL_W-1:0] tail_age;
   logic tail_end;
+  logic tail_lost;
 
-  // The tail ends when the power falls, or after 2^TAIL_W sets
-  assign tail_end = tail_active && tick && (tail_below || tail_age == '1);
+  // The tail ends when the power falls, or after 2^TAIL_W sets unless it
+  // follows a lost packet
+  assign tail_end = tail_active && tick && (tail_below || tail_age == '1 && !tail_lost);
 
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
@@ -313,6 +315,7 @@ module dvr_agc_det
       tail_seen <= 1'b0;
       tail_age <= '0;
       tail_log <= '0;
+      tail_lost <= 1'b0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
       if (tick && ready) begin
@@ -383,6 +386,18 @@ module dvr_agc_det
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
         tail_age <= '0;
+        tail_lost <= 1'b0;
+      end
+
+      // A lost packet is not followed either. Its tail runs from the lost
+      // plateau's level to the power drop, however long the packet is, so the DC
+      // estimates do not learn it and its end restarts the correlator.
+      if (held && !room && !on_air) begin
+        tail_active <= 1'b1;
+        tail_seen <= 1'b0;
+        tail_age <= '0;
+        tail_lost <= 1'b1;
+        tail_log <= (LOG_W + 1)'(log_power);
       end
       if (held && room) tail_active <= 1'b0;
 

@@ -162,6 +162,7 @@ module dvr_rx
   logic                busy_before;
   logic                dc_busy;
   logic                tail_active;
+  logic                lost_det;
   logic [SETTLE_W-1:0] dc_settle;
   logic                dc_restart;
   logic                dc_hold;
@@ -201,7 +202,7 @@ module dvr_rx
       .adc_i         (adc_i),
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
-      .dc_rewind     (det_valid),
+      .dc_rewind     (det_valid || lost_det),
       .nco_freq      (nco_freq),
       .nco_reset     (det_valid),
       .slip_valid    (slip_valid),
@@ -225,7 +226,6 @@ module dvr_rx
   logic        [              31:0]  coarse_index;
   logic signed [        CORR_W-1:0]  coarse_corr_re;
   logic signed [        CORR_W-1:0]  coarse_corr_im;
-  logic                              lost_det;
   logic                              long_plateau;
   logic                              signal_loss;
 

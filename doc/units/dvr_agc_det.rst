@@ -204,6 +204,14 @@ that ran to its end, the first full set after the restart shows the noise, so th
 there without another restart. The receiver holds the DC estimates while ``tail_active`` is
 set, and for the settling time after it falls.
 
+A lost detection outside a packet on air leaves a packet that nothing follows either, so it
+starts a tail as well. This tail starts from the summed power of the lost plateau and has no
+4,096-set limit, because a lost packet can be much longer than that (a 4,095-byte packet at
+MCS 7 over four streams lasts about 12,700 sets). It ends at the 3 dB drop, where it restarts
+the correlator. Without it the DC estimates learn the lost packet, and the end of the packet
+qualifies a plateau on noise that counts as a second lost detection. The receiver also
+rewinds the DC estimates at a lost detection, as it does at a detection.
+
 Monitors
 --------
 
