@@ -120,7 +120,10 @@ Detection is armed while all of these hold: ``CTRL.ENABLE`` is set, at least one
 enabled, no packet is on air, a packet table entry is free and the output buffer has room for
 one more record beyond those already reserved. A qualified plateau while detection is held
 only for lack of a table entry or record space is a lost detection, which is counted once per
-plateau.
+plateau. The lost packet is never on air, so a lost detection outside a packet on air starts a
+packet tail of its own, without the tail's age limit. The DC estimates hold through it and are
+rewound as at a detection, and the packet's end restarts the correlator, so that its end does
+not form a second plateau on noise.
 
 A plateau that stays above the threshold for more than 160 samples (the length of the short
 training) is not a packet. Once it passes 160 samples it is counted as a rejected long plateau,
