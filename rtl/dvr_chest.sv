@@ -37,7 +37,6 @@ module dvr_chest
   localparam int POSITIONS = NUM_USED_SC;
   localparam int POS_W = $clog2(POSITIONS);
   localparam int ACC_W = BIN_W + 3;
-  localparam int SQ_W = 2 * (BIN_W + 1) + 1;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
   // A smoothed beat returns its queue place about nine cycles after its read,
@@ -401,105 +400,11 @@ module dvr_chest
     for (int c = 0; c < NUM_CHAINS; c++) response_data[c] = chain_mask[c] ? fd.rsp_data[c] : '0;
   end
 
-  // Power sums over T1 and T2
-  bin_t [NUM_CHAINS-1:0] first_bin;
-  logic signed [BIN_W:0] diff_re[NUM_CHAINS];
-  logic signed [BIN_W:0] diff_im[NUM_CHAINS];
-  logic signed [BIN_W:0] add_re[NUM_CHAINS];
-  logic signed [BIN_W:0] add_im[NUM_CHAINS];
-  logic [SQ_W-1:0] diff_sq[NUM_CHAINS];
-  logic [SQ_W-1:0] add_sq[NUM_CHAINS];
-  logic signed [SQ_W-1:0] cross_first[NUM_CHAINS];
-  logic signed [SQ_W-1:0] cross_second[NUM_CHAINS];
-  logic signed [SQ_W-1:0] cross_term[NUM_CHAINS];
-  logic [SUM_W-1:0] diff_chain_sum;
-  logic [SUM_W-1:0] add_chain_sum;
-  logic signed [SUM_W-1:0] cross_chain_sum;
-  logic [SUM_W-1:0] noise_sum;
-  logic [SUM_W-1:0] signal_sum;
-  logic signed [SUM_W-1:0] cross_sum;
+  // Training power, noise variance and SNR logarithms
+  logic power_pending;
+  logic power_busy;
   logic align_start;
   logic align_valid;
-  logic [SUM_W-1:0] aligned_diff;
-  logic [SUM_W-1:0] aligned_add;
-  logic [2:0] power_valid;
-  logic power_busy;
-
-  always_ff @(posedge clk) begin
-    if (response.valid && response.sum && response.read == '0) first_bin <= response_data;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      diff_re[c] <= (BIN_W + 1)'(response_data[c].re) - (BIN_W + 1)'(first_bin[c].re);
-      diff_im[c] <= (BIN_W + 1)'(response_data[c].im) - (BIN_W + 1)'(first_bin[c].im);
-      add_re[c]  <= (BIN_W + 1)'(response_data[c].re) + (BIN_W + 1)'(first_bin[c].re);
-      add_im[c]  <= (BIN_W + 1)'(response_data[c].im) + (BIN_W + 1)'(first_bin[c].im);
-    end
-  end
-
-  // Im(T2 conj(T1)) in two products
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      cross_first[c]  <= SQ_W'(response_data[c].im * first_bin[c].re);
-      cross_second[c] <= SQ_W'(response_data[c].re * first_bin[c].im);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      diff_sq[c] <= SQ_W'(diff_re[c] * diff_re[c]) + SQ_W'(diff_im[c] * diff_im[c]);
-      add_sq[c]  <= SQ_W'(add_re[c] * add_re[c]) + SQ_W'(add_im[c] * add_im[c]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) cross_term[c] <= cross_first[c] - cross_second[c];
-  end
-
-  always_ff @(posedge clk) begin
-    logic [SUM_W-1:0] diff_total;
-    logic [SUM_W-1:0] add_total;
-    diff_total = '0;
-    add_total  = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      diff_total = diff_total + SUM_W'(diff_sq[c]);
-      add_total  = add_total + SUM_W'(add_sq[c]);
-    end
-    diff_chain_sum <= diff_total;
-    add_chain_sum  <= add_total;
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [SUM_W-1:0] cross_total;
-    cross_total = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) cross_total = cross_total + SUM_W'(cross_term[c]);
-    cross_chain_sum <= cross_total;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || abort) power_valid <= '0;
-    else power_valid <= {power_valid[1:0], response.valid && response.sum && response.read == 2'd1};
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ST_IDLE) begin
-      noise_sum  <= '0;
-      signal_sum <= '0;
-      cross_sum  <= '0;
-    end else if (power_valid[2]) begin
-      noise_sum  <= noise_sum + diff_chain_sum;
-      signal_sum <= signal_sum + add_chain_sum;
-      cross_sum  <= cross_sum + cross_chain_sum;
-    end else if (state == ST_ALIGN && align_valid) begin
-      noise_sum  <= aligned_diff;
-      signal_sum <= aligned_add;
-    end
-  end
-
-  assign power_busy = context_pipe[0].valid || context_pipe[1].valid || power_valid != '0;
-
-  // Noise variance, SNR and kernel choice
   logic noise_start;
   logic noise_valid;
   logic [NOISE_W-1:0] noise_value;
@@ -513,6 +418,7 @@ module dvr_chest
     for (int c = 0; c < NUM_CHAINS; c++) enabled_chains = enabled_chains + 3'(chain_mask[c]);
   end
 
+  assign power_busy = context_pipe[0].valid || context_pipe[1].valid || power_pending;
   assign align_start = state == ST_SUM_WAIT && !power_busy;
   assign noise_start = state == ST_ALIGNED ||
       (state == ST_TRAIN_WAIT && have_param[current] &&
@@ -532,44 +438,30 @@ module dvr_chest
     endcase
   endfunction
 
-  dvr_chest_noise #(
-      .SUM_W(SUM_W)
-  ) u_noise (
+  dvr_chest_power #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .SUM_W(SUM_W),
+      .LOG_W(LOG_W),
+      .NOISE_STEP_W(NOISE_STEP_W)
+  ) u_power (
       .clk(clk),
       .rst_n(rst_n),
+      .cancel(abort),
+      .clear(state == ST_IDLE),
+      .first_valid(response.valid && response.sum && response.read == '0),
+      .second_valid(response.valid && response.sum && response.read == 2'd1),
+      .in_data(response_data),
       .align_start(align_start),
-      .in_diff(noise_sum),
-      .in_add(signal_sum),
-      .in_cross(cross_sum),
+      .align_load(state == ST_ALIGN),
+      .noise_start(noise_start),
+      .noise_step(noise_step),
+      .enabled_chains(enabled_chains),
+      .sums_pending(power_pending),
       .align_valid(align_valid),
-      .out_diff(aligned_diff),
-      .out_add(aligned_add),
-      .in_valid(noise_start),
-      .in_sum(noise_sum),
-      .in_chains(enabled_chains),
-      .in_step(noise_step),
-      .out_valid(noise_valid),
-      .out_noise(noise_value)
-  );
-
-  dvr_agc_det_log2 #(
-      .IN_W (SUM_W),
-      .OUT_W(LOG_W)
-  ) u_signal_log (
-      .clk(clk),
-      .in_valid(noise_start),
-      .in_data(signal_sum),
-      .out_log(signal_log)
-  );
-
-  dvr_agc_det_log2 #(
-      .IN_W (SUM_W),
-      .OUT_W(LOG_W)
-  ) u_noise_log (
-      .clk(clk),
-      .in_valid(noise_start),
-      .in_data(noise_sum),
-      .out_log(noise_log)
+      .noise_valid(noise_valid),
+      .noise_value(noise_value),
+      .signal_log(signal_log),
+      .noise_log(noise_log)
   );
 
   // SNR in 1/32 of a factor 2: log2(S) - log2(D) - 1, since SNR = S / 2D
