@@ -125,17 +125,21 @@ module dvr_chest_smooth
         logic signed [ROT_IN_W-1:0] value_re;
         logic signed [ROT_IN_W-1:0] value_im;
         logic signed [  COEF_W-1:0] cos_value;
-        logic signed [  COEF_W-1:0] sin_value;
+        logic signed [    COEF_W:0] coef_sum;
+        logic signed [    COEF_W:0] coef_diff;
         logic        [         3:0] index;
+        logic signed [  ROT_IN_W:0] value_sum;
+        logic signed [     ROT_W:0] common;
         value_re = raw_go ? ROT_IN_W'(in_data[s][c].re) : mean[s][c][0];
         value_im = raw_go ? ROT_IN_W'(in_data[s][c].im) : mean[s][c][1];
         index = raw_go ? ramp_index(in_place, 2'(s), 1'b0) : ramp_index(mean_centre, 2'(s), 1'b1);
         cos_value = COS_TABLE[index];
-        sin_value = SIN_TABLE[index];
-        rot_re[s][c] <= ROT_W'(value_re * cos_value) - ROT_W'(value_im * sin_value) +
-            (1 <<< (ROT_FRAC - 1));
-        rot_im[s][c] <= ROT_W'(value_re * sin_value) + ROT_W'(value_im * cos_value) +
-            (1 <<< (ROT_FRAC - 1));
+        coef_sum = (COEF_W + 1)'(COS_TABLE[index]) + (COEF_W + 1)'(SIN_TABLE[index]);
+        coef_diff = (COEF_W + 1)'(SIN_TABLE[index]) - (COEF_W + 1)'(COS_TABLE[index]);
+        value_sum = (ROT_IN_W + 1)'(value_re) + (ROT_IN_W + 1)'(value_im);
+        common = cos_value * value_sum;
+        rot_re[s][c] <= ROT_W'(common - value_im * coef_sum) + (1 <<< (ROT_FRAC - 1));
+        rot_im[s][c] <= ROT_W'(common + value_re * coef_diff) + (1 <<< (ROT_FRAC - 1));
       end
     end
   end
@@ -265,14 +269,24 @@ module dvr_chest_smooth
     else sum_valid <= step.valid && step.produce;
   end
 
-  // Mean by a reciprocal of the weight total, rounded half up
-  function automatic logic [RECIP_W-1:0] recip(input logic [3:0] total);
+  // Mean by a reciprocal of the weight total, rounded half up. The
+  // reciprocals 21845, 13107 and 9362 (2^16 / 3, / 5 and / 7) factor into
+  // sums of two powers of two, so we take them as a few shifted adds rather
+  // than a multiply.
+  function automatic logic signed [SUM_W+RECIP_W:0] scale_by(input logic signed [SUM_W-1:0] value,
+                                                             input logic [3:0] total);
+    logic signed [SUM_W+RECIP_W:0] base;
+    logic signed [SUM_W+RECIP_W:0] times_1111;
+    logic signed [SUM_W+RECIP_W:0] times_1249;
+    base = (SUM_W + RECIP_W + 1)'(value);
+    times_1111 = (base + (base <<< 4)) + ((base + (base <<< 4)) <<< 8);
+    times_1249 = (base + (base <<< 3)) + ((base + (base <<< 3)) <<< 9) + (base <<< 6);
     case (total)
-      4'd3: return RECIP_W'(21845);
-      4'd4: return RECIP_W'(16384);
-      4'd5: return RECIP_W'(13107);
-      4'd7: return RECIP_W'(9362);
-      4'd8: return RECIP_W'(8192);
+      4'd3: return times_1111 + (times_1111 <<< 2);
+      4'd4: return base <<< 14;
+      4'd5: return times_1111 + (times_1111 <<< 1);
+      4'd7: return times_1249 <<< 1;
+      4'd8: return base <<< 13;
       default: return '0;
     endcase
   endfunction
@@ -283,8 +297,7 @@ module dvr_chest_smooth
         for (int c = 0; c < NUM_CHAINS; c++) begin
           for (int part = 0; part < 2; part++) begin
             logic signed [SUM_W+RECIP_W:0] scaled;
-            scaled = (SUM_W + RECIP_W + 1)'(sum[s][c][part]) *
-                (SUM_W + RECIP_W + 1)'({1'b0, recip(sum_total)}) + (1 <<< (RECIP_W - 1));
+            scaled = scale_by(sum[s][c][part], sum_total) + (1 <<< (RECIP_W - 1));
             mean[s][c][part] <= ROT_IN_W'(scaled >>> RECIP_W);
           end
         end
