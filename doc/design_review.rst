@@ -28,9 +28,10 @@ All of them are part of the test suite.
        early wait in record staging and enter the output buffer strictly in detection order.
      - top_e2e.order and top_e2e.false_trigger_drain (both builds); at unit level
        dv/tb/pkt_ctrl and dv/tb/outbuf (order)
-     - unit tests pass; both top-level cases fail on a detection in noise after the weak
-       packet's timeout, which the last packet preempts, and order and the small build of
-       false_trigger_drain also on the weak packet's coarse CFO (about 4 kHz off)
+     - unit tests and the large build of false_trigger_drain pass; order and the small build
+       of false_trigger_drain keep the records in order but fail on the weak packet's coarse
+       CFO (2.5 to 4 kHz off), and the small false_trigger_drain also on the false trigger's
+       cause, where the model departs from the acquisition rule
    * - 2
      - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
        16-record queue fills with only 1 KiB of the buffer used, and detection stops.
@@ -39,9 +40,7 @@ All of them are part of the test suite.
        detection, and detection is armed only while a table entry and record space are free.
      - top_e2e.stall_2ms, top_e2e.stall_8k and top_e2e.stall_full; at unit level
        dv/tb/outbuf (burst, stall)
-     - unit tests and stall_8k pass; stall_2ms keeps order and truncation but fails on the
-       SCO of some short packets; stall_full fails in the large build, where CNT_LOST_DET
-       reads 2 for one lost detection
+     - unit tests, stall_8k, stall_2ms and stall_full pass in both builds
    * - 3
      - A packet 10 dB stronger arrives mid-payload. The abort sent the AGC back to the search
        gain and re-armed detection, so the stronger packet was lost in re-acquisition or
@@ -102,8 +101,7 @@ All of them are part of the test suite.
      - Corrected to about 620 cycles. The window buffer then holds about 125 of its 256
        samples since the end of S1.
      - top_e2e.short_guard (both builds)
-     - the header result and window placement hold in both builds; the small build fails on
-       the SCO of a short packet
+     - passes in both builds
    * - S1
      - Choosing the FFT scale again on the first stream-training symbol. With two streams
        whose channel columns nearly cancel on one chain, S1 is weak there while S2 and the

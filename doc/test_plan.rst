@@ -224,7 +224,7 @@ the row says otherwise.
        no record space and counts once in ``CNT_LOST_DET`` without a record, and the fifth is
        complete
      - review 2, lost detection
-     - exists; fails in the large build, where ``CNT_LOST_DET`` reads 2
+     - exists
    * - ``high_snr``
      - three packets 1,000 samples apart and one narrow-mode packet at 40 dB, one record each
        and no detection in the noise between them
@@ -295,7 +295,7 @@ the row says otherwise.
        in the small build) still decoding when a false trigger, detected as soon as detection
        re-arms, closes early, then a weak packet that times out and a third packet
      - review 1
-     - exists; fails, see below
+     - exists; fails in the small build, see below
    * - top_saturation
      - packet 30 dB over the target level, so the ADC saturates through the whole short
        training, one record, ``CNT_SAT`` counts, the next packet decodes
@@ -365,21 +365,23 @@ The new top-level cases that fail on the design fail for these reasons:
 - ``cover_cancel``: the model places T1 from its last single matched-filter output and the
   design from the last pair, and on this channel, whose legacy copies spread over 4 to 6
   samples, the model's window lets 1 to 3 samples of the next symbol in. Its SINR is then
-  up to 7 dB below the design's. With the model's window moved 2 samples earlier the two agree
-  within 1 code. Apart from that, the design fails the payload CRC of both 4-stream packets,
-  whose SINR is within 2 codes of the model's, while the model decodes them.
-- ``stray``: at 3 dB the SCO of a 100-byte packet differs from the model's by up to 17 ppm, and
-  with two chains the design times out on seed 2, whose header the model decodes and whose
-  payload CRC then fails in the model.
-- ``false_trigger_drain``: as ``order``, a detection on noise after the weak packet's timeout
-  is preempted by the last packet. With two chains the model finds a boundary in the noise
-  after the false trigger and closes it on signal loss, where the design times out.
+  up to 7 dB below the design's, and the SCO figures differ by more than 2 ppm. With the
+  model's window moved 2 samples earlier the two agree within 1 code. Apart from that, the
+  design fails the payload CRC of the 4-stream MCS 4 packet, whose SINR is within 2 codes of
+  the model's, while the model decodes it.
+- ``stray``: at 3 dB the SCO of a 100-byte packet differs from the model's by up to 17 ppm,
+  mostly because the two T1 windows lie a sample or two apart, and with two chains the design
+  times out on seed 2, whose header the model decodes and whose payload CRC then fails in the
+  model.
+- ``false_trigger_drain`` with two chains: the model finds a boundary in the noise after the
+  false trigger on a single matched-filter peak and closes it on signal loss, where the
+  design applies the 8-position energy bound, finds none and times out, as the
+  microarchitecture requires.
 - ``order`` and ``false_trigger_drain``: the weak packet's record carries the coarse CFO, which
-  at 8 dB differs from the model's by about 4 kHz against the 2 kHz allowed. The sync unit
-  allows its coarse estimate 12 kHz at 10 dB, and the test plan gives no separate tolerance
-  for a record that carries the coarse estimate alone.
-- ``stall_full`` in the large build: ``CNT_LOST_DET`` reads 2 where the rule loses one
-  detection. Records, truncation and payloads match.
+  at 8 dB differs from the model's by 2.5 to 4 kHz against the 2 kHz allowed. Both take the
+  coarse estimate alone, over different spans of delay-16 products. The sync unit allows its
+  coarse estimate 12 kHz at 10 dB, and the test plan gives no separate tolerance for a record
+  that carries the coarse estimate alone.
 
 Target runs
 -----------

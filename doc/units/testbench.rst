@@ -519,9 +519,9 @@ Tests
      - passes in both builds
    * - top_e2e
      - the top-level scenarios below, 20 in CI, all but ``max_packet`` in both builds
-     - ``smoke`` and ``header_errors`` pass in both builds, ``order`` and ``latency`` fail
-       in both. Of the newer ones ``cover_cancel``, ``stray``, ``false_trigger_drain`` and
-       ``stall_full_large`` fail, for the reasons the test plan gives.
+     - ``order``, ``cover_cancel`` and ``stray`` fail in both builds, ``latency`` and
+       ``false_trigger_drain`` in one, for the reasons the test plan gives, and the others
+       pass.
 
 The tests run with ``python3 dv/run_tests.py xcvr host top_reset top_e2e top_targets``.
 
