@@ -51,9 +51,9 @@ The whole receive path is wired into `dvr_rx` in both builds, from the front end
 acquisition, the FFT, channel estimation, MIMO detection, tracking and decoding to packet
 control, the output buffer and the register block. One-stream packets decode bit-exact at
 the top level with every MCS, both guards, in normal and narrow mode, with their records
-matching the model. Two-stream packets decode in part of the points of `make latency`, and
-three- and four-stream packets mostly fail acquisition or the header at the top level (see
-Known issues). The top-level tests run the model's waveforms through the transceiver,
+matching the model. Packets with two to four streams decode at the top level in every mode
+of `make latency`, in the beamformed, preemption and longest-packet scenarios, with the
+exceptions listed under Known issues. The top-level tests run the model's waveforms through the transceiver,
 host and APB models of `dv/lib` and compare every payload byte and every record field with
 the model.
 
@@ -63,16 +63,16 @@ the model.
 | reference model (`model/`) | transmitter, channel, receiver with preemption and signal loss, case writer | `model/tests` (pytest) |
 | testbench library (`dv/lib`) | transceiver, host and APB models, scoreboard, harness, port checker | `xcvr`, `host`, `top_reset`, `top_e2e` |
 | `dvr_rx` | every unit wired, header route, per-stream LLR split, NCO sum, slip index offset | `top_e2e`, `top_reset` |
-| common blocks | RAM wrappers, FIFO, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*` |
+| common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*` |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e` |
-| `dvr_fe` | strobe rule, DC removal, saturation count, half-band decimator, NCO, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection, plateau rules, re-arm rule, restart at every packet end, preemption and loss monitors | `agc_det` |
+| `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO, slip | `fe` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection, plateau rules, re-arm rule, restart at every packet end, packet tail after an early close or a lost detection, preemption and loss monitors | `agc_det` |
 | `dvr_sync` | coarse and fine CFO through one CORDIC, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
 | `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, streamed smoothing by SNR, pilots first, legacy flag | `chest` |
-| `dvr_track` | pilot phase and SCO ramp, second-order loop, NCO correction, slips | `track` |
+| `dvr_track` | pilot phase and SCO ramp, second-order loop with its first data step from the MIMO epoch, NCO correction, slips | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H, rows per legacy or MIMO pass | `mimo` |
 | `dvr_mimo_det` | FD-buffer reader, phase and ramp per symbol, ordered cancellation, SINR | `mimo` |
 | `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
@@ -89,6 +89,11 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 |---|---|---|---|
 | last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 743 cycles (9.4 to 12.4 us) in the 24 of 48 mode and length points that decoded, which include every one-stream point of the large build | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
+| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 815 cycles (13.6 us) | `top_e2e.max_packet` |
+| false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
+| packets detected at 3 dB SNR per chain, 50 ns Rayleigh multipath | at least 99% | 97.0% (large), 92.0% (small) of 600 each, as the model on the same captures (missed) | `make detect` |
+| loss at +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK packets | at most 0.5 dB | 0.0 dB (large), 1.0 dB (small, one packet of three per point, missed) | `make offsets` |
+| implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | not shown: the design reaches 10% PER 5 dB below the model, which has an error floor | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
@@ -118,12 +123,13 @@ make lint test elab mutants equiv
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large and small builds and on every unit, one check per build and unit in parallel (`CHECK_JOBS`), each logged under `build/lint` |
-| `make test` | every testbench under `dv/tb` on fixed seeds with assertions on, the top-level scenarios of `top_e2e` in both builds, and the model's pytest suite; ends with `N passed, N failed` |
+| `make test` | every testbench under `dv/tb` on fixed seeds with assertions on, the top-level scenarios of `top_e2e` and the short target cases of `top_targets` in both builds, and the model's pytest suite; ends with `N passed, N failed` |
 | `make elab` | Yosys (`read_slang`) on both builds and every unit in parallel, failing on any latch, combinational loop, undriven or multiply driven net, logs under `build/elab` |
 | `make mutants` | applies every row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the bench case named in the row, which must fail |
 | `make equiv` | proves by induction with SymbiYosys that each surviving mutant in `EQUIV_IDS` is equivalent to the original RTL; ends with `N passed, N failed` |
 | `make latency` | last sample to last payload byte for one to four streams, both guards, normal and narrow mode, short and 4,095-byte packets, printed against 20 us (outside CI) |
 | `make sweep` | the long top-level sweep over MCS, guards, modes and lengths (outside CI) |
+| `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets with their packet counts (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement (outside CI) |
 | `make synth` | OpenROAD synthesis in IHP SG13G2 and OpenSTA timing at the slow and fast corners, of both builds or, with `SYN_TOPS=units`, of every unit (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
@@ -135,10 +141,14 @@ the OpenROAD flow with the `ihp-sg13g2` platform, Python 3.11 with NumPy, SciPy 
 
 ## Synthesis
 
-Each unit at its large-build parameters, from `make synth SYN_TOPS=units`. The area includes
-the buffers that ABC leaves before placement, and every hold miss is at an SRAM macro pin,
-which is left to the hold repair after clock tree synthesis. The whole builds have not been
-synthesized yet (see Known issues).
+Each unit at its large-build parameters, from `make synth SYN_TOPS=units`, run by hand and not
+in CI. The `dvr_chest` and QR step rows come from the current flow, in which every module keeps
+its hierarchy and multipliers are Booth-mapped. The other rows come from the earlier flat
+flow, whose multipliers take about a quarter more area, and the `dvr_chest` row predates
+the removal of its smoothing's mean multiply and one multiply per rotation. About half the cells are buffers that
+ABC leaves before placement, and every hold miss is at an SRAM macro pin, which is left to the
+hold repair after clock tree synthesis. The whole builds have not finished synthesis yet (see
+Known issues).
 
 | unit | instances in the large build | cells | area (mm²) | SRAM macros | worst setup slack, slow (ns) | worst hold slack, fast (ns) |
 |---|---|---|---|---|---|---|
@@ -148,9 +158,9 @@ synthesized yet (see Known issues).
 | `dvr_fft_win` | 1 | 23,636 | 0.69 | 4 x 2P 256x32 | 9.37 | -0.25 |
 | `dvr_fft` | 2 | 49,678 | 0.60 | none | 9.78 | 0.10 |
 | `dvr_fdbuf` | 1 | 6,247 | 0.69 | 4 x 2P 512x32 | 9.39 | -0.24 |
-| `dvr_chest` | 1 | 566,609 | 5.19 | none | 7.17 | 0.10 |
+| `dvr_chest` | 1 | 520,629 | 5.62 | none | 6.10 | 0.10 |
 | `dvr_track` | 1 | 225,639 | 2.27 | none | 8.98 | 0.10 |
-| `dvr_mimo_prep`, one QR step | 4 | 684,230 | 9.40 | 28 x 2P 256x32 | 7.51 | -0.25 |
+| `dvr_mimo_prep`, one QR step | 4 | 523,132 | 6.73 | 28 x 2P 64x32 | 6.04 | -0.22 |
 | `dvr_mimo_prep`, row stage | 1 | 190,446 | 1.91 | none | 9.35 | 0.10 |
 | `dvr_coef_store` | 1 | 3,156 | 0.93 | 9 x 2P 256x32 | 10.90 | -0.24 |
 | `dvr_mimo_det` | 1 | 236,881 | 2.38 | none | 7.38 | 0.10 |
@@ -181,50 +191,61 @@ and why. Tests and mutants listed by name still run in `make test` and `make mut
 their failure is reported but does not fail the run.
 
 Failing top-level tests (`top_e2e`, both builds where named):
-- `top_e2e.high_snr_large`: at 40 dB a packet closes with an acquisition timeout or a detection on noise follows a packet's end, where the model decodes and sees nothing.
-- `top_e2e.high_snr_small`: as `top_e2e.high_snr_large`.
-- `top_e2e.order_large`: a detection on noise after the weak packet's timeout preempts the next packet (cause 4), and a timeout record carries the coarse CFO where the model gives 0.
-- `top_e2e.order_small`: as `top_e2e.order_large`, and the SCO of one packet differs by more than 2 ppm.
-- `top_e2e.latency_large`: three- and four-stream packets time out in acquisition or fail the header, and detections on noise follow some packets. Every packet that decodes meets 20 us.
-- `top_e2e.latency_small`: as `top_e2e.latency_large` for two-stream packets.
-- `top_e2e.mcs_large`: a detection on noise after one packet's end.
-- `top_e2e.mcs_small`: the SCO of a short narrow-mode packet is 6 ppm from the model's estimate, against the 2 ppm the test plan allows.
-- `top_e2e.short_guard_small`: the SCO of two short packets differs from the model's by more than 2 ppm.
-- `top_e2e.stall_2ms_large`: the SCO of 2 of the 64-byte packets differs from the model's by more than 2 ppm. Order, truncation and counters are right.
-- `top_e2e.stall_2ms_small`: as `top_e2e.stall_2ms_large`, for 6 packets.
+- `top_e2e.order_large`: the weak packet's acquisition-timeout record carries a coarse CFO of 3,248 where the model gives -297, against the 2 kHz the test plan allows.
+- `top_e2e.order_small`: as `top_e2e.order_large`, -6,144 where the model gives -2,008.
+- `top_e2e.false_trigger_drain_small`: the false trigger closes with cause 1 where the model gives cause 5, the weak packet's coarse CFO differs as in `top_e2e.order_large`, and the SCO of the first packet is 52 where the model gives 16.
+- `top_e2e.latency_large`: the four-stream short-guard packet of 4,095 bytes at 40 dB has one wrong payload byte and fails its CRC. Its T1 window lies 4 samples ahead of T1.
+- `top_e2e.cover_cancel_large`: the record SINR of the 2- and 4-stream packets is up to 7 dB above the model's and their SCO differs by more than 2 ppm, and the 4-stream MCS 4 packet fails its payload CRC, which the model decodes.
+- `top_e2e.cover_cancel_small`: the record SINR is up to 11 dB above the model's and the SCO is 55 units (3.3 ppm) away.
+- `top_e2e.stray_large`: the SCO of three 3 dB packets differs from the model's by 3 to 17 ppm.
+- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the header (and fails the payload CRC), and the SCO of three 3 dB packets differs by more than 2 ppm.
 
-The SCO of a packet of a few symbols is an estimate of the tracking loop after a few updates,
-and the design's loop and the model's disagree by up to 6 ppm there. The specification gives
-no accuracy for short packets, so the test plan's 2 ppm stands until one is set. The
-detections on noise come after a packet leaves the air, with gains of 88 to 113 and RSSI at
-the noise level. They are not yet explained: the front end now holds its DC estimate for the
-settling time after every gain change and after each packet, which removed one source.
+The weak packets' coarse CFO comes from different spans of delay-16 products. The model sums
+the 128 products before its falling edge. The design keeps the sum from before the gain
+change at detection, which was measured 30 dB lower and so carries almost no weight, and its
+estimate rests on about 55 products after the gain change. At 8 dB a shift of a few sets
+moves the estimate by 1 to 2 kHz, so this is estimation noise and not a bias. The test plan
+gives no separate tolerance for a record that carries the coarse estimate alone.
+
+The cover, stray and latency failures come from the T1 window. The model places it 3 samples
+before its last significant matched-filter output, the design 4 samples before its last
+significant pair of outputs, as the microarchitecture gives, so their windows differ by a
+sample or two. On the cover channel the model's later window takes in part of the next
+symbol, which costs it SINR. At 3 dB the SCO of a packet of 30 or so symbols moves by 100 to
+300 units (6 to 18 ppm) for a 1-sample shift of the window. With four transmit antennas and
+the 8-sample short guard, the design's earlier window lets in enough of the previous symbol to
+break 64-QAM at the weak band-edge subcarriers, while the model's decodes. A rule of 3
+samples for a spread of 6 fixes that packet but breaks five `sync` cases, so it is not in.
+
+In `top_e2e.false_trigger_drain_small` the model is the side that departs. It accepts a fine
+boundary on a single peak of its matched filter, which noise after a short training passes,
+and then closes the packet on signal loss. The design applies the 8-position energy bound that
+the microarchitecture gives, finds no boundary and closes on the acquisition timeout, as the
+microarchitecture's list of causes requires.
 
 Failing unit test:
 - `sync.small_stray`: with two chains at 3 dB, stray-trigger seed 10 times out because the 8-position matched-filter energy stays under its bound.
 
-Integration and features not built yet:
-- Three- and four-stream packets mostly do not decode at the top level, so the four-stream
-  targets (216 Mbit/s, implementation loss with all streams active) are not shown. With
-  several transmit antennas the T1 window lands up to 6 samples ahead of T1, where one antenna
-  gives the designed 2 (`sync`).
-- The top-level cases for preemption, a continuous tone, beamformed packets, a cancelling
-  cover, the longest four-stream packet, late detection and stray triggers are in the test
-  plan but not written.
-- The long sweep (`make sweep`) matches the model in 100 of its 128 large-build cases and in
-  93 of the 128 small-build ones. Most failures are
-  narrow-mode packets of 100 and 1,500 bytes that a detection on the noise before them takes
-  first, so the packet preempts it and the record shows cause 4, and the rest are SCO
-  figures of short packets. An earlier run, before the set counts were restarted with mode
-  changes, lost every packet after the seventh mode change.
-- `make coverage`, `make formal` and `make pnr` do not exist yet. The requirement targets for
-  implementation loss, detection at 3 dB, false alarms on 10 ms of noise and offset tolerance
-  have no measurement yet.
-- Synthesis of the whole builds (`make synth`) did not finish within 40 minutes, and
-  `dvr_mimo_prep` as a whole stalls in Yosys resource sharing, so the figures above are per
-  unit and its QR step stage. Those figures predate the 64 x 32 macro type, which would take
-  about 1.2 mm2 off each QR step. Hold slack is negative at the fast corner at every SRAM
-  macro input (down to -0.25 ns) until the hold repair after clock tree synthesis.
+Missed targets, measured by the target named (outside CI unless named as a test):
+- Detection at 3 dB SNR per chain: 582 of 600 packets (97.0%) in the large build and 552 of
+  600 (92.0%) in the small build, against 99% (`make detect`). The model detects the same
+  fraction on the same captures, and of the packets the design missed it detects one per
+  build, so the miss lies in the detection rule at a 3 dB mean SNR in Rayleigh fading. The
+  target's SNR was taken as the mean over the fading.
+- Offset tolerance in the small build: 1.0 dB at +-200 kHz and +-40 ppm, against 0.5 dB
+  (`make offsets`, 3 packets per point). The loss is one packet of three at 8 dB, which the
+  model also loses, and is not significant at this packet count. The large build shows no loss.
+- Implementation loss is not shown. The design reaches 10% PER at 34.8 dB (large) and 33.5 dB
+  (small), the model only at 40.2 dB and 38.5 dB (`make impl_loss`, 400 packets per point),
+  because the model has an error floor with several 64-QAM streams (PER 0.05 and 0.03 at 45
+  dB, with a good header, a failed CRC-32 and SCO estimates far from the true offset). The
+  comparison cannot show the 1.0 dB limit until that floor is removed.
+- Synthesis of the whole builds (`make synth`) has not finished. With every module kept it
+  reaches ABC after 1 h 30 min, and ABC had mapped 114 of 453 modules when it was stopped at
+  1 h 51 min. Summed over the units, the large build is about 4.47 million cells and 57.9 mm2.
+  Hold slack is negative at the fast corner at every SRAM macro input (down to -0.25 ns) until
+  the hold repair after clock tree synthesis.
+- `make coverage`, `make formal` and `make pnr` do not exist yet.
 
 Missed budgets, measured by the bench named:
 - `dvr_fft_win` meets 220 cycles for stream-training and data windows (215), but T1 and T2
@@ -244,8 +265,9 @@ Model:
 - Stray trigger at 3 dB: the model decodes 22 of 23 seeds with four chains and 20 of 22 with
   two. Seeds 7 (four chains), 9 and 2 (two chains) are lost, in the model and the design, for
   lack of a qualifying plateau in their own short training.
-- The model places the T1 window from its last significant output, the design from the last
-  significant pair of outputs, so their windows can differ by a sample or two.
+- The model's T1 window rule differs from the design's, as described under the failing tests.
+- The model accepts a fine boundary on one matched-filter peak, where the microarchitecture
+  gives the 8-position energy bound.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
 - `M032`: waived in the table. The mutant selects a bit beyond the 2-bit index, which slang
@@ -261,5 +283,18 @@ Other weaknesses:
 - After a slip insert the front end emits the repeated sample set one cycle after the
   original. The window unit takes it, and the sync unit counts it but keeps it out of its
   correlators, which need three cycles per set.
-- The cell counts of `dvr_chest` (567,000) and of each QR step (684,000) are large for what
-  they compute, and have not been looked into.
+- The signal-loss monitor counts from the detection, not from the fine boundary as the
+  microarchitecture gives. Packet control ignores a loss pulse before the boundary, but such a
+  pulse is then used up, and a loss can close a packet earlier than the specified count. Found
+  by reading the design; no test shows it yet.
+- The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
+  because the `agc_det` bench never withholds record space.
+- The short detection case of the small build (`top_targets.detect_small`) passes at its
+  limit, 19 of 20 packets.
+- `make sweep` has not been run since the DC-estimate and tracking fixes. Before them it
+  matched the model in 100 of its 128 large-build cases and 93 of the 128 small-build ones.
+- With two-stream short packets the design's SCO can still lie more than 2 ppm from the
+  model's (3 of 28 random draws, worst 2.7 ppm, none in the suite). Put on the design's T1
+  window, the model agrees within 2 ppm in all 28.
+- Most of the area is in parallel multipliers: the four QR steps hold about two thirds of the
+  design's partial-product bits, and the chest's smoothing about 346,000 of its cells.
