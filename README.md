@@ -87,7 +87,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 743 cycles (9.4 to 12.4 us) in the 24 of 48 mode and length points that decoded, which include every one-stream point of the large build | `make latency` |
+| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 827 cycles (9.4 to 13.8 us); all 48 mode and length points of both builds decode bit-exact | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 815 cycles (13.6 us) | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
@@ -287,6 +287,11 @@ Other weaknesses:
   microarchitecture gives. Packet control ignores a loss pulse before the boundary, but such a
   pulse is then used up, and a loss can close a packet earlier than the specified count. Found
   by reading the design; no test shows it yet.
+- `make latency` fails in the large build on one record field: the 3-stream, long-guard,
+  narrow-mode packet of 4,095 bytes reports an SCO of 37 where the model gives -3, 4 units
+  past the 2 ppm allowed. Its payload and latency are right.
+- The DC estimates learn only while the gain sits at the search gain. A continuous strong
+  interferer that keeps the gain stepped down would therefore freeze them.
 - The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
   because the `agc_det` bench never withholds record space.
 - The short detection case of the small build (`top_targets.detect_small`) passes at its
