@@ -296,35 +296,42 @@ the row says otherwise.
        re-arms, closes early, then a weak packet that times out and a third packet
      - review 1
      - exists; fails in the small build, see below
-   * - top_saturation
-     - packet 30 dB over the target level, so the ADC saturates through the whole short
-       training, one record, ``CNT_SAT`` counts, the next packet decodes
+   * - ``saturation``
+     - a packet 30 dB over the AGC target (+10 dBFS per chain at the search gain) and then a
+       packet at the usual level, normal and narrow mode, both decoded as the model, and
+       ``CNT_SAT`` nonzero on every enabled chain. With the default ``AGC.SAT_STEP`` of 20 dB
+       the AGC steps down within the short training, so the converter clips through its first
+       part only
      - corner case
-     - planned
-   * - top_singular
-     - channel near-singular across a band of subcarriers, 2 and 4 streams, record and CRC
+     - exists
+   * - ``singular``
+     - a channel whose second column nearly equals the first on subcarriers 9 to 15, so the
+       matrix is near-singular there, 2 and NUM_STREAMS streams at MCS 1, record and CRC
        result as the model
      - corner case
-     - planned
-   * - top_signal_loss
-     - signal vanishes mid-payload, cause 5 with the bytes written, next packet 2 us later
-       decodes
+     - exists
+   * - ``signal_loss``
+     - the signal vanishes half and a third of the way through the payload (normal and
+       narrow mode), cause 5 with the bytes written, and a packet 2 us after the close decodes
      - corner case
-     - planned
-   * - top_slip
-     - 4,095-byte BPSK packet with SCO of +40 and -40 ppm and CFO of +200 and -200 kHz, slips
-       land in guard intervals, bit-exact at 30 dB, SLIPS as the model within 1
+     - exists; fails, see below
+   * - ``slip``
+     - BPSK packets with SCO of +40 and -40 ppm and CFO of +200 and -200 kHz (all four
+       pairs), slips land in guard intervals, bit-exact at 30 dB, SLIPS as the model within 1.
+       The packets are 1,500 bytes, which still gives two slips each, because 4,095-byte
+       packets take too long for CI
      - corner case, offset tolerance
-     - planned
+     - exists; fails, see below
    * - ``header_errors``
      - bad header CRC, MCS 9, LDPC, SEED 0 and more streams than chains enabled, each a record
        with cause 2 or 3 and no payload, followed by a packet that decodes
      - header rules
      - exists
-   * - top_header_errors
-     - the rest of the header rules: MCS 8, STBC, 40 MHz and LENGTH 4
+   * - ``header_rules``
+     - the rest of the header rules: MCS 8, STBC, 40 MHz and LENGTH 4, each a record with
+       cause 3 and no payload, followed by a packet that decodes
      - header rules
-     - planned
+     - exists
    * - ``reset``
      - reset while packets are on air and in the stream, an APB read, a strobe and ``tready``
        in the first cycle after it, no beat after it, then a packet from sequence number 0
@@ -382,6 +389,17 @@ The new top-level cases that fail on the design fail for these reasons:
   coarse estimate alone, over different spans of delay-16 products. The sync unit allows its
   coarse estimate 12 kHz at 10 dB, and the test plan gives no separate tolerance for a record
   that carries the coarse estimate alone.
+- ``signal_loss``: in narrow mode the design delivers 472 bytes of the MCS 6 packet where only
+  the 432 bytes of the data symbols that ended before the signal vanished are allowed, and with
+  two chains the last byte of the MCS 3 packet's 396 is wrong (0x85 for 0x05). The CFO and SCO
+  of the cause-5 record differ from the model's as well, but the model's own figures lie far
+  from the true offsets of zero (CFO 11,245 and SCO 2,567 in narrow mode), because the symbols
+  between the loss and its detection carry only noise. These two fields are set by the noise,
+  and the test plan gives no tolerance that fits them.
+- ``slip``: on three of the four -40 ppm packets (both in the large build, the -200 kHz one
+  in the small build) the record SINR is 0.75 to 2.5 dB below the model's, and in the large
+  build the SCO of the +200 kHz packet is -623 where the model gives -666 (true value -671).
+  The payloads are exact, and the +40 ppm packets match in every field.
 
 Target runs
 -----------

@@ -39,7 +39,7 @@ GAIN_MAX = 127
 # earlier by the accumulated drift.
 COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, snr=30.0,
               delay_spread=50.0, cfo=0.0, sco=0.0, level=-30.0, gap=400, scrambler=0,
-              mask=0, streams=4, channel="multipath", clip=0)
+              mask=0, streams=4, channel="multipath", clip=0, band=12, depth=0.05)
 
 EXTRA = {
     "single": dict(tone_inr=None, tone_freq=1e6, interferer_inr=None, interferer_freq=0.0),
@@ -48,6 +48,7 @@ EXTRA = {
     "tone": dict(tone_len=20000, tone_freq=1e6, tone_inr=10.0),
     "hdr_crc_fail": dict(follow=1),
     "unsupported": dict(kind="mcs", follow=1),
+    "saturation": dict(strong=10.0, follow=1),
     "preempt": dict(rise=10.0, at=0.5),
     "signal_loss": dict(at=0.5, follow=1, rest=40),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
@@ -135,7 +136,29 @@ def _channel(opts, rng, n_tx):
         return channel.fixed(np.eye(n_rx, n_tx))
     if kind == "cover":
         return channel.cover_cancel(n_rx, n_tx)
+    if kind == "singular":
+        return _singular(rng, n_rx, n_tx, opts)
     raise ValueError(f"unknown channel {kind}")
+
+
+def _singular(rng, n_rx, n_tx, opts):
+    """Multipath channel whose second column nearly equals the first across a band.
+
+    Column 1 is column 0 plus u (depth + 1 - exp(-j 2 pi (k - band) / 64)), so
+    on subcarriers near band the two columns are parallel to within depth and
+    the matrix is near-singular there.
+    """
+    link = channel.multipath(rng, n_rx, n_tx, opts["delay_spread"] * 1e-9)
+    if n_tx < 2:
+        return link
+    taps = np.zeros((n_rx, n_tx, max(link.taps.shape[2], 2)), complex)
+    taps[:, :, :link.taps.shape[2]] = link.taps
+    spread = (rng.normal(size=n_rx) + 1j * rng.normal(size=n_rx)) / np.sqrt(2)
+    taps[:, 1] = taps[:, 0]
+    taps[:, 1, 0] += (1 + opts["depth"]) * spread
+    taps[:, 1, 1] -= np.exp(2j * np.pi * opts["band"] / phy.FFT_SIZE) * spread
+    taps[:, 1] /= np.sqrt(2 + (1 + opts["depth"]) ** 2)
+    return channel.Channel(taps)
 
 
 def _packet(opts, rng, level=None, link=None, **changes):
@@ -289,6 +312,14 @@ def case_unsupported(opts, rng):
         changes = dict(header_override={"ldpc": 1})
     elif kind == "seed":
         changes = dict(header_override={"seed": 0})
+    elif kind == "mcs8":
+        changes = dict(header_override={"mcs": 8})
+    elif kind == "stbc":
+        changes = dict(header_override={"stbc": 1})
+    elif kind == "bw40":
+        changes = dict(header_override={"bw40": 1})
+    elif kind == "length4":
+        changes = dict(header_override={"length": 4})
     elif kind == "streams":
         # One stream more than the enabled chains (two unless mask is set)
         if not opts["mask"]:
@@ -299,6 +330,12 @@ def case_unsupported(opts, rng):
         raise ValueError(f"unknown unsupported kind {kind}")
     capture, sent = _faulty_then_good(opts, rng, faulty, **changes)
     sent[0].cause, sent[0].pay_crc_ok, sent[0].delivered = CAUSE_UNSUPPORTED, 0, 0
+    return _finish(opts, capture, sent)
+
+
+def case_saturation(opts, rng):
+    """A packet at strong dBFS, far above the AGC target, then one at level."""
+    capture, sent = _faulty_then_good(opts, rng, dict(opts, level=opts["strong"]))
     return _finish(opts, capture, sent)
 
 
@@ -460,6 +497,7 @@ CASES = {
     "hdr_crc_fail": case_hdr_crc_fail,
     "unsupported": case_unsupported,
     "preempt": case_preempt,
+    "saturation": case_saturation,
     "signal_loss": case_signal_loss,
     "stray_trigger": case_stray_trigger,
 }

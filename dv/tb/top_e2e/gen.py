@@ -14,6 +14,7 @@ BUFFER_WORDS = 2048
 RECORD_WORDS = 8
 CYCLES_PER_SAMPLE = 3
 LENGTH_MAX = 4095
+SLIP_LENGTH = 1500
 
 
 def single(seed, mcs, length, sgi=0, narrow=0, nss=1, extra=()):
@@ -274,6 +275,40 @@ def false_trigger_drain(chains, streams):
                            f"snr={snr}"])]
 
 
+def saturation(chains, streams):
+    # A packet 30 dB over the AGC target, then one at the usual level
+    return [dict(name="saturation", seed=1101, causes=[0, 0], settings=["strong=10", "mcs=2"]),
+            dict(name="saturation", seed=1102, causes=[0, 0],
+                 settings=["strong=10", "mcs=5", "narrow=1"])]
+
+
+def singular(chains, streams):
+    # Column 1 of the channel nearly equals column 0 on subcarriers 9 to 15
+    counts = sorted({2, streams})
+    return [single(1110 + i, 1, 300, nss=nss, extra=["channel=singular"])
+            for i, nss in enumerate(counts)]
+
+
+def signal_loss(chains, streams):
+    # The packet vanishes part way through its payload, and the next one follows
+    # 2 us after the close (rest counts narrow-mode samples in narrow mode)
+    return [dict(name="signal_loss", seed=1121, causes=[5, 0], settings=["mcs=3", "length=800"]),
+            dict(name="signal_loss", seed=1122, causes=[5, 0],
+                 settings=["mcs=6", "length=1500", "at=0.3", "narrow=1", "rest=20"])]
+
+
+def slip(chains, streams):
+    # BPSK packets at +-40 ppm and +-200 kHz, long enough for several slips
+    rows = [(40, 200e3), (-40, -200e3), (40, -200e3), (-40, 200e3)]
+    return [single(1130 + i, 0, SLIP_LENGTH, extra=[f"sco={sco}", f"cfo={cfo:g}"])
+            for i, (sco, cfo) in enumerate(rows)]
+
+
+def header_rules(chains, streams):
+    return [dict(name="unsupported", seed=1141 + i, settings=[f"kind={kind}"], causes=[3, 0])
+            for i, kind in enumerate(("mcs8", "stbc", "bw40", "length4"))]
+
+
 def reset(chains, streams):
     return [single(901, 2, 100)]
 
@@ -301,6 +336,11 @@ SCENARIOS = {
     "late_detect": late_detect,
     "stray": stray,
     "false_trigger_drain": false_trigger_drain,
+    "saturation": saturation,
+    "singular": singular,
+    "signal_loss": signal_loss,
+    "slip": slip,
+    "header_rules": header_rules,
 }
 
 

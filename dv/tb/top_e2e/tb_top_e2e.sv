@@ -9,6 +9,7 @@ module tb_top_e2e
 
   localparam logic [11:0] REG_STATUS = 12'h008;
   localparam logic [31:0] STATUS_RESET = 32'h0000_4000;
+  localparam logic [11:0] REG_CNT_SAT0 = 12'h080;
   localparam int LATENCY_LIMIT = 1200;
 
   dvr_rx_harness #(
@@ -137,6 +138,19 @@ module tb_top_e2e
         end
       end
       if (harness.latency_cycles.size() == 0) test_fail("no latency measured");
+    end
+
+    // Every chain clips while the AGC steps down from the search gain
+    if (scenario == "saturation") begin
+      logic [31:0] count;
+      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+        harness.apb.read(REG_CNT_SAT0 + 12'(4 * chain), count);
+        $display("saturation: CNT_SAT%0d reads %0d", chain, count);
+        if (count == 0) begin
+          mismatches++;
+          $display("MISMATCH counters: CNT_SAT%0d reads 0", chain);
+        end
+      end
     end
 
     if (mismatches != 0)
