@@ -48,7 +48,6 @@ EXTRA = {
     "tone": dict(tone_len=20000, tone_freq=1e6, tone_inr=10.0),
     "hdr_crc_fail": dict(follow=1),
     "unsupported": dict(kind="mcs", follow=1),
-    "saturation": dict(strong=10.0, follow=1),
     "preempt": dict(rise=10.0, at=0.5),
     "signal_loss": dict(at=0.5, follow=1, rest=40),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
@@ -333,12 +332,6 @@ def case_unsupported(opts, rng):
     return _finish(opts, capture, sent)
 
 
-def case_saturation(opts, rng):
-    """A packet at strong dBFS, far above the AGC target, then one at level."""
-    capture, sent = _faulty_then_good(opts, rng, dict(opts, level=opts["strong"]))
-    return _finish(opts, capture, sent)
-
-
 def case_preempt(opts, rng):
     gap = opts["gap"]
     first, first_sent, _ = _packet(opts, rng)
@@ -497,7 +490,6 @@ CASES = {
     "hdr_crc_fail": case_hdr_crc_fail,
     "unsupported": case_unsupported,
     "preempt": case_preempt,
-    "saturation": case_saturation,
     "signal_loss": case_signal_loss,
     "stray_trigger": case_stray_trigger,
 }

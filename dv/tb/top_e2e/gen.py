@@ -276,10 +276,12 @@ def false_trigger_drain(chains, streams):
 
 
 def saturation(chains, streams):
-    # A packet 30 dB over the AGC target, then one at the usual level
-    return [dict(name="saturation", seed=1101, causes=[0, 0], settings=["strong=10", "mcs=2"]),
-            dict(name="saturation", seed=1102, causes=[0, 0],
-                 settings=["strong=10", "mcs=5", "narrow=1"])]
+    # Packets 30 dB over the AGC target, each followed by one at the usual level.
+    # The strong ones keep the usual noise floor, because the transceiver plays
+    # each case's noise between the cases.
+    strong = ["level=10", "snr=70"]
+    return [single(1101, 2, 100, extra=strong), single(1102, 3, 300),
+            single(1103, 5, 100, narrow=1, extra=strong), single(1104, 5, 300, narrow=1)]
 
 
 def singular(chains, streams):
