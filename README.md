@@ -197,8 +197,16 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.latency_large`: the four-stream short-guard packet of 4,095 bytes at 40 dB has one wrong payload byte and fails its CRC. Its T1 window lies 4 samples ahead of T1.
 - `top_e2e.cover_cancel_large`: the record SINR of the 2- and 4-stream packets is up to 7 dB above the model's and their SCO differs by more than 2 ppm, and the 4-stream MCS 4 packet fails its payload CRC, which the model decodes.
 - `top_e2e.cover_cancel_small`: the record SINR is up to 11 dB above the model's and the SCO is 55 units (3.3 ppm) away.
+- `top_e2e.signal_loss_large`: in narrow mode the signal-loss record (cause 5) carries 472 bytes where only the 432 bytes sent before the signal vanished are allowed, and its CFO and SCO differ from the model's, whose own figures are driven by the noise after the loss.
+- `top_e2e.signal_loss_small`: as `top_e2e.signal_loss_large`, and the last of the 396 bytes of the MCS 3 packet is wrong (0x85 for 0x05).
+- `top_e2e.slip_large`: at -40 ppm the record SINR of both packets is 1.5 and 2.5 dB below the model's, and at +200 kHz and -40 ppm the SCO is -623 where the model gives -666 (true -671). Payloads are exact.
+- `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 0.75 dB below the model's (119 against 122).
 - `top_e2e.stray_large`: the SCO of three 3 dB packets differs from the model's by 3 to 17 ppm.
 - `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the header (and fails the payload CRC), and the SCO of three 3 dB packets differs by more than 2 ppm.
+
+In the signal-loss cases the design goes on decoding noise for a few symbols after the
+signal vanishes, until its loss monitor fires, and delivers those bytes. The loss monitor
+counts from the detection and not from the fine boundary, as noted under Other weaknesses.
 
 The weak packets' coarse CFO comes from different spans of delay-16 products. The model sums
 the 128 products before its falling edge. The design keeps the sum from before the gain
