@@ -205,8 +205,8 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the header (and fails the payload CRC), and the SCO of three 3 dB packets differs by more than 2 ppm.
 
 In the signal-loss cases the design goes on decoding noise for a few symbols after the
-signal vanishes, until its loss monitor fires, and delivers those bytes. The loss monitor
-counts from the detection and not from the fine boundary, as noted under Other weaknesses.
+signal vanishes, until its loss monitor fires, and delivers more of those bytes than the
+model allows. The cause has not been looked into.
 
 The weak packets' coarse CFO comes from different spans of delay-16 products. The model sums
 the 128 products before its falling edge. The design keeps the sum from before the gain
