@@ -518,10 +518,10 @@ Tests
        registers are checked against the register map.
      - passes in both builds
    * - top_e2e
-     - the top-level scenarios below, 20 in CI, all but ``max_packet`` in both builds
-     - ``order``, ``cover_cancel`` and ``stray`` fail in both builds, ``latency`` and
-       ``false_trigger_drain`` in one, for the reasons the test plan gives, and the others
-       pass.
+     - the top-level scenarios below, 25 in CI, all but ``max_packet`` in both builds
+     - ``order``, ``cover_cancel``, ``stray``, ``signal_loss`` and ``slip`` fail in both
+       builds, ``latency`` and ``false_trigger_drain`` in one, for the reasons the test plan
+       gives, and the others pass.
 
 The tests run with ``python3 dv/run_tests.py xcvr host top_reset top_e2e top_targets``.
 
@@ -655,6 +655,29 @@ host takes every beat.
        trigger's short training right after its end, so it is detected as soon as detection
        re-arms. The records must show causes 0, 1, 0, 1 and 0, or 0, 5, 0, 1 and 0 in the
        small build, where the model closes the false trigger on signal loss.
+   * - ``saturation``
+     - CI
+     - a packet 30 dB over the AGC target followed by one at the usual level, in normal and
+       narrow mode. Every enabled chain's ``CNT_SAT`` must be above 0, and all four packets
+       must decode.
+   * - ``singular``
+     - CI
+     - 300-byte packets at MCS 1 with 2 and ``NUM_STREAMS`` streams on a channel whose second
+       column nearly equals the first on subcarriers 9 to 15, records and CRC results as the
+       model's.
+   * - ``signal_loss``
+     - CI
+     - the signal vanishes half way through an 800-byte MCS 3 payload and a third of the way
+       through a 1,500-byte MCS 6 payload in narrow mode, each followed 2 us after the close
+       by a packet that must decode. The first record has cause 5 with the bytes so far.
+   * - ``slip``
+     - CI
+     - 1,500-byte BPSK packets at every combination of +-40 ppm and +-200 kHz, each with
+       slips in its guard intervals, bit-exact with SLIPS and the other fields as the model's.
+   * - ``header_rules``
+     - CI
+     - headers naming MCS 8, STBC, 40 MHz and LENGTH 4, each a cause-3 record with no
+       payload followed by a packet that decodes.
 
 The ``reset`` scenario checks, in order:
 
