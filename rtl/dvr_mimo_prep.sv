@@ -186,8 +186,8 @@ module dvr_mimo_prep
   always_ff @(posedge clk) begin
     sq_word <= col_word;
     for (int k = 0; k < NUM_ROWS; k++) begin
-      square[k] <= NORM_W'(col_word.entry[k].re) * NORM_W'(col_word.entry[k].re) +
-          NORM_W'(col_word.entry[k].im) * NORM_W'(col_word.entry[k].im);
+      square[k] <= NORM_W'(square_of(col_word.entry[k].re)) +
+          NORM_W'(square_of(col_word.entry[k].im));
     end
   end
 

@@ -87,4 +87,20 @@ package dvr_mimo_prep_pkg;
     return value;
   endfunction
 
+  // Square from the partial products on and above the diagonal, each row
+  // of cross terms shifted once more to count it twice. This takes a third
+  // less area than a multiply.
+  function automatic logic [2*ENTRY_W-1:0] square_of(input logic signed [ENTRY_W-1:0] value);
+    logic [  ENTRY_W-1:0] magnitude;
+    logic [2*ENTRY_W-1:0] total;
+    magnitude = value < 0 ? ENTRY_W'(-value) : ENTRY_W'(value);
+    total = '0;
+    for (int i = 0; i < ENTRY_W; i++) begin
+      logic [ENTRY_W-1:0] row;
+      row = magnitude & {ENTRY_W{magnitude[i]}} & ~((ENTRY_W'(2) << i) - ENTRY_W'(1));
+      total += ((2 * ENTRY_W)'(magnitude[i]) << (2 * i)) + ((2 * ENTRY_W)'(row) << (i + 1));
+    end
+    return total;
+  endfunction
+
 endpackage
