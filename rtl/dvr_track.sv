@@ -50,6 +50,10 @@ module dvr_track
   localparam int FREQ_EXTRA = 16;
   localparam int LOOP_FREQ_W = FREQ_W + FREQ_EXTRA;
   localparam int EXP_CH_W = CH_W + 2;
+  localparam int CHAIN_IDX_W = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 1;
+  localparam int MULT_A_W = 28;
+  localparam int MULT_B_W = 17;
+  localparam int RECIP_IN_W = 27;
 
   // Window starts in samples from the start of T1
   localparam logic [POS_W-1:0] LEGACY_EPOCH = 32;
@@ -183,10 +187,11 @@ module dvr_track
   logic clear_valid;
   logic [TAG_W-1:0] clear_tag;
   logic [1:0] expected_pilot;
+  logic [CHAIN_IDX_W-1:0] expected_chain;
   logic [6:0] symbol_mod;
   logic [SYM_W:0] symbol_number;
-  logic signed [EXP_CH_W-1:0] expected_re[NUM_CHAINS];
-  logic signed [EXP_CH_W-1:0] expected_im[NUM_CHAINS];
+  logic signed [EXP_CH_W-1:0] expected_re;
+  logic signed [EXP_CH_W-1:0] expected_im;
   job_t job;
 
   // T1 of a tag starts a new packet there
@@ -208,6 +213,7 @@ module dvr_track
       .mimo_tag    (mimo_tag),
       .use_mimo    (job.kind == SYM_DATA),
       .pilot       (expected_pilot),
+      .chain       (expected_chain),
       .symbol_mod  (symbol_mod),
       .symbol_low  (symbol_number[1:0]),
       .expected_re (expected_re),
@@ -307,29 +313,63 @@ module dvr_track
     symbol_mod = (digit_sum >= 8'd127) ? 7'(digit_sum - 8'd127) : digit_sum[6:0];
   end
 
-  assign expected_pilot = response_count[1:0];
-
   // Measurement
+  logic job_start;
+  logic [3:0] meas_mult_users;
+  logic signed [MULT_A_W-1:0] meas_mult_a;
+  logic signed [MULT_B_W-1:0] meas_mult_b;
+  logic signed [MULT_A_W+MULT_B_W-1:0] mult_product;
+  logic meas_recip_request;
+  logic meas_recip_request_second;
+  logic [RECIP_IN_W-1:0] meas_recip_data;
+  logic meas_recip_valid;
+  logic meas_recip_second;
+  logic [15:0] recip_mant;
+  logic signed [7:0] recip_exp;
+  logic recip_zero;
+  logic meas_phase_ready;
+
+  assign job_start = state == JOB_IDLE && queue_pop && !head_dead;
+
   dvr_track_measure #(
       .NUM_CHAINS (NUM_CHAINS),
       .JOB_W      (JOB_W),
-      .DRIFT_ERR_W(DRIFT_ERR_W)
+      .DRIFT_ERR_W(DRIFT_ERR_W),
+      .MULT_A_W   (MULT_A_W),
+      .MULT_B_W   (MULT_B_W),
+      .RECIP_IN_W (RECIP_IN_W)
   ) u_measure (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_valid       (fd_rd.rsp_valid),
-      .in_pilot       (response_count[1:0]),
-      .in_job         (job_id),
-      .in_bins        (fd_rd.rsp_data),
-      .in_expected_re (expected_re),
-      .in_expected_im (expected_im),
-      .predicted_phase(phase_predicted),
-      .predicted_turn (pilot_turn),
-      .out_valid      (meas_valid),
-      .out_job        (meas_job),
-      .out_empty      (meas_empty),
-      .out_phase_error(phase_error),
-      .out_drift_error(drift_error)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (job_start),
+      .job                 (job_id),
+      .in_valid            (fd_rd.rsp_valid),
+      .in_pilot            (response_count[1:0]),
+      .in_bins             (fd_rd.rsp_data),
+      .expected_pilot      (expected_pilot),
+      .expected_chain      (expected_chain),
+      .expected_re         (expected_re),
+      .expected_im         (expected_im),
+      .predicted_phase     (phase_predicted),
+      .predicted_turn      (pilot_turn),
+      .mult_users          (meas_mult_users),
+      .mult_a              (meas_mult_a),
+      .mult_b              (meas_mult_b),
+      .mult_product        (mult_product),
+      .recip_request       (meas_recip_request),
+      .recip_request_second(meas_recip_request_second),
+      .recip_data          (meas_recip_data),
+      .recip_valid         (meas_recip_valid),
+      .recip_second        (meas_recip_second),
+      .recip_mant          (recip_mant),
+      .recip_exp           (recip_exp),
+      .recip_zero          (recip_zero),
+      .phase_ready         (meas_phase_ready),
+      .out_valid           (meas_valid),
+      .out_job             (meas_job),
+      .out_empty           (meas_empty),
+      .out_phase_error     (phase_error),
+      .out_drift_error     (drift_error)
   );
 
   // Loop state
@@ -388,21 +428,22 @@ module dvr_track
       end
       3'd2: begin
         step <= position - (switching ? epoch_position : origin);
-        rate_step <= rate * $signed({1'b0, clamp_step(position - origin)});
-        rate_epoch <= rate * $signed({1'b0, clamp_step(epoch_position - origin)});
+        rate_step <= (RATE_W + STEP_W + 1)'(mult_product);
       end
       3'd3: begin
+        rate_epoch <= (RATE_W + STEP_W + 1)'(mult_product);
         drift_predicted <= drift + DRIFT_W'(rate_step >>> (RATE_FRAC - DRIFT_FRAC));
-        epoch_predicted <= switching ?
-            drift + DRIFT_W'(rate_epoch >>> (RATE_FRAC - DRIFT_FRAC)) + slip_offset(
-            train_slips[job.tag]
-        ) : epoch_drift;
         phase_predicted <= switching ? '0 : phase;
       end
       3'd4: begin
-        residual_predicted <= drift_predicted + slip_offset(job.slips) - epoch_predicted;
+        epoch_predicted <= switching ?
+            drift + DRIFT_W'(rate_epoch >>> (RATE_FRAC - DRIFT_FRAC)) + slip_offset(
+            train_slips[job.tag]) : epoch_drift;
       end
       3'd5: begin
+        residual_predicted <= drift_predicted + slip_offset(job.slips) - epoch_predicted;
+      end
+      3'd6: begin
         // k x residual x 2^16 / 64 angle units, with k = 21 = 16 + 4 + 1 and 7 = 8 - 1
         scaled = ((DRIFT_W + 6)'(residual_predicted) <<< 4) + ((DRIFT_W + 6)'(residual_predicted) <<< 2) +
             (DRIFT_W + 6)'(residual_predicted);
@@ -418,36 +459,54 @@ module dvr_track
 
   // 1 / step for both loop gains. On the switch to the MIMO estimate the
   // errors are measured against that estimate, so the step runs from its epoch.
+  // The step shares the reciprocal with the measurement, whose requests come
+  // long after prediction step 3 of the same job.
+  localparam logic [1:0] RECIP_SUM_W = 2'd0;
+  localparam logic [1:0] RECIP_SUM_WK2 = 2'd1;
+  localparam logic [1:0] RECIP_STEP = 2'd2;
+
+  logic recip_in_valid;
+  logic [RECIP_IN_W-1:0] recip_in_data;
+  logic [1:0] recip_in_use;
+  logic recip_out_valid;
+  logic [JOB_W+1:0] recip_out_user;
+  logic [JOB_W-1:0] recip_out_job;
+  logic [1:0] recip_out_use;
   logic step_valid;
-  logic [15:0] step_mant;
-  logic signed [7:0] step_exp;
-  /* verilator lint_off UNUSEDSIGNAL */  // steps are never zero
-  logic step_zero;
-  logic step_user;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] gain_mant;
   logic signed [7:0] gain_exp;
 
+  assign recip_in_valid = meas_recip_request || predict_step == 3'd3;
+  assign recip_in_data = meas_recip_request ? meas_recip_data : RECIP_IN_W'(step);
+  assign recip_in_use = !meas_recip_request ? RECIP_STEP :
+      meas_recip_request_second ? RECIP_SUM_WK2 : RECIP_SUM_W;
+
   dvr_recip #(
-      .IN_W  (POS_W),
-      .USER_W(1)
-  ) u_step_recip (
+      .IN_W  (RECIP_IN_W),
+      .USER_W(JOB_W + 2)
+  ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (predict_step == 3'd3),
-      .in_data  (step),
-      .in_user  (1'b0),
-      .out_valid(step_valid),
-      .out_mant (step_mant),
-      .out_exp  (step_exp),
-      .out_zero (step_zero),
-      .out_user (step_user)
+      .in_valid (recip_in_valid),
+      .in_data  (recip_in_data),
+      .in_user  ({job_id, recip_in_use}),
+      .out_valid(recip_out_valid),
+      .out_mant (recip_mant),
+      .out_exp  (recip_exp),
+      .out_zero (recip_zero),
+      .out_user (recip_out_user)
   );
+
+  assign {recip_out_job, recip_out_use} = recip_out_user;
+  assign step_valid = recip_out_valid && recip_out_use == RECIP_STEP;
+  assign meas_recip_valid = recip_out_valid && recip_out_use != RECIP_STEP &&
+      recip_out_job == job_id;
+  assign meas_recip_second = recip_out_use == RECIP_SUM_WK2;
 
   always_ff @(posedge clk) begin
     if (step_valid) begin
-      gain_mant <= step_mant;
-      gain_exp  <= step_exp;
+      gain_mant <= recip_mant;
+      gain_exp  <= recip_exp;
     end
   end
 
@@ -461,6 +520,43 @@ module dvr_track
 
   assign phase_error_used = meas_empty ? '0 : phase_error;
   assign drift_error_used = meas_empty ? '0 : drift_error;
+
+  // Shared multiplier. Prediction steps 2 and 3 come first in a job, the
+  // measurement follows, and the two gain products fill cycles that the
+  // measurement leaves free.
+  logic [3:0] loop_mult_users;
+  logic signed [MULT_A_W-1:0] mult_a;
+  logic signed [MULT_B_W-1:0] mult_b;
+
+  assign loop_mult_users = {
+    predict_step == 3'd2,
+    predict_step == 3'd3,
+    state == JOB_RUN && meas_phase_ready,
+    state == JOB_RUN && measured
+  };
+
+  always_comb begin
+    mult_a = meas_mult_a;
+    mult_b = meas_mult_b;
+    if (meas_mult_users != '0) begin
+      mult_a = meas_mult_a;
+      mult_b = meas_mult_b;
+    end else if (loop_mult_users[3]) begin
+      mult_a = MULT_A_W'(rate);
+      mult_b = MULT_B_W'($signed({1'b0, clamp_step(position - origin)}));
+    end else if (loop_mult_users[2]) begin
+      mult_a = MULT_A_W'(rate);
+      mult_b = MULT_B_W'($signed({1'b0, clamp_step(epoch_position - origin)}));
+    end else if (loop_mult_users[1]) begin
+      mult_a = MULT_A_W'(phase_error_used);
+      mult_b = MULT_B_W'($signed({1'b0, gain_mant}));
+    end else if (loop_mult_users[0]) begin
+      mult_a = MULT_A_W'(drift_error_used);
+      mult_b = MULT_B_W'($signed({1'b0, gain_mant}));
+    end
+  end
+
+  assign mult_product = mult_a * mult_b;
 
   // Rounded arithmetic shift, right for a positive amount
   function automatic logic signed [LOOP_FREQ_W-1:0] freq_increment(
@@ -496,11 +592,11 @@ module dvr_track
   endfunction
 
   always_ff @(posedge clk) begin
+    if (loop_mult_users[1]) freq_product <= (PHASE_W + 17)'(mult_product);
     if (state == JOB_RUN && measured) begin
       phase_new <= phase_predicted + phase_error_used;
       drift_new <= drift_predicted + DRIFT_W'(drift_error_used);
-      freq_product <= phase_error_used * $signed({1'b0, gain_mant});
-      rate_product <= drift_error_used * $signed({1'b0, gain_mant});
+      rate_product <= (DRIFT_ERR_W + 17)'(mult_product);
     end
   end
 

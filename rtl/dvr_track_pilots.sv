@@ -4,7 +4,8 @@ module dvr_track_pilots
 #(
     parameter  int NUM_CHAINS  = MAX_CHAINS,
     parameter  int NUM_STREAMS = MAX_STREAMS,
-    localparam int EXP_CH_W    = CH_W + 2
+    localparam int EXP_CH_W    = CH_W + 2,
+    localparam int CHAIN_IDX_W = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,13 +21,14 @@ module dvr_track_pilots
     output logic             mimo_valid,
     output logic [TAG_W-1:0] mimo_tag,
 
-    // Expected pilot of one pilot index on one symbol
-    input  logic                       use_mimo,
-    input  logic        [         1:0] pilot,
-    input  logic        [         6:0] symbol_mod,
-    input  logic        [         1:0] symbol_low,
-    output logic signed [EXP_CH_W-1:0] expected_re[NUM_CHAINS],
-    output logic signed [EXP_CH_W-1:0] expected_im[NUM_CHAINS]
+    // Expected pilot of one pilot index and chain on one symbol
+    input  logic                          use_mimo,
+    input  logic        [            1:0] pilot,
+    input  logic        [CHAIN_IDX_W-1:0] chain,
+    input  logic        [            6:0] symbol_mod,
+    input  logic        [            1:0] symbol_low,
+    output logic signed [   EXP_CH_W-1:0] expected_re,
+    output logic signed [   EXP_CH_W-1:0] expected_im
 );
 
   localparam int PILOTS = NUM_PILOT_SC;
@@ -150,26 +152,20 @@ module dvr_track_pilots
 
   // Sum over streams
   always_comb begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      logic signed [EXP_CH_W-1:0] sum_re;
-      logic signed [EXP_CH_W-1:0] sum_im;
-      chan_t term;
-      sum_re = '0;
-      sum_im = '0;
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        term = use_mimo ? mimo_store[pilot][s][c] : legacy_store[pilot][c];
-        if (stream_used[s]) begin
-          if (stream_neg[s]) begin
-            sum_re = sum_re - EXP_CH_W'(term.re);
-            sum_im = sum_im - EXP_CH_W'(term.im);
-          end else begin
-            sum_re = sum_re + EXP_CH_W'(term.re);
-            sum_im = sum_im + EXP_CH_W'(term.im);
-          end
+    chan_t term;
+    expected_re = '0;
+    expected_im = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      term = use_mimo ? mimo_store[pilot][s][chain] : legacy_store[pilot][chain];
+      if (stream_used[s]) begin
+        if (stream_neg[s]) begin
+          expected_re = expected_re - EXP_CH_W'(term.re);
+          expected_im = expected_im - EXP_CH_W'(term.im);
+        end else begin
+          expected_re = expected_re + EXP_CH_W'(term.re);
+          expected_im = expected_im + EXP_CH_W'(term.im);
         end
       end
-      expected_re[c] = sum_re;
-      expected_im[c] = sum_im;
     end
   end
 

@@ -8,12 +8,14 @@ window has drifted by more than half a sample, a slip request for the window uni
 
 The tracker keeps a small queue of completed symbols (a ``dvr_tag_queue``) and works on one at
 a time. For the symbol at the head it reads the pilot bins 43, 57, 7 and 21 (k = -21, -7, 7,
-21) on all chains, correlates each bin with the expected pilot of its chain and sums over
-chains. The four sums go through the one CORDIC of the unit, which gives an angle and a
-magnitude per pilot. We subtract the predicted phase and ramp from the angles and fit a common
-phase and a slope, with the pilot magnitudes as weights. The loop then updates its phase,
-frequency, drift and rate. A symbol takes at most 59 cycles from its last bin to the detector
-output, against a symbol period of at least 216 cycles, so one symbol in work is enough.
+21) on all chains, correlates each bin with the expected pilot of its chain on one complex
+multiplier, a chain per cycle, and sums over chains. The four sums go through the one CORDIC
+of the unit, which gives an angle and a magnitude per pilot. We subtract the predicted phase
+and ramp from the angles and fit a common phase and a slope, with the pilot magnitudes as
+weights. The loop then updates its phase, frequency, drift and rate. Every other product of
+the unit goes through one shared real multiplier, and the three reciprocals through one
+``dvr_recip``. A symbol takes at most 62 cycles from its last bin to the detector output,
+against a symbol period of at least 216 cycles, so one symbol in work is enough.
 
 Ports
 -----
@@ -108,7 +110,7 @@ of the 7-bit digits of n with one conditional subtraction.
      - Rule
    * - ``u_p = sum_c conj(E) x Y``
      - 37-bit signed parts
-     - ``dvr_cmult`` with ``SHIFT`` 0, exact
+     - One complex product per chain and cycle, summed as they come out, exact
    * - CORDIC input
      - 16-bit signed parts
      - All four ``u_p`` are shifted right (arithmetic, truncating) by one common amount, the
@@ -127,9 +129,9 @@ of the 7-bit digits of n with one conditional subtraction.
      - ``1024 x sum w k (t - e) / sum w k^2``, rounded half up, limited to about 1 to 2 samples
        by clamping the scaled quotient to 22 bits
 
-Both divisions use one ``dvr_recip``. The numerator is scaled by the reciprocal's exponent
-with 4 guard bits before the 22 x 16-bit product, so the quotient keeps 4 more bits than the
-result needs. When every pilot magnitude is 0 the errors are taken as 0.
+Both divisions use the unit's ``dvr_recip``. The numerator is scaled by the reciprocal's
+exponent with 4 guard bits before the 22 x 16-bit product, so the quotient keeps 4 more bits
+than the result needs. When every pilot magnitude is 0 the errors are taken as 0.
 
 The common phase is the magnitude-weighted mean of the residual angles. The reference model
 takes the angle of the weighted vector sum instead. The two agree to the third order in the
@@ -178,7 +180,7 @@ For a symbol at window start x with tag slip count s, after a symbol at x0:
 #. ``phase += e``, ``drift = drift_pred + d``.
 #. ``freq += e x 2^21 / T`` (gain 1/8 on the phase error per sample) and
    ``rate += d x 2^11 / T`` (gain 1/32), with T the distance to the previous symbol in
-   samples. ``1/T`` comes from a second ``dvr_recip``, and both increments are rounded half up.
+   samples. ``1/T`` comes from the same ``dvr_recip``, and both increments are rounded half up.
 #. The detector gets ``phase`` and ``ramp = round((drift + s x 2^20 - epoch) / 2^10)``.
 
 On the first data symbol the loop switches to the MIMO estimate. It keeps ``freq``, ``drift``
@@ -218,8 +220,8 @@ acquisition frequency plus ``figure_cfo``, in fs / 2^24 as the Interface page gi
 ``figure_slips`` counts +1 per insert, which is the record's sign, while the tags count -1
 per insert. Note that the reference model counts slips with the sign of the tags.
 
-A new frequency reaches the NCO a few cycles after the update, about 270 cycles after the
-symbol's last sample entered the window buffer (220 for the window and FFT, about 50 in the
+A new frequency reaches the NCO a few cycles after the update, about 280 cycles after the
+symbol's last sample entered the window buffer (220 for the window and FFT, about 60 in the
 tracker). With the long guard a symbol lasts 240 cycles, so a data symbol's update lands near
 the start of the second symbol after it, and the loop runs with two symbols of delay. The
 header updates wait for the legacy pilot set and come out late. With one stream they land
@@ -240,12 +242,134 @@ Latency and throughput
 ----------------------
 
 From the cycle the last bin of a symbol is written, the tracker needs 3 cycles until its
-first read is granted, 4 reads, 2 cycles of read latency, 5 for the correlation, 4 CORDIC
-issues and 16 of CORDIC, 3 for the weights, 7 for the reciprocal and 6 for the two divisions
-and the update, about 51 cycles in all. The FD buffer arbitrates round robin among three
-readers, so each read can wait up to 2 cycles, which adds at most 8. The bench measured at
-most 54 cycles with the detector stand-in reading the buffer at the same time. One symbol is
-in work at a time, and the queue holds 8 symbols, as many as the FD buffer has slots.
+first read is granted and 2 cycles of read latency. From the first response on, the
+multiplier walks the 4 pilots x ``NUM_CHAINS`` chains one per cycle, taking each pilot as
+soon as its bins arrive, and the four sums are complete 18 cycles later in the large build
+(10 in the small one). The CORDIC takes pilot 0 in the cycle of the last sum and returns
+pilot 3 19 cycles later. The weights and sums take 3 cycles, the reciprocal 7, and the two
+divisions, the gain products and the update 8, which gives 60 cycles in all for the large
+build and 52 for the small one. The FD buffer arbitrates round robin among three readers, so
+each read can wait up to 2 cycles. In the large build only the wait of the first read adds to
+the latency, because the later reads arrive faster than the multiplier takes them, so a
+symbol takes at most 62 cycles against the budget of 64. In the small build every wait can
+add, at most 8 in all. The bench measured 60 and 52 cycles with the detector stand-in reading
+the buffer at the same time.
+One symbol is in work at a time, and the queue holds 8 symbols, as many as the FD buffer has
+slots.
+
+Multipliers
+-----------
+
+A symbol arrives every 216 cycles at the top rate and the tracker works on it for about 60,
+so the rate alone would let one multiplier do everything. The latency sets the sharing
+instead. The correlation alone is 16 complex products in the large build, which one real
+multiplier would need 64 cycles for, and the scalar products lie one after another on the
+path through the fits. We therefore keep one complex multiplier for the correlation, one real
+multiplier and one reciprocal for everything else, and turn the products with the pilot index
+k into shifts and adds. Every multiplier stays below half of the cycles, because latency and
+not the rate limits the sharing.
+
+The table gives the multipliers at the large build's parameters, busy cycles per 216-cycle
+symbol. The small build has the same list with ``NUM_CHAINS`` = 2, so the correlation
+takes 8 cycles.
+
+.. list-table:: Multipliers before the folding
+   :header-rows: 1
+   :widths: 40 16 14 30
+
+   * - Product
+     - Bits
+     - Real multipliers
+     - Busy
+   * - Correlation, one ``dvr_cmult`` per chain
+     - 16 x 18
+     - 16
+     - 4 cycles (1.9 %)
+   * - ``w t``, ``w k``, ``w t k``
+     - 17 x 16, 17 x 6, 34 x 6
+     - 3
+     - 4 cycles (1.9 %)
+   * - Phase quotient, numerator ``e sum w k``, slope quotient
+     - 22 x 17, 16 x 23, 22 x 17
+     - 3
+     - 1 cycle (0.5 %)
+   * - Rate times the step to the symbol and to the MIMO epoch
+     - 28 x 11
+     - 2
+     - 1 cycle (0.5 %)
+   * - Loop gains ``e / T`` and ``d / T``
+     - 16 x 17, 23 x 17
+     - 2
+     - 1 cycle (0.5 %)
+   * - Reciprocal of ``sum w`` and ``sum w k^2`` (``dvr_recip``)
+     - 18 x 11, 11 x 21
+     - 2
+     - 2 cycles (0.9 %)
+   * - Reciprocal of T (second ``dvr_recip``)
+     - 18 x 11, 11 x 21
+     - 2
+     - 1 cycle (0.5 %)
+   * - CORDIC gain (constant, in ``dvr_cordic``)
+     - 23 x 17
+     - 1
+     - 4 cycles (1.9 %)
+
+.. list-table:: Multipliers after the folding
+   :header-rows: 1
+   :widths: 40 16 14 30
+
+   * - Product
+     - Bits
+     - Real multipliers
+     - Busy
+   * - Correlation, one chain per cycle
+     - 16 x 18
+     - 4
+     - 4 x ``NUM_CHAINS`` = 16 cycles (7.4 %)
+   * - Shared multiplier, 11 products (see below)
+     - 28 x 17
+     - 1
+     - 11 cycles (5.1 %)
+   * - Shared reciprocal of ``sum w``, ``sum w k^2`` and T
+     - 18 x 11, 11 x 21
+     - 2
+     - 3 cycles (1.4 %)
+   * - CORDIC gain (constant, in ``dvr_cordic``)
+     - 23 x 17
+     - 1
+     - 4 cycles (1.9 %)
+   * - ``w k`` and ``w t k``
+     - shifts and adds
+     - 0
+     -
+
+The shared multiplier is combinational between registers, so each user takes its product in
+the cycle it asks, as the separate multipliers did. Its users come in a fixed order within a
+job and never meet:
+
+.. list-table:: Shared multiplier schedule
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cycle
+     - Product
+   * - Prediction steps 2 and 3
+     - Rate times the step to the symbol, then to the MIMO epoch
+   * - The 4 cycles after the CORDIC
+     - ``w t`` of each pilot
+   * - Reciprocal of ``sum w`` plus 1, 2 and 4
+     - Phase quotient, numerator, slope quotient
+   * - Reciprocal of ``sum w`` plus 3
+     - ``e / T``, while the measurement leaves the multiplier free
+   * - Measurement result
+     - ``d / T``
+
+Prediction takes one cycle more than before for its second product, which is far ahead of
+the CORDIC output that needs it. The reciprocal takes ``1/T`` at prediction step 3 and the
+two sums long after, at the end of the fits. A flush can end a job while its measurement is
+still in the pipeline, and the next job's prediction starts 2 cycles later, so every stage
+of the measurement carries its job number and drops its data once the tracker starts another
+job. The checker asserts that no two users meet on the multiplier or the reciprocal.
 
 Verification
 ------------

@@ -20,7 +20,12 @@ module dvr_track_chk
     input logic signed [SLIP_W-1:0] requested,
     input logic signed [SLIP_W-1:0] job_slips,
     input logic nco_enable,
-    input logic signed [FREQ_W-1:0] nco_correction
+    input logic signed [FREQ_W-1:0] nco_correction,
+
+    input logic [3:0] meas_mult_users,
+    input logic [3:0] loop_mult_users,
+    input logic meas_recip_request,
+    input logic step_recip_request
 );
 
   localparam logic [1:0] JOB_IDLE = 2'd0;
@@ -45,6 +50,12 @@ module dvr_track_chk
   assert property (response_count <= read_count || state == JOB_IDLE);
   a_response_expected :
   assert property (rsp_valid |-> state != JOB_IDLE);
+
+  // Shared multiplier and reciprocal, one user a cycle by schedule
+  a_mult_one_user :
+  assert property ($onehot0({meas_mult_users, loop_mult_users}));
+  a_recip_one_user :
+  assert property (!(meas_recip_request && step_recip_request));
 
   // Outputs
   a_corr_pulse :
@@ -75,5 +86,9 @@ bind dvr_track dvr_track_chk u_dvr_track_chk (
     .requested(requested),
     .job_slips(job.slips),
     .nco_enable(nco_enable),
-    .nco_correction(nco_correction)
+    .nco_correction(nco_correction),
+    .meas_mult_users(meas_mult_users),
+    .loop_mult_users(loop_mult_users),
+    .meas_recip_request(meas_recip_request),
+    .step_recip_request(predict_step == 3'd3)
 );

@@ -634,6 +634,29 @@ module tb_track;
     end
   end
 
+  // Output trace, for comparing two versions of the design on one case
+  int trace_fd = 0;
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("outdir=%s", dir)) dir = ".";
+    trace_fd = $fopen({dir, "/trace.txt"}, "w");
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && trace_fd != 0 && corr_valid) begin
+      $fdisplay(trace_fd, "corr %0d %0d %0d %0d %0d", corr_tag, corr_kind, corr_index, corr_phase,
+                corr_ramp);
+    end
+    if (rst_n && trace_fd != 0 && figure_valid) begin
+      $fdisplay(trace_fd, "figure %0d %0d %0d %0d %0d", figure_tag, figure_cfo, figure_sco,
+                figure_slips, nco_correction);
+    end
+    if (rst_n && trace_fd != 0 && slip_request.valid) begin
+      $fdisplay(trace_fd, "slip %0d %0d", slip_request.tag, slip_request.data[0]);
+    end
+  end
+
   // The NCO carries the same frequency as the figure
   always @(negedge clk) begin
     if (rst_n && figure_valid && nco_correction != figure_cfo) begin
