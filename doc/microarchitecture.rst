@@ -371,7 +371,7 @@ Stage                        Throughput                                Latency b
 Front end                    one sample set per 3 cycles               30                                     11, or 20 in narrow mode (``fe``)
 Window and FFT               128 cycles per symbol per pipeline        220 from a window's last sample        215 for training and data (``fft_win``)
                                                                        to its last bin
-Tracker                      one symbol per symbol period              64                                     54 (``track``)
+Tracker                      one symbol per symbol period              64                                     60 (``track``)
 Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 90 with the five-tap kernel
                                                                                                               (``chest``)
 Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (478 with
@@ -396,7 +396,7 @@ measured unit figures, the chain runs as follows.
 #. The last training slot completes 10 cycles after the data symbol's last sample (the two
    windows end 216 cycles apart and take the same 226 cycles through the front end and FFT).
    The header result of such a packet came long before, so the estimate pass starts at once.
-#. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 280.
+#. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 286.
 #. The chest sends its last data beat at 412 (488 with smoothing), and prep writes the last
    row at 535 (611).
 #. The detector follows prep row by row and ends at 555 (631).
