@@ -50,7 +50,10 @@ module dvr_mimo_det
   localparam int WIDE_W = Z_W + 5;
   localparam int PRIME_SHIFT = 15 + CANCEL_FRAC - PRIME_FRAC;
   localparam int DECISION_W = 4;
+  // Cancellation terms by detection step, the last step needs none
+  localparam int CANCEL_SLOTS = (NUM_STREAMS > 1) ? NUM_STREAMS - 1 : 1;
   localparam int MEAN_W = SINR_W + 6;
+  localparam int MEAN_SUM_W = MEAN_W + 13;
   // 2^18 / 48, rounded
   localparam int MEAN_SCALE = 5461;
   localparam int MEAN_SHIFT = 18;
@@ -72,15 +75,15 @@ module dvr_mimo_det
   } prime_t;
 
   typedef struct packed {
-    prime_t [NUM_STREAMS-1:0] cancel;
-    logic [SINR_W-1:0]        sinr;
-    logic [STREAM_W-1:0]      stream;
-    logic [STREAM_W-1:0]      step;
-    logic [STREAM_W-1:0]      nss_m1;
-    logic [SC_IDX_W-1:0]      subcarrier;
-    logic                     last;
-    logic [TAG_W-1:0]         tag;
-    modulation_e              modulation;
+    prime_t [CANCEL_SLOTS-1:0] cancel;
+    logic [SINR_W-1:0]         sinr;
+    logic [STREAM_W-1:0]       stream;
+    logic [STREAM_W-1:0]       step;
+    logic [STREAM_W-1:0]       nss_m1;
+    logic [SC_IDX_W-1:0]       subcarrier;
+    logic                      last;
+    logic [TAG_W-1:0]          tag;
+    modulation_e               modulation;
   } payload_t;
 
   typedef struct packed {
@@ -216,6 +219,31 @@ module dvr_mimo_det
     end
   end
 
+  // Ramp times the frequency index, built up from subcarrier 0 on because the
+  // subcarriers of a symbol are taken in order. The index steps by 2 over the
+  // pilots and over DC.
+  logic [PHASE_W-1:0] ramp_term;
+  logic [PHASE_W-1:0] ramp_last;
+
+  always_comb begin
+    if (y_subcarrier == '0) begin
+      ramp_term = -((y_ramp << 4) + (y_ramp << 3) + (y_ramp << 1));
+    end else if (frequency_of(y_subcarrier) - frequency_of(y_subcarrier - 1'b1) == 7'sd2) begin
+      ramp_term = ramp_last + (y_ramp << 1);
+    end else begin
+      ramp_term = ramp_last + y_ramp;
+    end
+  end
+
+  // First row of the subcarrier, subcarrier x N_ss, built up the same way
+  logic [ROW_ADDR_W-1:0] row_base;
+
+  assign row_base = (y_subcarrier == '0) ? '0 : issue_base + ROW_ADDR_W'(y_nss_m1) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (take) ramp_last <= ramp_term;
+  end
+
   always_ff @(posedge clk) begin
     if (take) begin
       issue_ctx.y <= y_data;
@@ -225,8 +253,8 @@ module dvr_mimo_det
       issue_ctx.last <= y_last;
       issue_ctx.tag <= y_tag;
       issue_ctx.modulation <= y_modulation;
-      issue_ctx.angle <= y_phase + PHASE_W'($signed(y_ramp) * frequency_of(y_subcarrier));
-      issue_base <= ROW_ADDR_W'(y_subcarrier) * (ROW_ADDR_W'(y_nss_m1) + 1'b1);
+      issue_ctx.angle <= y_phase + ramp_term;
+      issue_base <= row_base;
     end
   end
 
@@ -278,19 +306,60 @@ module dvr_mimo_det
     );
   end
 
-  // Row fields and cancellation terms scaled to the constellation, lined up
-  // with the products
+  // Cancellation terms scaled to the constellation and kept by detection
+  // step. A row at step j needs the terms of the j streams detected before it
+  // on its subcarrier, so SCALERS complex scalers serve the rows. The last row
+  // of a four-stream subcarrier needs three and hands its third to the next
+  // cycle, whose row is a step 0 row with none.
+  localparam int SCALERS = (NUM_STREAMS > 1) ? NUM_STREAMS / 2 : 1;
+  localparam int SPILLS = CANCEL_SLOTS - SCALERS;
+  localparam int DETECTED = (NUM_STREAMS > CANCEL_SLOTS) ? NUM_STREAMS : CANCEL_SLOTS;
+  localparam int DETECTED_W = (DETECTED > 1) ? $clog2(DETECTED) : 1;
+
+  function automatic prime_t scale_term(input chan_t term, input modulation_e mode);
+    prime_t scaled;
+    scaled.re = PRIME_W
+        '((term.re * $signed({1'b0, scale_of(mode)}) + (1 <<< (PRIME_SHIFT - 1))) >>> PRIME_SHIFT);
+    scaled.im = PRIME_W
+        '((term.im * $signed({1'b0, scale_of(mode)}) + (1 <<< (PRIME_SHIFT - 1))) >>> PRIME_SHIFT);
+    return scaled;
+  endfunction
+
+  logic [STREAM_W-1:0] row_step;
+  modulation_e row_modulation;
+  logic [STREAM_W-1:0] detected[DETECTED];
+  logic spill_valid;
+  chan_t spill_term[SPILLS > 0 ? SPILLS : 1];
+  logic [STREAM_W-1:0] spill_step;
+  modulation_e spill_modulation;
+
+  assign row_step = read_ctx[STORE_LATENCY-1].step;
+  assign row_modulation = read_ctx[STORE_LATENCY-1].modulation;
+
+  // Streams of the earlier rows of the subcarrier, and the terms left over
+  always_ff @(posedge clk) begin
+    if (!rst_n) spill_valid <= 1'b0;
+    else spill_valid <= coef.rd_data_valid && int'(row_step) > SCALERS;
+  end
+
+  always_ff @(posedge clk) begin
+    if (coef.rd_data_valid) detected[DETECTED_W'(row_step)] <= coef.rd_row.stream;
+    spill_step <= row_step;
+    spill_modulation <= row_modulation;
+    for (int k = 0; k < SPILLS; k++) spill_term[k] <= coef.rd_row.cancel[detected[SCALERS+k]];
+  end
+
+  // Row fields lined up with the products
   payload_t row_pipe[CMULT_LATENCY];
   logic [5:0] shift_pipe[CMULT_LATENCY];
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      row_pipe[0].cancel[s].re <= PRIME_W'((coef.rd_row.cancel[s].re * $signed(
-          {1'b0, scale_of(read_ctx[STORE_LATENCY-1].modulation)}
-      ) + (1 <<< (PRIME_SHIFT - 1))) >>> PRIME_SHIFT);
-      row_pipe[0].cancel[s].im <= PRIME_W'((coef.rd_row.cancel[s].im * $signed(
-          {1'b0, scale_of(read_ctx[STORE_LATENCY-1].modulation)}
-      ) + (1 <<< (PRIME_SHIFT - 1))) >>> PRIME_SHIFT);
+    for (int k = 0; k < CANCEL_SLOTS; k++) begin
+      if (k < SCALERS && k < int'(row_step)) begin
+        row_pipe[0].cancel[k] <= scale_term(coef.rd_row.cancel[detected[k]], row_modulation);
+      end else begin
+        row_pipe[0].cancel[k] <= '0;
+      end
     end
     row_pipe[0].sinr <= coef.rd_row.sinr;
     row_pipe[0].stream <= coef.rd_row.stream;
@@ -299,11 +368,16 @@ module dvr_mimo_det
     row_pipe[0].subcarrier <= read_ctx[STORE_LATENCY-1].subcarrier;
     row_pipe[0].last <= read_ctx[STORE_LATENCY-1].last;
     row_pipe[0].tag <= read_ctx[STORE_LATENCY-1].tag;
-    row_pipe[0].modulation <= read_ctx[STORE_LATENCY-1].modulation;
+    row_pipe[0].modulation <= row_modulation;
     shift_pipe[0] <= coef.rd_row.shift;
     for (int s = 1; s < CMULT_LATENCY; s++) begin
       row_pipe[s]   <= row_pipe[s-1];
       shift_pipe[s] <= shift_pipe[s-1];
+    end
+    for (int k = 0; k < SPILLS; k++) begin
+      if (spill_valid && SCALERS + k < int'(spill_step)) begin
+        row_pipe[1].cancel[SCALERS+k] <= scale_term(spill_term[k], spill_modulation);
+      end
     end
   end
 
@@ -368,7 +442,6 @@ module dvr_mimo_det
 
   dvr_mimo_det_phasor u_phasor (
       .clk   (clk),
-      .rst_n (rst_n),
       .angle (read_ctx[STORE_LATENCY-1].angle),
       .cosine(phasor_re),
       .sine  (phasor_im)
@@ -410,8 +483,9 @@ module dvr_mimo_det
 
   // Ordered cancellation and slicing. This stage closes the loop from one
   // stream's decision to the next row, so it must stay a single cycle.
-  logic signed [DECISION_W-1:0] decision_re[NUM_STREAMS];
-  logic signed [DECISION_W-1:0] decision_im[NUM_STREAMS];
+  // Decisions are kept by step, and the terms of later steps are zero.
+  logic signed [DECISION_W-1:0] decision_re[CANCEL_SLOTS];
+  logic signed [DECISION_W-1:0] decision_im[CANCEL_SLOTS];
   logic signed [WIDE_W-1:0] cancelled_re;
   logic signed [WIDE_W-1:0] cancelled_im;
   logic signed [DECISION_W-1:0] new_re;
@@ -422,11 +496,11 @@ module dvr_mimo_det
     logic signed [WIDE_W+2:0] known_im;
     known_re = (WIDE_W + 3)'(1) <<< (PRIME_FRAC - SOFT_FRAC - 1);
     known_im = known_re;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      known_re += (WIDE_W + 3)'(rot_row.cancel[s].re) * (WIDE_W + 3)'(decision_re[s]) -
-          (WIDE_W + 3)'(rot_row.cancel[s].im) * (WIDE_W + 3)'(decision_im[s]);
-      known_im += (WIDE_W + 3)'(rot_row.cancel[s].re) * (WIDE_W + 3)'(decision_im[s]) +
-          (WIDE_W + 3)'(rot_row.cancel[s].im) * (WIDE_W + 3)'(decision_re[s]);
+    for (int k = 0; k < CANCEL_SLOTS; k++) begin
+      known_re += (WIDE_W + 3)'(rot_row.cancel[k].re) * (WIDE_W + 3)'(decision_re[k]) -
+          (WIDE_W + 3)'(rot_row.cancel[k].im) * (WIDE_W + 3)'(decision_im[k]);
+      known_im += (WIDE_W + 3)'(rot_row.cancel[k].re) * (WIDE_W + 3)'(decision_im[k]) +
+          (WIDE_W + 3)'(rot_row.cancel[k].im) * (WIDE_W + 3)'(decision_re[k]);
     end
     cancelled_re = WIDE_W'(rot_x) - WIDE_W'(known_re >>> (PRIME_FRAC - SOFT_FRAC));
     cancelled_im = WIDE_W'(rot_y) - WIDE_W'(known_im >>> (PRIME_FRAC - SOFT_FRAC));
@@ -436,18 +510,15 @@ module dvr_mimo_det
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        decision_re[s] <= '0;
-        decision_im[s] <= '0;
+      for (int k = 0; k < CANCEL_SLOTS; k++) begin
+        decision_re[k] <= '0;
+        decision_im[k] <= '0;
       end
     end else if (rot_valid) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (STREAM_W'(s) == rot_row.stream) begin
-          decision_re[s] <= new_re;
-          decision_im[s] <= new_im;
-        end else if (rot_row.step == '0) begin
-          decision_re[s] <= '0;
-          decision_im[s] <= '0;
+      for (int k = 0; k < CANCEL_SLOTS; k++) begin
+        if (STREAM_W'(k) == rot_row.step) begin
+          decision_re[k] <= new_re;
+          decision_im[k] <= new_im;
         end
       end
     end
@@ -543,12 +614,16 @@ module dvr_mimo_det
   assign soft_out.tag = out_head.tag;
 
   // Mean SINR per stream over the symbol's 48 subcarriers, taken as the soft
-  // symbols leave so that a flushed symbol never reports one
+  // symbols leave so that a flushed symbol never reports one. Each row SINR is
+  // scaled by 2^18 / 48 as it leaves, one stream per cycle, and the sums only
+  // need the rounding shift at the end.
   logic delivered;
   logic symbol_open;
-  logic [MEAN_W-1:0] sinr_sum[NUM_STREAMS];
+  logic [MEAN_SUM_W-1:0] sinr_scaled;
+  logic [MEAN_SUM_W-1:0] sinr_sum[NUM_STREAMS];
 
-  assign delivered = soft_out.valid && soft_out.ready;
+  assign delivered   = soft_out.valid && soft_out.ready;
+  assign sinr_scaled = MEAN_SUM_W'(out_head.sinr) * MEAN_SUM_W'(MEAN_SCALE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -560,7 +635,7 @@ module dvr_mimo_det
       if (delivered) begin
         for (int s = 0; s < NUM_STREAMS; s++) begin
           if (STREAM_W'(s) == out_head.stream)
-            sinr_sum[s] <= (symbol_open ? sinr_sum[s] : '0) + MEAN_W'(out_head.sinr);
+            sinr_sum[s] <= (symbol_open ? sinr_sum[s] : '0) + sinr_scaled;
           else if (!symbol_open) sinr_sum[s] <= '0;
         end
         symbol_open <= !out_head.symbol_end;
@@ -575,10 +650,10 @@ module dvr_mimo_det
     if (delivered && out_head.symbol_end) begin
       sinr_mean_tag <= out_head.tag;
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        logic [MEAN_W-1:0] total;
-        total = (STREAM_W'(s) == out_head.stream) ? MEAN_W'(out_head.sinr) : '0;
+        logic [MEAN_SUM_W-1:0] total;
+        total = (STREAM_W'(s) == out_head.stream) ? sinr_scaled : '0;
         if (symbol_open) total += sinr_sum[s];
-        sinr_mean[s] <= SINR_W'((64'(total) * MEAN_SCALE + (1 << (MEAN_SHIFT - 1))) >> MEAN_SHIFT);
+        sinr_mean[s] <= SINR_W'((total + MEAN_SUM_W'(1 << (MEAN_SHIFT - 1))) >> MEAN_SHIFT);
       end
     end
   end

@@ -1,12 +1,13 @@
 // Unit phasor cos + j sin of a 16-bit angle (2^16 per turn), Q2.15 in 17
 // bits, six cycles after the angle. A quarter-wave table of 65 entries gives
 // the nearest 1/256 turn, and the remainder of at most 0.0123 rad is turned
-// by the first terms of its series, which leave less than 0.02 LSB out.
+// by the first terms of its series, which leave less than 0.02 LSB out. The
+// remainder's cosine is 1 - q with q at most 2 LSB, so the joining product
+// needs two real multipliers on the 10-bit sine and a shift-add for q.
 module dvr_mimo_det_phasor
   import dvr_pkg::*;
 (
     input  logic                      clk,
-    input  logic                      rst_n,
     input  logic        [PHASE_W-1:0] angle,
     output logic signed [       16:0] cosine,
     output logic signed [       16:0] sine
@@ -15,6 +16,10 @@ module dvr_mimo_det_phasor
   localparam int VALUE_W = 17;
   localparam int STEPS = 64;
   localparam int FINE_W = 8;
+  localparam int REST_DROP_W = 2;
+  localparam int REST_SIN_W = 10;
+  localparam int JOIN_PROD_W = VALUE_W + REST_SIN_W;
+  localparam int JOIN_SUM_W = 2 * VALUE_W + 1;
 
   // 32768 sin(pi/2 i/64), rounded
   localparam logic [VALUE_W-1:0] QUARTER[STEPS+1] = '{
@@ -107,8 +112,8 @@ module dvr_mimo_det_phasor
   // Coarse phasor in its quadrant, remainder phasor from its series
   logic signed [VALUE_W-1:0] base_re;
   logic signed [VALUE_W-1:0] base_im;
-  logic signed [VALUE_W-1:0] rest_re;
-  logic signed [VALUE_W-1:0] rest_im;
+  logic [REST_DROP_W-1:0] rest_drop;
+  logic signed [REST_SIN_W-1:0] rest_sin;
 
   always_ff @(posedge clk) begin
     logic signed [31:0] scaled;
@@ -133,35 +138,58 @@ module dvr_mimo_det_phasor
     endcase
     scaled = 32'(fine) * SINE_SCALE + (1 << 15);
     square = 16'(32'(fine) * 32'(fine));
-    rest_re <= VALUE_W'(1 << 15) - VALUE_W'((32'(square) * SQUARE_SCALE + (1 << 18)) >> 19);
-    rest_im <= VALUE_W'(scaled >>> 16);
+    rest_drop <= REST_DROP_W'((32'(square) * SQUARE_SCALE + (1 << 18)) >> 19);
+    rest_sin  <= REST_SIN_W'(scaled >>> 16);
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // no side data
-  logic product_valid;
-  logic [0:0] product_user;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Join the two, (base_re + j base_im)(2^15 - q + j rest_sin) / 2^15, rounded
+  // half up and saturated to 17 bits
+  logic signed [VALUE_W-1:0] join_re;
+  logic signed [VALUE_W-1:0] join_im;
+  logic [REST_DROP_W-1:0] join_drop;
+  logic signed [JOIN_PROD_W-1:0] im_sin;
+  logic signed [JOIN_PROD_W-1:0] re_sin;
+  logic signed [JOIN_SUM_W-1:0] sum_re;
+  logic signed [JOIN_SUM_W-1:0] sum_im;
 
-  dvr_cmult #(
-      .A_W(VALUE_W),
-      .B_W(VALUE_W),
-      .OUT_W(VALUE_W),
-      .SHIFT(15),
-      .USER_W(1)
-  ) u_combine (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(1'b1),
-      .in_conj(1'b0),
-      .in_a_re(base_re),
-      .in_a_im(base_im),
-      .in_b_re(rest_re),
-      .in_b_im(rest_im),
-      .in_user(1'b0),
-      .out_valid(product_valid),
-      .out_re(cosine),
-      .out_im(sine),
-      .out_user(product_user)
-  );
+  function automatic logic signed [JOIN_SUM_W-1:0] times_drop(
+      input logic signed [VALUE_W-1:0] value, input logic [REST_DROP_W-1:0] drop);
+    logic signed [JOIN_SUM_W-1:0] wide;
+    wide = JOIN_SUM_W'(value);
+    return (drop[0] ? wide : '0) + (drop[1] ? wide <<< 1 : '0);
+  endfunction
+
+  function automatic logic signed [VALUE_W-1:0] saturate(input logic signed [JOIN_SUM_W-1:0] sum);
+    logic signed [JOIN_SUM_W-1:0] shifted;
+    shifted = sum >>> 15;
+    if (shifted > JOIN_SUM_W'((1 << (VALUE_W - 1)) - 1)) return VALUE_W'((1 << (VALUE_W - 1)) - 1);
+    if (shifted < -JOIN_SUM_W'(1 << (VALUE_W - 1))) return VALUE_W'(-(1 << (VALUE_W - 1)));
+    return VALUE_W'(shifted);
+  endfunction
+
+  logic signed [VALUE_W-1:0] in_re;
+  logic signed [VALUE_W-1:0] in_im;
+  logic [REST_DROP_W-1:0] in_drop;
+  logic signed [REST_SIN_W-1:0] in_sin;
+
+  always_ff @(posedge clk) begin
+    in_re <= base_re;
+    in_im <= base_im;
+    in_drop <= rest_drop;
+    in_sin <= rest_sin;
+    im_sin <= JOIN_PROD_W'(in_im * in_sin);
+    re_sin <= JOIN_PROD_W'(in_re * in_sin);
+    join_re <= in_re;
+    join_im <= in_im;
+    join_drop <= in_drop;
+    sum_re <= (JOIN_SUM_W'(join_re) <<< 15) - times_drop(
+        join_re, join_drop
+    ) - JOIN_SUM_W'(im_sin) + JOIN_SUM_W'(1 << 14);
+    sum_im <= (JOIN_SUM_W'(join_im) <<< 15) - times_drop(
+        join_im, join_drop
+    ) + JOIN_SUM_W'(re_sin) + JOIN_SUM_W'(1 << 14);
+    cosine <= saturate(sum_re);
+    sine <= saturate(sum_im);
+  end
 
 endmodule

@@ -146,7 +146,11 @@ detector forms ``angle = phase + ramp * f(k)`` modulo 2^16, where ``ramp`` is si
 ``f(k)`` is the signed frequency index of the subcarrier (-26 to 26 without 0 and the pilots
 at -21, -7, 7 and 21, so ``f(0) = -26`` and ``f(47) = 26``). The received vector is taken to
 be turned by ``+angle``, and ``z`` is turned by ``-angle``. For example, ``phase = 0x4000``
-and ``ramp = 0`` undo a common rotation of 90 degrees.
+and ``ramp = 0`` undo a common rotation of 90 degrees. The subcarriers of a symbol are taken in
+order from d = 0, so ``ramp * f(k)`` is built up by adding ``ramp`` (or ``2 ramp`` where
+``f`` steps over a pilot or DC) to the previous subcarrier's value, starting from
+``-26 ramp``. The row address ``d x N_ss`` is built up the same way. The checker asserts the
+order.
 
 Arithmetic
 ----------
@@ -160,7 +164,9 @@ All steps are on integers, every rounding is half up and every narrowing saturat
    (Q2.15 in 17 bits) and shifted back by 15 bits to 23 bits with 12 fraction bits.
 4. The cancellation terms are brought to constellation units at fraction 14,
    ``c' = (cancel * S + 2^10) >> 11``, with the scale ``S`` of the modulation in Q1.15
-   (32767, 23170, 10362 and 5056 for BPSK, QPSK, 16-QAM and 64-QAM).
+   (32767, 23170, 10362 and 5056 for BPSK, QPSK, 16-QAM and 64-QAM). Only the terms of the
+   streams detected at earlier steps of the subcarrier are scaled, and they are kept by
+   step, so the row at step j carries j terms.
 5. With the decisions ``a`` of the earlier streams on the odd-integer grid,
    ``soft = z_rot - ((sum(c' * a) + 2) >> 2)``, saturated to ``soft_t`` (Q3.12).
 6. The slicer compares each part of the unsaturated value with 2, 4 and 6 times the scale
@@ -168,19 +174,22 @@ All steps are on integers, every rounding is half up and every narrowing saturat
    or ±7. A value exactly on a threshold goes up, which matches ``floor`` in the model.
    BPSK keeps only the real decision.
 
-Decisions of the other streams are cleared when a subcarrier starts, and the cancellation
-terms of streams not yet detected are zero anyway. The ``sinr`` of a soft symbol is the row's
+Decisions are kept by step as well. The row at step j uses the decisions of steps 0 to j - 1
+of its own subcarrier, which the rows before it have just written, and its terms of later
+steps are zero, so older decisions never count. The ``sinr`` of a soft symbol is the row's
 SINR unchanged (Q12.4, linear). ``last`` is set on every stream's row of subcarrier 47, because each stream's own
 deinterleaver ends its symbol there, and the symbol ends for the mean SINR with the final row.
 
-Step 5 closes the loop from one row's decision to the next row in a single cycle. It holds up
-to four 22 by 4-bit products, a five-input sum, the subtraction and the slicer compares.
+Step 5 closes the loop from one row's decision to the next row in a single cycle. It holds
+``NUM_STREAMS - 1`` complex 21 by 4-bit products, a four-input sum, the subtraction and the
+slicer compares.
 
 The phasor (``dvr_mimo_det_phasor``) rounds the angle to the nearest 1/256 turn and reads
 its cosine and sine from a quarter-wave table of 65 entries (``32768 sin(pi/2 i/64)``). The
 remainder ``r`` lies within ±128 angle units (±0.0123 rad) and is turned by
-``cos r = 1 - r^2/2`` and ``sin r = r`` in Q.15, whose next terms stay below 0.02 LSB. One
-complex product joins the two. Over all 65,536 angles the phasor is within 1.6 LSB of
+``cos r = 1 - r^2/2`` and ``sin r = r`` in Q.15, whose next terms stay below 0.02 LSB. The
+remainder's cosine is ``2^15 - q`` with q at most 2, and its sine has 10 bits, so joining the
+two takes two real 17 x 10 products and shifts and adds for q. Over all 65,536 angles the phasor is within 1.6 LSB of
 Q.15 (4.8e-5), about the error of the 18-iteration CORDIC it replaces, and it takes 6 cycles
 against 22. The rotation product is 22 by 17 bits, somewhat above the one 16 x 16 multiply
 per stage that the clock is planned for.
@@ -193,7 +202,9 @@ detector adds the row SINRs of each stream as the soft symbols leave and, one cy
 symbol's last soft symbol, outputs ``(sum * 5461 + 2^17) >> 18`` per stream (5461 is 2^18 / 48
 rounded) with ``sinr_mean_valid`` high for one cycle. Every data symbol of a packet gives the
 same value, because the rows do not change within a pass. Header symbols report the mean of
-the legacy rows in ``sinr_mean[0]``.
+the legacy rows in ``sinr_mean[0]``. Each row SINR is multiplied by 5461 as its soft symbol
+leaves and the products are summed, which gives the same sum as scaling at the end, on one
+constant multiplier for all streams.
 
 Timing
 ------
@@ -213,6 +224,118 @@ Timing
 
 The first figure is the one that the detector budget of 24 cycles counts. The phase and ramp
 come after the slot is complete, so it runs from the tracker's strobe.
+
+Multipliers
+-----------
+
+At the top rate the core takes a row on 192 of every 216 cycles. The filter and the rotation
+work on every row, so they keep their multipliers. Everything that works once per subcarrier
+or once per symbol is shared or turned into an accumulator, and the cancellation terms are
+scaled only where a decision will meet them.
+
+The tables give the multipliers at the large build's parameters, with the fraction of the
+216 cycles on which each one does useful work. A multiplier that is clocked on every row but
+whose operand is zero on some rows counts only the others.
+
+.. list-table:: Multipliers before the folding
+   :header-rows: 1
+   :widths: 36 14 14 36
+
+   * - Product
+     - Bits
+     - Real multipliers
+     - Busy
+   * - Filter ``F y``, one ``dvr_cmult`` per chain
+     - 16 x 16
+     - 16
+     - 192 cycles (88.9 %)
+   * - Rotation ``z p*``
+     - 22 x 17
+     - 4
+     - 192 cycles (88.9 %)
+   * - Phasor join (``dvr_cmult``)
+     - 17 x 17
+     - 4
+     - one angle per subcarrier, 48 cycles (22.2 %)
+   * - Phasor series ``r^2``, and the constants pi and 79
+     - 8 x 8
+     - 1, and 2 constant
+     - 48 cycles (22.2 %)
+   * - Angle ``ramp x f(k)``
+     - 16 x 7
+     - 1
+     - 48 cycles (22.2 %)
+   * - Row address ``d x N_ss``
+     - 6 x 3
+     - 1
+     - 48 cycles (22.2 %)
+   * - Cancellation scale ``cancel x S``
+     - 16 x 17
+     - 2 x ``NUM_STREAMS`` = 8
+     - 6 of 16 terms per subcarrier are not zero (33.3 %)
+   * - Cancellation ``c' a`` in the decision loop
+     - 21 x 4
+     - 4 x ``NUM_STREAMS`` = 16
+     - 6 of 16 per subcarrier (33.3 %)
+   * - Mean SINR ``x 5461`` (constant)
+     - 22 x 13
+     - ``NUM_STREAMS`` = 4
+     - once per symbol (0.5 %)
+
+.. list-table:: Multipliers after the folding
+   :header-rows: 1
+   :widths: 36 14 14 36
+
+   * - Product
+     - Bits
+     - Real multipliers
+     - Busy
+   * - Filter ``F y``, one ``dvr_cmult`` per chain
+     - 16 x 16
+     - 16
+     - 192 cycles (88.9 %)
+   * - Rotation ``z p*``
+     - 22 x 17
+     - 4
+     - 192 cycles (88.9 %)
+   * - Phasor join
+     - 17 x 10
+     - 2
+     - 48 cycles (22.2 %)
+   * - Phasor series ``r^2``, and the constants pi and 79
+     - 8 x 8
+     - 1, and 2 constant
+     - 48 cycles (22.2 %)
+   * - Cancellation scale, ``NUM_STREAMS / 2`` complex scalers
+     - 16 x 17
+     - 4
+     - 12 of 16 slots per subcarrier (66.7 %)
+   * - Cancellation ``c' a`` in the decision loop, by step
+     - 21 x 4
+     - 4 x (``NUM_STREAMS`` - 1) = 12
+     - 6 of 12 per subcarrier (44.4 %)
+   * - Mean SINR ``x 5461`` (constant)
+     - 16 x 13
+     - 1
+     - every soft symbol, 192 cycles (88.9 %)
+   * - Angle and row address
+     - adds
+     - 0
+     -
+
+Two groups stay below half of the cycles. The phasor must deliver one angle per cycle,
+because with one stream (and for the header) the detector takes a subcarrier on every cycle
+and a symbol takes 48 cycles. Sharing its two products over two cycles would make that 96
+cycles and save one 17 x 10 multiplier. The decision loop must subtract all the terms of a
+row in the cycle that row is sliced, and the last row of a four-stream subcarrier has three,
+so the loop keeps three complex products although the four rows need six between them.
+
+The scalers serve the rows of a subcarrier as they are read. Scaler k takes the term of the
+stream detected at step k, for k below the row's step. With four streams the row at step 3
+needs three terms, so the third is scaled one cycle later from a held copy and written into
+the row one pipeline stage further on. The row read in that cycle is a step 0 row, which
+needs no scaler, and the checker asserts this and that the rows of a subcarrier come back to
+back. In the small build one scaler serves the single term of step 1.
 
 Verification
 ------------

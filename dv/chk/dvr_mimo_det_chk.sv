@@ -1,4 +1,5 @@
-// Detector checks: reader heads and reads, row gate, reserved FIFO space, flushes
+// Detector checks: reader heads and reads, row gate, reserved FIFO space, flushes,
+// subcarrier order and the shared cancellation scalers
 module dvr_mimo_det_chk
   import dvr_pkg::*;
 #(
@@ -35,7 +36,11 @@ module dvr_mimo_det_chk
     input logic                  head_match,
     input logic                  read_fire,
     input logic                  rsp_valid,
-    input logic                  vec_in_ready
+    input logic                  vec_in_ready,
+    input logic [  SC_IDX_W-1:0] y_subcarrier,
+    input logic                  row_valid,
+    input logic [  STREAM_W-1:0] row_step,
+    input logic                  spill
 );
 
   logic take;
@@ -85,6 +90,33 @@ module dvr_mimo_det_chk
     out_valid && !out_ready && !out_flushed |=> $stable(
       out_data
   ));
+
+  // Subcarriers are taken in order from 0, which the ramp and row base
+  // accumulators rely on
+  logic [SC_IDX_W-1:0] last_subcarrier;
+  logic [TAG_W-1:0] last_tag;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      last_subcarrier <= y_subcarrier;
+      last_tag <= y_tag;
+    end
+  end
+
+  a_subcarrier_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && y_subcarrier != '0 |-> y_subcarrier == last_subcarrier + 1'b1 && y_tag == last_tag);
+
+  // The rows of a subcarrier come back to back, and a cycle with a left-over
+  // cancellation term has no row that needs a scaler
+  a_row_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && row_step != '0 |-> $past(
+      row_valid
+  ) && $past(
+      row_step
+  ) == row_step - 1'b1);
+  a_spill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) spill && row_valid |-> row_step == '0);
 
   // Nothing of a flushed tag leaves until a vector of that tag is taken again
   logic [MAX_PACKETS-1:0] quiet;
@@ -141,5 +173,9 @@ bind dvr_mimo_det dvr_mimo_det_chk #(
     .head_match(u_reader.head_match),
     .read_fire(u_reader.read_fire),
     .rsp_valid(fd_rd.rsp_valid),
-    .vec_in_ready(u_reader.vec_in_ready)
+    .vec_in_ready(u_reader.vec_in_ready),
+    .y_subcarrier(y_subcarrier),
+    .row_valid(coef.rd_data_valid),
+    .row_step(row_step),
+    .spill(spill_valid)
 );

@@ -1070,6 +1070,28 @@ module tb_mimo;
     $finish;
   end
 
+  // Output trace, for comparing two versions of the design on one case
+  int trace_fd = 0;
+
+  initial begin
+    string dir;
+    if (!$value$plusargs("outdir=%s", dir)) dir = ".";
+    trace_fd = $fopen({dir, "/trace.txt"}, "w");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && trace_fd != 0 && symbols.valid && symbols.ready) begin
+      $fdisplay(trace_fd, "soft %0d %0d %0d %0d %0d %0d %0d %0d", symbols.tag, symbols.stream,
+                symbols.subcarrier, symbols.data.re, symbols.data.im, symbols.sinr,
+                symbols.modulation, symbols.last);
+    end
+    if (rst_n && trace_fd != 0 && sinr_mean_valid) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        $fdisplay(trace_fd, "mean %0d %0d %0d", sinr_mean_tag, s, sinr_mean[s]);
+      end
+    end
+  end
+
   // Cycle count and watchdog. The count moves on the falling edge, so every
   // monitor sampling on the rising edge sees the same value.
   always @(negedge clk) begin
