@@ -399,14 +399,19 @@ rounding of the sum add about 1e-3, and the filter error of 1e-4 relative adds u
 a large ``z``, which gives 6.3e-3 in all. A symbol is not compared when an earlier decision
 of the model on that subcarrier lies within 0.1 constellation units of a threshold, because
 the hardware may then decide the other way, nor when the row has a cancellation term outside
-±32. The cases with ``+stall`` drop ``soft_out.ready`` at random in 30% or 40% of the cycles.
+±32. The cases with ``+stall`` drop ``soft_out.ready`` at random in 30% or 40% of the cycles. The bench
+also writes every soft symbol and mean SINR to ``trace.txt`` in the case's folder, so that two
+versions of the design can be compared case by case. The shared scalers, phasor and mean SINR
+give the same trace as the earlier datapath in all twelve cases.
 
 The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts that the head slot and the head strobe name
 the same symbol, that FD data returns two cycles after every read into a vector FIFO with room,
 that a vector is only taken with rows of its own tag and pass, that only written rows are read
 and the output FIFO space was reserved, the output handshake (which only a flush of the waiting
-symbol's tag may end), and that nothing of a flushed tag leaves until a vector of that tag is
-taken again. The FD buffer's own checker catches any read or release of a slot that the
+symbol's tag may end), that nothing of a flushed tag leaves until a vector of that tag is
+taken again, that the subcarriers of a symbol are taken in order, that the rows of a
+subcarrier come back to back and that a left-over cancellation term never meets a row that
+needs a scaler. The FD buffer's own checker catches any read or release of a slot that the
 detector does not own, and the queue checker ``dv/chk/dvr_tag_queue_chk.sv`` that neither queue
 overflows and that a flush kills exactly the entries of its tag.
 

@@ -420,6 +420,11 @@ then run the whole packet again on the next tag. They check that the flushed sym
 correction, that no slot stays held, that the NCO output returns to 0 and that the new
 packet matches the reference from its first symbol.
 
+The bench also writes every correction, record figure and slip request to ``trace.txt`` in
+the case's folder, so that two versions of the design can be compared case by case. The
+folded datapath gives the same trace as the one with a multiplier per product in all twelve
+cases.
+
 .. list-table:: Results
    :header-rows: 1
    :widths: 30 70
