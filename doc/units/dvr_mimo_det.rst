@@ -337,6 +337,11 @@ the row one pipeline stage further on. The row read in that cycle is a step 0 ro
 needs no scaler, and the checker asserts this and that the rows of a subcarrier come back to
 back. In the small build one scaler serves the single term of step 1.
 
+At the large build's parameters ``make synth SYN_TOPS=dvr_mimo_det`` gives 112,550 cells and
+1.49 mm2, buffers included, against 127,259 cells and 1.65 mm2 for the same flow before the
+folding. The worst setup slack at the slow corner is 6.9 ns, from the coefficient row into
+the scalers. The output FIFO's RAM is built from flops (17,947 cells) in this flow.
+
 Verification
 ------------
 

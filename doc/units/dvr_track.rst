@@ -371,6 +371,11 @@ still in the pipeline, and the next job's prediction starts 2 cycles later, so e
 of the measurement carries its job number and drops its data once the tracker starts another
 job. The checker asserts that no two users meet on the multiplier or the reciprocal.
 
+At the large build's parameters ``make synth SYN_TOPS=dvr_track`` gives 65,410 cells and
+0.88 mm2, buffers included, against 110,935 cells and 1.38 mm2 for the same flow before the
+folding. The worst setup slack at the slow corner is 6.1 ns, on the path from the prediction
+registers through the shared multiplier.
+
 Verification
 ------------
 
