@@ -2,7 +2,7 @@
 // queued, and for each one we read the four pilot bins of every chain and
 // measure the phase and drift left after our prediction. A second-order loop
 // turns that into the detector's phase and ramp, the NCO frequency and slip
-// requests, one symbol at a time in about 55 of the at least 216 cycles.
+// requests, one symbol at a time in about 60 of the at least 216 cycles.
 module dvr_track
   import dvr_pkg::*;
 #(
