@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from dvr_model import phy
-from dvr_model.demap import demap
+from dvr_model.demap import LLR_LIMIT, demap
 
 
 def max_log(soft, sinr, nbpsc):
@@ -29,7 +29,7 @@ def test_signs_and_scale_against_max_log(nbpsc):
     rng = np.random.default_rng(nbpsc)
     bits, rx = noisy_symbols(rng, nbpsc, 4000, 30)
     sinr = 10 ** rng.uniform(2.5, 3.5, rx.size)
-    pw = demap(rx, sinr, nbpsc)
+    pw = demap(rx, sinr, nbpsc, limit=None)
     exact = max_log(rx, sinr, nbpsc)
 
     # hard decisions follow the transmitted bits at this SNR
@@ -49,7 +49,7 @@ def test_exact_inside_inner_regions(nbpsc):
     levels = {1: 1, 2: 1, 4: 3, 6: 7}[nbpsc]
     y = rng.uniform(-levels - 1, levels + 1, (3000, 2))
     soft = scale * (y[:, 0] + (1j * y[:, 1] if nbpsc > 1 else 0))
-    pw = demap(soft, np.full(soft.size, 7.0), nbpsc)
+    pw = demap(soft, np.full(soft.size, 7.0), nbpsc, limit=None)
     exact = max_log(soft, 7.0, nbpsc)
 
     per_axis = max(nbpsc // 2, 1)
@@ -70,5 +70,17 @@ def test_exact_inside_inner_regions(nbpsc):
 
 def test_sinr_weighting_is_linear():
     soft = np.array([0.3 + 0.7j, -0.9 - 0.1j])
-    one = demap(soft, np.ones(2), 4)
-    np.testing.assert_allclose(demap(soft, np.array([5.0, 0.5]), 4), one * [[5.0], [0.5]])
+    one = demap(soft, np.ones(2), 4, limit=None)
+    np.testing.assert_allclose(demap(soft, np.array([5.0, 0.5]), 4, limit=None), one * [[5.0], [0.5]])
+
+
+@pytest.mark.parametrize("nbpsc", [1, 2, 4, 6])
+def test_saturates_at_the_llr_limit(nbpsc):
+    rng = np.random.default_rng(20 + nbpsc)
+    bits, rx = noisy_symbols(rng, nbpsc, 2000, 30)
+    sinr = 10 ** rng.uniform(0.0, 4.0, rx.size)
+    raw = demap(rx, sinr, nbpsc, limit=None)
+    llrs = demap(rx, sinr, nbpsc)
+    assert np.abs(llrs).max() == LLR_LIMIT
+    np.testing.assert_array_equal(llrs, np.clip(raw, -LLR_LIMIT, LLR_LIMIT))
+    assert np.any(np.abs(raw) > 10 * LLR_LIMIT)

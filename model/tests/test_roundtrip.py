@@ -45,13 +45,9 @@ def check_decoded(results, info, start, narrow=False):
 
 
 # Four 64-QAM streams on four chains are limited by the fading draw at 30 dB
-# rather than by acquisition or estimation. With the noise on the training
-# fields cut by 40 dB, the same receiver decodes 11 of 20 random 4 x 4
-# channels at MCS 7 (100 bytes).
+# rather than by acquisition or estimation on these two draws
 FADING_LIMITED = {
     (6, 4, True, False),
-    (6, 4, True, True),
-    (7, 4, False, False),
     (7, 4, True, False),
 }
 FADING_REASON = "4 x 4 64-QAM MMSE-SIC on this Rayleigh draw has symbol errors at 30 dB"
@@ -230,3 +226,18 @@ def test_noise_only_gives_no_packet():
     rng = np.random.default_rng(case_seed(700))
     noise = channel.awgn(rng, N_RX, 20000, 1e-6)
     assert rx.receive(noise, rx.RxConfig()) == []
+
+
+def test_four_stream_mcs7_near_the_implementation_loss_knee():
+    # 200-byte packets, 50 ns multipath, CFO and SCO at -13.7 ppm of 5,320 MHz, 35 dB
+    cfo_hz = -13.7e-6 * 5320e6
+    decoded = 0
+    for index in range(24):
+        rng = np.random.default_rng(case_seed(35, index))
+        params = TxParams(length=200, mcs=7, nss=4, seed=1 + index)
+        capture, info, _ = send(rng, params, cfo_hz=cfo_hz, sco_ppm=-13.7, snr_db=35.0)
+        results = rx.receive(capture, rx.RxConfig())
+        decoded += any(r.cause == rx.CAUSE_NONE and r.payload == info.payload for r in results)
+
+    # 23 of these 24 decode with the LLRs saturated, 15 without
+    assert decoded >= 20
