@@ -39,7 +39,7 @@ GAIN_MAX = 127
 # earlier by the accumulated drift.
 COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, snr=30.0,
               delay_spread=50.0, cfo=0.0, sco=0.0, level=-30.0, gap=400, scrambler=0,
-              mask=0, streams=4, channel="multipath", clip=0, band=12, depth=0.05)
+              mask=0, streams=4, channel="multipath", clip=0, band=12, depth=0.05, paired=0)
 
 EXTRA = {
     "single": dict(tone_inr=None, tone_freq=1e6, interferer_inr=None, interferer_freq=0.0),
@@ -127,6 +127,8 @@ def _channel(opts, rng, n_tx):
     n_rx = opts["n_rx"]
     if kind == "multipath":
         return channel.multipath(rng, n_rx, n_tx, opts["delay_spread"] * 1e-9)
+    if kind == "per_chain":
+        return channel.multipath_per_chain(rng, n_rx, n_tx, opts["delay_spread"] * 1e-9)
     if kind == "flat":
         return channel.flat(rng, n_rx, n_tx)
     if kind == "los":
@@ -204,7 +206,10 @@ def _assemble(opts, rng, parts, total, noise=None):
             sent.start = int(round(channel.sco_position(start, opts["sco"])))
     capture = channel.apply_sco(capture, opts["sco"])
     if noise is None:
-        noise = channel.awgn(rng, opts["n_rx"], capture.shape[1], _noise_power(opts))
+        # A paired draw takes the same noise samples whatever the clock offset does to the
+        # capture's length, so runs with and without offsets see the same noise
+        length = total + 64 + total // 10000 if opts["paired"] else capture.shape[1]
+        noise = channel.awgn(rng, opts["n_rx"], length, _noise_power(opts))
     capture += noise[:, :capture.shape[1]]
     if opts["clip"]:
         capture = channel.saturate(capture)

@@ -82,6 +82,18 @@ def multipath(rng, n_rx, n_tx, delay_spread=50e-9):
     return Channel(taps)
 
 
+def multipath_per_chain(rng, n_rx, n_tx, delay_spread=50e-9):
+    """Multipath draw with each chain scaled to the nominal power gain.
+
+    The taps keep their Rayleigh shape, but every chain receives exactly the
+    nominal power, so an SNR setting holds per chain for this draw and not
+    only on average over the fading.
+    """
+    link = multipath(rng, n_rx, n_tx, delay_spread)
+    gain = np.sum(np.abs(link.taps) ** 2, axis=(1, 2)) / n_tx
+    return Channel(link.taps / np.sqrt(gain)[:, None, None])
+
+
 def flat(rng, n_rx, n_tx):
     """Flat Rayleigh channel."""
     return multipath(rng, n_rx, n_tx, 0.0)

@@ -240,3 +240,12 @@ def test_clock_offset_runs_across_the_capture():
     for record, sent in zip(records, case.sent):
         assert record.payload == sent.info.payload
         assert abs(record.start - sent.start) <= 4
+
+
+def test_paired_offset_draws_share_payload_and_noise():
+    base = ["mcs=0", "length=200", "snr=6", "paired=1", "n_rx=2", "streams=1"]
+    still = cases.build("single", 7001, base + ["cfo=0", "sco=0"])
+    moved = cases.build("single", 7001, base + ["cfo=-200000", "sco=40"])
+    assert still.sent[0].info.payload == moved.sent[0].info.payload
+    # the capture holds noise alone ahead of the packet
+    np.testing.assert_array_equal(still.samples[:, :300], moved.samples[:, :300])

@@ -21,6 +21,16 @@ def test_delay_spread_statistics(spread):
     assert abs(np.mean(pair)) < 0.1 * np.mean(first)
 
 
+def test_per_chain_draw_holds_the_nominal_power_on_every_chain():
+    rng = np.random.default_rng(4)
+    for n_tx in (1, 2, 4):
+        link = channel.multipath_per_chain(rng, 4, n_tx, 50e-9)
+        wave = (rng.normal(size=(n_tx, 20000)) + 1j * rng.normal(size=(n_tx, 20000))) / np.sqrt(2 * n_tx)
+        received = channel.propagate(wave, link, -30.0)
+        np.testing.assert_allclose(channel.chain_power_db(received), -30.0, atol=0.15)
+        assert link.taps.shape[2] > 1
+
+
 def test_flat_and_fixed():
     rng = np.random.default_rng(2)
     assert channel.flat(rng, 4, 2).taps.shape == (4, 2, 1)
