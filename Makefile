@@ -131,13 +131,13 @@ TARGET_REUSE ?=
 TARGET_FLAGS = --build $(BUILD)/targets --jobs $(JOBS) $(if $(TARGET_REUSE),--reuse $(TARGET_REUSE))
 
 # Packets at 3 dB SNR per chain in both builds, detected fraction against 99%, outside CI
-DETECT_PACKETS ?= 600
+DETECT_PACKETS ?= 1000
 .PHONY: detect
 detect:
 	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(DETECT_PACKETS) detect
 
 # PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB, outside CI
-OFFSET_PACKETS ?= 3
+OFFSET_PACKETS ?= 100
 .PHONY: offsets
 offsets:
 	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(OFFSET_PACKETS) offsets

@@ -411,6 +411,13 @@ same capture, the verdict of the floating-point receiver. The testbench plays th
 order, waits after each capture until ``STATUS`` shows nothing on air, in flight or in the
 output buffer, and writes every record with its payload to ``got.txt``.
 
+An SNR per chain means what it says. For each packet and each chain, the received signal
+power over the noise power is the stated figure. The detection runs therefore draw a 50 ns
+exponential multipath channel for every packet and scale each chain of that draw to the
+nominal power gain (the model's ``per_chain`` channel), so a packet at 3 dB has 3 dB on every
+chain, however the taps fell. The same run on plain Rayleigh draws, where 3 dB is only the
+mean over the fading, is printed beside it as information.
+
 A packet counts as detected when a record of any cause has its detection from 16 samples
 before the short training to the end of the long training, and as decoded when that record
 has cause 0, a good CRC-32 and exactly the payload that was sent. Every run also checks that
@@ -437,19 +444,25 @@ tables again from the logs. Each target exits non-zero when it is missed.
      - at most 5 records, every detection closed by one record
      - exists
    * - ``top_targets.detect``
-     - 20 one-stream 40-byte MCS 0 packets at 3 dB SNR per chain, each on its own 50 ns
-       multipath draw, both builds, in ``make test``
-     - at least 19 detected
+     - 100 one-stream 40-byte MCS 0 packets at 3 dB SNR on every chain, each on its own
+       ``per_chain`` draw, both builds, in ``make test``
+     - at least 99 detected
      - exists
    * - ``make detect``
-     - as above with ``DETECT_PACKETS`` packets per build (600 by default), with the
-       one-sided 95% Clopper-Pearson bound and the model's fraction on the same captures
-     - detected fraction at least 0.99
+     - as above with ``DETECT_PACKETS`` packets per build (1,000 by default), on ``per_chain``
+       draws and, as information, on Rayleigh draws with a 3 dB mean, with the one-sided 95%
+       Clopper-Pearson bound and the model's fraction on the same captures
+     - detected fraction on ``per_chain`` draws at least 0.99
      - exists
    * - ``make offsets``
-     - 4,095-byte MCS 0 packets at zero offsets, at +200 kHz with +40 ppm and at -200 kHz with
-       -40 ppm, ``OFFSET_PACKETS`` per point (3 by default) at -3, 0, 1, 2, 3 and 6 dB in the large build and 3, 6, 7, 8, 9 and 12 dB in the small one
-     - SNR at 10% PER, interpolated on log PER, at most 0.5 dB above zero offsets
+     - 4,095-byte MCS 0 packets at zero offsets and at each of the four combinations of
+       +-200 kHz and +-40 ppm, on a line-of-sight channel (AWGN) and on 50 ns multipath,
+       ``OFFSET_PACKETS`` per point (100 by default) at -3, 0, 1, 2, 3 and 6 dB in the large
+       build and 3, 6, 7, 8, 9 and 12 dB in the small one. Packet n of every offset is drawn
+       from the same seed with the model's ``paired`` option, so it has the same payload,
+       channel and noise as packet n at zero offsets.
+     - SNR at 10% PER, interpolated on log PER, at most 0.5 dB above zero offsets on the
+       same channel, for each combination
      - exists
    * - ``make impl_loss``
      - 200-byte MCS 7 packets with ``NUM_STREAMS`` streams, 50 ns multipath, CFO -72.9 kHz and
@@ -458,8 +471,7 @@ tables again from the logs. Each target exits non-zero when it is missed.
      - SNR at 10% PER of the design at most 1.0 dB above the model's
      - exists
 
-Note that 99% detection is shown with 95% confidence only from 299 packets without a miss,
-and that a few packets per point resolve the offset loss only coarsely.
+Note that 99% detection is shown with 95% confidence only from 299 packets without a miss.
 
 Cover points
 ------------

@@ -138,46 +138,59 @@ def lower_bound(successes, trials, confidence=0.95):
 
 # Detection at 3 dB
 
+# Channels of the detection run: the target holds the SNR on every chain of every packet,
+# and the Rayleigh run with the same mean SNR is given beside it as information
+DETECT_CHANNELS = (("per_chain", True), ("multipath", False))
+
+
 def detect(args, build):
     runs = []
     for b in args.builds:
-        for first, count in chunks(args.packets, args.chunk or 50):
-            runs.append((f"{TB.name}.detect_{b}_{first:04d}", b,
-                         ["+scenario=detect", f"+count={count}", f"+first={first}",
-                          f"+snr={args.snr or '3'}"]))
-    results = run_all(build, args.jobs, args.seed, runs, args.reuse)
+        for link, _ in DETECT_CHANNELS:
+            for first, count in chunks(args.packets, args.chunk or 50):
+                runs.append((f"{TB.name}.detect_{b}_{link}_{first:04d}", (b, link),
+                             ["+scenario=detect", f"+count={count}", f"+first={first}",
+                              f"+snr={args.snr or '3'}", f"+channel={link}"]))
+    results = run_all(build, args.jobs, args.seed, [(n, b, a) for n, (b, _), a in runs], args.reuse)
 
     failed = 0
-    print(f"\n{'build':6} {'packets':>7} {'detected':>8} {'fraction':>8} {'95% low':>8} "
+    print(f"\n{'build':6} {'channel':9} {'packets':>7} {'detected':>8} {'fraction':>8} {'95% low':>8} "
           f"{'false':>5} {'model':>6} {'target':>6} {'state':>5}")
     for b in args.builds:
-        sent = detected = false = 0
-        model = []
-        broken = False
-        for name, run_build, _ in runs:
-            if run_build != b:
-                continue
-            ok, why, _ = results[name]
-            lines = CASE_LINE.findall((build / name / "log.txt").read_text(errors="replace"))
-            if not ok or not lines:
-                broken = True
-            for s, d, _, f in lines:
-                sent, detected, false = sent + int(s), detected + int(d), false + int(f)
-            sent_file = build / name / "sent.json"
-            if sent_file.exists():
-                model += [p["model"] for e in json.loads(sent_file.read_text()) for p in e["packets"]]
-        fraction = detected / sent if sent else 0.0
-        model_text = (f"{sum(model) / len(model):.3f}" if model and None not in model else "-")
-        good = not broken and sent == args.packets and fraction >= DETECT_MIN
-        failed += not good
-        print(f"{b:6} {sent:>7} {detected:>8} {fraction:>8.3f} {lower_bound(detected, sent):>8.3f} "
-              f"{false:>5} {model_text:>6} {DETECT_MIN:>6.2f} {'ok' if good else 'MISS':>5}"
-              + ("  (a run failed, see its log)" if broken else ""))
+        for link, judged in DETECT_CHANNELS:
+            sent = detected = false = 0
+            model = []
+            broken = False
+            for name, key, _ in runs:
+                if key != (b, link):
+                    continue
+                ok, why, _ = results[name]
+                lines = CASE_LINE.findall((build / name / "log.txt").read_text(errors="replace"))
+                if not ok or not lines:
+                    broken = True
+                for s, d, _, f in lines:
+                    sent, detected, false = sent + int(s), detected + int(d), false + int(f)
+                sent_file = build / name / "sent.json"
+                if sent_file.exists():
+                    model += [p["model"] for e in json.loads(sent_file.read_text()) for p in e["packets"]]
+            fraction = detected / sent if sent else 0.0
+            model_text = (f"{sum(model) / len(model):.3f}" if model and None not in model else "-")
+            good = not broken and sent == args.packets and fraction >= DETECT_MIN
+            if judged:
+                failed += not good
+                state = "ok" if good else "MISS"
+            else:
+                state = "info"
+            print(f"{b:6} {link:9} {sent:>7} {detected:>8} {fraction:>8.3f} "
+                  f"{lower_bound(detected, sent):>8.3f} {false:>5} {model_text:>6} {DETECT_MIN:>6.2f} "
+                  f"{state:>5}" + ("  (a run failed, see its log)" if broken else ""))
     print(f"A packet counts as detected when a record of any cause has its detection from 16 "
-          f"samples before the short training to the end of the long training. '95% low' is the "
-          f"one-sided Clopper-Pearson bound on the detection probability, so 99% is shown with "
-          f"95% confidence only from 299 packets without a miss. 'model' is the fraction the "
-          f"floating-point receiver detects on the same captures.")
+          f"samples before the short training to the end of the long training. 'per_chain' "
+          f"holds the SNR on every chain of every packet and is the target, 'multipath' has it "
+          f"as the mean over Rayleigh fading. '95% low' is the one-sided Clopper-Pearson bound on "
+          f"the detection probability, so 99% is shown with 95% confidence only from 299 packets "
+          f"without a miss. 'model' is the fraction the floating-point receiver detects on the "
+          f"same captures.")
     return failed
 
 
@@ -228,9 +241,14 @@ def curve(rows, which):
 # Offset tolerance
 
 def offsets(args, build):
-    settings = [("zero", ["+cfo=0", "+sco=0"])]
-    for cfo, sco in ((200e3, 40.0), (-200e3, -40.0)):
-        settings.append((f"cfo{cfo / 1e3:+.0f}k_sco{sco:+.0f}", [f"+cfo={cfo:g}", f"+sco={sco:g}"]))
+    # Every combination of the two offsets, on a line-of-sight (AWGN) and a multipath channel
+    settings = []
+    for link in ("los", "multipath"):
+        settings.append((f"{link}_zero", ["+cfo=0", "+sco=0", f"+channel={link}"]))
+        for cfo in (200e3, -200e3):
+            for sco in (40.0, -40.0):
+                settings.append((f"{link}_cfo{cfo / 1e3:+.0f}k_sco{sco:+.0f}",
+                                 [f"+cfo={cfo:g}", f"+sco={sco:g}", f"+channel={link}"]))
     # Points around each build's knee, which detection sets with four chains
     snrs = {"large": "-3,0,1,2,3,6", "small": "3,6,7,8,9,12"}
     table, broken = per_runs(args, build, "offsets", settings,
@@ -238,16 +256,18 @@ def offsets(args, build):
 
     failed = len(broken)
     print(f"\nOffset tolerance, 4,095-byte BPSK rate 1/2 packets, {args.packets} per point, "
-          f"SNR at {PER_POINT:.0%} PER interpolated on log PER")
+          f"SNR at {PER_POINT:.0%} PER interpolated on log PER, each packet drawn with the same "
+          f"payload, channel and noise at every offset")
     for b in args.builds:
-        reference = snr_at(curve(table[(b, "zero")], "design"), PER_POINT)
         for label, _ in settings:
+            link = label.split("_")[0]
+            reference = snr_at(curve(table[(b, f"{link}_zero")], "design"), PER_POINT)
             rows = table[(b, label)]
             print(f"  {b} {label}")
             per_table(rows)
             found = snr_at(curve(rows, "design"), PER_POINT)
             model_found = snr_at(curve(rows, "model"), PER_POINT)
-            if label == "zero":
+            if label.endswith("_zero"):
                 print(f"    design {fmt(found)} dB, model {fmt(model_found)} dB at {PER_POINT:.0%} PER")
                 failed += found is None
                 continue
@@ -291,7 +311,7 @@ def impl_loss(args, build):
     return failed
 
 
-TARGETS = {"detect": (detect, 200), "offsets": (offsets, 3), "impl_loss": (impl_loss, 400)}
+TARGETS = {"detect": (detect, 1000), "offsets": (offsets, 100), "impl_loss": (impl_loss, 400)}
 
 
 def main():

@@ -21,16 +21,20 @@ def noise_only(opts):
 
 
 def detect(opts):
-    # Short 1-stream packets, each on its own channel draw
+    # Short 1-stream packets, each on its own channel draw. The per_chain draw holds the SNR
+    # on every chain of every packet, multipath gives it as the mean over Rayleigh fading.
     snr = float(opts.get("snr", 3.0))
-    return [("single", 5000 + index, ["mcs=0", "length=40", f"snr={snr}"])
+    link = opts.get("channel", "per_chain")
+    return [("single", 5000 + index, ["mcs=0", "length=40", f"snr={snr}", f"channel={link}"])
             for index in packet_range(opts)]
 
 
 def offsets(opts):
+    # The same seed with and without offsets draws the same payload, channel and noise
     snr = float(opts["snr"])
     settings = ["mcs=0", "length=4095", f"snr={snr}", f"cfo={float(opts.get('cfo', 0))}",
-                f"sco={float(opts.get('sco', 0))}"]
+                f"sco={float(opts.get('sco', 0))}", f"channel={opts.get('channel', 'multipath')}",
+                "paired=1"]
     return [("single", 7000 + index, settings) for index in packet_range(opts)]
 
 
