@@ -79,6 +79,13 @@ EQUIV_IDS ?= M002 M003 M005 M015 M023 M033 M034 M037
 equiv:
 	python3 dv/mutants/equiv.py --work $(BUILD)/equiv $(EQUIV_IDS)
 
+# SymbiYosys proofs and covers of dv/formal on small instances, FORMAL_JOBS at a time
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 240
+.PHONY: formal
+formal:
+	python3 dv/formal/run.py --work $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
 regs:
 	python3 sw/gen_regs.py
 
