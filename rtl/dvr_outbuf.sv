@@ -7,6 +7,7 @@
 module dvr_outbuf
   import dvr_pkg::*;
 #(
+    parameter  int BUF_WORDS   = 2048,
     localparam int OUT_WORDS_W = 12
 ) (
     input  logic                              clk,
@@ -28,7 +29,6 @@ module dvr_outbuf
     output logic                              m_axis_tlast
 );
 
-  localparam int BUF_WORDS = 2048;
   localparam int ADDR_W = $clog2(BUF_WORDS);
   localparam int LEVEL_W = $clog2(BUF_WORDS + 1) + 1;
   localparam int ORDER_W = $clog2(MAX_PACKETS);

@@ -176,7 +176,9 @@ module dvr_outbuf_chk
 
 endmodule
 
-bind dvr_outbuf dvr_outbuf_chk u_dvr_outbuf_chk (
+bind dvr_outbuf dvr_outbuf_chk #(
+    .BUF_WORDS(BUF_WORDS)
+) u_dvr_outbuf_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .reserve_valid(reserve_valid),

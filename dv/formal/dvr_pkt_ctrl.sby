@@ -1,0 +1,33 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang --allow-toplevel-iface-ports --no-implicit-memories --blackboxed-module dvr_ram_2p dvr_pkg.sv dvr_event_if.sv dvr_pkt_if.sv dvr_stat_if.sv dvr_word_if.sv dvr_ram_2p.sv dvr_fifo.sv dvr_pkt_ctrl_watchdog.sv dvr_pkt_ctrl_sinr.sv dvr_pkt_ctrl.sv dvr_outbuf_stream.sv dvr_outbuf.sv dvr_pkt_ctrl_formal.sv --top dvr_pkt_ctrl_formal
+cutpoint -blackbox
+prep -top dvr_pkt_ctrl_formal
+
+[files]
+../../rtl/dvr_pkg.sv
+../../rtl/dvr_event_if.sv
+../../rtl/dvr_pkt_if.sv
+../../rtl/dvr_stat_if.sv
+../../rtl/dvr_word_if.sv
+../../rtl/dvr_ram_2p.sv
+../../rtl/dvr_fifo.sv
+../../rtl/dvr_pkt_ctrl_watchdog.sv
+../../rtl/dvr_pkt_ctrl_sinr.sv
+../../rtl/dvr_pkt_ctrl.sv
+../../rtl/dvr_outbuf_stream.sv
+../../rtl/dvr_outbuf.sv
+dvr_pkt_ctrl_formal.sv
