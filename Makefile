@@ -86,6 +86,11 @@ FORMAL_TIMEOUT ?= 240
 formal:
 	python3 dv/formal/run.py --work $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
+# Each proof against the fault of dv/formal/faults.tsv planted in a copy, every one has to fail
+.PHONY: formal_faults
+formal_faults:
+	python3 dv/formal/run.py --faults --work $(BUILD)/formal_faults --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
+
 regs:
 	python3 sw/gen_regs.py
 

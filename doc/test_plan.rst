@@ -461,6 +461,148 @@ tables again from the logs. Each target exits non-zero when it is missed.
 Note that 99% detection is shown with 95% confidence only from 299 packets without a miss,
 and that a few packets per point resolve the offset loss only coarsely.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the control units at small sizes. Each proof has a wrapper
+in ``dv/formal`` that instantiates the unit, assumes what its neighbours guarantee and holds the
+property as immediate assertions, because Yosys reads no temporal operators. A property that
+speaks of "exactly one" or "in order" follows one arbitrary item: a free input picks it when it
+enters, and ghost counters give its ordinal, so the assertion at its exit covers every item. The
+wrappers also hold strengthening assertions (pointer, count and ownership invariants, where the
+watched item sits inside the unit) that make the property inductive. Each proof is k-induction
+with ``smtbmc`` from reset, and each has a cover task whose cover statements reach the
+interesting states, for example a record of an aborted packet leaving after its flush or a
+write into one deinterleaver buffer while another is read. ``make formal`` runs the 14 tasks,
+four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, undecided
+(induction step fails) or timed-out task (``FORMAL_TIMEOUT``, 240 s) is a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 36 12 12
+
+   * - Proof
+     - Instance
+     - Property
+     - Induction depth
+     - Cover depth
+   * - ``dvr_pkt_ctrl``
+     - packet control with ``NUM_CHAINS`` and ``NUM_STREAMS`` 2, its 4-entry table, and
+       ``dvr_outbuf`` with a 32-word ring, packets of up to 3 symbols
+     - every accepted detection gets exactly one record, the record of an aborted packet follows
+       its one flush and a normal one has none, records are written in detection order, a closed
+       entry keeps its record until it is sent, and a staged record at the head is written
+       within 10 cycles, with every event, flush and host stall free in every cycle
+     - 4
+     - 40
+   * - ``dvr_pkt_ctrl_progress``
+     - as above
+     - after an abort that brings no new packet, the detector is armed in the next cycle (far
+       inside 120 cycles) unless it is disabled, has no chain, has no record space or has four
+       packets in flight
+     - 4
+     - 40
+   * - ``dvr_outbuf``
+     - 32-word ring (``BUF_WORDS``)
+     - every ring write leaves as the host beat of the same ordinal under any ``tready``, the
+       ring never holds more than it has, records leave in reservation order with their staged
+       contents, a head word is dropped only without room or after an earlier drop of its
+       packet, the record carries the drop, and the next packet starts untruncated
+     - 4
+     - 40
+   * - ``dvr_tag_queue``
+     - depth 4, 2-bit data
+     - a queued entry reads dead exactly when a flush of its own tag came while it was queued
+       (or in its push cycle), and keeps its place, tag and data
+     - 4
+     - 16
+   * - ``dvr_fdbuf``
+     - 4 chains (two pipelines), 8 slots, symbol indices below 4, RAM contents left free
+     - no bin is written into a held slot, a held slot always has an owner, and the last
+       release frees the slot
+     - 4
+     - 30
+   * - ``dvr_deint``
+     - the unit as built (three buffers), data blocks of up to 3 symbols
+     - no subcarrier is written into a buffer between the first and the last read of its symbol
+     - 6
+     - 60
+   * - ``dvr_regs``
+     - ``NUM_CHAINS`` and ``NUM_STREAMS`` 2
+     - APB4 completer: no wait state, error and read data only in the access phase, registers
+       and interrupt enables change only at the end of a write access, and the snapshot changes
+       only in the cycle after a detection, to the live configuration
+     - 2
+     - 8
+
+The environments assume only what the neighbours give: detections only when packet control
+has room and, without preemption, nothing on air; in the stand-alone output buffer, tags
+reserved in turn with space and one record per reservation; in the FD buffer a fixed chain
+mask, bursts of enabled chains only, no chain twice into one symbol and readers that touch only
+slots they own; in the deinterleaver 48 subcarriers per symbol with the fields held; and an
+APB4 requester that keeps the protocol. The record, ring and FD-buffer RAM contents are cut in
+the packet-control and FD-buffer proofs, because no control decision reads them. The FD-buffer
+cover uses 4-bin bursts to stay short, and its proof uses 64-bin bursts.
+
+Every proof has been seen to fail. ``make formal_faults`` plants the one-line fault of
+``dv/formal/faults.tsv`` in a copy of ``rtl`` and runs the proof's ``fault`` task, a bounded
+check without the strengthening assertions, so that the counterexample has to break the
+property itself. All seven fail as they should:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Proof
+     - Fault
+     - Fails on
+   * - ``dvr_pkt_ctrl``
+     - a record is issued while its flush is still pending
+     - the flush ahead of an aborted record, step 4
+   * - ``dvr_pkt_ctrl_progress``
+     - an abort does not clear the packet on air
+     - nothing on air after the abort, step 3
+   * - ``dvr_outbuf``
+     - the output register drops its beat without ``tready``
+     - the watched beat at its ordinal, step 9
+   * - ``dvr_tag_queue``
+     - a flush kills every entry
+     - the dead flag of the watched entry, step 3
+   * - ``dvr_fdbuf``
+     - a slot completes once any chain has landed
+     - no write into a held slot, step 5
+   * - ``dvr_deint``
+     - the read side starts on a buffer that is not full
+     - no write into a buffer being read, step 2
+   * - ``dvr_regs``
+     - the snapshot follows the configuration in every cycle
+     - snapshot only at detection, step 3
+
+The same properties are concurrent assertions in the bound checkers, so ``make test`` checks
+them in simulation: ``a_flush_once`` and ``a_armed_after_abort`` in ``dvr_pkt_ctrl_chk``,
+``a_beat_order``, ``a_drop_reason`` and ``a_written_truncated`` in ``dvr_outbuf_chk``,
+``a_model_head`` and ``a_model_empty`` in ``dvr_tag_queue_chk`` (against a reference queue),
+``a_write_not_held``, ``a_last_release_frees`` and ``a_free_unowned`` in ``dvr_fdbuf_chk``,
+``a_no_overwrite`` in ``dvr_deint_chk``, and ``a_cfg_by_write``, ``a_snapshot_hold`` and
+``a_snapshot_load`` in ``dvr_regs_chk``. One record per detection, written order and re-arm
+time were already there (``a_record_once``, ``a_written_order``, ``a_rearm``).
+
+Not proved:
+
+- That an accepted detection is closed at all. Closing rests on the acquisition timeout of
+  ``dvr_sync`` and the watchdog, which the proof leaves free, so the proof shows that nothing
+  is lost or duplicated once a packet closes and not that it closes.
+- The re-arm of the whole receiver. The proof covers packet control; the restart of the
+  detector in ``dvr_agc_det`` after ``air_done`` is outside it.
+- That a closed entry sends its record within a fixed number of cycles. The proof keeps the
+  record pending until it is sent, and the fixed-priority issue of four entries bounds the
+  wait, but no bound is asserted.
+- That the payload words in the ring belong to the head packet. The output-buffer proof
+  follows beats through the ring, not packets through the payload path.
+- Larger sizes. The table has its design size of four entries, because ``MAX_PACKETS`` is a
+  package constant, while the ring has 32 words instead of 2,048 and the FD buffer and
+  deinterleaver run at their own sizes.
+
 Cover points
 ------------
 

@@ -2,21 +2,23 @@
 // and the last read of the symbol it holds, under any flush and output stall
 module dvr_deint_formal
   import dvr_pkg::*;
-(
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              param_valid,
-    input logic        [        TAG_W-1:0]   param_tag,
-    input logic        [              2:0]   param_mcs,
-    input logic        [              1:0]   param_num_sym,
-    input logic                              flush_valid,
-    input logic        [        TAG_W-1:0]   flush_tag,
-    input logic                              llr_valid,
-    input logic        [MAX_BPSC*LLR_W-1:0]  llr_data,
-    input modulation_e                       llr_modulation,
-    input logic        [     STREAM_W-1:0]   llr_stream,
-    input logic        [        TAG_W-1:0]   llr_tag,
-    input logic                              trellis_ready
+#(
+    parameter bit STRENGTHEN = 1'b1
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             param_valid,
+    input logic        [         TAG_W-1:0] param_tag,
+    input logic        [               2:0] param_mcs,
+    input logic        [               1:0] param_num_sym,
+    input logic                             flush_valid,
+    input logic        [         TAG_W-1:0] flush_tag,
+    input logic                             llr_valid,
+    input logic        [MAX_BPSC*LLR_W-1:0] llr_data,
+    input modulation_e                      llr_modulation,
+    input logic        [      STREAM_W-1:0] llr_stream,
+    input logic        [         TAG_W-1:0] llr_tag,
+    input logic                             trellis_ready
 );
 
   localparam int BUFFERS = 3;
@@ -136,53 +138,55 @@ module dvr_deint_formal
       end
 
       // Strengthening: writes go to a free buffer, reads come from the full head
-      assert (dut.fill_index < 2'(BUFFERS));
-      assert (dut.head_index < 2'(BUFFERS));
-      assert (source_sc < SC_W'(NUM_DATA_SC));
-      if (write_any) begin
-        assert (write_buffer == dut.fill_index);
-        assert (!dut.buffer_full[dut.fill_index]);
-      end
-      for (int bank = 0; bank < 2; bank++) begin
-        if (dut.rd_en[bank]) begin
-          assert (buffer_of(dut.rd_addr[bank]) == dut.head_index);
-          assert (dut.buffer_full[dut.head_index] && !dut.buffer_drop[dut.head_index]);
+      if (STRENGTHEN) begin
+        assert (dut.fill_index < 2'(BUFFERS));
+        assert (dut.head_index < 2'(BUFFERS));
+        assert (source_sc < SC_W'(NUM_DATA_SC));
+        if (write_any) begin
+          assert (write_buffer == dut.fill_index);
+          assert (!dut.buffer_full[dut.fill_index]);
         end
-      end
-      for (int b = 0; b < BUFFERS; b++) begin
-        if (reading[b]) assert (dut.buffer_full[b] && 2'(b) == dut.head_index);
-      end
-      assert (dut.fill_sc == source_sc || dut.fill_sc == '0);
-      if (dut.fill_sc != '0) begin
-        assert (!dut.discard_active && dut.block_tag == symbol_tag);
-        assert (dut.buffer_info[dut.fill_index].modulation == symbol_modulation);
-      end
-      if (symbol_going && dut.fill_sc == '0) begin
-        assert (dut.discard_active && dut.discard_tag == symbol_tag);
-      end
-      if (symbol_going) begin
-        assert (symbol_modulation inside {MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64});
-      end
-      assert (dut.u_read.position.row_group < 2'd3);
-      for (int b = 0; b < BUFFERS; b++) begin
-        if (dut.buffer_full[b]) begin
-          assert (dut.buffer_info[b].modulation inside {MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64});
+        for (int bank = 0; bank < 2; bank++) begin
+          if (dut.rd_en[bank]) begin
+            assert (buffer_of(dut.rd_addr[bank]) == dut.head_index);
+            assert (dut.buffer_full[dut.head_index] && !dut.buffer_drop[dut.head_index]);
+          end
         end
-      end
-      if (dut.u_read.position != '0 || dut.u_read.phase != '0) assert (reading[dut.head_index]);
-      if (reading[dut.head_index]) begin
-        assert (dut.u_read.position.bit_index < dut.u_read.bits_per_sc);
-        case (dut.u_read.head_rate)
-          RATE_2_3: begin
-            assert (dut.u_read.phase < 2'd2);
-            assert (read_bit % 3 == (dut.u_read.phase == 2'd1 ? 2 : 0));
+        for (int b = 0; b < BUFFERS; b++) begin
+          if (reading[b]) assert (dut.buffer_full[b] && 2'(b) == dut.head_index);
+        end
+        assert (dut.fill_sc == source_sc || dut.fill_sc == '0);
+        if (dut.fill_sc != '0) begin
+          assert (!dut.discard_active && dut.block_tag == symbol_tag);
+          assert (dut.buffer_info[dut.fill_index].modulation == symbol_modulation);
+        end
+        if (symbol_going && dut.fill_sc == '0) begin
+          assert (dut.discard_active && dut.discard_tag == symbol_tag);
+        end
+        if (symbol_going) begin
+          assert (symbol_modulation inside {MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64});
+        end
+        assert (dut.u_read.position.row_group < 2'd3);
+        for (int b = 0; b < BUFFERS; b++) begin
+          if (dut.buffer_full[b]) begin
+            assert (dut.buffer_info[b].modulation inside {MOD_BPSK, MOD_QPSK, MOD_QAM16, MOD_QAM64});
           end
-          RATE_3_4: begin
-            assert (dut.u_read.phase != 2'd3);
-            assert (read_bit % 4 == (dut.u_read.phase == 2'd0 ? 0 : int'(dut.u_read.phase) + 1));
-          end
-          default: assert (read_bit % 2 == 0 && dut.u_read.phase == 2'd0);
-        endcase
+        end
+        if (dut.u_read.position != '0 || dut.u_read.phase != '0) assert (reading[dut.head_index]);
+        if (reading[dut.head_index]) begin
+          assert (dut.u_read.position.bit_index < dut.u_read.bits_per_sc);
+          case (dut.u_read.head_rate)
+            RATE_2_3: begin
+              assert (dut.u_read.phase < 2'd2);
+              assert (read_bit % 3 == (dut.u_read.phase == 2'd1 ? 2 : 0));
+            end
+            RATE_3_4: begin
+              assert (dut.u_read.phase != 2'd3);
+              assert (read_bit % 4 == (dut.u_read.phase == 2'd0 ? 0 : int'(dut.u_read.phase) + 1));
+            end
+            default: assert (read_bit % 2 == 0 && dut.u_read.phase == 2'd0);
+          endcase
+        end
       end
     end
   end

@@ -4,21 +4,22 @@ module dvr_fdbuf_formal
   import dvr_pkg::*;
 #(
     parameter int NUM_CHAINS = 4,
-    parameter int BURST_BINS = FFT_SIZE
+    parameter int BURST_BINS = FFT_SIZE,
+    parameter bit STRENGTHEN = 1'b1
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic       [NUM_CHAINS-1:0]            chain_mask,
-    input logic       [NUM_CHAINS/2-1:0]          bin_valid,
-    input burst_tag_t                             bin_tag      [NUM_CHAINS/2],
-    input logic       [NUM_CHAINS/2-1:0][EXP_W-1:0] bin_exponent,
-    input bin_t                                   bin_data,
-    input logic       [           2:0]            req_valid,
-    input logic       [           2:0]            req_release,
-    input logic       [           2:0][2:0]       req_slot,
-    input logic       [           2:0][BIN_IDX_W-1:0] req_bin,
-    input logic                                   flush_valid,
-    input logic       [     TAG_W-1:0]            flush_tag
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic       [  NUM_CHAINS-1:0]                chain_mask,
+    input logic       [NUM_CHAINS/2-1:0]                bin_valid,
+    input burst_tag_t                                   bin_tag     [NUM_CHAINS/2],
+    input logic       [NUM_CHAINS/2-1:0][    EXP_W-1:0] bin_exponent,
+    input bin_t                                         bin_data,
+    input logic       [             2:0]                req_valid,
+    input logic       [             2:0]                req_release,
+    input logic       [             2:0][          2:0] req_slot,
+    input logic       [             2:0][BIN_IDX_W-1:0] req_bin,
+    input logic                                         flush_valid,
+    input logic       [       TAG_W-1:0]                flush_tag
 );
 
   localparam int PIPES = NUM_CHAINS / 2;
@@ -98,11 +99,12 @@ module dvr_fdbuf_formal
   burst_tag_t burst_held[PIPES];
 
   always_ff @(posedge clk) begin
-    started <= 1'b1;
+    started   <= 1'b1;
     past_mask <= chain_mask;
     for (int p = 0; p < PIPES; p++) begin
       if (!rst_n) bin_count[p] <= '0;
-      else if (bin_valid[p]) bin_count[p] <= bin_count[p] == BIN_IDX_W'(BURST_BINS - 1) ? '0 : bin_count[p] + 1'b1;
+      else if (bin_valid[p])
+        bin_count[p] <= bin_count[p] == BIN_IDX_W'(BURST_BINS - 1) ? '0 : bin_count[p] + 1'b1;
       if (bin_valid[p] && bin_count[p] == '0) burst_held[p] <= bin_tag[p];
     end
   end
@@ -173,26 +175,30 @@ module dvr_fdbuf_formal
         if (released[s]) assert (dut.state[s] == SLOT_FREE);
 
         // Strengthening
-        assert (dut.state[s] != 2'd3);
-        if (dut.state[s] == SLOT_FREE) assert (dut.owners[s] == '0);
-        if (dut.state[s] != SLOT_FREE) begin
-          assert ((dut.owners[s] & ~readers_of(dut.desc[s].kind)) == '0);
-        end
-        if (dut.state[s] == SLOT_FILL) begin
-          assert (dut.owners[s] == readers_of(dut.desc[s].kind));
+        if (STRENGTHEN) begin
+          assert (dut.state[s] != 2'd3);
+          if (dut.state[s] == SLOT_FREE) assert (dut.owners[s] == '0);
+          if (dut.state[s] != SLOT_FREE) begin
+            assert ((dut.owners[s] & ~readers_of(dut.desc[s].kind)) == '0);
+          end
+          if (dut.state[s] == SLOT_FILL) begin
+            assert (dut.owners[s] == readers_of(dut.desc[s].kind));
+          end
         end
       end
-      for (int p = 0; p < PIPES; p++) begin
-        assert (dut.in_burst[p] == (bin_count[p] != '0));
-        if (dut.in_burst[p] && !dut.dropping[p]) begin
-          assert (dut.state[dut.burst_slot[p]] == SLOT_FILL);
-          assert (dut.desc[dut.burst_slot[p]].tag == burst_held[p].tag);
-          assert (dut.desc[dut.burst_slot[p]].kind == burst_held[p].kind);
-          assert (dut.desc[dut.burst_slot[p]].index == burst_held[p].index);
-          assert (dut.burst_tag[p] == burst_held[p].tag);
-          assert (!dut.landed[dut.burst_slot[p]][burst_held[p].chain]);
+      if (STRENGTHEN) begin
+        for (int p = 0; p < PIPES; p++) begin
+          assert (dut.in_burst[p] == (bin_count[p] != '0));
+          if (dut.in_burst[p] && !dut.dropping[p]) begin
+            assert (dut.state[dut.burst_slot[p]] == SLOT_FILL);
+            assert (dut.desc[dut.burst_slot[p]].tag == burst_held[p].tag);
+            assert (dut.desc[dut.burst_slot[p]].kind == burst_held[p].kind);
+            assert (dut.desc[dut.burst_slot[p]].index == burst_held[p].index);
+            assert (dut.burst_tag[p] == burst_held[p].tag);
+            assert (!dut.landed[dut.burst_slot[p]][burst_held[p].chain]);
+          end
+          if (dut.in_burst[p]) assert (dut.burst_tag[p] == burst_held[p].tag);
         end
-        if (dut.in_burst[p]) assert (dut.burst_tag[p] == burst_held[p].tag);
       end
     end
   end

@@ -4,20 +4,21 @@
 module dvr_outbuf_formal
   import dvr_pkg::*;
 #(
-    parameter int BUF_WORDS = 32
+    parameter int BUF_WORDS  = 32,
+    parameter bit STRENGTHEN = 1'b1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             reserve_valid,
-    input logic             record_valid,
-    input logic [TAG_W-1:0] record_tag,
-    input record_t          record,
-    input logic             word_valid,
-    input logic [     31:0] word_data,
-    input logic [      3:0] word_keep,
-    input logic [TAG_W-1:0] word_tag,
-    input logic             m_axis_tready,
-    input logic             watch_pick
+    input logic                clk,
+    input logic                rst_n,
+    input logic                reserve_valid,
+    input logic                record_valid,
+    input logic    [TAG_W-1:0] record_tag,
+    input record_t             record,
+    input logic                word_valid,
+    input logic    [     31:0] word_data,
+    input logic    [      3:0] word_keep,
+    input logic    [TAG_W-1:0] word_tag,
+    input logic                m_axis_tready,
+    input logic                watch_pick
 );
 
   localparam int ADDR_W = $clog2(BUF_WORDS);
@@ -37,10 +38,10 @@ module dvr_outbuf_formal
   logic m_axis_tlast;
 
   assign words.valid = word_valid;
-  assign words.data = word_data;
-  assign words.keep = word_keep;
-  assign words.last = 1'b0;
-  assign words.tag = word_tag;
+  assign words.data  = word_data;
+  assign words.keep  = word_keep;
+  assign words.last  = 1'b0;
+  assign words.tag   = word_tag;
 
   dvr_outbuf #(
       .BUF_WORDS(BUF_WORDS)
@@ -127,7 +128,7 @@ module dvr_outbuf_formal
   logic [BEAT_W-1:0] beat_in;
   logic [BEAT_W-1:0] beat_out;
 
-  assign beat_in = dut.commit_busy ? dut.wr_beat : {1'b0, 1'b0, word_keep, word_data};
+  assign beat_in  = dut.commit_busy ? dut.wr_beat : {1'b0, 1'b0, word_keep, word_data};
   assign beat_out = {m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata};
 
   always_ff @(posedge clk) begin
@@ -152,7 +153,7 @@ module dvr_outbuf_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tag_watching <= 1'b0;
-      record_seen <= 1'b0;
+      record_seen  <= 1'b0;
     end else if (!tag_watching && reserve_valid && watch_pick) begin
       tag_watching <= 1'b1;
       tag_ordinal  <= reserve_count;
@@ -181,7 +182,7 @@ module dvr_outbuf_formal
   always_ff @(posedge clk) begin
     if (!rst_n || dut.commit_done) begin
       head_dropped <= 1'b0;
-      head_bytes <= '0;
+      head_bytes   <= '0;
     end else if (head_take) begin
       if (dut.ram_wr_en) head_bytes <= head_bytes + keep_bytes;
       else head_dropped <= 1'b1;
@@ -203,8 +204,10 @@ module dvr_outbuf_formal
     if (started && rst_n) begin
       // No beat lost, duplicated or reordered
       assert (COUNT_W'(write_count - pop_count) <= COUNT_W'(BUF_WORDS));
-      if (beat_watching) assert (COUNT_W'(beat_ordinal - pop_count) < COUNT_W'(write_count - pop_count));
-      if (beat_watching && host_pop && pop_count == beat_ordinal) assert (beat_out == beat_expected);
+      if (beat_watching)
+        assert (COUNT_W'(beat_ordinal - pop_count) < COUNT_W'(write_count - pop_count));
+      if (beat_watching && host_pop && pop_count == beat_ordinal)
+        assert (beat_out == beat_expected);
 
       // Records in reservation order, each with its own contents
       if (tag_watching && written.valid && written_count == tag_ordinal) begin
@@ -235,13 +238,13 @@ module dvr_outbuf_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_count <= '0;
+      read_count   <= '0;
       arrive_count <= '0;
-      load_count <= '0;
+      load_count   <= '0;
     end else begin
-      read_count <= read_count + COUNT_W'(dut.u_stream.ram_rd_en);
+      read_count   <= read_count + COUNT_W'(dut.u_stream.ram_rd_en);
       arrive_count <= arrive_count + COUNT_W'(dut.u_stream.arrive);
-      load_count <= load_count + COUNT_W'(dut.u_stream.load);
+      load_count   <= load_count + COUNT_W'(dut.u_stream.load);
     end
   end
 
@@ -257,7 +260,7 @@ module dvr_outbuf_formal
       2'(ahead_load - COUNT_W'(dut.u_stream.u_prefetch.queue_count));
 
   always_comb begin
-    if (started && rst_n) begin
+    if (STRENGTHEN && started && rst_n) begin
       assert (dut.wr_ptr == ADDR_W'(write_count));
       assert (dut.u_stream.rd_ptr == ADDR_W'(read_count));
       assert (dut.held_words == 7'(write_count - pop_count));
@@ -347,12 +350,17 @@ module dvr_outbuf_formal
     end
   end
 
+  // Word 0 of a written record
+  record_w0_t written_w0;
+
+  assign written_w0 = record_w0_t'(written.data);
+
   // Reachability
   always_comb begin
     if (started && rst_n) begin
       cover (beat_watching && host_pop && pop_count == beat_ordinal && m_axis_tuser && !m_axis_tlast);
       cover (tag_watching && written.valid && written_count == tag_ordinal && tag_ordinal == 3'd1 &&
-             record_w0_t'(written.data).truncated);
+             written_w0.truncated);
       cover (dut.commit_done && dut.truncating);
     end
   end

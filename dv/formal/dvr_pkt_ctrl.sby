@@ -1,19 +1,25 @@
 [tasks]
 prove
 cover
+fault
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 40
+fault: mode bmc
+fault: depth 16
 
 [engines]
 prove: smtbmc yices
+fault: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang --allow-toplevel-iface-ports --no-implicit-memories --blackboxed-module dvr_ram_2p dvr_pkg.sv dvr_event_if.sv dvr_pkt_if.sv dvr_stat_if.sv dvr_word_if.sv dvr_ram_2p.sv dvr_fifo.sv dvr_pkt_ctrl_watchdog.sv dvr_pkt_ctrl_sinr.sv dvr_pkt_ctrl.sv dvr_outbuf_stream.sv dvr_outbuf.sv dvr_pkt_ctrl_formal.sv --top dvr_pkt_ctrl_formal
+prove: read_slang --allow-toplevel-iface-ports --no-implicit-memories --blackboxed-module dvr_ram_2p dvr_pkg.sv dvr_event_if.sv dvr_pkt_if.sv dvr_stat_if.sv dvr_word_if.sv dvr_ram_2p.sv dvr_fifo.sv dvr_pkt_ctrl_watchdog.sv dvr_pkt_ctrl_sinr.sv dvr_pkt_ctrl.sv dvr_outbuf_stream.sv dvr_outbuf.sv dvr_pkt_ctrl_formal.sv --top dvr_pkt_ctrl_formal
+cover: read_slang --allow-toplevel-iface-ports --no-implicit-memories --blackboxed-module dvr_ram_2p dvr_pkg.sv dvr_event_if.sv dvr_pkt_if.sv dvr_stat_if.sv dvr_word_if.sv dvr_ram_2p.sv dvr_fifo.sv dvr_pkt_ctrl_watchdog.sv dvr_pkt_ctrl_sinr.sv dvr_pkt_ctrl.sv dvr_outbuf_stream.sv dvr_outbuf.sv dvr_pkt_ctrl_formal.sv --top dvr_pkt_ctrl_formal
+fault: read_slang --allow-toplevel-iface-ports --no-implicit-memories --blackboxed-module dvr_ram_2p dvr_pkg.sv dvr_event_if.sv dvr_pkt_if.sv dvr_stat_if.sv dvr_word_if.sv dvr_ram_2p.sv dvr_fifo.sv dvr_pkt_ctrl_watchdog.sv dvr_pkt_ctrl_sinr.sv dvr_pkt_ctrl.sv dvr_outbuf_stream.sv dvr_outbuf.sv dvr_pkt_ctrl_formal.sv --top dvr_pkt_ctrl_formal -G STRENGTHEN=0
 cutpoint -blackbox
 prep -top dvr_pkt_ctrl_formal
 

@@ -6,35 +6,36 @@
 module dvr_pkt_ctrl_formal
   import dvr_pkg::*;
 #(
-    parameter bit PROGRESS = 1'b0
+    parameter bit PROGRESS   = 1'b0,
+    parameter bit STRENGTHEN = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input cfg_t                                  cfg,
-    input cfg_t                                  snapshot,
-    input logic                                  restart,
-    input logic                                  det_valid,
-    input logic                                  det_preempt,
-    input logic                                  signal_loss,
-    input logic                                  acq_timeout,
-    input logic                                  boundary_valid,
-    input logic                                  hdr_valid,
-    input logic        [  TAG_W-1:0]             hdr_tag,
-    input hdr_result_t                           hdr_data,
-    input logic        [        1:0]             hdr_num_sym,
-    input logic                                  window_valid,
-    input logic        [  TAG_W-1:0]             window_tag,
-    input logic                                  overrun_valid,
-    input logic        [  TAG_W-1:0]             overrun_tag,
-    input logic                                  pay_valid,
-    input logic        [  TAG_W-1:0]             pay_tag,
-    input logic        [BYTES_W:0]               pay_data,
-    input logic                                  word_valid,
-    input logic        [  TAG_W-1:0]             word_tag,
-    input logic        [        3:0]             word_keep,
-    input logic                                  m_axis_tready,
-    input logic                                  watch_pick
+    input cfg_t                    cfg,
+    input cfg_t                    snapshot,
+    input logic                    restart,
+    input logic                    det_valid,
+    input logic                    det_preempt,
+    input logic                    signal_loss,
+    input logic                    acq_timeout,
+    input logic                    boundary_valid,
+    input logic                    hdr_valid,
+    input logic        [TAG_W-1:0] hdr_tag,
+    input hdr_result_t             hdr_data,
+    input logic        [      1:0] hdr_num_sym,
+    input logic                    window_valid,
+    input logic        [TAG_W-1:0] window_tag,
+    input logic                    overrun_valid,
+    input logic        [TAG_W-1:0] overrun_tag,
+    input logic                    pay_valid,
+    input logic        [TAG_W-1:0] pay_tag,
+    input logic        [BYTES_W:0] pay_data,
+    input logic                    word_valid,
+    input logic        [TAG_W-1:0] word_tag,
+    input logic        [      3:0] word_keep,
+    input logic                    m_axis_tready,
+    input logic                    watch_pick
 );
 
   localparam int BUF_WORDS = 32;
@@ -192,7 +193,7 @@ module dvr_pkt_ctrl_formal
 
   // Table and staging agree
   always_comb begin
-    if (started && rst_n) begin
+    if (STRENGTHEN && started && rst_n) begin
       assert (dut.alloc_ptr == TAG_W'(take_count));
       assert (u_outbuf.order_tail == TAG_W'(take_count));
       assert (u_outbuf.order_head == TAG_W'(written_count + 3'(written.valid)));
@@ -207,11 +208,13 @@ module dvr_pkt_ctrl_formal
         assert (dut.busy[t] == (u_outbuf.in_flight[t] || (written.valid && written.tag == TAG_W'(t))));
         if (u_outbuf.in_flight[t]) assert (u_outbuf.order[t] == TAG_W'(t));
         if (dut.open[t]) assert (dut.busy[t] && !dut.record_pending[t] && !u_outbuf.staged[t]);
-        if (dut.flush_pending[t]) assert (dut.record_pending[t] && dut.entry_cause[t] != CAUSE_NONE);
+        if (dut.flush_pending[t])
+          assert (dut.record_pending[t] && dut.entry_cause[t] != CAUSE_NONE);
         if (pkt.flush_valid && pkt.flush_tag == TAG_W'(t)) begin
           assert (!dut.open[t] && dut.entry_cause[t] != CAUSE_NONE && !dut.flush_pending[t]);
         end
-        if (u_outbuf.staged[t]) assert (u_outbuf.in_flight[t] && !dut.open[t] && !dut.record_pending[t]);
+        if (u_outbuf.staged[t])
+          assert (u_outbuf.in_flight[t] && !dut.open[t] && !dut.record_pending[t]);
         if (dut.record_pending[t]) assert (u_outbuf.in_flight[t] && !u_outbuf.staged[t]);
         if (record_valid && record_tag == TAG_W'(t)) begin
           assert (u_outbuf.in_flight[t] && !u_outbuf.staged[t] && !dut.open[t] &&
@@ -278,33 +281,40 @@ module dvr_pkt_ctrl_formal
         assert (staged_wait < 4'd11);
 
         // Strengthening
-        assert (watch_tag == TAG_W'(watch_ordinal));
-        assert (dut.busy[watch_tag]);
-        assert (3'(watch_ordinal - written_count) < 3'(dut.in_flight));
-        assert (records <= 2'd1);
-        if (dut.open[watch_tag]) assert (records == '0 && !flushed);
-        if (dut.record_pending[watch_tag] || (record_valid && record_tag == watch_tag)) begin
-          assert (records == '0);
-        end
-        if (dut.record_pending[watch_tag]) begin
-          assert ((flushed || (pkt.flush_valid && pkt.flush_tag == watch_tag)) ==
-                  (dut.entry_cause[watch_tag] != CAUSE_NONE && !dut.flush_pending[watch_tag]));
-        end
-        if (u_outbuf.staged[watch_tag] || (written.valid && written.tag == watch_tag)) begin
-          assert (records == 2'd1);
-        end
-        if (!(u_outbuf.staged[watch_tag] && u_outbuf.head_tag == watch_tag) &&
-            !(written.valid && written.tag == watch_tag)) begin
-          assert (staged_wait == '0);
-        end
-        if (u_outbuf.commit_busy && u_outbuf.head_tag == watch_tag) begin
-          assert (staged_wait == 4'(u_outbuf.commit_index) + 4'd1);
-        end
-        if (u_outbuf.staged[watch_tag] && u_outbuf.head_tag == watch_tag && !u_outbuf.commit_busy) begin
-          assert (staged_wait == '0);
+        if (STRENGTHEN) begin
+          assert (watch_tag == TAG_W'(watch_ordinal));
+          assert (dut.busy[watch_tag]);
+          assert (3'(watch_ordinal - written_count) < 3'(dut.in_flight));
+          assert (records <= 2'd1);
+          if (dut.open[watch_tag]) assert (records == '0 && !flushed);
+          if (dut.record_pending[watch_tag] || (record_valid && record_tag == watch_tag)) begin
+            assert (records == '0);
+          end
+          if (dut.record_pending[watch_tag]) begin
+            assert ((flushed || (pkt.flush_valid && pkt.flush_tag == watch_tag)) ==
+                    (dut.entry_cause[watch_tag] != CAUSE_NONE && !dut.flush_pending[watch_tag]));
+          end
+          if (u_outbuf.staged[watch_tag] || (written.valid && written.tag == watch_tag)) begin
+            assert (records == 2'd1);
+          end
+          if (!(u_outbuf.staged[watch_tag] && u_outbuf.head_tag == watch_tag) &&
+              !(written.valid && written.tag == watch_tag)) begin
+            assert (staged_wait == '0);
+          end
+          if (u_outbuf.commit_busy && u_outbuf.head_tag == watch_tag) begin
+            assert (staged_wait == 4'(u_outbuf.commit_index) + 4'd1);
+          end
+          if (u_outbuf.staged[watch_tag] && u_outbuf.head_tag == watch_tag && !u_outbuf.commit_busy) begin
+            assert (staged_wait == '0);
+          end
         end
       end
     end
+
+    // Word 0 of a written record
+    record_w0_t written_w0;
+
+    assign written_w0 = record_w0_t'(written.data);
 
     // Reachability
     always_comb begin
@@ -312,8 +322,7 @@ module dvr_pkt_ctrl_formal
         cover (watching && written.valid && written.tag == watch_tag && flushed && watch_ordinal == 3'd1);
         cover (watching && record_valid && record_tag == watch_tag && flushed &&
                dut.record_pending != '0);
-        cover (watching && written.valid && written.tag == watch_tag &&
-               record_w0_t'(written.data).truncated);
+        cover (watching && written.valid && written.tag == watch_tag && written_w0.truncated);
       end
     end
   end else begin : g_progress

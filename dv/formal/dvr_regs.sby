@@ -1,12 +1,15 @@
 [tasks]
 prove
 cover
+fault
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 8
+fault: mode bmc
+fault: depth 8
 
 [engines]
 smtbmc bitwuzla

@@ -2,7 +2,9 @@
 // and reads dead exactly when a flush of its own tag came while it was queued
 module dvr_tag_queue_formal
   import dvr_pkg::*;
-(
+#(
+    parameter bit STRENGTHEN = 1'b1
+) (
     input logic             clk,
     input logic             rst_n,
     input logic             push,
@@ -102,9 +104,11 @@ module dvr_tag_queue_formal
         end
 
         // Induction strengthening: the entry in place
-        assert (dut.tags[watch_index] == watch_tag);
-        assert (dut.entries[watch_index] == watch_data);
-        assert (dut.dead[watch_index] == watch_dead);
+        if (STRENGTHEN) begin
+          assert (dut.tags[watch_index] == watch_tag);
+          assert (dut.entries[watch_index] == watch_data);
+          assert (dut.dead[watch_index] == watch_dead);
+        end
       end
     end
   end
