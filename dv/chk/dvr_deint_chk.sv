@@ -29,7 +29,11 @@ module dvr_deint_chk
     input logic                                  need_b,
     input logic                                  bank_a,
     input logic                                  bank_b,
-    input logic        [CREDIT_W-1:0]            outstanding
+    input logic        [CREDIT_W-1:0]            outstanding,
+    input logic        [         1:0]            fill_index,
+    input logic        [         1:0]            head_index,
+    input logic                                  head_done,
+    input logic                                  head_abort
 );
 
   logic out_open;
@@ -73,6 +77,21 @@ module dvr_deint_chk
   a_first_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_open |-> out_first);
 
+  // No subcarrier is written into a buffer between the first and last read of its symbol
+  logic [BUFFERS-1:0] reading;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= '0;
+    end else begin
+      if (issue) reading[head_index] <= 1'b1;
+      if (head_done || head_abort) reading[head_index] <= 1'b0;
+    end
+  end
+
+  a_no_overwrite :
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> !reading[fill_index]);
+
 endmodule
 
 bind dvr_deint dvr_deint_chk #(
@@ -103,5 +122,9 @@ bind dvr_deint dvr_deint_chk #(
     .need_b       (u_read.need_b),
     .bank_a       (u_read.location_a.bank),
     .bank_b       (u_read.location_b.bank),
-    .outstanding  (u_read.outstanding)
+    .outstanding  (u_read.outstanding),
+    .fill_index   (fill_index),
+    .head_index   (head_index),
+    .head_done    (head_done),
+    .head_abort   (head_abort)
 );

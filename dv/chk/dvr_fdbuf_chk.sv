@@ -66,6 +66,12 @@ module dvr_fdbuf_chk
     a_held_kept :
     assert property (slot_full[s] && !(flush_valid && flush_tag == slot_tag) && !last_release
                      |=> slot_full[s]);
+
+    // The last release frees the slot, and a free slot has no owner
+    a_last_release_frees :
+    assert property (slot_full[s] && last_release |=> free_mask[s]);
+    a_free_unowned :
+    assert property (free_mask[s] |-> owners[s] == '0);
   end
 
   a_free_count :
@@ -73,6 +79,8 @@ module dvr_fdbuf_chk
 
   // Writes only into the slot being filled or taken in this cycle
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+    a_write_not_held :
+    assert property (writing[p] |-> !slot_full[write_slot[p]]);
     a_write_target :
     assert property (writing[p] |-> fill_mask[write_slot[p]] ||
                      (first[p] && free_mask[start_slot[p]]));

@@ -37,7 +37,11 @@ module dvr_outbuf_chk
     input logic [            2:0] commit_index,
     input logic                   payload_write,
     input logic                   payload_drop,
-    input logic                   truncating
+    input logic                   truncating,
+    input logic                   payload_room,
+    input logic                   ram_wr_en,
+    input logic [           37:0] wr_beat,
+    input logic                   written_truncated
 );
 
   localparam int HEAD_WAIT_MAX = RECORD_WORDS + 2;
@@ -165,6 +169,40 @@ module dvr_outbuf_chk
   a_written_event :
   assert property (@(posedge clk) disable iff (!rst_n) written_valid == $past(commit_done));
 
+  // Every ring write leaves as one host beat, in write order
+  logic [37:0] beat_model[$];
+  logic [37:0] beat_front;
+  logic beat_model_empty;
+
+  always_comb begin
+    beat_model_empty = beat_model.size() == 0;
+    beat_front = beat_model_empty ? '0 : beat_model[0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_model.delete();
+    end else begin
+      if (beat && beat_model.size() != 0) void'(beat_model.pop_front());
+      if (ram_wr_en) beat_model.push_back(wr_beat);
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat |-> !beat_model_empty &&
+      {m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} == beat_front);
+
+  // A head word is dropped only without room or after an earlier drop, and the
+  // record of the packet carries the flag
+  a_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_drop |-> truncating || !payload_room);
+  a_written_truncated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_done |=> written_valid && written_truncated == $past(
+      truncating
+  ));
+
   c_truncate :
   cover property (@(posedge clk) disable iff (!rst_n) payload_drop && !truncating);
   c_space_low :
@@ -179,36 +217,40 @@ endmodule
 bind dvr_outbuf dvr_outbuf_chk #(
     .BUF_WORDS(BUF_WORDS)
 ) u_dvr_outbuf_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .reserve_valid(reserve_valid),
-    .reserve_tag  (reserve_tag),
-    .space_ok     (space_ok),
-    .word_valid   (words.valid),
-    .word_ready   (words.ready),
-    .word_tag     (words.tag),
-    .word_keep    (words.keep),
-    .record_valid (record_valid),
-    .record_tag   (record_tag),
-    .written_valid(written.valid),
-    .out_words    (out_words),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tkeep (m_axis_tkeep),
-    .m_axis_tuser (m_axis_tuser),
-    .m_axis_tlast (m_axis_tlast),
-    .free_words   (free_words),
-    .held_words   (held_words),
-    .order_count  (order_count),
-    .in_flight    (in_flight),
-    .staged       (staged),
-    .head_valid   (head_valid),
-    .head_tag     (head_tag),
-    .commit_busy  (commit_busy),
-    .commit_done  (commit_done),
-    .commit_index (commit_index),
-    .payload_write(payload_write),
-    .payload_drop (payload_drop),
-    .truncating   (truncating)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reserve_valid    (reserve_valid),
+    .reserve_tag      (reserve_tag),
+    .space_ok         (space_ok),
+    .word_valid       (words.valid),
+    .word_ready       (words.ready),
+    .word_tag         (words.tag),
+    .word_keep        (words.keep),
+    .record_valid     (record_valid),
+    .record_tag       (record_tag),
+    .written_valid    (written.valid),
+    .out_words        (out_words),
+    .m_axis_tvalid    (m_axis_tvalid),
+    .m_axis_tready    (m_axis_tready),
+    .m_axis_tdata     (m_axis_tdata),
+    .m_axis_tkeep     (m_axis_tkeep),
+    .m_axis_tuser     (m_axis_tuser),
+    .m_axis_tlast     (m_axis_tlast),
+    .free_words       (free_words),
+    .held_words       (held_words),
+    .order_count      (order_count),
+    .in_flight        (in_flight),
+    .staged           (staged),
+    .head_valid       (head_valid),
+    .head_tag         (head_tag),
+    .commit_busy      (commit_busy),
+    .commit_done      (commit_done),
+    .commit_index     (commit_index),
+    .payload_write    (payload_write),
+    .payload_drop     (payload_drop),
+    .truncating       (truncating),
+    .payload_room     (payload_room),
+    .ram_wr_en        (ram_wr_en),
+    .wr_beat          (wr_beat),
+    .written_truncated(written.data[23])
 );

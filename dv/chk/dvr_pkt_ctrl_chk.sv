@@ -24,7 +24,11 @@ module dvr_pkt_ctrl_chk
     input logic                air_close,
     input cause_e              air_cause,
     input logic                air_done,
-    input logic    [      2:0] in_flight
+    input logic    [      2:0] in_flight,
+    input logic                take,
+    input logic                on_air,
+    input logic                armed,
+    input logic                chains_on
 );
 
   // Re-arm must happen within 2 us, 120 cycles at 60 MHz
@@ -78,6 +82,22 @@ module dvr_pkt_ctrl_chk
       else rearm_wait <= rearm_wait + 1;
     end
   end
+
+  a_flush_once :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> !flushed[flush_tag])
+  else $error("second flush of tag %0d", flush_tag);
+
+  // After any abort that brings no new packet, the detector is armed in the next
+  // cycle unless disabled, out of record space or out of table entries
+  logic abort_any;
+  logic blocked;
+
+  assign abort_any = air_close && air_cause != CAUSE_NONE && air_cause != CAUSE_PREEMPTED && !take;
+  assign blocked   = !enable || !chains_on || !space_ok || 32'(in_flight) == MAX_PACKETS;
+
+  a_armed_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_any |=> !on_air && (armed || blocked))
+  else $error("detector not armed after an abort");
 
   a_det_taken :
   assert property (@(posedge clk) disable iff (!rst_n) det_valid |-> reserve_valid)
@@ -151,5 +171,9 @@ bind dvr_pkt_ctrl dvr_pkt_ctrl_chk u_dvr_pkt_ctrl_chk (
     .air_close    (air_close),
     .air_cause    (air_cause),
     .air_done     (air_done),
-    .in_flight    (stat.in_flight)
+    .in_flight    (stat.in_flight),
+    .take         (take),
+    .on_air       (on_air),
+    .armed        (stat.armed),
+    .chains_on    (|cfg.chain_mask[NUM_CHAINS-1:0])
 );

@@ -1,21 +1,24 @@
 // Bound checker for dvr_regs
 module dvr_regs_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        psel,
-    input logic        penable,
-    input logic        pwrite,
-    input logic [11:0] paddr,
-    input logic [31:0] pwdata,
-    input logic [ 3:0] pstrb,
-    input logic [ 2:0] pprot,
-    input logic [31:0] prdata,
-    input logic        pready,
-    input logic        pslverr,
-    input logic [ 7:0] irq_status,
-    input logic [ 7:0] irq_enable,
-    input logic        restart,
-    input logic        irq
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 psel,
+    input logic                 penable,
+    input logic                 pwrite,
+    input logic          [11:0] paddr,
+    input logic          [31:0] pwdata,
+    input logic          [ 3:0] pstrb,
+    input logic          [ 2:0] pprot,
+    input logic          [31:0] prdata,
+    input logic                 pready,
+    input logic                 pslverr,
+    input logic          [ 7:0] irq_status,
+    input logic          [ 7:0] irq_enable,
+    input logic                 restart,
+    input logic                 irq,
+    input dvr_pkg::cfg_t        cfg,
+    input dvr_pkg::cfg_t        snapshot,
+    input logic                 detect
 );
 
   logic reset_seen = 1'b0;
@@ -65,6 +68,14 @@ module dvr_regs_chk (
   a_restart_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) restart |-> $past(access && pwrite));
 
+  // Configuration written only by an access, snapshot loaded only at detection
+  a_cfg_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && pwrite) |=> $stable(cfg));
+  a_snapshot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !detect |=> $stable(snapshot));
+  a_snapshot_load :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |=> snapshot == $past(cfg));
+
   c_error :
   cover property (@(posedge clk) disable iff (!rst_n) access && pslverr);
   c_irq :
@@ -90,5 +101,8 @@ bind dvr_regs dvr_regs_chk u_regs_chk (
     .irq_status(irq_status),
     .irq_enable(irq_enable),
     .restart   (restart),
-    .irq       (irq)
+    .irq       (irq),
+    .cfg       (cfg),
+    .snapshot  (snapshot),
+    .detect    (stat.detect)
 );

@@ -11,6 +11,7 @@ module dvr_tag_queue_chk
 
     input logic             push,
     input logic [TAG_W-1:0] push_tag,
+    input logic [WIDTH-1:0] push_data,
     input logic             pop,
     input logic             flush_valid,
     input logic [TAG_W-1:0] flush_tag,
@@ -102,6 +103,36 @@ module dvr_tag_queue_chk
     assert property (held_last && dead_last |-> dead[e]);
   end
 
+  // Reference queue: a flush kills exactly the queued entries of its tag
+  logic [TAG_W+WIDTH:0] model[$];
+  logic [TAG_W+WIDTH:0] model_head;
+  logic model_empty;
+
+  always_comb begin
+    model_empty = model.size() == 0;
+    model_head  = model_empty ? '0 : model[0];
+  end
+
+  // Updated in order within the cycle: kills, then the pop, then the push
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model.delete();
+    end else begin
+      if (flush_valid) begin
+        foreach (model[i]) begin
+          if (model[i][TAG_W+WIDTH-1-:TAG_W] == flush_tag) model[i][TAG_W+WIDTH] = 1'b1;
+        end
+      end
+      if (pop && model.size() != 0) void'(model.pop_front());
+      if (push) model.push_back({flush_valid && flush_tag == push_tag, push_tag, push_data});
+    end
+  end
+
+  a_model_head :
+  assert property (!empty |-> !model_empty && {head_dead, head_tag, head_data} == model_head);
+  a_model_empty :
+  assert property (empty == model_empty);
+
   // An entry pushed in the cycle of a flush of its tag is born dead
   logic pushed;
   logic born_dead;
@@ -148,6 +179,7 @@ bind dvr_tag_queue dvr_tag_queue_chk #(
     .rst_n      (rst_n),
     .push       (push),
     .push_tag   (push_tag),
+    .push_data  (push_data),
     .pop        (pop),
     .flush_valid(flush_valid),
     .flush_tag  (flush_tag),
