@@ -39,7 +39,6 @@ module dvr_fe
     output logic                  drop_inc
 );
 
-  localparam int PRODUCT_SHIFT = 15;
   localparam int MARK_W = $clog2(2 * STF_LEN);
   localparam logic signed [SAMPLE_W-1:0] CODE_MAX = SAMPLE_W'((1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [SAMPLE_W-1:0] CODE_MIN = SAMPLE_W'(1 <<< (SAMPLE_W - 1));
@@ -62,7 +61,7 @@ module dvr_fe
   logic signed [15:0] cosine;
   logic signed [15:0] sine;
 
-  logic [NUM_CHAINS-1:0] rotated_valid;
+  logic rotated_valid;
   sample_t [NUM_CHAINS-1:0] rotated_data;
   // Marks the second copy of an inserted set for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -209,33 +208,20 @@ module dvr_fe
     lookup_data[1] <= lookup_data[0];
   end
 
-  // Derotation, one multiplier set per chain because four chains do not fit
-  // three cycles on one
-  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_rotate
-    dvr_cmult #(
-        .A_W   (SAMPLE_W),
-        .B_W   (16),
-        .OUT_W (SAMPLE_W),
-        .SHIFT (PRODUCT_SHIFT),
-        .USER_W(1)
-    ) u_cmult (
-        .clk      (clk),
-        .rst_n    (!restart),
-        .in_valid (lookup_valid[1]),
-        .in_conj  (1'b1),
-        .in_a_re  (lookup_data[1][c].re),
-        .in_a_im  (lookup_data[1][c].im),
-        .in_b_re  (cosine),
-        .in_b_im  (sine),
-        .in_user  (1'b0),
-        .out_valid(rotated_valid[c]),
-        .out_re   (rotated_data[c].re),
-        .out_im   (rotated_data[c].im),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .out_user ()                       // no side data travels with the sample
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end
+  // Derotation, two chains per complex multiplier
+  dvr_fe_rotate #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_rotate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (restart),
+      .in_valid (lookup_valid[1]),
+      .in_data  (lookup_data[1]),
+      .cosine   (cosine),
+      .sine     (sine),
+      .out_valid(rotated_valid),
+      .out_data (rotated_data)
+  );
 
   // Drop or insert
   dvr_fe_slip #(
@@ -244,7 +230,7 @@ module dvr_fe
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (restart),
-      .in_valid   (&rotated_valid),
+      .in_valid   (rotated_valid),
       .in_data    (rotated_data),
       .slip_valid (slip_valid),
       .slip_insert(slip_insert),

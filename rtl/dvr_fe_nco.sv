@@ -1,6 +1,7 @@
 // Shared NCO. A 24-bit phase accumulator steps by the frequency once per set,
-// and the cosine and sine of its phase, rounded to 1/1024 of a turn, come from
-// a quarter-wave table two cycles after the set.
+// and the cosine and sine of its phase, rounded to 1/1024 of a turn, come two
+// cycles after the set. The table holds the first octant only, so a position
+// past the octant reads the mirrored one with sine and cosine swapped.
 module dvr_fe_nco
   import dvr_pkg::*;
 (
@@ -18,12 +19,17 @@ module dvr_fe_nco
   localparam int QUARTER_W = INDEX_W - 2;
   localparam logic [FREQ_W-1:0] INDEX_HALF = FREQ_W'(1) << (FREQ_W - INDEX_W - 1);
   localparam logic [QUARTER_W:0] QUARTER = (QUARTER_W + 1)'(1) << QUARTER_W;
+  localparam logic [QUARTER_W:0] OCTANT = QUARTER >> 1;
 
   logic [FREQ_W-1:0] phase;
   logic [FREQ_W-1:0] phase_now;
   logic [INDEX_W-1:0] index;
   logic [1:0] quadrant;
   logic [QUARTER_W:0] offset;
+  logic mirror;
+  logic [QUARTER_W-1:0] octant_index;
+  logic signed [15:0] octant_sine;
+  logic signed [15:0] octant_cosine;
   logic signed [15:0] table_up;
   logic signed [15:0] table_down;
 
@@ -47,14 +53,20 @@ module dvr_fe_nco
 
   // Quarter-wave lookup and quadrant signs
   assign quadrant = index[INDEX_W-1-:2];
-  assign offset   = {1'b0, index[QUARTER_W-1:0]};
+  assign offset = {1'b0, index[QUARTER_W-1:0]};
+
+  // sin and cos of the offset, folded into the first octant
+  assign mirror = offset > OCTANT;
+  assign octant_index = QUARTER_W'(mirror ? QUARTER - offset : offset);
 
   dvr_fe_sine_rom u_rom (
-      .index_a(offset),
-      .index_b(QUARTER - offset),
-      .value_a(table_up),
-      .value_b(table_down)
+      .index (octant_index),
+      .sine  (octant_sine),
+      .cosine(octant_cosine)
   );
+
+  assign table_up   = mirror ? octant_cosine : octant_sine;
+  assign table_down = mirror ? octant_sine : octant_cosine;
 
   always_ff @(posedge clk) begin
     case (quadrant)

@@ -46,6 +46,7 @@ dvr_fe_strobe.sv
 dvr_fe_dc.sv
 dvr_fe_halfband.sv
 dvr_fe_nco.sv
+dvr_fe_rotate.sv
 dvr_fe_slip.sv
 dvr_fe.sv
 dvr_cordic.sv

@@ -7,8 +7,8 @@ by 2 with a half-band filter. The result is the raw stream, which goes to AGC an
 A copy of the raw stream is derotated by one NCO shared by all chains, can drop or repeat one
 set on command, and goes to sync and the window buffer as the derotated stream.
 
-Each chain has its own capture register, DC estimator, decimator and complex multiplier.
-The NCO, the slip stage and all control are shared. Nothing in the unit stalls, and every
+Each chain has its own capture register, DC estimator and decimator, and every two chains
+share a complex multiplier. The NCO, the slip stage and all control are shared. Nothing in the unit stalls, and every
 stage is a fixed pipeline, so the latencies below hold for every set.
 
 Ports
@@ -241,9 +241,64 @@ Output          Normal mode  Narrow mode
 ==============  ===========  ===========
 
 Both outputs carry one set per accepted input set in normal mode and one per two in narrow
-mode, so the unit keeps up with one set every 3 cycles at the input. The derotation uses one
-complex multiplier (four 12 x 16 products) per chain, because four chains do not fit into one
-multiplier's three slots per set. The decimator adds four 13 x 16 products per chain.
+mode, so the unit keeps up with one set every 3 cycles at the input.
+
+Multipliers
+-----------
+
+A derotated set and its cosine and sine stay in their registers for at least 3 cycles, so we
+share one complex multiplier (four 12 x 16 products) between two chains. Chain 2m goes through
+multiplier m in the first cycle of the set and chain 2m + 1 in the second. The products are
+rounded and saturated per chain as above, and the whole set leaves together in the fourth
+cycle, which keeps the latency of 11 cycles (20 in narrow mode). An odd chain count leaves the
+last multiplier with one chain. The checker asserts that no set arrives while a second member
+is in the multiplier, that the set and the cosine and sine are unchanged in that cycle, and
+that every rotated set leaves exactly 4 cycles after it arrived.
+
+The half-band decimator keeps its two multipliers per rail, which work 5 of the 6 cycles
+between odd inputs in narrow mode and are idle in normal mode. The NCO table holds the first
+octant of the sine and of the cosine (two tables of 129 entries instead of two quarter-wave
+reads of 257 entries). A position past the octant reads the mirrored position, 256 minus the
+offset, and swaps the two values, so the table returns the same codes as before.
+
+The table below gives every multiplier of the large build (4 chains) with its share of busy
+cycles at the top rate of one set every 3 cycles, and in narrow mode (one raw set every 6
+cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 14 14 15 15
+
+   * - Product
+     - Width
+     - Count before
+     - Count now
+     - Busy, normal
+     - Busy, narrow
+   * - Derotation, x C and x S per rail
+     - 12 x 16
+     - 16 (4 per chain)
+     - 8 (4 per two chains)
+     - 2/3
+     - 1/3
+   * - Half-band pair times coefficient
+     - 13 x 16
+     - 16 (4 per chain)
+     - 16
+     - 0
+     - 5/6
+   * - NCO table
+     - 16 bit
+     - 2 x 257 entries
+     - 2 x 129 entries
+     - 1/3
+     - 1/6
+
+The small build has 4 derotation and 8 half-band products. The derotation of narrow mode and
+the idle half-band multipliers of normal mode are the two places below half of the cycles.
+Putting the derotation on the half-band's multipliers would fill both, because in narrow mode
+the half-band leaves exactly one free cycle in 6, but it costs a cycle of narrow-mode latency
+and has not been done.
 
 Verification
 ------------
@@ -252,7 +307,8 @@ The testbench ``dv/tb/fe`` drives strobes and codes cycle by cycle from ``gen.py
 every set on both outputs bit for bit against a NumPy model of the rules on this page. It also
 checks the counter strobes and measures the figures below from the RTL outputs. The runs cover
 the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
-spacing, repeat placement, the slip handshake and the counter strobes. Run it with
+spacing, repeat placement, the slip handshake, the counter strobes and the derotation
+schedule. Run it with
 ``python3 dv/run_tests.py fe``.
 
 .. list-table::

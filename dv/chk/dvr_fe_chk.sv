@@ -93,3 +93,56 @@ bind dvr_fe dvr_fe_chk #(
     .sat_inc       (sat_inc),
     .drop_inc      (drop_inc)
 );
+
+// Derotation schedule: a set and its cosine and sine hold still while the
+// later members of every group use the shared multipliers
+module dvr_fe_rotate_chk
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4,
+    parameter int GROUP = 2
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         clear,
+    input logic                         in_valid,
+    input sample_t     [NUM_CHAINS-1:0] in_data,
+    input logic signed [          15:0] cosine,
+    input logic signed [          15:0] sine,
+    input logic        [     GROUP-1:1] member_next,
+    input logic                         out_valid
+);
+
+  a_no_set_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) |member_next |-> !in_valid);
+  a_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) |member_next |-> $stable(
+      in_data
+  ) && $stable(
+      cosine
+  ) && $stable(
+      sine
+  ));
+  a_member_follows_set :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) member_next[1] |-> $past(in_valid));
+  a_out_after_set :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) out_valid |-> $past(
+      in_valid, GROUP + 2
+  ));
+
+endmodule
+
+bind dvr_fe_rotate dvr_fe_rotate_chk #(
+    .NUM_CHAINS(NUM_CHAINS),
+    .GROUP     (GROUP)
+) u_dvr_fe_rotate_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .clear      (clear),
+    .in_valid   (in_valid),
+    .in_data    (in_data),
+    .cosine     (cosine),
+    .sine       (sine),
+    .member_next(member_next),
+    .out_valid  (out_valid)
+);
