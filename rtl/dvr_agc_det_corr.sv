@@ -159,23 +159,60 @@ module dvr_agc_det_corr
       .rd_data(delayed1)
   );
 
-  // Delay products and powers
-  logic signed [NUM_CHAINS-1:0][PROD_W-1:0] product_re1;
-  logic signed [NUM_CHAINS-1:0][PROD_W-1:0] product_im1;
+  // Delay products and powers. A set holds still in sample0 and delayed1 for
+  // three cycles, so one product set per group of two chains does the first
+  // member in stage 0 and the second in stage 1, where it joins the first
+  // member's sum on the way into the window lines.
+  localparam int GROUP = 2;
+  localparam int MULTS = (NUM_CHAINS + GROUP - 1) / GROUP;
+
+  logic signed [MULTS-1:0][PROD_W-1:0] product_re;
+  logic signed [MULTS-1:0][PROD_W-1:0] product_im;
+  logic [MULTS-1:0][POW_W-1:0] power;
+  logic signed [PSUM_W-1:0] first_re;
+  logic signed [PSUM_W-1:0] first_im;
+  logic signed [PSUM_W-1:0] part_re1;
+  logic signed [PSUM_W-1:0] part_im1;
   logic [NUM_CHAINS-1:0][POW_W-1:0] power1;
+  logic product_on1;
+
+  for (genvar m = 0; m < MULTS; m++) begin : g_mult
+    sample_t newest;
+    sample_t older;
+
+    // Chain of the member in turn
+    always_comb begin
+      newest = sample0[m*GROUP];
+      older  = delayed1[m*GROUP];
+      for (int g = 1; g < GROUP; g++) begin
+        if (stage_valid[g] && m * GROUP + g < NUM_CHAINS) begin
+          newest = sample0[m*GROUP+g];
+          older  = delayed1[m*GROUP+g];
+        end
+      end
+    end
+
+    assign product_re[m] = PROD_W'(newest.re * older.re) + PROD_W'(newest.im * older.im);
+    assign product_im[m] = PROD_W'(newest.im * older.re) - PROD_W'(newest.re * older.im);
+    assign power[m] = POW_W'(newest.re * newest.re) + POW_W'(newest.im * newest.im);
+  end
+
+  always_comb begin
+    first_re = '0;
+    first_im = '0;
+    for (int m = 0; m < MULTS; m++) begin
+      first_re = first_re + PSUM_W'($signed(product_re[m]));
+      first_im = first_im + PSUM_W'($signed(product_im[m]));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid[0]) begin
+      product_on1 <= product_on0;
+      part_re1 <= product_on0 ? first_re : '0;
+      part_im1 <= product_on0 ? first_im : '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if (product_on0) begin
-          product_re1[c] <= PROD_W'(sample0[c].re * delayed1[c].re) + PROD_W'(sample0[c].im * delayed1[c].im);
-          product_im1[c] <= PROD_W'(sample0[c].im * delayed1[c].re) - PROD_W'(sample0[c].re * delayed1[c].im);
-          power1[c] <= POW_W'(sample0[c].re * sample0[c].re) + POW_W'(sample0[c].im * sample0[c].im);
-        end else begin
-          product_re1[c] <= '0;
-          product_im1[c] <= '0;
-          power1[c] <= '0;
-        end
+        power1[c] <= (product_on0 && c % GROUP == 0) ? power[c/GROUP] : '0;
       end
     end
   end
@@ -187,13 +224,20 @@ module dvr_agc_det_corr
   logic [LINE_W-1:0] line_old3;
   logic signed [PSUM_W-1:0] chain_sum_re;
   logic signed [PSUM_W-1:0] chain_sum_im;
+  logic [NUM_CHAINS-1:0][POW_W-1:0] power_all;
 
   always_comb begin
-    chain_sum_re = '0;
-    chain_sum_im = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      chain_sum_re = chain_sum_re + PSUM_W'($signed(product_re1[c]));
-      chain_sum_im = chain_sum_im + PSUM_W'($signed(product_im1[c]));
+    chain_sum_re = part_re1;
+    chain_sum_im = part_im1;
+    power_all = power1;
+    for (int m = 0; m < MULTS; m++) begin
+      for (int g = 1; g < GROUP; g++) begin
+        if (m * GROUP + g < NUM_CHAINS && product_on1) begin
+          chain_sum_re = chain_sum_re + PSUM_W'($signed(product_re[m]));
+          chain_sum_im = chain_sum_im + PSUM_W'($signed(product_im[m]));
+          power_all[m*GROUP+g] = power[m];
+        end
+      end
     end
   end
 
@@ -201,7 +245,7 @@ module dvr_agc_det_corr
     if (stage_valid[1]) begin
       product_re2 <= chain_sum_re;
       product_im2 <= chain_sum_im;
-      power2 <= power1;
+      power2 <= power_all;
     end
   end
 
@@ -447,9 +491,10 @@ module dvr_agc_det_corr
     end
   end
 
-  // Squares and the scaled threshold
+  // Squares and the scaled threshold. One squarer takes the real part in
+  // stage 7, the imaginary part in stage 8 and the rounded threshold in stage
+  // 9, while its operands hold still in their stage 6 and 7 registers.
   logic [SQ_W-2:0] square_re6;
-  logic [SQ_W-2:0] square_im6;
   logic [NORM_W+7:0] limit6;
   logic [SHIFT_W-1:0] shift6;
   logic [ENERGY_W-1:0] energy6;
@@ -457,11 +502,23 @@ module dvr_agc_det_corr
   logic [NUM_CHAINS-1:0][PACC_W-1:0] chain_power6;
   logic [2:0] flags6;
   logic [31:0] index6;
+  logic [NORM_W:0] limit_rounded6;
+  logic signed [CNORM_W-1:0] square_in;
+  logic [SQ_W-2:0] square_out;
+
+  assign limit_rounded6 = (NORM_W + 1)'((limit6 + 24'd128) >> 8);
+
+  always_comb begin
+    if (stage_valid[8]) square_in = norm_im5;
+    else if (stage_valid[9]) square_in = CNORM_W'(limit_rounded6);
+    else square_in = norm_re5;
+  end
+
+  assign square_out = (SQ_W - 1)'(square_in * square_in);
 
   always_ff @(posedge clk) begin
     if (stage_valid[7]) begin
-      square_re6 <= (SQ_W - 1)'(norm_re5 * norm_re5);
-      square_im6 <= (SQ_W - 1)'(norm_im5 * norm_im5);
+      square_re6 <= square_out;
       limit6 <= threshold * energy5;
       shift6 <= shift5;
       energy6 <= energy5_full;
@@ -474,8 +531,6 @@ module dvr_agc_det_corr
 
   // |C|^2 against (THRESHOLD E / 256)^2
   logic [SQ_W-1:0] magnitude7;
-  logic [NORM_W:0] limit_rounded6;
-  logic [2*NORM_W+1:0] limit7;
   logic [SHIFT_W-1:0] shift7;
   logic [ENERGY_W-1:0] energy7;
   logic [2*CORR_W-1:0] history7;
@@ -483,12 +538,9 @@ module dvr_agc_det_corr
   logic [2:0] flags7;
   logic [31:0] index7;
 
-  assign limit_rounded6 = (NORM_W + 1)'((limit6 + 24'd128) >> 8);
-
   always_ff @(posedge clk) begin
     if (stage_valid[8]) begin
-      magnitude7 <= SQ_W'(square_re6) + SQ_W'(square_im6);
-      limit7 <= limit_rounded6 * limit_rounded6;
+      magnitude7 <= SQ_W'(square_re6) + SQ_W'(square_out);
       shift7 <= shift6;
       energy7 <= energy6;
       history7 <= history6;
@@ -510,7 +562,7 @@ module dvr_agc_det_corr
 
   always_ff @(posedge clk) begin
     if (stage_valid[9]) begin
-      above8   <= magnitude7 >= SQ_W'(limit7) && magnitude7 != '0;
+      above8   <= magnitude7 >= SQ_W'(square_out) && magnitude7 != '0;
       shift8   <= shift7;
       history8 <= history7;
       flags8   <= flags7;

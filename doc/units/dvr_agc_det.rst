@@ -227,6 +227,62 @@ A set's decision is made 13 cycles after it arrives. ``det_valid`` follows 2 cyc
 ``rf_gain`` changes on the next edge. ``coarse_valid`` and the loss and long-plateau strobes
 come 1 cycle after the deciding set.
 
+Multipliers
+-----------
+
+Sets arrive at least 3 cycles apart and a set's operands stay in their pipeline registers
+until the next set overwrites them, so we share the correlator's multipliers over the cycles
+of a set and keep every stage where it was. The set latency above does not change.
+
+The delay products and powers use one product set (four 12 x 12 products for
+r(n) conj(r(n - 16)) and two squares for the power) per two chains. Chain 2m is done in stage
+0, and its product joins the sum of the first members there. Chain 2m + 1 is done in stage 1,
+where the chain sum is completed on its way into the window lines. One 18 x 18 squarer
+takes the real part of the normalized C in stage 7, the imaginary part in stage 8, where it is
+added to the real part's square, and the rounded threshold THRESHOLD E / 256 in stage 9, where
+the threshold test compares against it directly. The checker asserts that the stages sharing
+a multiplier never hold a set at the same time and that the operands of the later stages are
+unchanged since their set's first stage.
+
+The table gives every product of the large build (4 chains) with its share of busy cycles at
+one set every 3 cycles. The constant multiplications of the control logic (the margins and gain
+steps times 32 / (10 log10 2), and the logarithms times 10 log10 2 / 2 for the gain law and the
+RSSI) are built from adders, act on configuration or once per detection, and are left as they
+are.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 18 18 18
+
+   * - Product
+     - Width
+     - Count before
+     - Count now
+     - Busy now
+   * - Delay-16 products, r(n) conj(r(n - 16))
+     - 12 x 12
+     - 16 (4 per chain)
+     - 8 (4 per two chains)
+     - 2/3
+   * - Chain power, re^2 + im^2
+     - 12 x 12
+     - 8 (2 per chain)
+     - 4 (2 per two chains)
+     - 2/3
+   * - Squares of the normalized C and the rounded threshold
+     - 18 x 18, 17 x 17
+     - 3
+     - 1
+     - 1
+   * - THRESHOLD times normalized E
+     - 8 x 16
+     - 1
+     - 1
+     - 1/3
+
+The threshold product is the one left under half of the cycles. It has no partner of its own
+kind in the set's other cycles, and the squarer is busy in all three.
+
 Verification
 ------------
 

@@ -98,3 +98,69 @@ bind dvr_agc_det dvr_agc_det_chk u_dvr_agc_det_chk (
     .lost_det    (lost_det),
     .coarse_valid(coarse_valid)
 );
+
+// Shared product and squarer schedule of the correlator: the stages that use
+// one multiplier never overlap, and the operands of a later stage are still
+// those of its own set
+module dvr_agc_det_corr_chk
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4,
+    parameter int CNORM_W = 18,
+    parameter int LIMIT_W = 24
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         restart,
+    input logic        [          11:0] stage_valid,
+    input sample_t     [NUM_CHAINS-1:0] sample0,
+    input sample_t     [NUM_CHAINS-1:0] delayed1,
+    input logic signed [   CNORM_W-1:0] norm_re5,
+    input logic signed [   CNORM_W-1:0] norm_im5,
+    input logic        [   LIMIT_W-1:0] limit6
+);
+
+  product_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stage_valid[1:0]));
+
+  square_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stage_valid[9:7]));
+
+  product_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) stage_valid[1] |-> $stable(
+      sample0
+  ) && $stable(
+      delayed1
+  ));
+
+  square_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) stage_valid[8] |-> $stable(
+      norm_re5
+  ) && $stable(
+      norm_im5
+  ));
+
+  limit_held :
+  assert property (@(posedge clk) disable iff (!rst_n || restart) stage_valid[9] |-> $stable(
+      limit6
+  ) && $stable(
+      norm_im5
+  ));
+
+endmodule
+
+bind dvr_agc_det_corr dvr_agc_det_corr_chk #(
+    .NUM_CHAINS(NUM_CHAINS),
+    .CNORM_W   (CNORM_W),
+    .LIMIT_W   (NORM_W + 8)
+) u_dvr_agc_det_corr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .restart    (restart),
+    .stage_valid(stage_valid),
+    .sample0    (sample0),
+    .delayed1   (delayed1),
+    .norm_re5   (norm_re5),
+    .norm_im5   (norm_im5),
+    .limit6     (limit6)
+);
