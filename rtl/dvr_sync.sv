@@ -159,7 +159,7 @@ module dvr_sync
         delay_ptr <= delay_ptr + 1'b1;
         if (fill != '1) fill <= fill + 1'b1;
       end
-      if (fine_stage[3]) window_ptr <= window_ptr + 1'b1;
+      if (fine_stage[4]) window_ptr <= window_ptr + 1'b1;
     end
   end
 
@@ -190,35 +190,74 @@ module dvr_sync
 
   logic signed [PSUM_W-1:0] product_re1;
   logic signed [PSUM_W-1:0] product_im1;
+  logic signed [PSUM_W-1:0] part_re2;
+  logic signed [PSUM_W-1:0] part_im2;
   logic signed [PSUM_W-1:0] product_re2;
   logic signed [PSUM_W-1:0] product_im2;
   logic [5:0] index2;
   logic subtract_on2;
+  logic [NUM_CHAINS-1:0] mask2;
   logic [2*PSUM_W-1:0] old3;
   logic signed [FINE_W-1:0] fine_re;
   logic signed [FINE_W-1:0] fine_im;
   logic [5:0] index3;
   logic fine_ready;
 
+  // A set holds still in sample1 and delayed1 for three cycles, so one product
+  // set per group of two chains takes the first member in stage 2 and the
+  // second in stage 3. The product line is read in stage 3 and written in
+  // stage 4, once the sum is complete.
+  localparam int GROUP = 2;
+  localparam int MULTS = (NUM_CHAINS + GROUP - 1) / GROUP;
+
+  logic [MULTS-1:0] member_on;
+  logic signed [MULTS-1:0][PROD_W-1:0] member_re;
+  logic signed [MULTS-1:0][PROD_W-1:0] member_im;
+
+  for (genvar m = 0; m < MULTS; m++) begin : g_mult
+    sample_t newest;
+    sample_t older;
+
+    // Chain of the member in turn
+    always_comb begin
+      newest = sample1[m*GROUP];
+      older = delayed1[m*GROUP];
+      member_on[m] = cfg.chain_mask[m*GROUP];
+      for (int g = 1; g < GROUP; g++) begin
+        if (fine_stage[2+g]) begin
+          newest = sample1[m*GROUP+g];
+          older = delayed1[m*GROUP+g];
+          member_on[m] = m * GROUP + g < NUM_CHAINS && mask2[m*GROUP+g];
+        end
+      end
+    end
+
+    assign member_re[m] = PROD_W'(newest.re * older.re) + PROD_W'(newest.im * older.im);
+    assign member_im[m] = PROD_W'(newest.im * older.re) - PROD_W'(newest.re * older.im);
+  end
+
   always_comb begin
     product_re1 = '0;
     product_im1 = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (cfg.chain_mask[c]) begin
-        product_re1 = product_re1 + PSUM_W'(PROD_W'(sample1[c].re * delayed1[c].re) +
-                                            PROD_W'(sample1[c].im * delayed1[c].im));
-        product_im1 = product_im1 + PSUM_W'(PROD_W'(sample1[c].im * delayed1[c].re) -
-                                            PROD_W'(sample1[c].re * delayed1[c].im));
+    for (int m = 0; m < MULTS; m++) begin
+      if (member_on[m]) begin
+        product_re1 = product_re1 + PSUM_W'($signed(member_re[m]));
+        product_im1 = product_im1 + PSUM_W'($signed(member_im[m]));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (fine_stage[2]) begin
-      product_re2 <= product_on1 ? product_re1 : '0;
-      product_im2 <= product_on1 ? product_im1 : '0;
+      part_re2 <= product_on1 ? product_re1 : '0;
+      part_im2 <= product_on1 ? product_im1 : '0;
+      mask2 <= cfg.chain_mask[NUM_CHAINS-1:0];
       index2 <= index1;
       subtract_on2 <= subtract_on1;
+    end
+    if (fine_stage[3]) begin
+      product_re2 <= part_re2 + (product_on1 ? product_re1 : '0);
+      product_im2 <= part_im2 + (product_on1 ? product_im1 : '0);
     end
   end
 
@@ -228,7 +267,7 @@ module dvr_sync
   ) product_line (
       .clk    (clk),
       .rst_n  (rst_n),
-      .wr_en  (fine_stage[3]),
+      .wr_en  (fine_stage[4]),
       .wr_addr(window_ptr),
       .wr_data({product_re2, product_im2}),
       .rd_en  (fine_stage[3]),

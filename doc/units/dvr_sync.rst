@@ -173,6 +173,49 @@ back, and its angle a gives the fine correction 4 a, which is added to ``nco_fre
 is +-156 kHz in normal mode. Both halves of that window lie after the coarse frequency reached
 the front end, with about 10 sets of margin.
 
+Multipliers
+-----------
+
+The delay-64 products of the fine frequency use one product set (four 12 x 12 products) per
+two chains. A set stays in its input register and in the delay line's output register for 3
+cycles, so chain 2m is multiplied in stage 2 and chain 2m + 1 in stage 3, where it is added to
+the first members' sum. The product line is read in stage 3 and written in stage 4 at the same
+address, and the moving sum is updated in stage 4 as before, so the stored sums and their
+timing do not change. The checker asserts that the two member stages never hold a set at the
+same time, that the set's samples are unchanged in the second one, and that the line is
+written at the address it was read from.
+
+The table gives every product of the large build (4 chains) with its share of busy cycles at
+one set every 3 cycles. The CORDIC uses shifts and adds, and the span bounds are constants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Product
+     - Width
+     - Count before
+     - Count now
+     - Busy now
+   * - Delay-64 products, r(m) conj(r(m - 64))
+     - 12 x 12
+     - 16 (4 per chain)
+     - 8 (4 per two chains)
+     - 2/3
+   * - Square of the matched-filter output, for the window and span energies
+     - 14 x 14
+     - 1
+     - 1
+     - 1/3
+   * - Window peak times ``ACQ.FINE_FRACTION``
+     - 18 x 4
+     - 1
+     - 1
+     - 1/3
+
+The two products that occur once per set are one per unit and stay under half of the cycles,
+because the unit has no other product of their kind to share them with.
+
 Verification
 ------------
 

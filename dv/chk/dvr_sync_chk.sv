@@ -83,3 +83,49 @@ bind dvr_sync dvr_sync_chk u_dvr_sync_chk (
     .acq_timeout    (acq_timeout),
     .cordic_in_valid(cordic_in_valid)
 );
+
+// Shared fine-correlation products: the two member stages never overlap, the
+// operands of the second member are still those of its set, and the product
+// line is written after its read of the same set
+module dvr_sync_fine_chk
+  import dvr_pkg::*;
+#(
+    parameter int NUM_CHAINS = 4
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     enable,
+    input logic    [           4:1] fine_stage,
+    input sample_t [NUM_CHAINS-1:0] sample1,
+    input sample_t [NUM_CHAINS-1:0] delayed1,
+    input logic    [           5:0] window_ptr
+);
+
+  member_stages_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) $onehot0(fine_stage[4:2]));
+
+  member_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) fine_stage[3] |-> $stable(
+      sample1
+  ) && $stable(
+      delayed1
+  ));
+
+  line_written_where_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable) fine_stage[4] |-> $stable(
+      window_ptr
+  ));
+
+endmodule
+
+bind dvr_sync dvr_sync_fine_chk #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_dvr_sync_fine_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .enable    (cfg.enable),
+    .fine_stage(fine_stage),
+    .sample1   (sample1),
+    .delayed1  (delayed1),
+    .window_ptr(window_ptr)
+);
