@@ -62,7 +62,6 @@ module dvr_agc_det_corr
   logic [SHIFT_W-1:0] settle_count;
   logic [FILL_W-1:0] fill;
   logic [31:0] index;
-  logic [3:0] delay_ptr;
   logic [4:0] window_ptr;
   logic [6:0] long_ptr;
   logic [7:0] long_fill;
@@ -79,7 +78,6 @@ module dvr_agc_det_corr
       settle_count <= '0;
       fill <= '0;
       index <= '0;
-      delay_ptr <= '0;
       window_ptr <= '0;
       long_ptr <= '0;
       long_fill <= '0;
@@ -98,7 +96,6 @@ module dvr_agc_det_corr
       if (take) begin
         if (fill != FILL_W'(FULL_FILL)) fill <= fill + 1'b1;
         if (long_fill != 8'(LONG)) long_fill <= long_fill + 1'b1;
-        delay_ptr  <= delay_ptr + 1'b1;
         window_ptr <= window_ptr + 1'b1;
         long_ptr   <= long_ptr + 1'b1;
       end
@@ -145,19 +142,17 @@ module dvr_agc_det_corr
     end
   end
 
-  dvr_ram_2p #(
-      .WIDTH(NUM_CHAINS * 2 * SAMPLE_W),
-      .DEPTH(DELAY)
-  ) delay_line (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (take),
-      .wr_addr(delay_ptr),
-      .wr_data(masked),
-      .rd_en  (take),
-      .rd_addr(delay_ptr),
-      .rd_data(delayed1)
-  );
+  // The short delay lines are shift registers, which take about a third of
+  // the cells of an addressed array in flops
+  sample_t [NUM_CHAINS-1:0] delay_line[DELAY];
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      delayed1 <= delay_line[DELAY-1];
+      delay_line[0] <= masked;
+      for (int k = 1; k < DELAY; k++) delay_line[k] <= delay_line[k-1];
+    end
+  end
 
   // Delay products and powers. A set holds still in sample0 and delayed1 for
   // three cycles, so one product set per group of two chains does the first
@@ -402,7 +397,6 @@ module dvr_agc_det_corr
   logic [NUM_CHAINS-1:0][PACC_W-1:0] chain_power4;
   logic [2:0] flags4;
   logic [31:0] index4;
-  logic [3:0] history_ptr;
   logic [2*CORR_W-1:0] history5;
   logic [ENERGY_W-1:0] energy_sum;
 
@@ -426,24 +420,15 @@ module dvr_agc_det_corr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) history_ptr <= '0;
-    else if (stage_valid[6]) history_ptr <= history_ptr + 1'b1;
-  end
+  logic [2*CORR_W-1:0] history_line[HISTORY];
 
-  dvr_ram_2p #(
-      .WIDTH(2 * CORR_W),
-      .DEPTH(HISTORY)
-  ) history (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (stage_valid[6]),
-      .wr_addr(history_ptr),
-      .wr_data({long_re4, long_im4}),
-      .rd_en  (stage_valid[6]),
-      .rd_addr(history_ptr),
-      .rd_data(history5)
-  );
+  always_ff @(posedge clk) begin
+    if (stage_valid[6]) begin
+      history5 <= history_line[HISTORY-1];
+      history_line[0] <= {long_re4, long_im4};
+      for (int k = 1; k < HISTORY; k++) history_line[k] <= history_line[k-1];
+    end
+  end
 
   // Normalize C and E to 16 bits of E
   logic [SHIFT_W-1:0] lead4;

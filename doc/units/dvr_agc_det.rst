@@ -283,6 +283,12 @@ are.
 The threshold product is the one left under half of the cycles. It has no partner of its own
 kind in the set's other cycles, and the squarer is busy in all three.
 
+The 16-set line of samples for the delay-16 products and the 16-set history of the long sum
+are shift registers that move once per set. Both are below the size at which ``dvr_ram_2p``
+uses a macro, and as addressed arrays in flops they took 9,388 and 6,276 cells in synthesis,
+where a shift register needs a flop and a hold multiplexer per bit. The window and long lines
+stay in their macros.
+
 Verification
 ------------
 
