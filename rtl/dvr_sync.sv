@@ -139,7 +139,6 @@ module dvr_sync
   // Delay-64 correlation over 64 products
   logic [FILL_W-1:0] fill;
   logic [5:0] delay_ptr;
-  logic [5:0] window_ptr;
   sample_t [NUM_CHAINS-1:0] delayed1;
   sample_t [NUM_CHAINS-1:0] sample1;
   logic [5:0] index1;
@@ -151,7 +150,6 @@ module dvr_sync
     if (!rst_n || !enable) begin
       fill <= '0;
       delay_ptr <= '0;
-      window_ptr <= '0;
       fine_stage <= '0;
     end else begin
       fine_stage <= {fine_stage[3:1], accept};
@@ -159,7 +157,6 @@ module dvr_sync
         delay_ptr <= delay_ptr + 1'b1;
         if (fill != '1) fill <= fill + 1'b1;
       end
-      if (fine_stage[4]) window_ptr <= window_ptr + 1'b1;
     end
   end
 
@@ -205,8 +202,8 @@ module dvr_sync
 
   // A set holds still in sample1 and delayed1 for three cycles, so one product
   // set per group of two chains takes the first member in stage 2 and the
-  // second in stage 3. The product line is read in stage 3 and written in
-  // stage 4, once the sum is complete.
+  // second in stage 3. The product line moves in stage 4, once the sum is
+  // complete.
   localparam int GROUP = 2;
   localparam int MULTS = (NUM_CHAINS + GROUP - 1) / GROUP;
 
@@ -261,19 +258,18 @@ module dvr_sync
     end
   end
 
-  dvr_ram_2p #(
-      .WIDTH(2 * PSUM_W),
-      .DEPTH(FINE_LEN)
-  ) product_line (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .wr_en  (fine_stage[4]),
-      .wr_addr(window_ptr),
-      .wr_data({product_re2, product_im2}),
-      .rd_en  (fine_stage[3]),
-      .rd_addr(window_ptr),
-      .rd_data(old3)
-  );
+  // The product line is a shift register, which takes about a third of the
+  // cells of an addressed array in flops
+  logic [2*PSUM_W-1:0] product_line[FINE_LEN];
+
+  always_ff @(posedge clk) begin
+    if (fine_stage[4]) begin
+      product_line[0] <= {product_re2, product_im2};
+      for (int k = 1; k < FINE_LEN; k++) product_line[k] <= product_line[k-1];
+    end
+  end
+
+  assign old3 = product_line[FINE_LEN-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin

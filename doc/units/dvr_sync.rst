@@ -179,11 +179,16 @@ Multipliers
 The delay-64 products of the fine frequency use one product set (four 12 x 12 products) per
 two chains. A set stays in its input register and in the delay line's output register for 3
 cycles, so chain 2m is multiplied in stage 2 and chain 2m + 1 in stage 3, where it is added to
-the first members' sum. The product line is read in stage 3 and written in stage 4 at the same
-address, and the moving sum is updated in stage 4 as before, so the stored sums and their
-timing do not change. The checker asserts that the two member stages never hold a set at the
-same time, that the set's samples are unchanged in the second one, and that the line is
-written at the address it was read from.
+the first members' sum. The moving sum is updated in stage 4 as before, so the stored sums and
+their timing do not change. The checker asserts that the two member stages never hold a set at
+the same time and that the set's samples are unchanged in the second one.
+
+The 64-set line of products for the moving sum is a shift register that moves in stage 4, and
+its last entry is the product that leaves the sum. At 3,456 bits it is below the size at which
+``dvr_ram_2p`` uses a macro, and as an addressed array in flops it needed a read multiplexer
+and a write decoder on top of the flops. The 64-entry history of fine sums (4,096 bits) stays
+an addressed array in flops, because it is read once per packet at the position the boundary
+gives.
 
 The table gives every product of the large build (4 chains) with its share of busy cycles at
 one set every 3 cycles. The CORDIC uses shifts and adds, and the span bounds are constants.

@@ -84,9 +84,8 @@ bind dvr_sync dvr_sync_chk u_dvr_sync_chk (
     .cordic_in_valid(cordic_in_valid)
 );
 
-// Shared fine-correlation products: the two member stages never overlap, the
-// operands of the second member are still those of its set, and the product
-// line is written after its read of the same set
+// Shared fine-correlation products: the two member stages never overlap, and
+// the operands of the second member are still those of its set
 module dvr_sync_fine_chk
   import dvr_pkg::*;
 #(
@@ -97,8 +96,7 @@ module dvr_sync_fine_chk
     input logic                     enable,
     input logic    [           4:1] fine_stage,
     input sample_t [NUM_CHAINS-1:0] sample1,
-    input sample_t [NUM_CHAINS-1:0] delayed1,
-    input logic    [           5:0] window_ptr
+    input sample_t [NUM_CHAINS-1:0] delayed1
 );
 
   member_stages_apart :
@@ -111,11 +109,6 @@ module dvr_sync_fine_chk
       delayed1
   ));
 
-  line_written_where_read :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) fine_stage[4] |-> $stable(
-      window_ptr
-  ));
-
 endmodule
 
 bind dvr_sync dvr_sync_fine_chk #(
@@ -126,6 +119,5 @@ bind dvr_sync dvr_sync_fine_chk #(
     .enable    (cfg.enable),
     .fine_stage(fine_stage),
     .sample1   (sample1),
-    .delayed1  (delayed1),
-    .window_ptr(window_ptr)
+    .delayed1  (delayed1)
 );
