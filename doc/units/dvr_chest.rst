@@ -53,7 +53,7 @@ uses it to tell the header's estimate from the packet's MIMO estimate of the sam
 An output queue of six beats sits in front of ``chmat``. The last read of every subcarrier
 that makes a beat waits until a place in the queue is reserved for it, so backpressure from
 prep stops the reads and never loses a beat. Six places are needed because a smoothed beat
-takes about nine cycles from that read to the queue's output, and with one stream the beats
+takes about twelve cycles from that read to the queue's output, and with one stream the beats
 must leave every two cycles.
 
 Fixed-point rules
@@ -194,10 +194,10 @@ weights through a reciprocal, and put the ramp back::
 Stream 0 has no rotation (C[0] = 16384). On the same integers the result stays within 2 LSB
 per part of the reference model's floating-point smoothing.
 
-Smoothing is done on the fly, with no store. Each raw estimate has its ramp taken out and is
-shifted into a window of five entries, and a step whose centre we want produces one beat.
-The centre is h subcarriers behind the newest entry, where h = 2 for the five-tap kernel and
-h = 1 for the three-tap kernel. The reads come in two parts:
+Smoothing is done on the fly. Each raw estimate has its ramp taken out and is shifted into a
+window of five entries, and a step whose centre we want produces one beat. The centre is h
+subcarriers behind the newest entry, where h = 2 for the five-tap kernel and h = 1 for the
+three-tap kernel. The reads come in two parts:
 
 #. Pilot neighbourhoods. For each pilot p = 0 to 3 we read the 2h + 1 subcarriers around
    it, and the last of them produces the smoothed pilot. The pilots sit at ascending
@@ -210,11 +210,98 @@ h = 1 for the three-tap kernel. The reads come in two parts:
 For example, with the five-tap kernel and two streams (N_LTF = 2) the pass makes 20 + 54
 steps and 144 reads, and data beat 0 is produced by the read of position 2.
 
-One set of ramp multipliers serves both directions. A raw estimate has priority, and a mean
-that meets one waits a cycle. With two or more streams the raw estimates are at least two
-cycles apart, because each takes N_LTF >= 2 reads, so the waiting mean always leaves before
-the next one arrives. Stream 0 has no ramp and bypasses the multipliers, which lets a
-one-stream packet carry a raw estimate and a mean in the same cycle.
+Schedule and multipliers
+------------------------
+
+The smoothing works on one stream row at a time, that is on the N_c entries of one stream
+across the chains. With four streams a beat has to leave only every eight cycles, so a single
+row of hardware can take the raw estimate in and the mean out within that time. The window
+is kept per stream row (five entries of N_c values each), with one set of valid flags for all
+rows.
+
+A step lands in the smoothing on the cycle L after its last read returns, which is always
+three cycles after that read was issued. Stream 0 needs no rotation (C[0] = 16384 is exact),
+so its raw row goes into the window at L. The other raw rows are copied into a hold register
+and rotated at L to L + N_ss - 2, one row per cycle, the first straight from the cover
+removal. A producing step then forms its means row by row, rows 1 to N_ss - 1 first and row 0
+last, in three stages per row: the weighted sum of the window row (cycle L + s for row s), the
+reciprocal scaling, and the rotation back, which for row s falls on L + s + 2. Row 0 is
+clamped straight after its scaling. All rows of the beat are complete at the end of
+L + N_ss + 1, and the beat enters the output queue on the next cycle.
+
+The rotator bank is shared by the raw and the mean rows. We keep a reservation vector of its
+future cycles, and the last read of a step is issued only when the cycles that the step will
+need (L to L + N_ss - 2 for the raw rows, L + 3 to L + N_ss + 1 for the mean rows) are free.
+After a producing step the next step may land no earlier than L + N_ss, because row 0 and the
+valid flags of the window are read up to that cycle. These two rules give the smallest step
+spacings below, in cycles from one landing to the next. The reads need N_LTF cycles per step
+in any case, and the output queue adds the 2 x N_ss pacing of data beats.
+
+=========  ======  ===============  ==================  =================
+N_ss       N_LTF   Step, no beat    Step with a beat    Beat spacing
+=========  ======  ===============  ==================  =================
+1          1       1                1                   2
+2          2       1                2                   4
+3          4       2                5                   6
+4          4       3                6                   8
+=========  ======  ===============  ==================  =================
+
+Every multiplier of the unit at the top rate (four streams, one beat every eight cycles) is
+listed below with the busy fraction of the pass it serves. The power lanes work in the sum
+pass, which reads T1 and T2 at one bin per cycle, so a new pair arrives every two cycles.
+The smoothing figures are for the data stream, where steps producing a beat are paced at
+eight cycles.
+
+=============================  =======================  ===================  =============
+Group                          Width (bits)             Count, large build   Busy
+=============================  =======================  ===================  =============
+Power and cross-term lanes     17 x 17 signed           3 per chain (12)     2 of 2 cycles
+Alignment square, noise        on chain 0's first lane  0                    6 and 1 cycles
+scaling                                                                      per pass
+Ramp rotation                  19 x 16, 2 x 18 x 17     3 per chain (12)     6 of 8 cycles
+Mean scaling                   constants, shift-add     2 per chain (8)      4 of 8 cycles
+Cover removal                  additions only           none                 every read
+Logarithms, SNR, thresholds    table, shift-add         none                 once per pass
+=============================  =======================  ===================  =============
+
+Each power lane computes one product per cycle. The cycle after T2 arrives, the lanes of a
+chain form the squares of the real and imaginary parts of T1 - T2 and Im T2 x Re T1. The next
+cycle they form the squares of T1 + T2 and Re T2 x Im T1. The alignment and the noise scaling
+come after the sum pass, so their 16 x 16 products go through the first lane of chain 0,
+whose operands are unsigned and fit its signed inputs. The rotator bank has one rotator per
+chain, of three products each (``common = C_re (x_re + x_im)``, then ``x_im (C_re + C_im)`` and
+``x_re (C_im - C_re)``). With four streams it rotates three raw and three mean rows per beat.
+In the pilot neighbourhoods, which are read at one step per four cycles, it is busy three
+cycles of four. The small build has 6 power products and 2 rotators (6 products), and with
+two streams the rotators work 2 of every 4 cycles.
+
+The unit before this schedule had 24 power products (16 of 17 x 17 and 8 of 16 x 16, busy 1 of
+2 cycles), two separate 16 x 16 products for the alignment and the noise scaling, 36 rotation
+products (one rotator per stream and chain, busy 2 of 8 cycles) and 32 mean scalers (1 of 8).
+
+The pilots pay for the shared rotators. In the pilot neighbourhoods a producing step needs six
+rotator cycles against four cycles of reads, so each of the first three pilots delays the
+later reads by two cycles, and the mean of the fourth pilot takes eight cycles from its
+landing to the queue's output instead of five. Keeping the 96-cycle pilot budget would need a
+second rotator bank (12 more products) that would then idle on 10 of every 16 cycles.
+
+Stores
+------
+
+All stores are registers, sized by ``NUM_STREAMS`` (N_s) and ``NUM_CHAINS`` (N_c). The
+figures are for the large build, with the small build in parentheses.
+
+=====================  ======================================  ================
+Store                  Organization                            Bits
+=====================  ======================================  ================
+Smoothing window       N_s rows of 5 entries of N_c x 2 x 17   2,720 (680)
+Raw hold               N_s - 1 rows of N_c x 2 x 16            384 (64)
+Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
+Cover accumulators     N_s x N_c x 2 x (17 + log2 N_LTF max)   608 (144)
+Output queue           6 beats of N_s x N_c x 2 x 16 + 6       3,108 (804)
+Slot records           per tag: T1, T2, N_LTF max training     144 (112)
+                       slots, exponents, N_ss, beamformed
+=====================  ======================================  ================
 
 Latency
 -------
@@ -235,11 +322,13 @@ Build          Smoothing         4th pilot    Last beat
 =============  ================  ===========  ===========
 
 Without smoothing the pilots meet the 32-cycle budget. With smoothing the 4th pilot waits for
-the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them, so it misses the budget. The
-data beats leave at one per 2 x N_ss cycles from the first one on, and the first one needs the
-pilot neighbourhoods and subcarriers 0 to h as well. The last beat is therefore late by the
-9h x N_LTF extra reads plus about four cycles of smoothing pipeline. For the five-tap kernel
-with four streams that is 76 cycles, and no read order can do better, since every one of
+the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them. With four streams the shared
+rotators add two cycles for each of the first three pilots and three cycles to the last one,
+so the five-tap kernel is expected at 99 cycles against the 96-cycle budget. The data beats
+leave at one per 2 x N_ss cycles from the first one on, and the first one needs the pilot
+neighbourhoods and subcarriers 0 to h as well. The last beat is therefore late by the
+9h x N_LTF extra reads plus the smoothing pipeline. For the five-tap kernel with four
+streams that is 76 cycles of reads, and no read order can do better, since every one of
 those reads must come before the first data beat.
 
 Ports
