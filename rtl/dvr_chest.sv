@@ -39,11 +39,11 @@ module dvr_chest
   localparam int ACC_W = BIN_W + 3;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
-  // A smoothed beat returns its queue place about nine cycles after its read,
-  // so six places keep one beat per two cycles going with one to spare
+  // A smoothed beat returns its queue place about twelve cycles after its
+  // read, so six places keep one beat per two cycles going
   localparam int OUT_DEPTH = 6;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
-  localparam int PACE_W = $clog2(2 * MAX_STREAMS);
+  localparam int PACE_W = $clog2(2 * NUM_STREAMS);
   localparam int NOISE_STEP_W = 5;
 
   localparam logic [1:0] KERNEL_NONE = 2'd0;
@@ -294,12 +294,15 @@ module dvr_chest
   logic issue_done;
   logic [CREDIT_W-1:0] credits;
   logic out_fire;
+  logic plan_ready;
+  logic plan_fire;
 
   assign issue_virtual = smoothing && !walk_present;
   assign issue_produce = smoothing ? walk_produce : !sum_pass;
   assign issue_last_read = issue_virtual || issue_read == 2'(reads_per_pos - 1'b1);
   assign issuing = state == ST_SUM || ((state == ST_LEGACY || state == ST_MIMO || smoothing) &&
-                                       !(issue_last_read && issue_produce && credits == '0));
+                                       !(issue_last_read && issue_produce && credits == '0) &&
+                                       !(smoothing && issue_last_read && !plan_ready));
   assign issue_done = issue_fire && issue_last_read &&
       (smoothing ? walk_final : issue_pos == POS_W'(POSITIONS - 1));
 
@@ -309,6 +312,7 @@ module dvr_chest
   assign fd.req_release = !sum_pass &&
       (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
   assign issue_fire = issuing && (issue_virtual || fd.req_ready);
+  assign plan_fire = smoothing && issue_fire && issue_last_read;
 
   dvr_chest_order u_order (
       .clk(clk),
@@ -470,17 +474,26 @@ module dvr_chest
   logic signed [ LOG_W+1:0] threshold_three;
   logic signed [LOG_W+12:0] snr_scaled;
 
-  // 680 / 64 approximates 32 / (10 log10 2)
+  // 680 / 64 approximates 32 / (10 log10 2), and 680 = 512 + 128 + 32 + 8
   function automatic logic signed [LOG_W+1:0] db_to_log(input logic signed [9:0] db);
+    logic signed [LOG_W+11:0] value;
     logic signed [LOG_W+11:0] product;
-    product = (LOG_W + 12)'(db) * 680 + 32;
+    value = (LOG_W + 12)'(db);
+    product = (value <<< 9) + (value <<< 7) + (value <<< 5) + (value <<< 3) + 32;
     return (LOG_W + 2)'(product >>> 6);
+  endfunction
+
+  // 385 = 256 + 128 + 1
+  function automatic logic signed [LOG_W+12:0] times_385(input logic signed [LOG_W+1:0] value);
+    logic signed [LOG_W+12:0] wide;
+    wide = (LOG_W + 13)'(value);
+    return (wide <<< 8) + (wide <<< 7) + wide;
   endfunction
 
   assign snr_log = (LOG_W + 2)'(signal_log) - (LOG_W + 2)'(noise_log) - 32;
   assign threshold_off = db_to_log(10'(smooth_snr));
   assign threshold_three = db_to_log(10'(smooth_snr) - 10'sd10);
-  assign snr_scaled = (LOG_W + 13)'(snr_log) * 385 + 128;
+  assign snr_scaled = times_385(snr_log) + 128;
 
   // Control
   always_ff @(posedge clk) begin
@@ -641,13 +654,17 @@ module dvr_chest
   // Smoothing
   dvr_chest_smooth #(
       .NUM_CHAINS (NUM_CHAINS),
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .LANDING    (3)
   ) u_smooth (
       .clk(clk),
       .rst_n(rst_n),
       .cancel(abort),
       .five_taps(five_taps),
-      .single(out_nss == '0),
+      .nss_m1(out_nss),
+      .plan_fire(plan_fire),
+      .plan_produce(walk_produce),
+      .plan_ready(plan_ready),
       .in_valid(acc_ready && acc_step.smooth),
       .in_present(acc_step.present),
       .in_restart(acc_step.restart),

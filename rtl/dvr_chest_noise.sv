@@ -15,6 +15,9 @@ module dvr_chest_noise
     input  logic        [  SUM_W-1:0] in_add,
     input  logic signed [  SUM_W-1:0] in_cross,
     output logic                      align_valid,
+    output logic        [         15:0] mult_a,
+    output logic        [         15:0] mult_b,
+    input  logic        [         31:0] mult_product,
     output logic        [  SUM_W-1:0] out_diff,
     output logic        [  SUM_W-1:0] out_add,
     input  logic                      in_valid,
@@ -146,8 +149,9 @@ module dvr_chest_noise
     end
   end
 
+  assign product = mult_product;
+
   always_ff @(posedge clk) begin
-    product <= factor_a * factor_b;
     case (square_step)
       3'd0, 3'd3: product_shift <= 6'(2 * PART_W);
       3'd1, 3'd4: product_shift <= 6'(PART_W + 1);
@@ -242,6 +246,11 @@ module dvr_chest_noise
   logic [MANT_W-1:0] recip_q;
   logic signed [TOTAL_W-1:0] total_q;
 
+  // Both products of this block go through the first power lane of chain 0,
+  // which registers them, so they come back on the next cycle
+  assign mult_a = align_state == AL_SQUARE ? factor_a : mant_q;
+  assign mult_b = align_state == AL_SQUARE ? factor_b : recip_q;
+
   always_comb begin
     lead = '0;
     for (int i = 0; i < SUM_W; i++) if (in_sum[i]) lead = LEAD_W'(i);
@@ -263,9 +272,10 @@ module dvr_chest_noise
   logic [2*MANT_W-1:0] product_q;
   logic signed [TOTAL_W-1:0] total_q2;
 
+  assign product_q = mult_product;
+
   always_ff @(posedge clk) begin
-    product_q <= mant_q * recip_q;
-    total_q2  <= total_q;
+    total_q2 <= total_q;
   end
 
   // Shift with rounding half up, saturate

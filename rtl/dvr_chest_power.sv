@@ -30,85 +30,122 @@ module dvr_chest_power
     output logic        [       LOG_W-1:0] noise_log
 );
 
-  localparam int SQ_W = 2 * (BIN_W + 1) + 1;
+  localparam int FACTOR_W = BIN_W + 1;
+  localparam int PRODUCT_W = 2 * FACTOR_W;
+  localparam int LANES = 3;
+  localparam int CHAIN_SUM_W = PRODUCT_W + $clog2(2 * NUM_CHAINS);
 
+  localparam int SHARED_W = 32;
+
+  typedef logic signed [FACTOR_W-1:0] factor_t;
+
+  logic [SHARED_W/2-1:0] shared_a;
+  logic [SHARED_W/2-1:0] shared_b;
+  logic [SHARED_W-1:0] shared_product;
+
+  // Operands of the two product cycles that follow each T2
   bin_t [NUM_CHAINS-1:0] first_bin;
-  logic signed [BIN_W:0] diff_re[NUM_CHAINS];
-  logic signed [BIN_W:0] diff_im[NUM_CHAINS];
-  logic signed [BIN_W:0] add_re[NUM_CHAINS];
-  logic signed [BIN_W:0] add_im[NUM_CHAINS];
-  logic [SQ_W-1:0] diff_sq[NUM_CHAINS];
-  logic [SQ_W-1:0] add_sq[NUM_CHAINS];
-  logic signed [SQ_W-1:0] cross_first[NUM_CHAINS];
-  logic signed [SQ_W-1:0] cross_second[NUM_CHAINS];
-  logic signed [SQ_W-1:0] cross_term[NUM_CHAINS];
-  logic [SUM_W-1:0] diff_chain_sum;
-  logic [SUM_W-1:0] add_chain_sum;
-  logic signed [SUM_W-1:0] cross_chain_sum;
-  logic [SUM_W-1:0] noise_sum;
-  logic [SUM_W-1:0] signal_sum;
-  logic signed [SUM_W-1:0] cross_sum;
-  logic [SUM_W-1:0] aligned_diff;
-  logic [SUM_W-1:0] aligned_add;
-  logic [2:0] power_valid;
+  bin_t [NUM_CHAINS-1:0] t1_bin;
+  bin_t [NUM_CHAINS-1:0] t2_bin;
+  factor_t diff_re[NUM_CHAINS];
+  factor_t diff_im[NUM_CHAINS];
+  factor_t add_re[NUM_CHAINS];
+  factor_t add_im[NUM_CHAINS];
+  logic first_phase;
+  logic second_phase;
 
   always_ff @(posedge clk) begin
     if (first_valid) first_bin <= in_data;
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      diff_re[c] <= (BIN_W + 1)'(in_data[c].re) - (BIN_W + 1)'(first_bin[c].re);
-      diff_im[c] <= (BIN_W + 1)'(in_data[c].im) - (BIN_W + 1)'(first_bin[c].im);
-      add_re[c]  <= (BIN_W + 1)'(in_data[c].re) + (BIN_W + 1)'(first_bin[c].re);
-      add_im[c]  <= (BIN_W + 1)'(in_data[c].im) + (BIN_W + 1)'(first_bin[c].im);
+    if (second_valid) begin
+      t1_bin <= first_bin;
+      t2_bin <= in_data;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        diff_re[c] <= FACTOR_W'(in_data[c].re) - FACTOR_W'(first_bin[c].re);
+        diff_im[c] <= FACTOR_W'(in_data[c].im) - FACTOR_W'(first_bin[c].im);
+        add_re[c]  <= FACTOR_W'(in_data[c].re) + FACTOR_W'(first_bin[c].re);
+        add_im[c]  <= FACTOR_W'(in_data[c].im) + FACTOR_W'(first_bin[c].im);
+      end
     end
   end
 
-  // Im(T2 conj(T1)) in two products
-  always_ff @(posedge clk) begin
+  // Three lanes per chain. First cycle |T2 - T1|^2 and Im T2 x Re T1, second
+  // cycle |T2 + T1|^2 and Re T2 x Im T1. Outside the sum pass the first lane
+  // of chain 0 does the noise block's products.
+  factor_t lane_a[NUM_CHAINS][LANES];
+  factor_t lane_b[NUM_CHAINS][LANES];
+  logic signed [PRODUCT_W-1:0] product[NUM_CHAINS][LANES];
+
+  always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      cross_first[c]  <= SQ_W'(in_data[c].im * first_bin[c].re);
-      cross_second[c] <= SQ_W'(in_data[c].re * first_bin[c].im);
+      if (second_phase) begin
+        lane_a[c][0] = add_re[c];
+        lane_b[c][0] = add_re[c];
+        lane_a[c][1] = add_im[c];
+        lane_b[c][1] = add_im[c];
+        lane_a[c][2] = FACTOR_W'(t2_bin[c].re);
+        lane_b[c][2] = FACTOR_W'(t1_bin[c].im);
+      end else begin
+        lane_a[c][0] = diff_re[c];
+        lane_b[c][0] = diff_re[c];
+        lane_a[c][1] = diff_im[c];
+        lane_b[c][1] = diff_im[c];
+        lane_a[c][2] = FACTOR_W'(t2_bin[c].im);
+        lane_b[c][2] = FACTOR_W'(t1_bin[c].re);
+      end
+    end
+    if (!first_phase && !second_phase) begin
+      lane_a[0][0] = FACTOR_W'({1'b0, shared_a});
+      lane_b[0][0] = FACTOR_W'({1'b0, shared_b});
     end
   end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      diff_sq[c] <= SQ_W'(diff_re[c] * diff_re[c]) + SQ_W'(diff_im[c] * diff_im[c]);
-      add_sq[c]  <= SQ_W'(add_re[c] * add_re[c]) + SQ_W'(add_im[c] * add_im[c]);
+      for (int lane = 0; lane < LANES; lane++) product[c][lane] <= lane_a[c][lane] * lane_b[c][lane];
+    end
+  end
+
+  assign shared_product = SHARED_W'(product[0][0]);
+
+  // Sums over chains, then over bins
+  logic [1:0] product_valid;
+  logic [1:0] chain_valid;
+  logic signed [CHAIN_SUM_W-1:0] square_chain_sum;
+  logic signed [CHAIN_SUM_W-1:0] cross_chain_sum;
+  logic [SUM_W-1:0] noise_sum;
+  logic [SUM_W-1:0] signal_sum;
+  logic signed [SUM_W-1:0] cross_sum;
+  logic [SUM_W-1:0] aligned_diff;
+  logic [SUM_W-1:0] aligned_add;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      first_phase <= 1'b0;
+      second_phase <= 1'b0;
+      product_valid <= '0;
+      chain_valid <= '0;
+    end else begin
+      first_phase <= second_valid;
+      second_phase <= first_phase;
+      product_valid <= {second_phase, first_phase};
+      chain_valid <= product_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) cross_term[c] <= cross_first[c] - cross_second[c];
-  end
-
-  // Sums over chains
-  always_ff @(posedge clk) begin
-    logic [SUM_W-1:0] diff_total;
-    logic [SUM_W-1:0] add_total;
-    diff_total = '0;
-    add_total  = '0;
+    logic signed [CHAIN_SUM_W-1:0] square_total;
+    logic signed [CHAIN_SUM_W-1:0] cross_total;
+    square_total = '0;
+    cross_total  = '0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      diff_total = diff_total + SUM_W'(diff_sq[c]);
-      add_total  = add_total + SUM_W'(add_sq[c]);
+      square_total = square_total + CHAIN_SUM_W'(product[c][0]) + CHAIN_SUM_W'(product[c][1]);
+      cross_total  = cross_total + CHAIN_SUM_W'(product[c][2]);
     end
-    diff_chain_sum <= diff_total;
-    add_chain_sum  <= add_total;
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [SUM_W-1:0] cross_total;
-    cross_total = '0;
-    for (int c = 0; c < NUM_CHAINS; c++) cross_total = cross_total + SUM_W'(cross_term[c]);
-    cross_chain_sum <= cross_total;
-  end
-
-  // Sums over bins
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel) power_valid <= '0;
-    else power_valid <= {power_valid[1:0], second_valid};
+    square_chain_sum <= square_total;
+    cross_chain_sum  <= cross_total;
   end
 
   always_ff @(posedge clk) begin
@@ -116,17 +153,19 @@ module dvr_chest_power
       noise_sum  <= '0;
       signal_sum <= '0;
       cross_sum  <= '0;
-    end else if (power_valid[2]) begin
-      noise_sum  <= noise_sum + diff_chain_sum;
-      signal_sum <= signal_sum + add_chain_sum;
-      cross_sum  <= cross_sum + cross_chain_sum;
+    end else if (chain_valid[0]) begin
+      noise_sum <= noise_sum + SUM_W'(square_chain_sum);
+      cross_sum <= cross_sum + SUM_W'(cross_chain_sum);
+    end else if (chain_valid[1]) begin
+      signal_sum <= signal_sum + SUM_W'(square_chain_sum);
+      cross_sum  <= cross_sum - SUM_W'(cross_chain_sum);
     end else if (align_load && align_valid) begin
       noise_sum  <= aligned_diff;
       signal_sum <= aligned_add;
     end
   end
 
-  assign sums_pending = power_valid != '0;
+  assign sums_pending = first_phase || second_phase || product_valid != '0 || chain_valid != '0;
 
   // Noise variance and logarithms
   dvr_chest_noise #(
@@ -139,6 +178,9 @@ module dvr_chest_power
       .in_add(signal_sum),
       .in_cross(cross_sum),
       .align_valid(align_valid),
+      .mult_a(shared_a),
+      .mult_b(shared_b),
+      .mult_product(shared_product),
       .out_diff(aligned_diff),
       .out_add(aligned_add),
       .in_valid(noise_start),

@@ -1,29 +1,33 @@
-// Frequency-domain smoothing of the channel estimate, one step per raw
-// estimate. Each raw matrix has its stream's cyclic-shift ramp taken out and
-// is shifted into a five-entry window. On a producing step we form the
-// weighted mean around the centre, put the ramp back and hand the matrix on.
-// The ramp multipliers serve both directions, so a mean that meets a raw
-// estimate waits one cycle. Stream 0 has no ramp and bypasses them.
+// Frequency-domain smoothing of the channel estimate, one stream row at a
+// time. A raw matrix lands with its stream 0 row straight into the window,
+// and one rotator per chain takes the ramp out of the other rows on the
+// following cycles. A producing step then sums, scales and rotates back one
+// mean row per cycle, and the beat leaves once every row is in. The reads are
+// paced by plan_ready, which keeps a reservation of the rotator cycles.
 module dvr_chest_smooth
   import dvr_pkg::*;
 #(
     parameter int NUM_CHAINS  = MAX_CHAINS,
-    parameter int NUM_STREAMS = MAX_STREAMS
+    parameter int NUM_STREAMS = MAX_STREAMS,
+    parameter int LANDING     = 3
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    cancel,
     input  logic                                    five_taps,
-    input  logic                                    single,
+    input  logic  [       STREAM_W-1:0]             nss_m1,
+    input  logic                                    plan_fire,
+    input  logic                                    plan_produce,
+    output logic                                    plan_ready,
     input  logic                                    in_valid,
     input  logic                                    in_present,
     input  logic                                    in_restart,
     input  logic                                    in_produce,
-    input  logic  [            5:0]                 in_place,
-    input  logic  [            5:0]                 in_beat,
+    input  logic  [                5:0]             in_place,
+    input  logic  [                5:0]             in_beat,
     input  chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] in_data,
     output logic                                    out_valid,
-    output logic  [            5:0]                 out_beat,
+    output logic  [                5:0]             out_beat,
     output chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] out_data
 );
 
@@ -35,6 +39,11 @@ module dvr_chest_smooth
   localparam int SUM_W = V_W + 4;
   localparam int RECIP_W = 16;
   localparam int TAPS = 5;
+  localparam int ROW_W = $clog2(NUM_STREAMS);
+  localparam int COUNT_W = ROW_W + 1;
+  // Rotator cycles are reserved from the plan up to the last mean row
+  localparam int RESERVE_W = LANDING + NUM_STREAMS + 2;
+  localparam int MEAN_OFFSET = 3;
 
   // cos and sin of m / 16 of a turn, Q2.14
   localparam logic signed [COEF_W-1:0] COS_TABLE[16] = '{
@@ -74,22 +83,28 @@ module dvr_chest_smooth
       -6270
   };
 
-  // Stream shift / 4 for the shifts 0, -8, -4 and -12
-  localparam logic signed [2:0] SHIFT_QUARTER[MAX_STREAMS] = '{3'sd0, -3'sd2, -3'sd1, -3'sd3};
+  // Stream shift / 4 is minus these, for the shifts 0, -8, -4 and -12
+  localparam logic [1:0] QUARTER_SIZE[MAX_STREAMS] = '{2'd0, 2'd2, 2'd1, 2'd3};
 
   typedef logic signed [V_W-1:0] value_t;
-  typedef value_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0][1:0] vmatrix_t;
-  typedef logic signed [ROT_IN_W-1:0] mean_t[NUM_STREAMS][NUM_CHAINS][2];
+  typedef value_t [NUM_CHAINS-1:0][1:0] vrow_t;
+  typedef logic signed [ROT_IN_W-1:0] operand_t[NUM_CHAINS][2];
+  typedef chan_t [NUM_CHAINS-1:0] crow_t;
 
   function automatic logic signed [6:0] place_k(input logic [5:0] place);
     return place < 6'd26 ? 7'(place) - 7'sd26 : 7'(place) - 7'sd25;
   endfunction
 
-  function automatic logic [3:0] ramp_index(input logic [5:0] place, input logic [1:0] stream,
+  // (k q) mod 16 with q = -size, by shifts and adds
+  function automatic logic [3:0] ramp_index(input logic [5:0] place, input logic [ROW_W-1:0] row,
                                             input logic invert);
-    logic signed [9:0] product;
-    product = 10'(place_k(place)) * 10'(SHIFT_QUARTER[stream]);
-    return invert ? 4'(-product) : 4'(product);
+    logic [1:0] size;
+    logic [3:0] k;
+    logic [3:0] product;
+    size = QUARTER_SIZE[row];
+    k = 4'(place_k(place));
+    product = (size[0] ? k : 4'd0) + (size[1] ? {k[2:0], 1'b0} : 4'd0);
+    return invert ? product : 4'(-product);
   endfunction
 
   function automatic logic signed [CH_W-1:0] clamp(input logic signed [ROT_W-ROT_FRAC-1:0] value);
@@ -98,134 +113,167 @@ module dvr_chest_smooth
     return CH_W'(value);
   endfunction
 
+  logic [COUNT_W-1:0] rows;
   logic [5:0] half;
 
+  assign rows = COUNT_W'(nss_m1) + 1'b1;
   assign half = five_taps ? 6'd2 : 6'd1;
 
-  // Ramp stage, raw estimates first
-  mean_t mean;
-  logic mean_pending;
-  logic [5:0] mean_centre;
-  logic [5:0] mean_beat;
-  logic raw_go;
-  logic mean_go;
+  // Rotator reservations and the window hold after a producing step
+  logic [RESERVE_W-1:0] reserved;
+  logic [RESERVE_W-1:0] plan_mask;
+  logic [COUNT_W-1:0] hold;
 
-  assign raw_go  = in_valid && in_present;
-  assign mean_go = mean_pending && (!raw_go || single);
-
-  logic signed [ROT_W-1:0] rot_re[NUM_STREAMS][NUM_CHAINS];
-  logic signed [ROT_W-1:0] rot_im[NUM_STREAMS][NUM_CHAINS];
-  chan_t [NUM_CHAINS-1:0] direct_raw;
-  logic signed [ROT_IN_W-1:0] direct_mean_re[NUM_CHAINS];
-  logic signed [ROT_IN_W-1:0] direct_mean_im[NUM_CHAINS];
-
-  always_ff @(posedge clk) begin
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        logic signed [ROT_IN_W-1:0] value_re;
-        logic signed [ROT_IN_W-1:0] value_im;
-        logic signed [  COEF_W-1:0] cos_value;
-        logic signed [    COEF_W:0] coef_sum;
-        logic signed [    COEF_W:0] coef_diff;
-        logic        [         3:0] index;
-        logic signed [  ROT_IN_W:0] value_sum;
-        logic signed [     ROT_W:0] common;
-        value_re = raw_go ? ROT_IN_W'(in_data[s][c].re) : mean[s][c][0];
-        value_im = raw_go ? ROT_IN_W'(in_data[s][c].im) : mean[s][c][1];
-        index = raw_go ? ramp_index(in_place, 2'(s), 1'b0) : ramp_index(mean_centre, 2'(s), 1'b1);
-        cos_value = COS_TABLE[index];
-        coef_sum = (COEF_W + 1)'(COS_TABLE[index]) + (COEF_W + 1)'(SIN_TABLE[index]);
-        coef_diff = (COEF_W + 1)'(SIN_TABLE[index]) - (COEF_W + 1)'(COS_TABLE[index]);
-        value_sum = (ROT_IN_W + 1)'(value_re) + (ROT_IN_W + 1)'(value_im);
-        common = cos_value * value_sum;
-        rot_re[s][c] <= ROT_W'(common - value_im * coef_sum) + (1 <<< (ROT_FRAC - 1));
-        rot_im[s][c] <= ROT_W'(common + value_re * coef_diff) + (1 <<< (ROT_FRAC - 1));
-      end
-    end
+  always_comb begin
+    logic [RESERVE_W-1:0] raw_rows;
+    raw_rows = (RESERVE_W'(1) << (rows - 1'b1)) - 1'b1;
+    plan_mask = raw_rows | (plan_produce ? raw_rows << MEAN_OFFSET : '0);
   end
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (raw_go) direct_raw[c] <= in_data[0][c];
-      if (mean_go) begin
-        direct_mean_re[c] <= mean[0][c][0];
-        direct_mean_im[c] <= mean[0][c][1];
-      end
-    end
-  end
-
-  typedef struct packed {
-    logic       valid;
-    logic       present;
-    logic       restart;
-    logic       produce;
-    logic [5:0] centre;
-    logic [5:0] beat;
-  } step_t;
-
-  step_t step;
-  logic  rot_mean;
+  assign plan_ready = hold == '0 && (reserved & (plan_mask << LANDING)) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin
-      step.valid <= 1'b0;
-      rot_mean   <= 1'b0;
+      reserved <= '0;
+      hold <= '0;
     end else begin
-      step <= '{
-          valid: in_valid,
-          present: in_present,
-          restart: in_restart,
-          produce: in_produce,
-          centre: in_place - half,
-          beat: in_beat
-      };
-      rot_mean <= mean_go;
+      reserved <= (reserved >> 1) | (plan_fire ? plan_mask << (LANDING - 1) : '0);
+      if (plan_fire && plan_produce) hold <= rows - 1'b1;
+      else if (hold != '0) hold <= hold - 1'b1;
+    end
+  end
+
+  // Raw rows: stream 0 goes in at landing, the others through the rotator
+  crow_t raw_hold[NUM_STREAMS-1];
+  logic [5:0] raw_place;
+  logic raw_active;
+  logic [ROW_W-1:0] raw_row;
+  logic raw_go;
+  logic [ROW_W-1:0] raw_row_now;
+  logic [5:0] raw_place_now;
+  crow_t raw_operand;
+
+  assign raw_go = (in_valid && rows > COUNT_W'(1)) || raw_active;
+  assign raw_row_now = in_valid ? ROW_W'(1) : raw_row;
+  assign raw_place_now = in_valid ? in_place : raw_place;
+  assign raw_operand = in_valid ? in_data[1] : raw_hold[raw_row-1'b1];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int s = 1; s < NUM_STREAMS; s++) raw_hold[s-1] <= in_data[s];
+      raw_place <= in_place;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mean_go) out_beat <= mean_beat;
+    if (!rst_n || cancel) begin
+      raw_active <= 1'b0;
+      raw_row <= '0;
+    end else if (raw_go) begin
+      raw_active <= COUNT_W'(raw_row_now) + 1'b1 < rows;
+      raw_row <= raw_row_now + 1'b1;
+    end
   end
 
-  // Window of five, the four older entries kept and the newest straight from
-  // the ramp stage
-  vmatrix_t history[TAPS-1];
-  logic [TAPS-2:0] history_valid;
-  vmatrix_t window[TAPS];
-  logic [TAPS-1:0] window_valid;
+  // Mean rows 1 to N_ss - 1 first, row 0 last, one per cycle from L + 1
+  logic mean_active;
+  logic [ROW_W-1:0] mean_step;
+  logic [5:0] mean_centre;
+  logic [5:0] mean_beat;
+  logic [ROW_W-1:0] mean_row;
+  logic mean_last;
+
+  assign mean_last = COUNT_W'(mean_step) == rows - 1'b1;
+  assign mean_row  = mean_last ? '0 : mean_step + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      mean_active <= 1'b0;
+      mean_step <= '0;
+    end else if (in_valid && in_produce) begin
+      mean_active <= 1'b1;
+      mean_step <= '0;
+    end else if (mean_active) begin
+      mean_active <= !mean_last;
+      mean_step <= mean_step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_produce) begin
+      mean_centre <= in_place - half;
+      mean_beat   <= in_beat;
+    end
+  end
+
+  // Shared rotator, one per chain
+  logic mean_rotate;
+  logic [ROW_W-1:0] rotate_row;
+  logic [5:0] rotate_centre;
+  operand_t mean_value;
+  logic signed [ROT_W-1:0] rot_re[NUM_CHAINS];
+  logic signed [ROT_W-1:0] rot_im[NUM_CHAINS];
 
   always_comb begin
-    for (int j = 0; j < TAPS - 1; j++) window[j] = history[j];
+    logic [3:0] index;
+    index = mean_rotate ? ramp_index(rotate_centre, rotate_row, 1'b1) :
+        ramp_index(raw_place_now, raw_row_now, 1'b0);
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      window[TAPS-1][0][c][0] = V_W'(direct_raw[c].re);
-      window[TAPS-1][0][c][1] = V_W'(direct_raw[c].im);
+      logic signed [ROT_IN_W-1:0] value_re;
+      logic signed [ROT_IN_W-1:0] value_im;
+      logic signed [  COEF_W-1:0] cos_value;
+      logic signed [    COEF_W:0] coef_sum;
+      logic signed [    COEF_W:0] coef_diff;
+      logic signed [  ROT_IN_W:0] value_sum;
+      logic signed [     ROT_W:0] common;
+      value_re = mean_rotate ? mean_value[c][0] : ROT_IN_W'(raw_operand[c].re);
+      value_im = mean_rotate ? mean_value[c][1] : ROT_IN_W'(raw_operand[c].im);
+      cos_value = COS_TABLE[index];
+      coef_sum = (COEF_W + 1)'(COS_TABLE[index]) + (COEF_W + 1)'(SIN_TABLE[index]);
+      coef_diff = (COEF_W + 1)'(SIN_TABLE[index]) - (COEF_W + 1)'(COS_TABLE[index]);
+      value_sum = (ROT_IN_W + 1)'(value_re) + (ROT_IN_W + 1)'(value_im);
+      common = cos_value * value_sum;
+      rot_re[c] = ROT_W'(common - value_im * coef_sum) + (1 <<< (ROT_FRAC - 1));
+      rot_im[c] = ROT_W'(common + value_re * coef_diff) + (1 <<< (ROT_FRAC - 1));
     end
-    for (int s = 1; s < NUM_STREAMS; s++) begin
+  end
+
+  // Window of five per row, one set of valid flags for all rows
+  vrow_t window[NUM_STREAMS][TAPS];
+  logic [TAPS-1:0] window_valid;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      for (int j = 0; j < TAPS - 1; j++) window[0][j] <= window[0][j+1];
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        window[TAPS-1][s][c][0] = V_W'(rot_re[s][c] >>> ROT_FRAC);
-        window[TAPS-1][s][c][1] = V_W'(rot_im[s][c] >>> ROT_FRAC);
+        window[0][TAPS-1][c][0] <= V_W'(in_data[0][c].re);
+        window[0][TAPS-1][c][1] <= V_W'(in_data[0][c].im);
       end
     end
-    window_valid = {step.present, step.restart ? (TAPS - 1)'(0) : history_valid};
-  end
-
-  always_ff @(posedge clk) begin
-    if (step.valid) begin
-      for (int j = 0; j < TAPS - 1; j++) history[j] <= window[j+1];
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (raw_go && raw_row_now == ROW_W'(s)) begin
+        for (int j = 0; j < TAPS - 1; j++) window[s][j] <= window[s][j+1];
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          window[s][TAPS-1][c][0] <= V_W'(rot_re[c] >>> ROT_FRAC);
+          window[s][TAPS-1][c][1] <= V_W'(rot_im[c] >>> ROT_FRAC);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cancel) history_valid <= '0;
-    else if (step.valid) history_valid <= window_valid[TAPS-1:1];
+    if (!rst_n || cancel) window_valid <= '0;
+    else if (in_valid) window_valid <= {in_present, in_restart ? (TAPS - 1)'(0) : window_valid[TAPS-1:1]};
   end
 
   // Weighted sum, 1 2 2 2 1 around the middle tap or 1 2 1 behind the newest
   logic [1:0] weight[TAPS];
   logic [3:0] weight_total;
-  logic signed [SUM_W-1:0] sum[NUM_STREAMS][NUM_CHAINS][2];
+  logic signed [SUM_W-1:0] sum[NUM_CHAINS][2];
   logic [3:0] sum_total;
   logic sum_valid;
+  logic sum_last;
+  logic [ROW_W-1:0] sum_row;
   logic [5:0] sum_centre;
   logic [5:0] sum_beat;
 
@@ -242,31 +290,31 @@ module dvr_chest_smooth
   end
 
   always_ff @(posedge clk) begin
-    if (step.valid && step.produce) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [SUM_W-1:0] total;
-            total = '0;
-            for (int j = 0; j < TAPS; j++) begin
-              if (window_valid[j] && weight[j] == 2'd1)
-                total = total + SUM_W'(window[j][s][c][part]);
-              if (window_valid[j] && weight[j] == 2'd2)
-                total = total + (SUM_W'(window[j][s][c][part]) <<< 1);
-            end
-            sum[s][c][part] <= total;
+    if (mean_active) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [SUM_W-1:0] total;
+          total = '0;
+          for (int j = 0; j < TAPS; j++) begin
+            if (window_valid[j] && weight[j] == 2'd1)
+              total = total + SUM_W'(window[mean_row][j][c][part]);
+            if (window_valid[j] && weight[j] == 2'd2)
+              total = total + (SUM_W'(window[mean_row][j][c][part]) <<< 1);
           end
+          sum[c][part] <= total;
         end
       end
       sum_total  <= weight_total;
-      sum_centre <= step.centre;
-      sum_beat   <= step.beat;
+      sum_last   <= mean_last;
+      sum_row    <= mean_row;
+      sum_centre <= mean_centre;
+      sum_beat   <= mean_beat;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) sum_valid <= 1'b0;
-    else sum_valid <= step.valid && step.produce;
+    else sum_valid <= mean_active;
   end
 
   // Mean by a reciprocal of the weight total, rounded half up. The
@@ -291,45 +339,61 @@ module dvr_chest_smooth
     endcase
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (sum_valid) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [SUM_W+RECIP_W:0] scaled;
-            scaled = scale_by(sum[s][c][part], sum_total) + (1 <<< (RECIP_W - 1));
-            mean[s][c][part] <= ROT_IN_W'(scaled >>> RECIP_W);
-          end
-        end
-      end
-      mean_centre <= sum_centre;
-      mean_beat   <= sum_beat;
-    end
-  end
+  operand_t scaled_row;
+  crow_t out_rows[NUM_STREAMS];
 
-  // A mean held back by a raw estimate leaves on the next cycle, before the
-  // next mean arrives, because raw estimates are at least two cycles apart
-  // unless the packet has a single stream.
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel) mean_pending <= 1'b0;
-    else if (sum_valid) mean_pending <= 1'b1;
-    else if (mean_go) mean_pending <= 1'b0;
-  end
-
-  // Saturate and hand on
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      out_data[0][c].re = clamp((ROT_W - ROT_FRAC)'(direct_mean_re[c]));
-      out_data[0][c].im = clamp((ROT_W - ROT_FRAC)'(direct_mean_im[c]));
-    end
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        out_data[s][c].re = single ? '0 : clamp((ROT_W - ROT_FRAC)'(rot_re[s][c] >>> ROT_FRAC));
-        out_data[s][c].im = single ? '0 : clamp((ROT_W - ROT_FRAC)'(rot_im[s][c] >>> ROT_FRAC));
+      for (int part = 0; part < 2; part++) begin
+        logic signed [SUM_W+RECIP_W:0] scaled;
+        scaled = scale_by(sum[c][part], sum_total) + (1 <<< (RECIP_W - 1));
+        scaled_row[c][part] = ROT_IN_W'(scaled >>> RECIP_W);
       end
     end
   end
 
-  assign out_valid = rot_mean;
+  // Row 0 needs no rotation and is clamped as it is scaled
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      mean_value <= scaled_row;
+      rotate_row <= sum_row;
+      rotate_centre <= sum_centre;
+    end
+    if (sum_valid && sum_last) out_beat <= sum_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      mean_rotate <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      mean_rotate <= sum_valid && sum_row != '0;
+      out_valid <= sum_valid && sum_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid && sum_row == '0) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        out_rows[0][c].re <= clamp((ROT_W - ROT_FRAC)'(scaled_row[c][0]));
+        out_rows[0][c].im <= clamp((ROT_W - ROT_FRAC)'(scaled_row[c][1]));
+      end
+    end
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (mean_rotate && rotate_row == ROW_W'(s)) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          out_rows[s][c].re <= clamp((ROT_W - ROT_FRAC)'(rot_re[c] >>> ROT_FRAC));
+          out_rows[s][c].im <= clamp((ROT_W - ROT_FRAC)'(rot_im[c] >>> ROT_FRAC));
+        end
+      end
+    end
+  end
+
+  // Streams of the build above N_ss carry zero
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      out_data[s] = STREAM_W'(s) <= nss_m1 ? out_rows[s] : '0;
+    end
+  end
 
 endmodule

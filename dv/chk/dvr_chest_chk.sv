@@ -33,9 +33,17 @@ module dvr_chest_chk
     input logic                 abort,
     input logic                 noise_valid,
 
-    input logic                 mean_arrive,
-    input logic                 mean_pending,
-    input logic                 mean_go
+    input logic                 plan_fire,
+    input logic                 landing,
+    input logic                 raw_go,
+    input logic                 raw_active,
+    input logic                 mean_active,
+    input logic                 mean_last,
+    input logic                 mean_rotate,
+
+    input logic                 power_phase,
+    input logic                 noise_busy,
+    input logic [1:0]           power_chain_valid
 );
 
   default clocking cb @(posedge clk);
@@ -69,9 +77,26 @@ module dvr_chest_chk
   a_noise_settled :
   assert property (noise_valid |-> queue_empty);
 
-  // A smoothed mean held back by a raw estimate leaves before the next one
-  a_mean_kept :
-  assert property (mean_arrive && mean_pending |-> mean_go);
+  // Every smoothing step lands three cycles after its last read was planned
+  a_landing :
+  assert property (plan_fire |-> ##3 landing);
+  a_landing_planned :
+  assert property (landing |-> $past(plan_fire, 3));
+
+  // The rotators take one row per cycle, and a landing never overwrites the
+  // raw hold or the window while an earlier step still reads them
+  a_rotator_single :
+  assert property (!(raw_go && mean_rotate));
+  a_raw_drained :
+  assert property (landing |-> !raw_active);
+  a_window_read :
+  assert property (landing && mean_active |-> mean_last);
+
+  // The power lanes are free whenever the noise block borrows one
+  a_lane_free :
+  assert property (!(power_phase && noise_busy));
+  a_chain_sums_apart :
+  assert property (power_chain_valid != 2'b11);
 
   // Pilots 0 to 3, then data 0 to 47, one step at a time
   logic [SC_IDX_W-1:0] expect_subcarrier;
@@ -147,7 +172,14 @@ bind dvr_chest dvr_chest_chk #(
     .credits(credits),
     .abort(abort),
     .noise_valid(noise_valid),
-    .mean_arrive(u_smooth.sum_valid),
-    .mean_pending(u_smooth.mean_pending),
-    .mean_go(u_smooth.mean_go)
+    .plan_fire(plan_fire),
+    .landing(u_smooth.in_valid),
+    .raw_go(u_smooth.raw_go),
+    .raw_active(u_smooth.raw_active),
+    .mean_active(u_smooth.mean_active),
+    .mean_last(u_smooth.mean_last),
+    .mean_rotate(u_smooth.mean_rotate),
+    .power_phase(u_power.first_phase || u_power.second_phase),
+    .noise_busy(u_power.u_noise.align_state != '0 || u_power.u_noise.valid_pipe[0]),
+    .power_chain_valid(u_power.chain_valid)
 );
