@@ -664,6 +664,7 @@ module dvr_chest
       .nss_m1(out_nss),
       .plan_fire(plan_fire),
       .plan_produce(walk_produce),
+      .plan_relaxed(walk_beat < POS_W'(NUM_PILOT_SC - 1)),
       .plan_ready(plan_ready),
       .in_valid(acc_ready && acc_step.smooth),
       .in_present(acc_step.present),

@@ -1,9 +1,10 @@
 // Frequency-domain smoothing of the channel estimate, one stream row at a
 // time. A raw matrix lands with its stream 0 row straight into the window,
 // and one rotator per chain takes the ramp out of the other rows on the
-// following cycles. A producing step then sums, scales and rotates back one
-// mean row per cycle, and the beat leaves once every row is in. The reads are
-// paced by plan_ready, which keeps a reservation of the rotator cycles.
+// following cycles. A producing step then sums and scales one mean row per
+// cycle, rotates it back when the rotators are free, and the beat leaves once
+// every row is in. The reads are paced by plan_ready, which keeps a
+// reservation of the rotator cycles.
 module dvr_chest_smooth
   import dvr_pkg::*;
 #(
@@ -18,6 +19,7 @@ module dvr_chest_smooth
     input  logic  [       STREAM_W-1:0]             nss_m1,
     input  logic                                    plan_fire,
     input  logic                                    plan_produce,
+    input  logic                                    plan_relaxed,
     output logic                                    plan_ready,
     input  logic                                    in_valid,
     input  logic                                    in_present,
@@ -127,7 +129,7 @@ module dvr_chest_smooth
   always_comb begin
     logic [RESERVE_W-1:0] raw_rows;
     raw_rows = (RESERVE_W'(1) << (rows - 1'b1)) - 1'b1;
-    plan_mask = raw_rows | (plan_produce ? raw_rows << MEAN_OFFSET : '0);
+    plan_mask = raw_rows | (plan_produce && !plan_relaxed ? raw_rows << MEAN_OFFSET : '0);
   end
 
   assign plan_ready = hold == '0 && (reserved & (plan_mask << LANDING)) == '0;
@@ -206,13 +208,26 @@ module dvr_chest_smooth
     end
   end
 
-  // Shared rotator, one per chain
+  // Shared rotator, one per chain. Raw rows go first, and a mean row waits in
+  // its place until the rotators are free.
+  operand_t mean_rows[NUM_STREAMS-1];
+  logic [5:0] mean_centres[NUM_STREAMS-1];
+  logic [NUM_STREAMS-1:0] pending;
   logic mean_rotate;
   logic [ROW_W-1:0] rotate_row;
   logic [5:0] rotate_centre;
   operand_t mean_value;
   logic signed [ROT_W-1:0] rot_re[NUM_CHAINS];
   logic signed [ROT_W-1:0] rot_im[NUM_CHAINS];
+
+  always_comb begin
+    rotate_row = '0;
+    for (int s = NUM_STREAMS - 1; s > 0; s--) if (pending[s]) rotate_row = ROW_W'(s);
+  end
+
+  assign mean_rotate = !raw_go && pending != '0;
+  assign mean_value = mean_rows[rotate_row-1'b1];
+  assign rotate_centre = mean_centres[rotate_row-1'b1];
 
   always_comb begin
     logic [3:0] index;
@@ -272,7 +287,6 @@ module dvr_chest_smooth
   logic signed [SUM_W-1:0] sum[NUM_CHAINS][2];
   logic [3:0] sum_total;
   logic sum_valid;
-  logic sum_last;
   logic [ROW_W-1:0] sum_row;
   logic [5:0] sum_centre;
   logic [5:0] sum_beat;
@@ -305,7 +319,6 @@ module dvr_chest_smooth
         end
       end
       sum_total  <= weight_total;
-      sum_last   <= mean_last;
       sum_row    <= mean_row;
       sum_centre <= mean_centre;
       sum_beat   <= mean_beat;
@@ -352,28 +365,45 @@ module dvr_chest_smooth
     end
   end
 
-  // Row 0 needs no rotation and is clamped as it is scaled
+  // Row 0 needs no rotation and is clamped as it is scaled. The beat is
+  // complete once row 0 is in and no row waits for the rotators.
+  logic mean_write;
+  logic zero_now;
+  logic zero_done;
+  logic [NUM_STREAMS-1:0] pending_next;
+
+  assign mean_write = sum_valid && sum_row != '0;
+  assign zero_now = sum_valid && sum_row == '0;
+
+  always_comb begin
+    pending_next = pending;
+    if (mean_rotate) pending_next[rotate_row] = 1'b0;
+    if (mean_write) pending_next[sum_row] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    if (sum_valid) begin
-      mean_value <= scaled_row;
-      rotate_row <= sum_row;
-      rotate_centre <= sum_centre;
+    if (mean_write) begin
+      mean_rows[sum_row-1'b1] <= scaled_row;
+      mean_centres[sum_row-1'b1] <= sum_centre;
     end
-    if (sum_valid && sum_last) out_beat <= sum_beat;
+    if (zero_now) out_beat <= sum_beat;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin
-      mean_rotate <= 1'b0;
+      pending <= '0;
+      zero_done <= 1'b0;
       out_valid <= 1'b0;
     end else begin
-      mean_rotate <= sum_valid && sum_row != '0;
-      out_valid <= sum_valid && sum_last;
+      pending <= pending_next;
+      out_valid <= (zero_now || zero_done) && pending_next == '0;
+      if ((zero_now || zero_done) && pending_next == '0) zero_done <= 1'b0;
+      else if (zero_now) zero_done <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sum_valid && sum_row == '0) begin
+    if (zero_now) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         out_rows[0][c].re <= clamp((ROT_W - ROT_FRAC)'(scaled_row[c][0]));
         out_rows[0][c].im <= clamp((ROT_W - ROT_FRAC)'(scaled_row[c][1]));

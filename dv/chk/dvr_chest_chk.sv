@@ -40,6 +40,7 @@ module dvr_chest_chk
     input logic                 mean_active,
     input logic                 mean_last,
     input logic                 mean_rotate,
+    input logic                 mean_overwrite,
 
     input logic                 power_phase,
     input logic                 noise_busy,
@@ -91,6 +92,8 @@ module dvr_chest_chk
   assert property (landing |-> !raw_active);
   a_window_read :
   assert property (landing && mean_active |-> mean_last);
+  a_mean_row_free :
+  assert property (!mean_overwrite);
 
   // The power lanes are free whenever the noise block borrows one
   a_lane_free :
@@ -179,6 +182,7 @@ bind dvr_chest dvr_chest_chk #(
     .mean_active(u_smooth.mean_active),
     .mean_last(u_smooth.mean_last),
     .mean_rotate(u_smooth.mean_rotate),
+    .mean_overwrite(u_smooth.mean_write && u_smooth.pending[u_smooth.sum_row]),
     .power_phase(u_power.first_phase || u_power.second_phase),
     .noise_busy(u_power.u_noise.align_state != '0 || u_power.u_noise.valid_pipe[0]),
     .power_chain_valid(u_power.chain_valid)
