@@ -404,6 +404,44 @@ module dvr_chest
     for (int c = 0; c < NUM_CHAINS; c++) response_data[c] = chain_mask[c] ? fd.rsp_data[c] : '0;
   end
 
+  // Multipliers shared by the power sums and the smoothing rotators
+  localparam int LANE_A_W = CH_W + 3;
+  localparam int LANE_B_W = BIN_W + 1;
+
+  logic signed [BIN_W:0] power_a[NUM_CHAINS][3];
+  logic signed [BIN_W:0] power_b[NUM_CHAINS][3];
+  logic signed [2*BIN_W+1:0] power_product[NUM_CHAINS][3];
+  logic rotate_use;
+  logic signed [LANE_A_W-1:0] rotate_a[NUM_CHAINS][3];
+  logic signed [LANE_B_W-1:0] rotate_b[NUM_CHAINS][3];
+  logic signed [LANE_A_W+LANE_B_W-1:0] lane_product[NUM_CHAINS][3];
+  logic signed [LANE_A_W-1:0] lane_power_a[NUM_CHAINS][3];
+  logic signed [LANE_B_W-1:0] lane_power_b[NUM_CHAINS][3];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int lane = 0; lane < 3; lane++) begin
+        lane_power_a[c][lane] = LANE_A_W'(power_a[c][lane]);
+        lane_power_b[c][lane] = LANE_B_W'(power_b[c][lane]);
+        power_product[c][lane] = (2 * BIN_W + 2)'(lane_product[c][lane]);
+      end
+    end
+  end
+
+  dvr_chest_lanes #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .LANES(3),
+      .A_W(LANE_A_W),
+      .B_W(LANE_B_W)
+  ) u_lanes (
+      .select_smooth(rotate_use),
+      .power_a(lane_power_a),
+      .power_b(lane_power_b),
+      .smooth_a(rotate_a),
+      .smooth_b(rotate_b),
+      .product(lane_product)
+  );
+
   // Training power, noise variance and SNR logarithms
   logic power_pending;
   logic power_busy;
@@ -465,7 +503,10 @@ module dvr_chest
       .noise_valid(noise_valid),
       .noise_value(noise_value),
       .signal_log(signal_log),
-      .noise_log(noise_log)
+      .noise_log(noise_log),
+      .lane_a(power_a),
+      .lane_b(power_b),
+      .lane_product(power_product)
   );
 
   // SNR in 1/32 of a factor 2: log2(S) - log2(D) - 1, since SNR = S / 2D
@@ -655,7 +696,9 @@ module dvr_chest
   dvr_chest_smooth #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS),
-      .LANDING    (3)
+      .LANDING    (3),
+      .ROT_A_W    (LANE_A_W),
+      .ROT_B_W    (LANE_B_W)
   ) u_smooth (
       .clk(clk),
       .rst_n(rst_n),
@@ -666,6 +709,10 @@ module dvr_chest
       .plan_produce(walk_produce),
       .plan_relaxed(walk_beat < POS_W'(NUM_PILOT_SC - 1)),
       .plan_ready(plan_ready),
+      .rotate_use(rotate_use),
+      .rotate_a(rotate_a),
+      .rotate_b(rotate_b),
+      .rotate_product(lane_product),
       .in_valid(acc_ready && acc_step.smooth),
       .in_present(acc_step.present),
       .in_restart(acc_step.restart),

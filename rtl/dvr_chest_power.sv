@@ -27,7 +27,10 @@ module dvr_chest_power
     output logic                           noise_valid,
     output logic        [     NOISE_W-1:0] noise_value,
     output logic        [       LOG_W-1:0] signal_log,
-    output logic        [       LOG_W-1:0] noise_log
+    output logic        [       LOG_W-1:0] noise_log,
+    output logic signed [             BIN_W:0] lane_a        [NUM_CHAINS][3],
+    output logic signed [             BIN_W:0] lane_b        [NUM_CHAINS][3],
+    input  logic signed [       2*BIN_W+1:0] lane_product  [NUM_CHAINS][3]
 );
 
   localparam int FACTOR_W = BIN_W + 1;
@@ -74,8 +77,6 @@ module dvr_chest_power
   // Three lanes per chain. First cycle |T2 - T1|^2 and Im T2 x Re T1, second
   // cycle |T2 + T1|^2 and Re T2 x Im T1. Outside the sum pass the first lane
   // of chain 0 does the noise block's products.
-  factor_t lane_a[NUM_CHAINS][LANES];
-  factor_t lane_b[NUM_CHAINS][LANES];
   logic signed [PRODUCT_W-1:0] product[NUM_CHAINS][LANES];
 
   always_comb begin
@@ -104,7 +105,7 @@ module dvr_chest_power
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      for (int lane = 0; lane < LANES; lane++) product[c][lane] <= lane_a[c][lane] * lane_b[c][lane];
+      for (int lane = 0; lane < LANES; lane++) product[c][lane] <= lane_product[c][lane];
     end
   end
 
@@ -191,24 +192,35 @@ module dvr_chest_power
       .out_noise(noise_value)
   );
 
-  dvr_agc_det_log2 #(
-      .IN_W (SUM_W),
-      .OUT_W(LOG_W)
-  ) u_signal_log (
-      .clk(clk),
-      .in_valid(noise_start),
-      .in_data(signal_sum),
-      .out_log(signal_log)
-  );
+  // One logarithm for both sums, the signal sum a cycle ahead of the noise
+  logic log_second;
+  logic log_capture;
+  logic [LOG_W-1:0] log_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_second  <= 1'b0;
+      log_capture <= 1'b0;
+    end else begin
+      log_second  <= noise_start;
+      log_capture <= log_second;
+    end
+  end
 
   dvr_agc_det_log2 #(
       .IN_W (SUM_W),
       .OUT_W(LOG_W)
-  ) u_noise_log (
+  ) u_log (
       .clk(clk),
-      .in_valid(noise_start),
-      .in_data(noise_sum),
-      .out_log(noise_log)
+      .in_valid(noise_start || log_second),
+      .in_data(log_second ? noise_sum : signal_sum),
+      .out_log(log_value)
   );
+
+  always_ff @(posedge clk) begin
+    if (log_capture) signal_log <= log_value;
+  end
+
+  assign noise_log = log_value;
 
 endmodule

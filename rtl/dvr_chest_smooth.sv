@@ -10,7 +10,9 @@ module dvr_chest_smooth
 #(
     parameter int NUM_CHAINS  = MAX_CHAINS,
     parameter int NUM_STREAMS = MAX_STREAMS,
-    parameter int LANDING     = 3
+    parameter int LANDING     = 3,
+    parameter int ROT_A_W     = CH_W + 3,
+    parameter int ROT_B_W     = 17
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -28,6 +30,10 @@ module dvr_chest_smooth
     input  logic  [                5:0]             in_place,
     input  logic  [                5:0]             in_beat,
     input  chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] in_data,
+    output logic                                    rotate_use,
+    output logic signed [ROT_A_W-1:0]               rotate_a      [NUM_CHAINS][3],
+    output logic signed [ROT_B_W-1:0]               rotate_b      [NUM_CHAINS][3],
+    input  logic signed [ROT_A_W+ROT_B_W-1:0]       rotate_product[NUM_CHAINS][3],
     output logic                                    out_valid,
     output logic  [                5:0]             out_beat,
     output chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] out_data
@@ -226,6 +232,7 @@ module dvr_chest_smooth
   end
 
   assign mean_rotate = !raw_go && pending != '0;
+  assign rotate_use  = raw_go || mean_rotate;
   assign mean_value = mean_rows[rotate_row-1'b1];
   assign rotate_centre = mean_centres[rotate_row-1'b1];
 
@@ -247,9 +254,15 @@ module dvr_chest_smooth
       coef_sum = (COEF_W + 1)'(COS_TABLE[index]) + (COEF_W + 1)'(SIN_TABLE[index]);
       coef_diff = (COEF_W + 1)'(SIN_TABLE[index]) - (COEF_W + 1)'(COS_TABLE[index]);
       value_sum = (ROT_IN_W + 1)'(value_re) + (ROT_IN_W + 1)'(value_im);
-      common = cos_value * value_sum;
-      rot_re[c] = ROT_W'(common - value_im * coef_sum) + (1 <<< (ROT_FRAC - 1));
-      rot_im[c] = ROT_W'(common + value_re * coef_diff) + (1 <<< (ROT_FRAC - 1));
+      rotate_a[c][0] = ROT_A_W'(value_sum);
+      rotate_b[c][0] = ROT_B_W'(cos_value);
+      rotate_a[c][1] = ROT_A_W'(value_im);
+      rotate_b[c][1] = ROT_B_W'(coef_sum);
+      rotate_a[c][2] = ROT_A_W'(value_re);
+      rotate_b[c][2] = ROT_B_W'(coef_diff);
+      common = (ROT_W + 1)'(rotate_product[c][0]);
+      rot_re[c] = ROT_W'(common - rotate_product[c][1]) + (1 <<< (ROT_FRAC - 1));
+      rot_im[c] = ROT_W'(common + rotate_product[c][2]) + (1 <<< (ROT_FRAC - 1));
     end
   end
 
@@ -331,22 +344,27 @@ module dvr_chest_smooth
   end
 
   // Mean by a reciprocal of the weight total, rounded half up. The
-  // reciprocals 21845, 13107 and 9362 (2^16 / 3, / 5 and / 7) factor into
-  // sums of two powers of two, so we take them as a few shifted adds rather
-  // than a multiply.
+  // reciprocals for 3, 5 and 7 factor as 21845 = 5 x 17 x 257,
+  // 13107 = 3 x 17 x 257 and 9362 = 2 (9 x 513 + 64), so three shared adds
+  // form each of them.
   function automatic logic signed [SUM_W+RECIP_W:0] scale_by(input logic signed [SUM_W-1:0] value,
                                                              input logic [3:0] total);
     logic signed [SUM_W+RECIP_W:0] base;
-    logic signed [SUM_W+RECIP_W:0] times_1111;
-    logic signed [SUM_W+RECIP_W:0] times_1249;
+    logic signed [SUM_W+RECIP_W:0] first;
+    logic signed [SUM_W+RECIP_W:0] second;
+    logic signed [SUM_W+RECIP_W:0] third;
     base = (SUM_W + RECIP_W + 1)'(value);
-    times_1111 = (base + (base <<< 4)) + ((base + (base <<< 4)) <<< 8);
-    times_1249 = (base + (base <<< 3)) + ((base + (base <<< 3)) <<< 9) + (base <<< 6);
     case (total)
-      4'd3: return times_1111 + (times_1111 <<< 2);
+      4'd3: first = base + (base <<< 2);
+      4'd5: first = base + (base <<< 1);
+      default: first = base + (base <<< 3);
+    endcase
+    second = total == 4'd7 ? first + (first <<< 9) : first + (first <<< 4);
+    third  = total == 4'd7 ? second + (base <<< 6) : second + (second <<< 8);
+    case (total)
+      4'd3, 4'd5: return third;
       4'd4: return base <<< 14;
-      4'd5: return times_1111 + (times_1111 <<< 1);
-      4'd7: return times_1249 <<< 1;
+      4'd7: return third <<< 1;
       4'd8: return base <<< 13;
       default: return '0;
     endcase

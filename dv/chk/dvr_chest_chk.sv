@@ -43,6 +43,7 @@ module dvr_chest_chk
     input logic                 mean_overwrite,
 
     input logic                 power_phase,
+    input logic                 rotate_use,
     input logic                 noise_busy,
     input logic [1:0]           power_chain_valid
 );
@@ -98,6 +99,8 @@ module dvr_chest_chk
   // The power lanes are free whenever the noise block borrows one
   a_lane_free :
   assert property (!(power_phase && noise_busy));
+  a_lanes_single :
+  assert property (!(rotate_use && (power_phase || noise_busy)));
   a_chain_sums_apart :
   assert property (power_chain_valid != 2'b11);
 
@@ -184,6 +187,7 @@ bind dvr_chest dvr_chest_chk #(
     .mean_rotate(u_smooth.mean_rotate),
     .mean_overwrite(u_smooth.mean_write && u_smooth.pending[u_smooth.sum_row]),
     .power_phase(u_power.first_phase || u_power.second_phase),
+    .rotate_use(rotate_use),
     .noise_busy(u_power.u_noise.align_state != '0 || u_power.u_noise.valid_pipe[0]),
     .power_chain_valid(u_power.chain_valid)
 );
