@@ -213,10 +213,31 @@ steps and 144 reads, and data beat 0 is produced by the read of position 2.
 Schedule and multipliers
 ------------------------
 
+All products of the unit come from one bank of three multipliers per chain
+(``dvr_chest_lanes``). The sum pass uses them for the power sums, the estimate pass for the
+smoothing rotators, and the noise block borrows the first multiplier of chain 0 in between.
+These uses never overlap, because a packet is handled one step after the other, so the bank
+chooses its operands from whichever side is active and forms a single product per
+multiplier.
+
+Power sums
+~~~~~~~~~~
+
+The sum pass reads T1 and T2 at one bin per cycle, so a new pair arrives every two cycles, and
+each pair needs six products per chain. The three multipliers of a chain form the squares of
+the real and imaginary parts of T2 - T1 and Im T2 x Re T1 on the cycle after T2 arrives, and
+the squares of T2 + T1 and Re T2 x Im T1 on the next. The alignment's six partial squares and
+the noise scaling come after the sum pass and go through the first multiplier of chain 0,
+whose signed 17-bit inputs take their unsigned 16-bit operands. A single logarithm takes the
+signal sum and, one cycle later, the difference sum.
+
+Smoothing
+~~~~~~~~~
+
 The smoothing works on one stream row at a time, that is on the N_c entries of one stream
-across the chains. With four streams a beat has to leave only every eight cycles, so a single
-row of hardware can take the raw estimate in and the mean out within that time. The window
-is kept per stream row (five entries of N_c values each), with one set of valid flags for all
+across the chains. With four streams a beat has to leave only every eight cycles, so one row
+of hardware can take the raw estimate in and the mean out within that time. The window is
+kept per stream row (five entries of N_c values each), with one set of valid flags for all
 rows.
 
 A step lands in the smoothing on the cycle L after its last read returns, which is always
@@ -224,18 +245,20 @@ three cycles after that read was issued. Stream 0 needs no rotation (C[0] = 1638
 so its raw row goes into the window at L. The other raw rows are copied into a hold register
 and rotated at L to L + N_ss - 2, one row per cycle, the first straight from the cover
 removal. A producing step then forms its means row by row, rows 1 to N_ss - 1 first and row 0
-last, in three stages per row: the weighted sum of the window row (cycle L + s for row s), the
-reciprocal scaling, and the rotation back, which for row s falls on L + s + 2. Row 0 is
-clamped straight after its scaling. All rows of the beat are complete at the end of
-L + N_ss + 1, and the beat enters the output queue on the next cycle.
+last. The weighted sum of row s is taken at L + s, the reciprocal scaling one cycle later,
+and the rotation back follows as soon as the rotators are free, at L + s + 2 at the earliest.
+Raw rows always go first, and a scaled mean row waits in its own register. Row 0 is clamped
+straight after its scaling, and the beat enters the output queue on the cycle after its last
+row is in. The reciprocal scaling uses three shared additions per value, since 21845 =
+5 x 17 x 257, 13107 = 3 x 17 x 257 and 9362 = 2 (9 x 513 + 64).
 
-The rotator bank is shared by the raw and the mean rows. We keep a reservation vector of its
-future cycles, and the last read of a step is issued only when the cycles that the step will
-need (L to L + N_ss - 2 for the raw rows, L + 3 to L + N_ss + 1 for the mean rows) are free.
-After a producing step the next step may land no earlier than L + N_ss, because row 0 and the
-valid flags of the window are read up to that cycle. These two rules give the smallest step
-spacings below, in cycles from one landing to the next. The reads need N_LTF cycles per step
-in any case, and the output queue adds the 2 x N_ss pacing of data beats.
+We keep a reservation vector of the future rotator cycles. The last read of a step is issued
+only when the cycles that the step will need are free: L to L + N_ss - 2 for the raw rows and,
+if it produces a beat, L + 3 to L + N_ss + 1 for the mean rows. After a producing step the
+next step may land no earlier than L + N_ss, because row 0 and the valid flags of the window
+are read up to that cycle. These rules give the smallest step spacings below, in cycles from
+one landing to the next. The reads need N_LTF cycles per step in any case, and the output
+queue adds the 2 x N_ss pacing of data beats.
 
 =========  ======  ===============  ==================  =================
 N_ss       N_LTF   Step, no beat    Step with a beat    Beat spacing
@@ -246,44 +269,42 @@ N_ss       N_LTF   Step, no beat    Step with a beat    Beat spacing
 4          4       3                6                   8
 =========  ======  ===============  ==================  =================
 
-Every multiplier of the unit at the top rate (four streams, one beat every eight cycles) is
-listed below with the busy fraction of the pass it serves. The power lanes work in the sum
-pass, which reads T1 and T2 at one bin per cycle, so a new pair arrives every two cycles.
-The smoothing figures are for the data stream, where steps producing a beat are paced at
-eight cycles.
+The means of pilots 0 to 2 reserve no rotator cycles. They take the free cycles between the
+raw rows of the next neighbourhood (one in four with four streams), so the pilot reads run at
+the full read rate, and each of these pilots leaves within the next neighbourhood, ahead of
+the following pilot. Pilot 3 and the data beats reserve their cycles, since the data steps
+that follow would otherwise take every free cycle.
 
-=============================  =======================  ===================  =============
-Group                          Width (bits)             Count, large build   Busy
-=============================  =======================  ===================  =============
-Power and cross-term lanes     17 x 17 signed           3 per chain (12)     2 of 2 cycles
-Alignment square, noise        on chain 0's first lane  0                    6 and 1 cycles
-scaling                                                                      per pass
-Ramp rotation                  19 x 16, 2 x 18 x 17     3 per chain (12)     6 of 8 cycles
-Mean scaling                   constants, shift-add     2 per chain (8)      4 of 8 cycles
-Cover removal                  additions only           none                 every read
-Logarithms, SNR, thresholds    table, shift-add         none                 once per pass
-=============================  =======================  ===================  =============
+Multipliers
+~~~~~~~~~~~
 
-Each power lane computes one product per cycle. The cycle after T2 arrives, the lanes of a
-chain form the squares of the real and imaginary parts of T1 - T2 and Im T2 x Re T1. The next
-cycle they form the squares of T1 + T2 and Re T2 x Im T1. The alignment and the noise scaling
-come after the sum pass, so their 16 x 16 products go through the first lane of chain 0,
-whose operands are unsigned and fit its signed inputs. The rotator bank has one rotator per
-chain, of three products each (``common = C_re (x_re + x_im)``, then ``x_im (C_re + C_im)`` and
-``x_re (C_im - C_re)``). With four streams it rotates three raw and three mean rows per beat.
-In the pilot neighbourhoods, which are read at one step per four cycles, it is busy three
-cycles of four. The small build has 6 power products and 2 rotators (6 products), and with
-two streams the rotators work 2 of every 4 cycles.
+The table lists every multiplier of the unit with its busy fraction at the top rate (four
+streams, one beat every eight cycles), counted over the pass that uses it. Constant
+factors are formed with shifts and additions and are listed for completeness.
 
-The unit before this schedule had 24 power products (16 of 17 x 17 and 8 of 16 x 16, busy 1 of
-2 cycles), two separate 16 x 16 products for the alignment and the noise scaling, 36 rotation
-products (one rotator per stream and chain, busy 2 of 8 cycles) and 32 mean scalers (1 of 8).
+==============================  ===================  ===================  ====================
+Group                           Width (bits)         Count, large build   Busy
+==============================  ===================  ===================  ====================
+Power sums and rotators         19 x 17, 2 of        3 per chain (12),    sum pass 2 of 2
+(shared bank)                   18 x 17 per chain    6 in the small       cycles, smoothing 6
+                                                     build                of 8 (3 of 4 in the
+                                                                          pilot reads)
+Alignment, noise scaling        first multiplier of  none of their own    6 and 1 cycles per
+                                chain 0                                   pass
+Mean scaling (x Rw)             constants, 3 adds    2 per chain (8)      4 of 8 cycles
+SNR, thresholds, ramp index     constants, adds      none                 once per pass
+Cover removal, logarithm        additions, table     none                 every read, twice
+                                                                          per pass
+==============================  ===================  ===================  ====================
 
-The pilots pay for the shared rotators. In the pilot neighbourhoods a producing step needs six
-rotator cycles against four cycles of reads, so each of the first three pilots delays the
-later reads by two cycles, and the mean of the fourth pilot takes eight cycles from its
-landing to the queue's output instead of five. Keeping the 96-cycle pilot budget would need a
-second rotator bank (12 more products) that would then idle on 10 of every 16 cycles.
+The small build has 6 multipliers. With two streams its rotators work 2 of every 4 cycles in
+the data stream.
+
+Before this schedule the unit had 62 multipliers in the large build: 24 for the power sums
+(16 of 17 x 17 and 8 of 16 x 16, each busy 1 of 2 cycles of the sum pass), two 16 x 16 for the
+alignment and the noise scaling (6 cycles and 1 cycle per pass), and 36 for the rotations (one
+rotator per stream above 0 and chain, each busy 2 of 8 cycles). It also had 32 mean scalers
+of seven additions each (1 of 8 cycles) and two logarithms.
 
 Stores
 ------
@@ -296,6 +317,7 @@ Store                  Organization                            Bits
 =====================  ======================================  ================
 Smoothing window       N_s rows of 5 entries of N_c x 2 x 17   2,720 (680)
 Raw hold               N_s - 1 rows of N_c x 2 x 16            384 (64)
+Mean rows              N_s - 1 rows of N_c x 2 x 18            432 (72)
 Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
 Cover accumulators     N_s x N_c x 2 x (17 + log2 N_LTF max)   608 (144)
 Output queue           6 beats of N_s x N_c x 2 x 16 + 6       3,108 (804)
