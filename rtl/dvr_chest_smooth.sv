@@ -109,7 +109,7 @@ module dvr_chest_smooth
     logic [1:0] size;
     logic [3:0] k;
     logic [3:0] product;
-    size = QUARTER_SIZE[row];
+    size = QUARTER_SIZE[STREAM_W'(row)];
     k = 4'(place_k(place));
     product = (size[0] ? k : 4'd0) + (size[1] ? {k[2:0], 1'b0} : 4'd0);
     return invert ? product : 4'(-product);
