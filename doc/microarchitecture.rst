@@ -372,9 +372,9 @@ Front end                    one sample set per 3 cycles               30       
 Window and FFT               128 cycles per symbol per pipeline        220 from a window's last sample        215 for training and data (``fft_win``)
                                                                        to its last bin
 Tracker                      one symbol per symbol period              64                                     54 (``track``)
-Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 90 with the five-tap kernel
+Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 92 with the five-tap kernel
                                                                                                               (``chest``)
-Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (478 with
+Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (482 with
                                                                                                               smoothing), prep 99 to 123 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
@@ -397,12 +397,12 @@ measured unit figures, the chain runs as follows.
    windows end 216 cycles apart and take the same 226 cycles through the front end and FFT).
    The header result of such a packet came long before, so the estimate pass starts at once.
 #. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 280.
-#. The chest sends its last data beat at 412 (488 with smoothing), and prep writes the last
-   row at 535 (611).
-#. The detector follows prep row by row and ends at 555 (631).
+#. The chest sends its last data beat at 412 (492 with smoothing), and prep writes the last
+   row at 535 (615).
+#. The detector follows prep row by row and ends at 555 (635).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 775 (851). The final traceback ends at 844 (920).
-#. The last byte leaves at about 875 cycles (950 with smoothing), against the required 1,200.
+   steps by 775 (855). The final traceback ends at 844 (924).
+#. The last byte leaves at about 875 cycles (954 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead, and

@@ -336,22 +336,23 @@ keep ``chmat.ready`` high, which is a packet with the most streams of the build:
 Build          Smoothing         4th pilot    Last beat
 =============  ================  ===========  ===========
 4 x 4          off               22           402
-4 x 4          1, 2, 1           58           442
-4 x 4          1, 2, 2, 2, 1     90           478
+4 x 4          1, 2, 1           60           446
+4 x 4          1, 2, 2, 2, 1     92           482
 2 x 2          off               14           204
 2 x 2          1, 2, 1           34           226
 2 x 2          1, 2, 2, 2, 1     50           244
 =============  ================  ===========  ===========
 
-Without smoothing the pilots meet the 32-cycle budget. With smoothing the 4th pilot waits for
-the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them. With four streams the shared
-rotators add two cycles for each of the first three pilots and three cycles to the last one,
-so the five-tap kernel is expected at 99 cycles against the 96-cycle budget. The data beats
-leave at one per 2 x N_ss cycles from the first one on, and the first one needs the pilot
-neighbourhoods and subcarriers 0 to h as well. The last beat is therefore late by the
-9h x N_LTF extra reads plus the smoothing pipeline. For the five-tap kernel with four
-streams that is 76 cycles of reads, and no read order can do better, since every one of
-those reads must come before the first data beat.
+Without smoothing the pilots meet the 32-cycle budget, and with smoothing the 96-cycle one.
+The 4th pilot waits for the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them, and
+then for its three mean rows to pass the shared rotators, which with four streams takes two
+cycles more than when every row had its own rotator. The data beats leave at one per
+2 x N_ss cycles from the first one on, and the first one needs the pilot neighbourhoods and
+subcarriers 0 to h as well. The last beat is therefore late by the 9h x N_LTF extra reads
+plus the smoothing pipeline. For the five-tap kernel with four streams that is 76 cycles of
+reads, and no read order can do better, since every one of those reads must come before the
+first data beat. The row schedule adds four cycles to the last beat with four streams and
+none with two.
 
 Ports
 -----
@@ -384,9 +385,12 @@ Verification
 ``dv/chk/dvr_chest_chk.sv`` is bound to the unit. It checks valid/ready stability on
 ``chmat`` and on the read port, that every response lines up with a request we made, that
 the output queue never overflows, the pilot-first order and ``last`` flag of every pass, and
-that data beats are at least 2 x N_ss cycles apart. It also checks that a smoothed mean held
-back by a raw estimate leaves before the next mean arrives, and that the noise variance only
-changes while the output queue is empty.
+that data beats are at least 2 x N_ss cycles apart. For the smoothing it checks that every
+step lands exactly three cycles after its last read was planned, that the rotators take one
+row per cycle, that a landing finds the raw hold drained and the window no longer read, and
+that a mean row is never overwritten while it waits for the rotators. For the multiplier bank
+it checks that the power lanes, the noise block and the rotators never use it in the same
+cycle, and that the noise variance only changes while the output queue is empty.
 
 The testbench in ``dv/tb/chest`` runs the chest on the real ``dvr_fdbuf``. ``gen.py`` builds
 random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, turns T2 against T1
