@@ -39,9 +39,10 @@ module dvr_chest
   localparam int ACC_W = BIN_W + 3;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
-  // A smoothed beat returns its queue place about twelve cycles after its
-  // read, so six places keep one beat per two cycles going
-  localparam int OUT_DEPTH = 6;
+  // A smoothed one-stream beat returns its queue place eight cycles after its
+  // last read, so five places keep one beat per two cycles going with one to
+  // spare
+  localparam int OUT_DEPTH = 5;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
   localparam int PACE_W = $clog2(2 * NUM_STREAMS);
   localparam int NOISE_STEP_W = 5;
@@ -734,12 +735,11 @@ module dvr_chest
   beat_t queue_in;
   beat_t queue_out;
   logic queue_out_valid;
-  // Credits keep the queue from filling, so its status goes unused
+  // Credits keep the queue from filling, so its status is for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_in_ready;
-  logic queue_full;
   logic queue_empty;
-  logic [$clog2(OUT_DEPTH+1)-1:0] queue_count;
+  logic [CREDIT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PACE_W-1:0] pace;
   logic out_pilot;
@@ -751,10 +751,9 @@ module dvr_chest
       '{data: smooth_data, pos: smooth_beat} :
       '{data: estimate, pos: acc_step.pos};
 
-  dvr_fifo #(
-      .WIDTH  ($bits(beat_t)),
-      .DEPTH  (OUT_DEPTH),
-      .USE_RAM(1'b0)
+  dvr_chest_queue #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -765,7 +764,6 @@ module dvr_chest
       .out_valid(queue_out_valid),
       .out_ready(out_fire),
       .out_data(queue_out),
-      .full(queue_full),
       .empty(queue_empty),
       .count(queue_count)
   );

@@ -316,19 +316,23 @@ module dvr_chest_smooth
     end
   end
 
+  vrow_t taps[TAPS];
+
+  always_comb begin
+    for (int j = 0; j < TAPS; j++) taps[j] = window[mean_row][j];
+  end
+
   always_ff @(posedge clk) begin
     if (mean_active) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         for (int part = 0; part < 2; part++) begin
-          logic signed [SUM_W-1:0] total;
-          total = '0;
+          logic signed [SUM_W-1:0] term[TAPS];
           for (int j = 0; j < TAPS; j++) begin
-            if (window_valid[j] && weight[j] == 2'd1)
-              total = total + SUM_W'(window[mean_row][j][c][part]);
-            if (window_valid[j] && weight[j] == 2'd2)
-              total = total + (SUM_W'(window[mean_row][j][c][part]) <<< 1);
+            term[j] = '0;
+            if (window_valid[j] && weight[j] == 2'd1) term[j] = SUM_W'(taps[j][c][part]);
+            if (window_valid[j] && weight[j] == 2'd2) term[j] = SUM_W'(taps[j][c][part]) <<< 1;
           end
-          sum[c][part] <= total;
+          sum[c][part] <= term[0] + term[1] + term[2] + term[3] + term[4];
         end
       end
       sum_total  <= weight_total;

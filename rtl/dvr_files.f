@@ -25,6 +25,7 @@ dvr_agc_det.sv
 dvr_sync_mf.sv
 dvr_sync.sv
 dvr_chest_lanes.sv
+dvr_chest_queue.sv
 dvr_chest_noise.sv
 dvr_chest_power.sv
 dvr_chest_order.sv

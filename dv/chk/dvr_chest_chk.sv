@@ -29,6 +29,7 @@ module dvr_chest_chk
     input logic                 queue_push,
     input logic                 queue_in_ready,
     input logic                 queue_empty,
+    input logic [CREDIT_W-1:0]  queue_count,
     input logic [CREDIT_W-1:0]  credits,
     input logic                 abort,
     input logic                 noise_valid,
@@ -74,6 +75,8 @@ module dvr_chest_chk
   assert property (queue_push |-> queue_in_ready);
   a_credit_range :
   assert property (credits <= CREDIT_W'(OUT_DEPTH));
+  a_queue_depth :
+  assert property (int'(queue_count) + int'(credits) <= OUT_DEPTH);
 
   // The noise variance only changes while no beat is waiting to use it
   a_noise_settled :
@@ -175,6 +178,7 @@ bind dvr_chest dvr_chest_chk #(
     .queue_push(queue_push),
     .queue_in_ready(queue_in_ready),
     .queue_empty(queue_empty),
+    .queue_count(queue_count),
     .credits(credits),
     .abort(abort),
     .noise_valid(noise_valid),

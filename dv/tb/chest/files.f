@@ -9,6 +9,7 @@ rtl/dvr_fifo.sv
 rtl/dvr_agc_det_log2.sv
 rtl/dvr_fdbuf.sv
 rtl/dvr_chest_lanes.sv
+rtl/dvr_chest_queue.sv
 rtl/dvr_chest_noise.sv
 rtl/dvr_chest_power.sv
 rtl/dvr_chest_order.sv
