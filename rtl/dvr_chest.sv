@@ -616,8 +616,10 @@ module dvr_chest
   end
 
   // Cover removal, one add or subtract per stream and chain on every response
-  logic signed [ACC_W-1:0] acc_re[NUM_STREAMS][NUM_CHAINS];
-  logic signed [ACC_W-1:0] acc_im[NUM_STREAMS][NUM_CHAINS];
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_re;
+  acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_im;
 
   always_ff @(posedge clk) begin
     if (response.valid && response.fetch && !response.sum) begin

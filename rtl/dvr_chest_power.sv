@@ -41,6 +41,7 @@ module dvr_chest_power
   localparam int SHARED_W = 32;
 
   typedef logic signed [FACTOR_W-1:0] factor_t;
+  typedef logic signed [PRODUCT_W-1:0] product_t;
 
   logic [SHARED_W/2-1:0] shared_a;
   logic [SHARED_W/2-1:0] shared_b;
@@ -50,10 +51,10 @@ module dvr_chest_power
   bin_t [NUM_CHAINS-1:0] first_bin;
   bin_t [NUM_CHAINS-1:0] t1_bin;
   bin_t [NUM_CHAINS-1:0] t2_bin;
-  factor_t diff_re[NUM_CHAINS];
-  factor_t diff_im[NUM_CHAINS];
-  factor_t add_re[NUM_CHAINS];
-  factor_t add_im[NUM_CHAINS];
+  factor_t [NUM_CHAINS-1:0] diff_re;
+  factor_t [NUM_CHAINS-1:0] diff_im;
+  factor_t [NUM_CHAINS-1:0] add_re;
+  factor_t [NUM_CHAINS-1:0] add_im;
   logic first_phase;
   logic second_phase;
 
@@ -77,7 +78,7 @@ module dvr_chest_power
   // Three lanes per chain. First cycle |T2 - T1|^2 and Im T2 x Re T1, second
   // cycle |T2 + T1|^2 and Re T2 x Im T1. Outside the sum pass the first lane
   // of chain 0 does the noise block's products.
-  logic signed [PRODUCT_W-1:0] product[NUM_CHAINS][LANES];
+  product_t [NUM_CHAINS-1:0][LANES-1:0] product;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin

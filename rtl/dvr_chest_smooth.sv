@@ -96,7 +96,9 @@ module dvr_chest_smooth
 
   typedef logic signed [V_W-1:0] value_t;
   typedef value_t [NUM_CHAINS-1:0][1:0] vrow_t;
-  typedef logic signed [ROT_IN_W-1:0] operand_t[NUM_CHAINS][2];
+  typedef logic signed [ROT_IN_W-1:0] rot_value_t;
+  typedef rot_value_t [NUM_CHAINS-1:0][1:0] operand_t;
+  typedef logic signed [SUM_W-1:0] sum_value_t;
   typedef chan_t [NUM_CHAINS-1:0] crow_t;
 
   function automatic logic signed [6:0] place_k(input logic [5:0] place);
@@ -152,7 +154,8 @@ module dvr_chest_smooth
   end
 
   // Raw rows: stream 0 goes in at landing, the others through the rotator
-  crow_t raw_hold[NUM_STREAMS-1];
+  // Stores are packed arrays, which synthesis keeps as plain registers
+  crow_t [NUM_STREAMS-2:0] raw_hold;
   logic [5:0] raw_place;
   logic raw_active;
   logic [ROW_W-1:0] raw_row;
@@ -164,7 +167,12 @@ module dvr_chest_smooth
   assign raw_go = (in_valid && rows > COUNT_W'(1)) || raw_active;
   assign raw_row_now = in_valid ? ROW_W'(1) : raw_row;
   assign raw_place_now = in_valid ? in_place : raw_place;
-  assign raw_operand = in_valid ? in_data[1] : raw_hold[raw_row-1'b1];
+  always_comb begin
+    raw_operand = in_data[1];
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (!in_valid && raw_row == ROW_W'(s)) raw_operand = raw_hold[s-1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -216,8 +224,8 @@ module dvr_chest_smooth
 
   // Shared rotator, one per chain. Raw rows go first, and a mean row waits in
   // its place until the rotators are free.
-  operand_t mean_rows[NUM_STREAMS-1];
-  logic [5:0] mean_centres[NUM_STREAMS-1];
+  operand_t [NUM_STREAMS-2:0] mean_rows;
+  logic [NUM_STREAMS-2:0][5:0] mean_centres;
   logic [NUM_STREAMS-1:0] pending;
   logic mean_rotate;
   logic [ROW_W-1:0] rotate_row;
@@ -233,8 +241,16 @@ module dvr_chest_smooth
 
   assign mean_rotate = !raw_go && pending != '0;
   assign rotate_use  = raw_go || mean_rotate;
-  assign mean_value = mean_rows[rotate_row-1'b1];
-  assign rotate_centre = mean_centres[rotate_row-1'b1];
+  always_comb begin
+    mean_value = mean_rows[0];
+    rotate_centre = mean_centres[0];
+    for (int s = 2; s < NUM_STREAMS; s++) begin
+      if (rotate_row == ROW_W'(s)) begin
+        mean_value = mean_rows[s-1];
+        rotate_centre = mean_centres[s-1];
+      end
+    end
+  end
 
   always_comb begin
     logic [3:0] index;
@@ -267,7 +283,7 @@ module dvr_chest_smooth
   end
 
   // Window of five per row, one set of valid flags for all rows
-  vrow_t window[NUM_STREAMS][TAPS];
+  vrow_t [NUM_STREAMS-1:0][TAPS-1:0] window;
   logic [TAPS-1:0] window_valid;
 
   always_ff @(posedge clk) begin
@@ -297,7 +313,7 @@ module dvr_chest_smooth
   // Weighted sum, 1 2 2 2 1 around the middle tap or 1 2 1 behind the newest
   logic [1:0] weight[TAPS];
   logic [3:0] weight_total;
-  logic signed [SUM_W-1:0] sum[NUM_CHAINS][2];
+  sum_value_t [NUM_CHAINS-1:0][1:0] sum;
   logic [3:0] sum_total;
   logic sum_valid;
   logic [ROW_W-1:0] sum_row;
@@ -316,10 +332,15 @@ module dvr_chest_smooth
     end
   end
 
-  vrow_t taps[TAPS];
+  vrow_t [TAPS-1:0] taps;
 
   always_comb begin
-    for (int j = 0; j < TAPS; j++) taps[j] = window[mean_row][j];
+    for (int j = 0; j < TAPS; j++) taps[j] = window[0][j];
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (mean_row == ROW_W'(s)) begin
+        for (int j = 0; j < TAPS; j++) taps[j] = window[s][j];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -375,7 +396,7 @@ module dvr_chest_smooth
   endfunction
 
   operand_t scaled_row;
-  crow_t out_rows[NUM_STREAMS];
+  crow_t [NUM_STREAMS-1:0] out_rows;
 
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -404,9 +425,11 @@ module dvr_chest_smooth
   end
 
   always_ff @(posedge clk) begin
-    if (mean_write) begin
-      mean_rows[sum_row-1'b1] <= scaled_row;
-      mean_centres[sum_row-1'b1] <= sum_centre;
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (mean_write && sum_row == ROW_W'(s)) begin
+        mean_rows[s-1] <= scaled_row;
+        mean_centres[s-1] <= sum_centre;
+      end
     end
     if (zero_now) out_beat <= sum_beat;
   end
