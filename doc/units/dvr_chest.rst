@@ -50,11 +50,11 @@ handshake. ``chmat.legacy`` is high on every beat of the legacy pass and low on 
 the estimate pass, and ``pilot_legacy`` carries the same flag to the tracker. The detector
 uses it to tell the header's estimate from the packet's MIMO estimate of the same tag.
 
-An output queue of six beats sits in front of ``chmat``. The last read of every subcarrier
-that makes a beat waits until a place in the queue is reserved for it, so backpressure from
-prep stops the reads and never loses a beat. Six places are needed because a smoothed beat
-takes about twelve cycles from that read to the queue's output, and with one stream the beats
-must leave every two cycles.
+An output queue of five beats (``dvr_chest_queue``, a circular buffer of registers) sits in
+front of ``chmat``. The last read of every subcarrier that makes a beat waits until a place in
+the queue is reserved for it, so backpressure from prep stops the reads and never loses a
+beat. A smoothed one-stream beat returns its place eight cycles after that read, and such
+beats must leave every two cycles, so four places are needed and the fifth is spare.
 
 Fixed-point rules
 -----------------
@@ -309,8 +309,10 @@ of seven additions each (1 of 8 cycles) and two logarithms.
 Stores
 ------
 
-All stores are registers, sized by ``NUM_STREAMS`` (N_s) and ``NUM_CHAINS`` (N_c). The
-figures are for the large build, with the small build in parentheses.
+All stores are registers, sized by ``NUM_STREAMS`` (N_s) and ``NUM_CHAINS`` (N_c), and the
+wide ones are packed arrays, which synthesis keeps as plain registers instead of memories with
+a write port per shift. The figures are for the large build, with the small build in
+parentheses.
 
 =====================  ======================================  ================
 Store                  Organization                            Bits
@@ -320,7 +322,7 @@ Raw hold               N_s - 1 rows of N_c x 2 x 16            384 (64)
 Mean rows              N_s - 1 rows of N_c x 2 x 18            432 (72)
 Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
 Cover accumulators     N_s x N_c x 2 x (17 + log2 N_LTF max)   608 (144)
-Output queue           6 beats of N_s x N_c x 2 x 16 + 6       3,108 (804)
+Output queue           5 beats of N_s x N_c x 2 x 16 + 6       2,590 (670)
 Slot records           per tag: T1, T2, N_LTF max training     144 (112)
                        slots, exponents, N_ss, beamformed
 =====================  ======================================  ================
