@@ -451,10 +451,12 @@ and worse, which placement would never produce. The reset port is left out of th
 because the reset tree is built with the clock tree.
 
 Every unit synthesized so far meets 60 MHz at the slow corner, so no pipeline needed
-splitting. The tightest is ``dvr_sync`` with 3.2 ns of setup slack, on a path from the
-configuration input through a product. All others keep at least 6 ns, the least being the gain
-computation in ``dvr_agc_det`` (6.1 ns), the channel estimator's smoothing (7.2 ns), the
-detector's row pipeline (7.4 ns) and the scaling of the pivot column into q in a QR step
+splitting. The tightest is the channel estimator with 1.1 ns of setup slack, on the path from
+the cover removal's rounding through its shared multipliers into a smoothed row, because the
+rotators take the first raw row of a step straight from the cover removal. Next is
+``dvr_sync`` with 3.2 ns, on a path from the configuration input through a product. All
+others keep at least 6 ns, the least being the gain computation in ``dvr_agc_det`` (6.1 ns),
+the detector's row pipeline (7.4 ns) and the scaling of the pivot column into q in a QR step
 (6.0 ns, with the sum and difference of its parts now formed in the same cycle).
 Hold is met at the fast corner except at the SRAM macro inputs, where the
 0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
@@ -469,9 +471,11 @@ the flow's default shift-and-add array of Kogge-Stone adders. Counted in partial
 bits before mapping, the large build held 257,000 before the QR step was reworked, and the
 four QR step stages of ``dvr_mimo_prep`` held 166,000 of them, because each stage multiplies
 all eight rows of a column by q for the projection and again for the update, in one cycle.
-The channel estimator follows with 33,000, of which 25,000 are in the smoothing (the ramp
-rotation of twelve entries and the mean of sixteen per beat), then the detector (12,000)
-and the tracker (9,000). In the large build no addressed array above 4,096 bits is left in
+The channel estimator held 33,000, of which 25,000 were in the smoothing (the ramp rotation
+of twelve entries and the mean of sixteen per beat). It now smooths one stream row per cycle
+and shares one bank of twelve multipliers (3,700 bits) between its power sums and its
+rotators. It comes to 140,000 cells and 1.77 mm2 with buffers, against 521,000 cells and
+5.62 mm2 before. The detector follows with 12,000 bits and the tracker with 9,000. In the large build no addressed array above 4,096 bits is left in
 flops, and the only larger tables in logic are the front end's two 512 x 15 sine ROMs.
 
 The QR step now takes each complex product with q in three real multiplies, since the sum

@@ -356,6 +356,17 @@ reads, and no read order can do better, since every one of those reads must come
 first data beat. The row schedule adds four cycles to the last beat with four streams and
 none with two.
 
+Synthesis
+---------
+
+At the large-build parameters (``make synth SYN_TOPS=dvr_chest``) the unit takes 140,115
+cells, 24,704 of them buffers, and 1.77 mm2, with 9,608 flops and no memory macro. The
+smoothing takes 48,677 cells, the multiplier bank 40,286, the power sums with the noise block
+and the logarithm 19,268, the output queue 13,027, and the rest of the unit 18,857. Setup
+slack at the slow corner is 1.05 ns, on the path from the rounding of the cover removal
+through the multiplier bank into a smoothed row, and hold slack at the fast corner is
+0.10 ns.
+
 Ports
 -----
 
