@@ -323,8 +323,8 @@ Mean rows              N_s - 1 rows of N_c x 2 x 18            432 (72)
 Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
 Cover accumulators     N_s x N_c x 2 x 19                      608 (152)
 Output queue           5 beats of N_s x N_c x 2 x 16 + 6       2,590 (670)
-Slot records           per tag: T1, T2, N_LTF max training     144 (112)
-                       slots, exponents, N_ss, beamformed
+Slot records           per tag: T1, T2, four training slots,   144 (144)
+                       exponents, N_ss, beamformed
 =====================  ======================================  ================
 
 Latency
