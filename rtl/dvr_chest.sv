@@ -39,11 +39,12 @@ module dvr_chest
   localparam int ACC_W = BIN_W + 3;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
-  // A smoothed beat returns its queue place about nine cycles after its read,
-  // so six places keep one beat per two cycles going with one to spare
-  localparam int OUT_DEPTH = 6;
+  // A smoothed one-stream beat returns its queue place eight cycles after its
+  // last read, so five places keep one beat per two cycles going with one to
+  // spare
+  localparam int OUT_DEPTH = 5;
   localparam int CREDIT_W = $clog2(OUT_DEPTH + 1);
-  localparam int PACE_W = $clog2(2 * MAX_STREAMS);
+  localparam int PACE_W = $clog2(2 * NUM_STREAMS);
   localparam int NOISE_STEP_W = 5;
 
   localparam logic [1:0] KERNEL_NONE = 2'd0;
@@ -294,12 +295,15 @@ module dvr_chest
   logic issue_done;
   logic [CREDIT_W-1:0] credits;
   logic out_fire;
+  logic plan_ready;
+  logic plan_fire;
 
   assign issue_virtual = smoothing && !walk_present;
   assign issue_produce = smoothing ? walk_produce : !sum_pass;
   assign issue_last_read = issue_virtual || issue_read == 2'(reads_per_pos - 1'b1);
   assign issuing = state == ST_SUM || ((state == ST_LEGACY || state == ST_MIMO || smoothing) &&
-                                       !(issue_last_read && issue_produce && credits == '0));
+                                       !(issue_last_read && issue_produce && credits == '0) &&
+                                       !(smoothing && issue_last_read && !plan_ready));
   assign issue_done = issue_fire && issue_last_read &&
       (smoothing ? walk_final : issue_pos == POS_W'(POSITIONS - 1));
 
@@ -309,6 +313,7 @@ module dvr_chest
   assign fd.req_release = !sum_pass &&
       (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
   assign issue_fire = issuing && (issue_virtual || fd.req_ready);
+  assign plan_fire = smoothing && issue_fire && issue_last_read;
 
   dvr_chest_order u_order (
       .clk(clk),
@@ -400,6 +405,44 @@ module dvr_chest
     for (int c = 0; c < NUM_CHAINS; c++) response_data[c] = chain_mask[c] ? fd.rsp_data[c] : '0;
   end
 
+  // Multipliers shared by the power sums and the smoothing rotators
+  localparam int LANE_A_W = CH_W + 3;
+  localparam int LANE_B_W = BIN_W + 1;
+
+  logic signed [BIN_W:0] power_a[NUM_CHAINS][3];
+  logic signed [BIN_W:0] power_b[NUM_CHAINS][3];
+  logic signed [2*BIN_W+1:0] power_product[NUM_CHAINS][3];
+  logic rotate_use;
+  logic signed [LANE_A_W-1:0] rotate_a[NUM_CHAINS][3];
+  logic signed [LANE_B_W-1:0] rotate_b[NUM_CHAINS][3];
+  logic signed [LANE_A_W+LANE_B_W-1:0] lane_product[NUM_CHAINS][3];
+  logic signed [LANE_A_W-1:0] lane_power_a[NUM_CHAINS][3];
+  logic signed [LANE_B_W-1:0] lane_power_b[NUM_CHAINS][3];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int lane = 0; lane < 3; lane++) begin
+        lane_power_a[c][lane] = LANE_A_W'(power_a[c][lane]);
+        lane_power_b[c][lane] = LANE_B_W'(power_b[c][lane]);
+        power_product[c][lane] = (2 * BIN_W + 2)'(lane_product[c][lane]);
+      end
+    end
+  end
+
+  dvr_chest_lanes #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .LANES(3),
+      .A_W(LANE_A_W),
+      .B_W(LANE_B_W)
+  ) u_lanes (
+      .select_smooth(rotate_use),
+      .power_a(lane_power_a),
+      .power_b(lane_power_b),
+      .smooth_a(rotate_a),
+      .smooth_b(rotate_b),
+      .product(lane_product)
+  );
+
   // Training power, noise variance and SNR logarithms
   logic power_pending;
   logic power_busy;
@@ -461,7 +504,10 @@ module dvr_chest
       .noise_valid(noise_valid),
       .noise_value(noise_value),
       .signal_log(signal_log),
-      .noise_log(noise_log)
+      .noise_log(noise_log),
+      .lane_a(power_a),
+      .lane_b(power_b),
+      .lane_product(power_product)
   );
 
   // SNR in 1/32 of a factor 2: log2(S) - log2(D) - 1, since SNR = S / 2D
@@ -470,17 +516,26 @@ module dvr_chest
   logic signed [ LOG_W+1:0] threshold_three;
   logic signed [LOG_W+12:0] snr_scaled;
 
-  // 680 / 64 approximates 32 / (10 log10 2)
+  // 680 / 64 approximates 32 / (10 log10 2), and 680 = 512 + 128 + 32 + 8
   function automatic logic signed [LOG_W+1:0] db_to_log(input logic signed [9:0] db);
+    logic signed [LOG_W+11:0] value;
     logic signed [LOG_W+11:0] product;
-    product = (LOG_W + 12)'(db) * 680 + 32;
+    value = (LOG_W + 12)'(db);
+    product = (value <<< 9) + (value <<< 7) + (value <<< 5) + (value <<< 3) + 32;
     return (LOG_W + 2)'(product >>> 6);
+  endfunction
+
+  // 385 = 256 + 128 + 1
+  function automatic logic signed [LOG_W+12:0] times_385(input logic signed [LOG_W+1:0] value);
+    logic signed [LOG_W+12:0] wide;
+    wide = (LOG_W + 13)'(value);
+    return (wide <<< 8) + (wide <<< 7) + wide;
   endfunction
 
   assign snr_log = (LOG_W + 2)'(signal_log) - (LOG_W + 2)'(noise_log) - 32;
   assign threshold_off = db_to_log(10'(smooth_snr));
   assign threshold_three = db_to_log(10'(smooth_snr) - 10'sd10);
-  assign snr_scaled = (LOG_W + 13)'(snr_log) * 385 + 128;
+  assign snr_scaled = times_385(snr_log) + 128;
 
   // Control
   always_ff @(posedge clk) begin
@@ -561,8 +616,10 @@ module dvr_chest
   end
 
   // Cover removal, one add or subtract per stream and chain on every response
-  logic signed [ACC_W-1:0] acc_re[NUM_STREAMS][NUM_CHAINS];
-  logic signed [ACC_W-1:0] acc_im[NUM_STREAMS][NUM_CHAINS];
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_re;
+  acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_im;
 
   always_ff @(posedge clk) begin
     if (response.valid && response.fetch && !response.sum) begin
@@ -641,13 +698,24 @@ module dvr_chest
   // Smoothing
   dvr_chest_smooth #(
       .NUM_CHAINS (NUM_CHAINS),
-      .NUM_STREAMS(NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .LANDING    (3),
+      .ROT_A_W    (LANE_A_W),
+      .ROT_B_W    (LANE_B_W)
   ) u_smooth (
       .clk(clk),
       .rst_n(rst_n),
       .cancel(abort),
       .five_taps(five_taps),
-      .single(out_nss == '0),
+      .nss_m1(out_nss),
+      .plan_fire(plan_fire),
+      .plan_produce(walk_produce),
+      .plan_relaxed(walk_beat < POS_W'(NUM_PILOT_SC - 1)),
+      .plan_ready(plan_ready),
+      .rotate_use(rotate_use),
+      .rotate_a(rotate_a),
+      .rotate_b(rotate_b),
+      .rotate_product(lane_product),
       .in_valid(acc_ready && acc_step.smooth),
       .in_present(acc_step.present),
       .in_restart(acc_step.restart),
@@ -669,12 +737,11 @@ module dvr_chest
   beat_t queue_in;
   beat_t queue_out;
   logic queue_out_valid;
-  // Credits keep the queue from filling, so its status goes unused
+  // Credits keep the queue from filling, so its status is for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_in_ready;
-  logic queue_full;
   logic queue_empty;
-  logic [$clog2(OUT_DEPTH+1)-1:0] queue_count;
+  logic [CREDIT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PACE_W-1:0] pace;
   logic out_pilot;
@@ -686,10 +753,9 @@ module dvr_chest
       '{data: smooth_data, pos: smooth_beat} :
       '{data: estimate, pos: acc_step.pos};
 
-  dvr_fifo #(
-      .WIDTH  ($bits(beat_t)),
-      .DEPTH  (OUT_DEPTH),
-      .USE_RAM(1'b0)
+  dvr_chest_queue #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(OUT_DEPTH)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -700,7 +766,6 @@ module dvr_chest
       .out_valid(queue_out_valid),
       .out_ready(out_fire),
       .out_data(queue_out),
-      .full(queue_full),
       .empty(queue_empty),
       .count(queue_count)
   );

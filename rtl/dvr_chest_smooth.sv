@@ -1,29 +1,41 @@
-// Frequency-domain smoothing of the channel estimate, one step per raw
-// estimate. Each raw matrix has its stream's cyclic-shift ramp taken out and
-// is shifted into a five-entry window. On a producing step we form the
-// weighted mean around the centre, put the ramp back and hand the matrix on.
-// The ramp multipliers serve both directions, so a mean that meets a raw
-// estimate waits one cycle. Stream 0 has no ramp and bypasses them.
+// Frequency-domain smoothing of the channel estimate, one stream row at a
+// time. A raw matrix lands with its stream 0 row straight into the window,
+// and one rotator per chain takes the ramp out of the other rows on the
+// following cycles. A producing step then sums and scales one mean row per
+// cycle, rotates it back when the rotators are free, and the beat leaves once
+// every row is in. The reads are paced by plan_ready, which keeps a
+// reservation of the rotator cycles.
 module dvr_chest_smooth
   import dvr_pkg::*;
 #(
     parameter int NUM_CHAINS  = MAX_CHAINS,
-    parameter int NUM_STREAMS = MAX_STREAMS
+    parameter int NUM_STREAMS = MAX_STREAMS,
+    parameter int LANDING     = 3,
+    parameter int ROT_A_W     = CH_W + 3,
+    parameter int ROT_B_W     = 17
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
     input  logic                                    cancel,
     input  logic                                    five_taps,
-    input  logic                                    single,
+    input  logic  [       STREAM_W-1:0]             nss_m1,
+    input  logic                                    plan_fire,
+    input  logic                                    plan_produce,
+    input  logic                                    plan_relaxed,
+    output logic                                    plan_ready,
     input  logic                                    in_valid,
     input  logic                                    in_present,
     input  logic                                    in_restart,
     input  logic                                    in_produce,
-    input  logic  [            5:0]                 in_place,
-    input  logic  [            5:0]                 in_beat,
+    input  logic  [                5:0]             in_place,
+    input  logic  [                5:0]             in_beat,
     input  chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] in_data,
+    output logic                                    rotate_use,
+    output logic signed [ROT_A_W-1:0]               rotate_a      [NUM_CHAINS][3],
+    output logic signed [ROT_B_W-1:0]               rotate_b      [NUM_CHAINS][3],
+    input  logic signed [ROT_A_W+ROT_B_W-1:0]       rotate_product[NUM_CHAINS][3],
     output logic                                    out_valid,
-    output logic  [            5:0]                 out_beat,
+    output logic  [                5:0]             out_beat,
     output chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] out_data
 );
 
@@ -35,6 +47,11 @@ module dvr_chest_smooth
   localparam int SUM_W = V_W + 4;
   localparam int RECIP_W = 16;
   localparam int TAPS = 5;
+  localparam int ROW_W = $clog2(NUM_STREAMS);
+  localparam int COUNT_W = ROW_W + 1;
+  // Rotator cycles are reserved from the plan up to the last mean row
+  localparam int RESERVE_W = LANDING + NUM_STREAMS + 2;
+  localparam int MEAN_OFFSET = 3;
 
   // cos and sin of m / 16 of a turn, Q2.14
   localparam logic signed [COEF_W-1:0] COS_TABLE[16] = '{
@@ -74,22 +91,30 @@ module dvr_chest_smooth
       -6270
   };
 
-  // Stream shift / 4 for the shifts 0, -8, -4 and -12
-  localparam logic signed [2:0] SHIFT_QUARTER[MAX_STREAMS] = '{3'sd0, -3'sd2, -3'sd1, -3'sd3};
+  // Stream shift / 4 is minus these, for the shifts 0, -8, -4 and -12
+  localparam logic [1:0] QUARTER_SIZE[MAX_STREAMS] = '{2'd0, 2'd2, 2'd1, 2'd3};
 
   typedef logic signed [V_W-1:0] value_t;
-  typedef value_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0][1:0] vmatrix_t;
-  typedef logic signed [ROT_IN_W-1:0] mean_t[NUM_STREAMS][NUM_CHAINS][2];
+  typedef value_t [NUM_CHAINS-1:0][1:0] vrow_t;
+  typedef logic signed [ROT_IN_W-1:0] rot_value_t;
+  typedef rot_value_t [NUM_CHAINS-1:0][1:0] operand_t;
+  typedef logic signed [SUM_W-1:0] sum_value_t;
+  typedef chan_t [NUM_CHAINS-1:0] crow_t;
 
   function automatic logic signed [6:0] place_k(input logic [5:0] place);
     return place < 6'd26 ? 7'(place) - 7'sd26 : 7'(place) - 7'sd25;
   endfunction
 
-  function automatic logic [3:0] ramp_index(input logic [5:0] place, input logic [1:0] stream,
+  // (k q) mod 16 with q = -size, by shifts and adds
+  function automatic logic [3:0] ramp_index(input logic [5:0] place, input logic [ROW_W-1:0] row,
                                             input logic invert);
-    logic signed [9:0] product;
-    product = 10'(place_k(place)) * 10'(SHIFT_QUARTER[stream]);
-    return invert ? 4'(-product) : 4'(product);
+    logic [1:0] size;
+    logic [3:0] k;
+    logic [3:0] product;
+    size = QUARTER_SIZE[STREAM_W'(row)];
+    k = 4'(place_k(place));
+    product = (size[0] ? k : 4'd0) + (size[1] ? {k[2:0], 1'b0} : 4'd0);
+    return invert ? product : 4'(-product);
   endfunction
 
   function automatic logic signed [CH_W-1:0] clamp(input logic signed [ROT_W-ROT_FRAC-1:0] value);
@@ -98,134 +123,200 @@ module dvr_chest_smooth
     return CH_W'(value);
   endfunction
 
+  logic [COUNT_W-1:0] rows;
   logic [5:0] half;
 
+  assign rows = COUNT_W'(nss_m1) + 1'b1;
   assign half = five_taps ? 6'd2 : 6'd1;
 
-  // Ramp stage, raw estimates first
-  mean_t mean;
-  logic mean_pending;
-  logic [5:0] mean_centre;
-  logic [5:0] mean_beat;
-  logic raw_go;
-  logic mean_go;
+  // Rotator reservations and the window hold after a producing step
+  logic [RESERVE_W-1:0] reserved;
+  logic [RESERVE_W-1:0] plan_mask;
+  logic [COUNT_W-1:0] hold;
 
-  assign raw_go  = in_valid && in_present;
-  assign mean_go = mean_pending && (!raw_go || single);
-
-  logic signed [ROT_W-1:0] rot_re[NUM_STREAMS][NUM_CHAINS];
-  logic signed [ROT_W-1:0] rot_im[NUM_STREAMS][NUM_CHAINS];
-  chan_t [NUM_CHAINS-1:0] direct_raw;
-  logic signed [ROT_IN_W-1:0] direct_mean_re[NUM_CHAINS];
-  logic signed [ROT_IN_W-1:0] direct_mean_im[NUM_CHAINS];
-
-  always_ff @(posedge clk) begin
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        logic signed [ROT_IN_W-1:0] value_re;
-        logic signed [ROT_IN_W-1:0] value_im;
-        logic signed [  COEF_W-1:0] cos_value;
-        logic signed [    COEF_W:0] coef_sum;
-        logic signed [    COEF_W:0] coef_diff;
-        logic        [         3:0] index;
-        logic signed [  ROT_IN_W:0] value_sum;
-        logic signed [     ROT_W:0] common;
-        value_re = raw_go ? ROT_IN_W'(in_data[s][c].re) : mean[s][c][0];
-        value_im = raw_go ? ROT_IN_W'(in_data[s][c].im) : mean[s][c][1];
-        index = raw_go ? ramp_index(in_place, 2'(s), 1'b0) : ramp_index(mean_centre, 2'(s), 1'b1);
-        cos_value = COS_TABLE[index];
-        coef_sum = (COEF_W + 1)'(COS_TABLE[index]) + (COEF_W + 1)'(SIN_TABLE[index]);
-        coef_diff = (COEF_W + 1)'(SIN_TABLE[index]) - (COEF_W + 1)'(COS_TABLE[index]);
-        value_sum = (ROT_IN_W + 1)'(value_re) + (ROT_IN_W + 1)'(value_im);
-        common = cos_value * value_sum;
-        rot_re[s][c] <= ROT_W'(common - value_im * coef_sum) + (1 <<< (ROT_FRAC - 1));
-        rot_im[s][c] <= ROT_W'(common + value_re * coef_diff) + (1 <<< (ROT_FRAC - 1));
-      end
-    end
+  always_comb begin
+    logic [RESERVE_W-1:0] raw_rows;
+    raw_rows = (RESERVE_W'(1) << (rows - 1'b1)) - 1'b1;
+    plan_mask = raw_rows | (plan_produce && !plan_relaxed ? raw_rows << MEAN_OFFSET : '0);
   end
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (raw_go) direct_raw[c] <= in_data[0][c];
-      if (mean_go) begin
-        direct_mean_re[c] <= mean[0][c][0];
-        direct_mean_im[c] <= mean[0][c][1];
-      end
-    end
-  end
-
-  typedef struct packed {
-    logic       valid;
-    logic       present;
-    logic       restart;
-    logic       produce;
-    logic [5:0] centre;
-    logic [5:0] beat;
-  } step_t;
-
-  step_t step;
-  logic  rot_mean;
+  assign plan_ready = hold == '0 && (reserved & (plan_mask << LANDING)) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin
-      step.valid <= 1'b0;
-      rot_mean   <= 1'b0;
+      reserved <= '0;
+      hold <= '0;
     end else begin
-      step <= '{
-          valid: in_valid,
-          present: in_present,
-          restart: in_restart,
-          produce: in_produce,
-          centre: in_place - half,
-          beat: in_beat
-      };
-      rot_mean <= mean_go;
+      reserved <= (reserved >> 1) | (plan_fire ? plan_mask << (LANDING - 1) : '0);
+      if (plan_fire && plan_produce) hold <= rows - 1'b1;
+      else if (hold != '0) hold <= hold - 1'b1;
+    end
+  end
+
+  // Raw rows: stream 0 goes in at landing, the others through the rotator
+  // Stores are packed arrays, which synthesis keeps as plain registers
+  crow_t [NUM_STREAMS-2:0] raw_hold;
+  logic [5:0] raw_place;
+  logic raw_active;
+  logic [ROW_W-1:0] raw_row;
+  logic raw_go;
+  logic [ROW_W-1:0] raw_row_now;
+  logic [5:0] raw_place_now;
+  crow_t raw_operand;
+
+  assign raw_go = (in_valid && rows > COUNT_W'(1)) || raw_active;
+  assign raw_row_now = in_valid ? ROW_W'(1) : raw_row;
+  assign raw_place_now = in_valid ? in_place : raw_place;
+  always_comb begin
+    raw_operand = in_data[1];
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (!in_valid && raw_row == ROW_W'(s)) raw_operand = raw_hold[s-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mean_go) out_beat <= mean_beat;
+    if (in_valid) begin
+      for (int s = 1; s < NUM_STREAMS; s++) raw_hold[s-1] <= in_data[s];
+      raw_place <= in_place;
+    end
   end
 
-  // Window of five, the four older entries kept and the newest straight from
-  // the ramp stage
-  vmatrix_t history[TAPS-1];
-  logic [TAPS-2:0] history_valid;
-  vmatrix_t window[TAPS];
-  logic [TAPS-1:0] window_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      raw_active <= 1'b0;
+      raw_row <= '0;
+    end else if (raw_go) begin
+      raw_active <= COUNT_W'(raw_row_now) + 1'b1 < rows;
+      raw_row <= raw_row_now + 1'b1;
+    end
+  end
+
+  // Mean rows 1 to N_ss - 1 first, row 0 last, one per cycle from L + 1
+  logic mean_active;
+  logic [ROW_W-1:0] mean_step;
+  logic [5:0] mean_centre;
+  logic [5:0] mean_beat;
+  logic [ROW_W-1:0] mean_row;
+  logic mean_last;
+
+  assign mean_last = COUNT_W'(mean_step) == rows - 1'b1;
+  assign mean_row  = mean_last ? '0 : mean_step + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      mean_active <= 1'b0;
+      mean_step <= '0;
+    end else if (in_valid && in_produce) begin
+      mean_active <= 1'b1;
+      mean_step <= '0;
+    end else if (mean_active) begin
+      mean_active <= !mean_last;
+      mean_step <= mean_step + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_produce) begin
+      mean_centre <= in_place - half;
+      mean_beat   <= in_beat;
+    end
+  end
+
+  // Shared rotator, one per chain. Raw rows go first, and a mean row waits in
+  // its place until the rotators are free.
+  operand_t [NUM_STREAMS-2:0] mean_rows;
+  logic [NUM_STREAMS-2:0][5:0] mean_centres;
+  logic [NUM_STREAMS-1:0] pending;
+  logic mean_rotate;
+  logic [ROW_W-1:0] rotate_row;
+  logic [5:0] rotate_centre;
+  operand_t mean_value;
+  logic signed [ROT_W-1:0] rot_re[NUM_CHAINS];
+  logic signed [ROT_W-1:0] rot_im[NUM_CHAINS];
 
   always_comb begin
-    for (int j = 0; j < TAPS - 1; j++) window[j] = history[j];
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      window[TAPS-1][0][c][0] = V_W'(direct_raw[c].re);
-      window[TAPS-1][0][c][1] = V_W'(direct_raw[c].im);
-    end
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        window[TAPS-1][s][c][0] = V_W'(rot_re[s][c] >>> ROT_FRAC);
-        window[TAPS-1][s][c][1] = V_W'(rot_im[s][c] >>> ROT_FRAC);
+    rotate_row = '0;
+    for (int s = NUM_STREAMS - 1; s > 0; s--) if (pending[s]) rotate_row = ROW_W'(s);
+  end
+
+  assign mean_rotate = !raw_go && pending != '0;
+  assign rotate_use  = raw_go || mean_rotate;
+  always_comb begin
+    mean_value = mean_rows[0];
+    rotate_centre = mean_centres[0];
+    for (int s = 2; s < NUM_STREAMS; s++) begin
+      if (rotate_row == ROW_W'(s)) begin
+        mean_value = mean_rows[s-1];
+        rotate_centre = mean_centres[s-1];
       end
     end
-    window_valid = {step.present, step.restart ? (TAPS - 1)'(0) : history_valid};
   end
 
+  always_comb begin
+    logic [3:0] index;
+    index = mean_rotate ? ramp_index(rotate_centre, rotate_row, 1'b1) :
+        ramp_index(raw_place_now, raw_row_now, 1'b0);
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      logic signed [ROT_IN_W-1:0] value_re;
+      logic signed [ROT_IN_W-1:0] value_im;
+      logic signed [  COEF_W-1:0] cos_value;
+      logic signed [    COEF_W:0] coef_sum;
+      logic signed [    COEF_W:0] coef_diff;
+      logic signed [  ROT_IN_W:0] value_sum;
+      logic signed [     ROT_W:0] common;
+      value_re = mean_rotate ? mean_value[c][0] : ROT_IN_W'(raw_operand[c].re);
+      value_im = mean_rotate ? mean_value[c][1] : ROT_IN_W'(raw_operand[c].im);
+      cos_value = COS_TABLE[index];
+      coef_sum = (COEF_W + 1)'(COS_TABLE[index]) + (COEF_W + 1)'(SIN_TABLE[index]);
+      coef_diff = (COEF_W + 1)'(SIN_TABLE[index]) - (COEF_W + 1)'(COS_TABLE[index]);
+      value_sum = (ROT_IN_W + 1)'(value_re) + (ROT_IN_W + 1)'(value_im);
+      rotate_a[c][0] = ROT_A_W'(value_sum);
+      rotate_b[c][0] = ROT_B_W'(cos_value);
+      rotate_a[c][1] = ROT_A_W'(value_im);
+      rotate_b[c][1] = ROT_B_W'(coef_sum);
+      rotate_a[c][2] = ROT_A_W'(value_re);
+      rotate_b[c][2] = ROT_B_W'(coef_diff);
+      common = (ROT_W + 1)'(rotate_product[c][0]);
+      rot_re[c] = ROT_W'(common - rotate_product[c][1]) + (1 <<< (ROT_FRAC - 1));
+      rot_im[c] = ROT_W'(common + rotate_product[c][2]) + (1 <<< (ROT_FRAC - 1));
+    end
+  end
+
+  // Window of five per row, one set of valid flags for all rows
+  vrow_t [NUM_STREAMS-1:0][TAPS-1:0] window;
+  logic [TAPS-1:0] window_valid;
+
   always_ff @(posedge clk) begin
-    if (step.valid) begin
-      for (int j = 0; j < TAPS - 1; j++) history[j] <= window[j+1];
+    if (in_valid) begin
+      for (int j = 0; j < TAPS - 1; j++) window[0][j] <= window[0][j+1];
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        window[0][TAPS-1][c][0] <= V_W'(in_data[0][c].re);
+        window[0][TAPS-1][c][1] <= V_W'(in_data[0][c].im);
+      end
+    end
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (raw_go && raw_row_now == ROW_W'(s)) begin
+        for (int j = 0; j < TAPS - 1; j++) window[s][j] <= window[s][j+1];
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          window[s][TAPS-1][c][0] <= V_W'(rot_re[c] >>> ROT_FRAC);
+          window[s][TAPS-1][c][1] <= V_W'(rot_im[c] >>> ROT_FRAC);
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cancel) history_valid <= '0;
-    else if (step.valid) history_valid <= window_valid[TAPS-1:1];
+    if (!rst_n || cancel) window_valid <= '0;
+    else if (in_valid) window_valid <= {in_present, in_restart ? (TAPS - 1)'(0) : window_valid[TAPS-1:1]};
   end
 
   // Weighted sum, 1 2 2 2 1 around the middle tap or 1 2 1 behind the newest
   logic [1:0] weight[TAPS];
   logic [3:0] weight_total;
-  logic signed [SUM_W-1:0] sum[NUM_STREAMS][NUM_CHAINS][2];
+  sum_value_t [NUM_CHAINS-1:0][1:0] sum;
   logic [3:0] sum_total;
   logic sum_valid;
+  logic [ROW_W-1:0] sum_row;
   logic [5:0] sum_centre;
   logic [5:0] sum_beat;
 
@@ -241,95 +332,143 @@ module dvr_chest_smooth
     end
   end
 
+  vrow_t [TAPS-1:0] taps;
+
+  always_comb begin
+    for (int j = 0; j < TAPS; j++) taps[j] = window[0][j];
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (mean_row == ROW_W'(s)) begin
+        for (int j = 0; j < TAPS; j++) taps[j] = window[s][j];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (step.valid && step.produce) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [SUM_W-1:0] total;
-            total = '0;
-            for (int j = 0; j < TAPS; j++) begin
-              if (window_valid[j] && weight[j] == 2'd1)
-                total = total + SUM_W'(window[j][s][c][part]);
-              if (window_valid[j] && weight[j] == 2'd2)
-                total = total + (SUM_W'(window[j][s][c][part]) <<< 1);
-            end
-            sum[s][c][part] <= total;
+    if (mean_active) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        for (int part = 0; part < 2; part++) begin
+          logic signed [SUM_W-1:0] term[TAPS];
+          for (int j = 0; j < TAPS; j++) begin
+            term[j] = '0;
+            if (window_valid[j] && weight[j] == 2'd1) term[j] = SUM_W'(taps[j][c][part]);
+            if (window_valid[j] && weight[j] == 2'd2) term[j] = SUM_W'(taps[j][c][part]) <<< 1;
           end
+          sum[c][part] <= term[0] + term[1] + term[2] + term[3] + term[4];
         end
       end
       sum_total  <= weight_total;
-      sum_centre <= step.centre;
-      sum_beat   <= step.beat;
+      sum_row    <= mean_row;
+      sum_centre <= mean_centre;
+      sum_beat   <= mean_beat;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) sum_valid <= 1'b0;
-    else sum_valid <= step.valid && step.produce;
+    else sum_valid <= mean_active;
   end
 
   // Mean by a reciprocal of the weight total, rounded half up. The
-  // reciprocals 21845, 13107 and 9362 (2^16 / 3, / 5 and / 7) factor into
-  // sums of two powers of two, so we take them as a few shifted adds rather
-  // than a multiply.
+  // reciprocals for 3, 5 and 7 factor as 21845 = 5 x 17 x 257,
+  // 13107 = 3 x 17 x 257 and 9362 = 2 (9 x 513 + 64), so three shared adds
+  // form each of them.
   function automatic logic signed [SUM_W+RECIP_W:0] scale_by(input logic signed [SUM_W-1:0] value,
                                                              input logic [3:0] total);
     logic signed [SUM_W+RECIP_W:0] base;
-    logic signed [SUM_W+RECIP_W:0] times_1111;
-    logic signed [SUM_W+RECIP_W:0] times_1249;
+    logic signed [SUM_W+RECIP_W:0] first;
+    logic signed [SUM_W+RECIP_W:0] second;
+    logic signed [SUM_W+RECIP_W:0] third;
     base = (SUM_W + RECIP_W + 1)'(value);
-    times_1111 = (base + (base <<< 4)) + ((base + (base <<< 4)) <<< 8);
-    times_1249 = (base + (base <<< 3)) + ((base + (base <<< 3)) <<< 9) + (base <<< 6);
     case (total)
-      4'd3: return times_1111 + (times_1111 <<< 2);
+      4'd3: first = base + (base <<< 2);
+      4'd5: first = base + (base <<< 1);
+      default: first = base + (base <<< 3);
+    endcase
+    second = total == 4'd7 ? first + (first <<< 9) : first + (first <<< 4);
+    third  = total == 4'd7 ? second + (base <<< 6) : second + (second <<< 8);
+    case (total)
+      4'd3, 4'd5: return third;
       4'd4: return base <<< 14;
-      4'd5: return times_1111 + (times_1111 <<< 1);
-      4'd7: return times_1249 <<< 1;
+      4'd7: return third <<< 1;
       4'd8: return base <<< 13;
       default: return '0;
     endcase
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (sum_valid) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [SUM_W+RECIP_W:0] scaled;
-            scaled = scale_by(sum[s][c][part], sum_total) + (1 <<< (RECIP_W - 1));
-            mean[s][c][part] <= ROT_IN_W'(scaled >>> RECIP_W);
-          end
-        end
-      end
-      mean_centre <= sum_centre;
-      mean_beat   <= sum_beat;
-    end
-  end
+  operand_t scaled_row;
+  crow_t [NUM_STREAMS-1:0] out_rows;
 
-  // A mean held back by a raw estimate leaves on the next cycle, before the
-  // next mean arrives, because raw estimates are at least two cycles apart
-  // unless the packet has a single stream.
-  always_ff @(posedge clk) begin
-    if (!rst_n || cancel) mean_pending <= 1'b0;
-    else if (sum_valid) mean_pending <= 1'b1;
-    else if (mean_go) mean_pending <= 1'b0;
-  end
-
-  // Saturate and hand on
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      out_data[0][c].re = clamp((ROT_W - ROT_FRAC)'(direct_mean_re[c]));
-      out_data[0][c].im = clamp((ROT_W - ROT_FRAC)'(direct_mean_im[c]));
-    end
-    for (int s = 1; s < NUM_STREAMS; s++) begin
-      for (int c = 0; c < NUM_CHAINS; c++) begin
-        out_data[s][c].re = single ? '0 : clamp((ROT_W - ROT_FRAC)'(rot_re[s][c] >>> ROT_FRAC));
-        out_data[s][c].im = single ? '0 : clamp((ROT_W - ROT_FRAC)'(rot_im[s][c] >>> ROT_FRAC));
+      for (int part = 0; part < 2; part++) begin
+        logic signed [SUM_W+RECIP_W:0] scaled;
+        scaled = scale_by(sum[c][part], sum_total) + (1 <<< (RECIP_W - 1));
+        scaled_row[c][part] = ROT_IN_W'(scaled >>> RECIP_W);
       end
     end
   end
 
-  assign out_valid = rot_mean;
+  // Row 0 needs no rotation and is clamped as it is scaled. The beat is
+  // complete once row 0 is in and no row waits for the rotators.
+  logic mean_write;
+  logic zero_now;
+  logic zero_done;
+  logic [NUM_STREAMS-1:0] pending_next;
+
+  assign mean_write = sum_valid && sum_row != '0;
+  assign zero_now = sum_valid && sum_row == '0;
+
+  always_comb begin
+    pending_next = pending;
+    if (mean_rotate) pending_next[rotate_row] = 1'b0;
+    if (mean_write) pending_next[sum_row] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (mean_write && sum_row == ROW_W'(s)) begin
+        mean_rows[s-1] <= scaled_row;
+        mean_centres[s-1] <= sum_centre;
+      end
+    end
+    if (zero_now) out_beat <= sum_beat;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      pending <= '0;
+      zero_done <= 1'b0;
+      out_valid <= 1'b0;
+    end else begin
+      pending <= pending_next;
+      out_valid <= (zero_now || zero_done) && pending_next == '0;
+      if ((zero_now || zero_done) && pending_next == '0) zero_done <= 1'b0;
+      else if (zero_now) zero_done <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zero_now) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        out_rows[0][c].re <= clamp((ROT_W - ROT_FRAC)'(scaled_row[c][0]));
+        out_rows[0][c].im <= clamp((ROT_W - ROT_FRAC)'(scaled_row[c][1]));
+      end
+    end
+    for (int s = 1; s < NUM_STREAMS; s++) begin
+      if (mean_rotate && rotate_row == ROW_W'(s)) begin
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          out_rows[s][c].re <= clamp((ROT_W - ROT_FRAC)'(rot_re[c] >>> ROT_FRAC));
+          out_rows[s][c].im <= clamp((ROT_W - ROT_FRAC)'(rot_im[c] >>> ROT_FRAC));
+        end
+      end
+    end
+  end
+
+  // Streams of the build above N_ss carry zero
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      out_data[s] = STREAM_W'(s) <= nss_m1 ? out_rows[s] : '0;
+    end
+  end
 
 endmodule

@@ -50,11 +50,11 @@ handshake. ``chmat.legacy`` is high on every beat of the legacy pass and low on 
 the estimate pass, and ``pilot_legacy`` carries the same flag to the tracker. The detector
 uses it to tell the header's estimate from the packet's MIMO estimate of the same tag.
 
-An output queue of six beats sits in front of ``chmat``. The last read of every subcarrier
-that makes a beat waits until a place in the queue is reserved for it, so backpressure from
-prep stops the reads and never loses a beat. Six places are needed because a smoothed beat
-takes about nine cycles from that read to the queue's output, and with one stream the beats
-must leave every two cycles.
+An output queue of five beats (``dvr_chest_queue``, a circular buffer of registers) sits in
+front of ``chmat``. The last read of every subcarrier that makes a beat waits until a place in
+the queue is reserved for it, so backpressure from prep stops the reads and never loses a
+beat. A smoothed one-stream beat returns its place eight cycles after that read, and such
+beats must leave every two cycles, so four places are needed and the fifth is spare.
 
 Fixed-point rules
 -----------------
@@ -194,10 +194,10 @@ weights through a reciprocal, and put the ramp back::
 Stream 0 has no rotation (C[0] = 16384). On the same integers the result stays within 2 LSB
 per part of the reference model's floating-point smoothing.
 
-Smoothing is done on the fly, with no store. Each raw estimate has its ramp taken out and is
-shifted into a window of five entries, and a step whose centre we want produces one beat.
-The centre is h subcarriers behind the newest entry, where h = 2 for the five-tap kernel and
-h = 1 for the three-tap kernel. The reads come in two parts:
+Smoothing is done on the fly. Each raw estimate has its ramp taken out and is shifted into a
+window of five entries, and a step whose centre we want produces one beat. The centre is h
+subcarriers behind the newest entry, where h = 2 for the five-tap kernel and h = 1 for the
+three-tap kernel. The reads come in two parts:
 
 #. Pilot neighbourhoods. For each pilot p = 0 to 3 we read the 2h + 1 subcarriers around
    it, and the last of them produces the smoothed pilot. The pilots sit at ascending
@@ -210,11 +210,122 @@ h = 1 for the three-tap kernel. The reads come in two parts:
 For example, with the five-tap kernel and two streams (N_LTF = 2) the pass makes 20 + 54
 steps and 144 reads, and data beat 0 is produced by the read of position 2.
 
-One set of ramp multipliers serves both directions. A raw estimate has priority, and a mean
-that meets one waits a cycle. With two or more streams the raw estimates are at least two
-cycles apart, because each takes N_LTF >= 2 reads, so the waiting mean always leaves before
-the next one arrives. Stream 0 has no ramp and bypasses the multipliers, which lets a
-one-stream packet carry a raw estimate and a mean in the same cycle.
+Schedule and multipliers
+------------------------
+
+All products of the unit come from one bank of three multipliers per chain
+(``dvr_chest_lanes``). The sum pass uses them for the power sums, the estimate pass for the
+smoothing rotators, and the noise block borrows the first multiplier of chain 0 in between.
+These uses never overlap, because a packet is handled one step after the other, so the bank
+chooses its operands from whichever side is active and forms a single product per
+multiplier.
+
+Power sums
+~~~~~~~~~~
+
+The sum pass reads T1 and T2 at one bin per cycle, so a new pair arrives every two cycles, and
+each pair needs six products per chain. The three multipliers of a chain form the squares of
+the real and imaginary parts of T2 - T1 and Im T2 x Re T1 on the cycle after T2 arrives, and
+the squares of T2 + T1 and Re T2 x Im T1 on the next. The alignment's six partial squares and
+the noise scaling come after the sum pass and go through the first multiplier of chain 0,
+whose signed 17-bit inputs take their unsigned 16-bit operands. A single logarithm takes the
+signal sum and, one cycle later, the difference sum.
+
+Smoothing
+~~~~~~~~~
+
+The smoothing works on one stream row at a time, that is on the N_c entries of one stream
+across the chains. With four streams a beat has to leave only every eight cycles, so one row
+of hardware can take the raw estimate in and the mean out within that time. The window is
+kept per stream row (five entries of N_c values each), with one set of valid flags for all
+rows.
+
+A step lands in the smoothing on the cycle L after its last read returns, which is always
+three cycles after that read was issued. Stream 0 needs no rotation (C[0] = 16384 is exact),
+so its raw row goes into the window at L. The other raw rows are copied into a hold register
+and rotated at L to L + N_ss - 2, one row per cycle, the first straight from the cover
+removal. A producing step then forms its means row by row, rows 1 to N_ss - 1 first and row 0
+last. The weighted sum of row s is taken at L + s, the reciprocal scaling one cycle later,
+and the rotation back follows as soon as the rotators are free, at L + s + 2 at the earliest.
+Raw rows always go first, and a scaled mean row waits in its own register. Row 0 is clamped
+straight after its scaling, and the beat enters the output queue on the cycle after its last
+row is in. The reciprocal scaling uses three shared additions per value, since 21845 =
+5 x 17 x 257, 13107 = 3 x 17 x 257 and 9362 = 2 (9 x 513 + 64).
+
+We keep a reservation vector of the future rotator cycles. The last read of a step is issued
+only when the cycles that the step will need are free: L to L + N_ss - 2 for the raw rows and,
+if it produces a beat, L + 3 to L + N_ss + 1 for the mean rows. After a producing step the
+next step may land no earlier than L + N_ss, because row 0 and the valid flags of the window
+are read up to that cycle. These rules give the smallest step spacings below, in cycles from
+one landing to the next. The reads need N_LTF cycles per step in any case, and the output
+queue adds the 2 x N_ss pacing of data beats.
+
+=========  ======  ===============  ==================  =================
+N_ss       N_LTF   Step, no beat    Step with a beat    Beat spacing
+=========  ======  ===============  ==================  =================
+1          1       1                1                   2
+2          2       1                2                   4
+3          4       2                5                   6
+4          4       3                6                   8
+=========  ======  ===============  ==================  =================
+
+The means of pilots 0 to 2 reserve no rotator cycles. They take the free cycles between the
+raw rows of the next neighbourhood (one in four with four streams), so the pilot reads run at
+the full read rate, and each of these pilots leaves within the next neighbourhood, ahead of
+the following pilot. Pilot 3 and the data beats reserve their cycles, since the data steps
+that follow would otherwise take every free cycle.
+
+Multipliers
+~~~~~~~~~~~
+
+The table lists every multiplier of the unit with its busy fraction at the top rate (four
+streams, one beat every eight cycles), counted over the pass that uses it. Constant
+factors are formed with shifts and additions and are listed for completeness.
+
+==============================  ===================  ===================  ====================
+Group                           Width (bits)         Count, large build   Busy
+==============================  ===================  ===================  ====================
+Power sums and rotators         19 x 17, 2 of        3 per chain (12),    sum pass 2 of 2
+(shared bank)                   18 x 17 per chain    6 in the small       cycles, smoothing 6
+                                                     build                of 8 (3 of 4 in the
+                                                                          pilot reads)
+Alignment, noise scaling        first multiplier of  none of their own    6 and 1 cycles per
+                                chain 0                                   pass
+Mean scaling (x Rw)             constants, 3 adds    2 per chain (8)      4 of 8 cycles
+SNR, thresholds, ramp index     constants, adds      none                 once per pass
+Cover removal, logarithm        additions, table     none                 every read, twice
+                                                                          per pass
+==============================  ===================  ===================  ====================
+
+The small build has 6 multipliers. With two streams its rotators work 2 of every 4 cycles in
+the data stream.
+
+Before this schedule the unit had 62 multipliers in the large build: 24 for the power sums
+(16 of 17 x 17 and 8 of 16 x 16, each busy 1 of 2 cycles of the sum pass), two 16 x 16 for the
+alignment and the noise scaling (6 cycles and 1 cycle per pass), and 36 for the rotations (one
+rotator per stream above 0 and chain, each busy 2 of 8 cycles). It also had 32 mean scalers
+of seven additions each (1 of 8 cycles) and two logarithms.
+
+Stores
+------
+
+All stores are registers, sized by ``NUM_STREAMS`` (N_s) and ``NUM_CHAINS`` (N_c), and the
+wide ones are packed arrays, which synthesis keeps as plain registers instead of memories with
+a write port per shift. The figures are for the large build, with the small build in
+parentheses.
+
+=====================  ======================================  ================
+Store                  Organization                            Bits
+=====================  ======================================  ================
+Smoothing window       N_s rows of 5 entries of N_c x 2 x 17   2,720 (680)
+Raw hold               N_s - 1 rows of N_c x 2 x 16            384 (64)
+Mean rows              N_s - 1 rows of N_c x 2 x 18            432 (72)
+Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
+Cover accumulators     N_s x N_c x 2 x 19                      608 (152)
+Output queue           5 beats of N_s x N_c x 2 x 16 + 6       2,590 (670)
+Slot records           per tag: T1, T2, four training slots,   144 (144)
+                       exponents, N_ss, beamformed
+=====================  ======================================  ================
 
 Latency
 -------
@@ -227,20 +338,34 @@ keep ``chmat.ready`` high, which is a packet with the most streams of the build:
 Build          Smoothing         4th pilot    Last beat
 =============  ================  ===========  ===========
 4 x 4          off               22           402
-4 x 4          1, 2, 1           58           442
-4 x 4          1, 2, 2, 2, 1     90           478
+4 x 4          1, 2, 1           60           446
+4 x 4          1, 2, 2, 2, 1     92           482
 2 x 2          off               14           204
 2 x 2          1, 2, 1           34           226
 2 x 2          1, 2, 2, 2, 1     50           244
 =============  ================  ===========  ===========
 
-Without smoothing the pilots meet the 32-cycle budget. With smoothing the 4th pilot waits for
-the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them, so it misses the budget. The
-data beats leave at one per 2 x N_ss cycles from the first one on, and the first one needs the
-pilot neighbourhoods and subcarriers 0 to h as well. The last beat is therefore late by the
-9h x N_LTF extra reads plus about four cycles of smoothing pipeline. For the five-tap kernel
-with four streams that is 76 cycles, and no read order can do better, since every one of
-those reads must come before the first data beat.
+Without smoothing the pilots meet the 32-cycle budget, and with smoothing the 96-cycle one.
+The 4th pilot waits for the reads of all four neighbourhoods, 4 (2h + 1) N_LTF of them, and
+then for its three mean rows to pass the shared rotators, which with four streams takes two
+cycles more than when every row had its own rotator. The data beats leave at one per
+2 x N_ss cycles from the first one on, and the first one needs the pilot neighbourhoods and
+subcarriers 0 to h as well. The last beat is therefore late by the 9h x N_LTF extra reads
+plus the smoothing pipeline. For the five-tap kernel with four streams that is 76 cycles of
+reads, and no read order can do better, since every one of those reads must come before the
+first data beat. The row schedule adds four cycles to the last beat with four streams and
+none with two.
+
+Synthesis
+---------
+
+At the large-build parameters (``make synth SYN_TOPS=dvr_chest``) the unit takes 140,115
+cells, 24,704 of them buffers, and 1.77 mm2, with 9,608 flops and no memory macro. The
+smoothing takes 48,677 cells, the multiplier bank 40,286, the power sums with the noise block
+and the logarithm 19,268, the output queue 13,027, and the rest of the unit 18,857. Setup
+slack at the slow corner is 1.05 ns, on the path from the rounding of the cover removal
+through the multiplier bank into a smoothed row, and hold slack at the fast corner is
+0.10 ns.
 
 Ports
 -----
@@ -273,9 +398,12 @@ Verification
 ``dv/chk/dvr_chest_chk.sv`` is bound to the unit. It checks valid/ready stability on
 ``chmat`` and on the read port, that every response lines up with a request we made, that
 the output queue never overflows, the pilot-first order and ``last`` flag of every pass, and
-that data beats are at least 2 x N_ss cycles apart. It also checks that a smoothed mean held
-back by a raw estimate leaves before the next mean arrives, and that the noise variance only
-changes while the output queue is empty.
+that data beats are at least 2 x N_ss cycles apart. For the smoothing it checks that every
+step lands exactly three cycles after its last read was planned, that the rotators take one
+row per cycle, that a landing finds the raw hold drained and the window no longer read, and
+that a mean row is never overwritten while it waits for the rotators. For the multiplier bank
+it checks that the power lanes, the noise block and the rotators never use it in the same
+cycle, and that the noise variance only changes while the output queue is empty.
 
 The testbench in ``dv/tb/chest`` runs the chest on the real ``dvr_fdbuf``. ``gen.py`` builds
 random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, turns T2 against T1

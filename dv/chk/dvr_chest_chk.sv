@@ -29,13 +29,24 @@ module dvr_chest_chk
     input logic                 queue_push,
     input logic                 queue_in_ready,
     input logic                 queue_empty,
+    input logic [CREDIT_W-1:0]  queue_count,
     input logic [CREDIT_W-1:0]  credits,
     input logic                 abort,
     input logic                 noise_valid,
 
-    input logic                 mean_arrive,
-    input logic                 mean_pending,
-    input logic                 mean_go
+    input logic                 plan_fire,
+    input logic                 landing,
+    input logic                 raw_go,
+    input logic                 raw_active,
+    input logic                 mean_active,
+    input logic                 mean_last,
+    input logic                 mean_rotate,
+    input logic                 mean_overwrite,
+
+    input logic                 power_phase,
+    input logic                 rotate_use,
+    input logic                 noise_busy,
+    input logic [1:0]           power_chain_valid
 );
 
   default clocking cb @(posedge clk);
@@ -64,14 +75,37 @@ module dvr_chest_chk
   assert property (queue_push |-> queue_in_ready);
   a_credit_range :
   assert property (credits <= CREDIT_W'(OUT_DEPTH));
+  a_queue_depth :
+  assert property (int'(queue_count) + int'(credits) <= OUT_DEPTH);
 
   // The noise variance only changes while no beat is waiting to use it
   a_noise_settled :
   assert property (noise_valid |-> queue_empty);
 
-  // A smoothed mean held back by a raw estimate leaves before the next one
-  a_mean_kept :
-  assert property (mean_arrive && mean_pending |-> mean_go);
+  // Every smoothing step lands three cycles after its last read was planned
+  a_landing :
+  assert property (plan_fire |-> ##3 landing);
+  a_landing_planned :
+  assert property (landing |-> $past(plan_fire, 3));
+
+  // The rotators take one row per cycle, and a landing never overwrites the
+  // raw hold or the window while an earlier step still reads them
+  a_rotator_single :
+  assert property (!(raw_go && mean_rotate));
+  a_raw_drained :
+  assert property (landing |-> !raw_active);
+  a_window_read :
+  assert property (landing && mean_active |-> mean_last);
+  a_mean_row_free :
+  assert property (!mean_overwrite);
+
+  // The power lanes are free whenever the noise block borrows one
+  a_lane_free :
+  assert property (!(power_phase && noise_busy));
+  a_lanes_single :
+  assert property (!(rotate_use && (power_phase || noise_busy)));
+  a_chain_sums_apart :
+  assert property (power_chain_valid != 2'b11);
 
   // Pilots 0 to 3, then data 0 to 47, one step at a time
   logic [SC_IDX_W-1:0] expect_subcarrier;
@@ -144,10 +178,20 @@ bind dvr_chest dvr_chest_chk #(
     .queue_push(queue_push),
     .queue_in_ready(queue_in_ready),
     .queue_empty(queue_empty),
+    .queue_count(queue_count),
     .credits(credits),
     .abort(abort),
     .noise_valid(noise_valid),
-    .mean_arrive(u_smooth.sum_valid),
-    .mean_pending(u_smooth.mean_pending),
-    .mean_go(u_smooth.mean_go)
+    .plan_fire(plan_fire),
+    .landing(u_smooth.in_valid),
+    .raw_go(u_smooth.raw_go),
+    .raw_active(u_smooth.raw_active),
+    .mean_active(u_smooth.mean_active),
+    .mean_last(u_smooth.mean_last),
+    .mean_rotate(u_smooth.mean_rotate),
+    .mean_overwrite(u_smooth.mean_write && u_smooth.pending[u_smooth.sum_row]),
+    .power_phase(u_power.first_phase || u_power.second_phase),
+    .rotate_use(rotate_use),
+    .noise_busy(u_power.u_noise.align_state != '0 || u_power.u_noise.valid_pipe[0]),
+    .power_chain_valid(u_power.chain_valid)
 );
