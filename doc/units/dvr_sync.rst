@@ -113,19 +113,24 @@ path.
 The table gives typical positions against the true start of T2 and T1. Packets from several
 antennas carry the legacy fields with cyclic shifts of 0, -4, -2 and -6 samples, so the first
 path is the earliest copy, and a boundary taken from it alone falls 6 to 8 sets ahead of T1,
-which is outside the guard. The model's rule on single outputs (below) does not carry over
-to the 1-bit filter, because the filter's sidelobes at 10 dB reach half the peak 3 to 4
-positions after a single path and put some one-antenna windows late. The hard limiter also
-splits the peak of a copy over two positions. A pair sum collects a split peak, while a lone
-sidelobe usually stays under half of the largest sum. The span of 6 reaches from the -6 copy
-to the unshifted one.
+which is outside the guard. A rule on single outputs does not suit the 1-bit filter,
+because its sidelobes at 10 dB reach half the peak 3 to 4 positions after a single path and
+put some one-antenna windows late. The hard limiter also splits the peak of a copy over two
+positions. A pair sum collects a split peak, while a lone sidelobe usually stays under half of
+the largest sum. The span of 6 reaches from the -6 copy to the unshifted one.
 
-The reference model takes the last output at 0.45 of the peak within 10 positions of the
-first path, with a backoff of 3, on its full-precision filter. It places one-antenna windows
-0 to 3 sets ahead of T1, where the design places them 2 ahead. We tried the pair rule in the
-model too, but its SCO estimates then moved by 5 to 15 units, and two top-level cases
-(``mcs_large`` and ``back_to_back_large``) went past their SCO tolerance of 33, so the model
-keeps its rule.
+The reference model runs this rule on the same 1-bit filter, with the same magnitude
+approximation and energy bound, on its floating-point samples after the coarse correction,
+so its windows and the design's differ only where the fixed-point samples change a sign.
+
+With four transmit antennas and the 8-sample short guard, the backoff of 4 from the last path
+leaves 4 samples of guard for the channel. We tried a backoff of 3 when the last pair lies the
+full span of 6 after the first path. It places most four-antenna windows 3 ahead of T1, but
+with two antennas the tail of a 50 ns channel puts the last pair at 1 or 2 after the unshifted
+copy, right at the span limit. A one-position change of the last path then moves the window
+by 2, and the design and the model (the NumPy rule of the bench) parted by 2 in ``tx2_10``,
+``tx2_30``, ``tx4_10``, ``small_tx2_10`` and ``small_bf4_10``. Every rule that backs off less
+for a wider spread has such a step, so the backoff stays at 4.
 
 Searching T2 instead of T1 means every searched set was derotated with the coarse frequency
 already. The last output of the search arrives about 194 sets after the coarse boundary,
@@ -180,9 +185,9 @@ The testbench ``dv/tb/sync`` runs ``dvr_agc_det`` and ``dvr_sync`` together on m
 of packets in 50 ns multipath. The waves go through the library's ``dvr_wave`` and
 ``dvr_xcvr_model``, and a front-end stand-in derotates each set with ``nco_freq`` 10 sets
 after the raw set. In narrow mode the wave is the capture after the model's half-band
-decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, a NumPy
-implementation of the matched-filter rule above on the ideally derotated capture, and the
-model's own acquisition on the same capture. The tolerances are:
+decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, the model's
+matched-filter rule (the NumPy rule below) on the ideally derotated capture, and the model's
+own acquisition on the same capture. The tolerances are:
 
 .. list-table::
    :header-rows: 1
@@ -295,6 +300,3 @@ beamformed, at 10 and 30 dB with two and four chains, the NumPy rule placed 637 
 windows 1 to 6 sets ahead of T1. The other three were 7 and 8 ahead, from four antennas with
 two chains, where no pair after the -6 copy reached half of the largest sum.
 
-Note that the model's receiver finds a boundary on the header for the ``noltf`` packet and
-closes it with a header CRC failure, because its coherent full-precision filter and its 0.2
-peak bound accept the header. The design's 1-bit filter with its bound does not.

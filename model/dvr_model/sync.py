@@ -38,16 +38,21 @@ class SyncConfig:
     # the falling edge, once the matched-filter search has ended
     fine_delay: int = 194
 
-    # matched filter search, fractions of its peak
+    # matched-filter search on the 1-bit filter, fractions in 1/16 of the peak
+    # (first_fraction is ACQ.FINE_FRACTION)
     search_half_width: int = 20
     energy_window: int = 16
-    first_fraction: float = 0.3
+    first_fraction: int = 8
     first_reach: int = 4
-    last_fraction: float = 0.45
-    last_span: int = 10
+    last_fraction: int = 8
+    last_span: int = 6
     backoff_first: int = 2
-    backoff_last: int = 3
-    min_peak_ratio: float = 0.2
+    backoff_last: int = 4
+
+    # T2 is present when the rms of the filter over bound_span positions, summed
+    # over chains, reaches bound_rms[chains - 1] somewhere in the search
+    bound_span: int = 8
+    bound_rms: tuple = (195, 364, 507, 644)
 
 
 @dataclass
@@ -277,13 +282,22 @@ def coarse_estimate(metric, products, detection, cfg):
     stf_end = falling_edge(metric, detection, cfg)
     if stf_end is None:
         return None
-    return stf_end + cfg.corr_length // 2 - 1, coarse_cfo(products, stf_end)
+    return stf_end + cfg.corr_length // 2 - 1, coarse_cfo(products, stf_end, detection)
 
 
-def coarse_cfo(products, stf_end):
-    """Carrier offset in cycles per sample from the delay-16 correlation over the STF."""
-    lo = max(stf_end - 128, DELAY)
-    acc = np.sum(products[lo:stf_end])
+def coarse_cfo(products, stf_end, detection):
+    """Carrier offset in cycles per sample from the delay-16 products over the STF.
+
+    The detection's gain change restarts the correlator, which forms its first
+    product SETTLE + DELAY samples later, and the estimate sums the products from
+    there to the falling edge, at most 128 of them. A detection so late that no
+    product follows the settled gain falls back on the 128 products before it.
+    """
+    lo = max(stf_end - 128, detection.index + SETTLE + DELAY, DELAY)
+    hi = stf_end
+    if lo >= hi:
+        lo, hi = max(detection.index + 1 - 128, DELAY), detection.index + 1
+    acc = np.sum(products[lo:hi])
     return float(np.angle(acc) / (2 * np.pi * DELAY))
 
 
@@ -298,58 +312,71 @@ def ltf_template():
     return np.sign(body.real) + 1j * np.sign(body.imag)
 
 
+def one_bit(values):
+    return np.where(values.real < 0, -1, 1) + 1j * np.where(values.imag < 0, -1, 1)
+
+
+def part_magnitude(value):
+    """max(8 M, 7 M + 4 m) of the larger and smaller parts M and m."""
+    major = np.maximum(np.abs(value.real), np.abs(value.imag))
+    minor = np.minimum(np.abs(value.real), np.abs(value.imag))
+    return np.maximum(8 * major, 7 * major + 4 * minor)
+
+
 def matched_filter(samples, first, count):
-    """|sum_n r[k + n] conj(c[n])| summed over chains for k = first .. first + count - 1."""
+    """1-bit matched filter for k = first .. first + count - 1, summed over chains.
+
+    Both the samples and the template are hard limited, and a clean match gives
+    1,024 per chain, as in the acquisition unit.
+    """
     template = np.conj(ltf_template())
     out = np.zeros(count)
     for i in range(count):
         k = first + i
         if k < 0 or k + phy.FFT_SIZE > samples.shape[1]:
             continue
-        out[i] = np.sum(np.abs(samples[:, k:k + phy.FFT_SIZE] @ template))
+        parts = (one_bit(samples[:, k:k + phy.FFT_SIZE]) * template).sum(axis=1)
+        out[i] = part_magnitude(parts).sum()
     return out
 
 
 def fine_timing(samples, stf_end, cfg):
-    """T1 window start from the 1-bit matched filter; None when no peak qualifies.
+    """T1 window start from the 1-bit matched filter on T2; None when T2 is judged absent.
 
-    Returns (window start, first path, last path). Cyclic shifts on the legacy
-    fields put early copies of the LTF into the filter output, up to 6 samples
-    ahead of the real symbol start, so the window is placed from the last
-    significant path rather than the first one.
+    Returns (window start, first path, last path). The legacy cyclic shifts put
+    copies of T2 up to 6 samples ahead of the unshifted one, so the window backs
+    off from the last significant pair of outputs as well as from the first path.
     """
-    expected = stf_end + phy.LTF_GI
-    first = expected - cfg.search_half_width
-    count = 2 * cfg.search_half_width + cfg.energy_window + 1
-    mf = matched_filter(samples, first, count)
-    peak = mf.max()
-    if peak <= 0:
+    half = cfg.search_half_width
+    first = stf_end + phy.LTF_GI + phy.FFT_SIZE - half
+    mf = matched_filter(samples, first, 2 * half + cfg.energy_window)
+
+    span = np.convolve(mf ** 2, np.ones(cfg.bound_span), mode="valid")
+    if span.max() < cfg.bound_span * cfg.bound_rms[samples.shape[0] - 1] ** 2:
         return None
 
-    # reject a peak that noise alone could give
-    at = first + int(np.argmax(mf))
-    norms = np.linalg.norm(samples[:, at:at + phy.FFT_SIZE], axis=1)
-    bound = np.sum(norms) * np.sqrt(2 * phy.FFT_SIZE)
-    if peak < cfg.min_peak_ratio * bound:
-        return None
+    energy = np.convolve(mf ** 2, np.ones(cfg.energy_window), mode="valid")[:2 * half + 1]
+    best = int(np.argmax(energy))
+    window = mf[best:best + cfg.energy_window]
+    peak = window.max()
 
-    # maximum-energy window over the search range
-    energy = np.convolve(mf ** 2, np.ones(cfg.energy_window), mode="valid")
-    starts = 2 * cfg.search_half_width + 1
-    best = int(np.argmax(energy[:starts]))
+    # At 3 dB noise ahead of the channel's paths can pass the fraction, so the
+    # first path lies at most first_reach positions ahead of the peak
+    near = np.arange(window.size) >= int(np.argmax(window)) - cfg.first_reach
+    earliest = int(np.flatnonzero((16 * window >= cfg.first_fraction * peak) & near)[0])
 
-    # first and last samples above their fraction of the peak. At 3 dB noise ahead
-    # of the channel's paths can pass the fraction, so the first path is looked for
-    # at most first_reach samples ahead of the peak.
-    lo = max(best, int(np.argmax(mf)) - cfg.first_reach)
-    above = np.flatnonzero(mf[lo:] >= cfg.first_fraction * peak)
-    first_path = lo + int(above[0]) if above.size else int(np.argmax(mf))
-    span = mf[first_path:first_path + cfg.last_span + 1]
-    late = np.flatnonzero(span >= cfg.last_fraction * peak)
-    last_path = first_path + (int(late[-1]) if late.size else 0)
+    pairs = window[:-1] + window[1:]
+    offset = np.arange(pairs.size) - earliest
+    late = np.flatnonzero((16 * pairs >= cfg.last_fraction * pairs.max())
+                          & (offset >= 0) & (offset <= cfg.last_span))
+    anchor = earliest - cfg.backoff_first
+    latest = earliest
+    if late.size:
+        latest = int(late[-1])
+        anchor = max(anchor, latest - cfg.backoff_last)
 
-    window = max(first_path - cfg.backoff_first, last_path - cfg.backoff_last)
-    return first + window, first + first_path, first + last_path
+    base = first + best - phy.FFT_SIZE
+    return base + anchor, base + earliest, base + latest
 
 
 def fine_cfo(samples, t1_start):
@@ -364,7 +391,7 @@ def acquire(samples, detection, metric, products, cfg):
     stf_end = falling_edge(metric, detection, cfg)
     if stf_end is None:
         return None
-    coarse = coarse_cfo(products, stf_end)
+    coarse = coarse_cfo(products, stf_end, detection)
 
     lo = max(stf_end - phy.STF_LEN, 0)
     hi = min(samples.shape[1], stf_end + phy.LTF_LEN + 2 * cfg.search_half_width + 64)

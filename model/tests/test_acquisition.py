@@ -1,3 +1,4 @@
+import numpy as np
 import pytest
 
 from dvr_model import cases, phy, rx, sync
@@ -39,3 +40,55 @@ def test_several_transmit_antennas_acquire(settings, snr):
         assert [r.cause for r in results] == [rx.CAUSE_NONE]
         assert results[0].hdr_crc_ok
         assert -6 <= results[0].start + phy.STF_LEN + phy.LTF_GI - t1 <= 0
+
+
+def legacy_training(shifts, chains, snr, rng):
+    """Short and long training from one antenna per shift, a flat unit channel, and noise."""
+    wave = sum(np.concatenate([phy.stf_field(s), phy.ltf_field(s), phy.ltf_field(s)[:64]])
+               for s in shifts) / np.sqrt(len(shifts))
+    lead = 40
+    samples = np.zeros((chains, lead + wave.size + 40), complex)
+    samples[:, lead:lead + wave.size] = wave
+    sigma = np.sqrt(np.mean(np.abs(wave) ** 2) / 10 ** (snr / 10) / 2)
+    samples += sigma * (rng.normal(size=samples.shape) + 1j * rng.normal(size=samples.shape))
+    return samples, lead + phy.STF_LEN
+
+
+@pytest.mark.parametrize("shifts, offset", [((0,), -2), ((0, -4), -4)])
+def test_window_backs_off_from_the_last_pair(shifts, offset):
+    # The T1 window lies 4 samples before the last significant pair of outputs
+    rng = np.random.default_rng(5)
+    samples, stf_end = legacy_training(shifts, 4, 30, rng)
+    window, _, _ = sync.fine_timing(samples, stf_end, sync.SyncConfig())
+    assert window - (stf_end + phy.LTF_GI) == offset
+
+
+def test_four_antennas_back_off_from_the_last_pair():
+    # Four copies spread over 6 samples, and the window still lies 4 before the last pair
+    rng = np.random.default_rng(5)
+    samples, stf_end = legacy_training((0, -4, -2, -6), 4, 30, rng)
+    window, first, last = sync.fine_timing(samples, stf_end, sync.SyncConfig())
+    assert last - first == 6
+    assert window == last - 4
+
+
+@pytest.mark.parametrize("chains", [2, 4])
+def test_noise_alone_gives_no_boundary(chains):
+    # The 8-position energy bound keeps a boundary out of noise after a lone short training
+    rng = np.random.default_rng(chains)
+    found = 0
+    for _ in range(50):
+        samples = rng.normal(size=(chains, 400)) + 1j * rng.normal(size=(chains, 400))
+        found += sync.fine_timing(samples, 60, sync.SyncConfig()) is not None
+    assert found <= 1
+
+
+def test_coarse_cfo_sums_from_the_settled_gain():
+    # Products before the detection's gain has settled carry another angle and
+    # must not count, unless none follows the settled gain
+    detection = sync.Detection(index=300, plateau_start=270, level=0.9)
+    products = np.full(600, np.exp(2j * np.pi * 16 * 0.01))
+    settled = detection.index + sync.SETTLE + sync.DELAY
+    products[:settled] = 3 * np.exp(-2j * np.pi * 16 * 0.02)
+    assert sync.coarse_cfo(products, 400, detection) == pytest.approx(0.01)
+    assert sync.coarse_cfo(products, settled, detection) == pytest.approx(-0.02)

@@ -53,64 +53,35 @@ CASES = {
 }
 
 
-# Fine timing rule of the design, written independently in NumPy
-HALF_WIDTH = 20
-WINDOW = 16
-PARTS = 1
-BACKOFF = 2
-REACH = 4
-FRACTION = 8
-
-# Last path: the latest sum of two neighbouring outputs at LAST_FRACTION / 16 of
-# the largest one, at most LAST_SPAN positions after the first path
-LAST_FRACTION = 8
-LAST_SPAN = 6
-LAST_BACKOFF = 4
-
-# Least rms of the outputs over 8 consecutive positions, summed over chains, by
-# chain count. Noise alone exceeds it in about one search in a thousand with two
-# to four chains, and in one in 36 with one chain.
-SPAN = 8
-SPAN_RMS = {1: 195, 2: 364, 3: 507, 4: 644}
+def fine_rule(samples, stf_end):
+    """Boundary from the model's 1-bit matched-filter rule, or None when T2 is judged absent."""
+    timing = sync.fine_timing(samples, stf_end, sync.SyncConfig())
+    return None if timing is None else timing[0]
 
 
-def one_bit(values):
-    return np.where(values.real < 0, -1, 1) + 1j * np.where(values.imag < 0, -1, 1)
+# At 3 dB the design's coarse estimate lies up to 52 kHz from the model's, which
+# moves the rms of the 8 filter outputs around T2 by several percent (stray seed 10
+# with two chains: 348 without offset and 365 at -25 kHz, against a bound of 364),
+# so a packet this close to the bound may go either way
+BOUND_MARGIN = 0.1
 
 
-def part_magnitude(value):
-    major = np.maximum(np.abs(value.real), np.abs(value.imag))
-    minor = np.minimum(np.abs(value.real), np.abs(value.imag))
-    return np.maximum(8 * major, 7 * major + 4 * minor)
-
-
-def fine_rule(samples, stf_end, chains):
-    """Boundary from the 1-bit matched filter rule, or None when the span energy is below the bound."""
-    template = np.conj(sync.ltf_template())
-    first = stf_end + phy.LTF_GI + phy.FFT_SIZE - HALF_WIDTH
-    count = 2 * HALF_WIDTH + WINDOW
-    mf = np.zeros(count)
-    for i in range(count):
-        k = first + i
-        block = one_bit(samples[:, k:k + phy.FFT_SIZE]) * template
-        parts = block.reshape(chains, PARTS, -1).sum(axis=2)
-        mf[i] = part_magnitude(parts).sum()
-    span = np.convolve(mf ** 2, np.ones(SPAN), mode="valid")
-    if span.max() < SPAN * SPAN_RMS[chains] ** 2:
+def bound_level(capture, start):
+    """The model's 8-position rms around T2 over its bound, for the packet at start."""
+    cfg = sync.SyncConfig()
+    metric, products = sync.delay_correlation(capture, cfg.corr_length)
+    power = sync.moving_power(capture, cfg.corr_length)
+    found = sync.plateaus(metric, power, cfg)
+    detection = sync.next_detection(found, start, cfg)
+    estimate = None if detection is None else sync.coarse_estimate(metric, products, detection, cfg)
+    if estimate is None:
         return None
-    energy = np.convolve(mf ** 2, np.ones(WINDOW), mode="valid")[:2 * HALF_WIDTH + 1]
-    best = int(np.argmax(energy))
-    window = mf[best:best + WINDOW]
-    peak = window.max()
-    near = np.arange(WINDOW) >= np.argmax(window) - REACH
-    earliest = int(np.flatnonzero((16 * window >= FRACTION * peak) & near)[0])
-    pairs = window[:-1] + window[1:]
-    offset = np.arange(pairs.size) - earliest
-    late = np.flatnonzero((16 * pairs >= LAST_FRACTION * pairs.max()) & (offset >= 0) & (offset <= LAST_SPAN))
-    anchor = earliest - BACKOFF
-    if late.size:
-        anchor = max(anchor, int(late[-1]) - LAST_BACKOFF)
-    return first + best + anchor - phy.FFT_SIZE
+    stf_end = estimate[0] - cfg.corr_length // 2 + 1
+    segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], estimate[1], stf_end - 64)
+    mf = sync.matched_filter(segment, 64 + phy.LTF_GI + phy.FFT_SIZE - cfg.search_half_width,
+                             2 * cfg.search_half_width + cfg.energy_window)
+    span = np.convolve(mf ** 2, np.ones(cfg.bound_span), mode="valid")
+    return float(np.sqrt(span.max() / cfg.bound_span)) / cfg.bound_rms[capture.shape[0] - 1]
 
 
 def model_cfo(capture, starts):
@@ -189,8 +160,12 @@ def stray_case(chains, seeds):
             continue
         trigger, sent = case.sent
         results = rx.receive(case.samples, rx.RxConfig(n_chains=chains, chain_mask=case.chain_mask))
+        level = bound_level(case.samples, sent.start)
         if not any(r.cause == 0 and r.pay_crc_ok and abs(r.start - sent.start) < 40 for r in results):
             print(f"stray seed {seed}: the model loses the packet")
+            lost.append(len(packets))
+        elif level is not None and abs(level - 1) < BOUND_MARGIN:
+            print(f"stray seed {seed}: T2 energy at {level:.3f} of the bound, either outcome taken")
             lost.append(len(packets))
         print(f"stray seed {seed}: packet {len(packets)}")
         packets.append((position + sent.start, sent.info.n_samples, True))
@@ -263,7 +238,7 @@ def main(argv):
         first = start // scale
         stf_end = first + phy.STF_LEN
         segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], cfo_hz / fs, stf_end - 64)
-        rule = fine_rule(segment, 64, chains)
+        rule = fine_rule(segment, 64)
         if rule is not None:
             rule += stf_end - 64
         elif has_ltf:

@@ -156,8 +156,6 @@ def stall_full(chains, streams):
 
 
 def order(chains, streams):
-    # With two chains the model finds a fine boundary in the noise after a lone
-    # short training on most draws, so the small build uses draws where it times out
     causes = [0, 1, 0, 1, 0]
     seeds = (2, 2) if chains > 2 else (9, 15)
     return [dict(name="order", seed=seeds[0], causes=causes),
@@ -263,14 +261,10 @@ def stray(chains, streams):
 def false_trigger_drain(chains, streams):
     # The review's first case: a multi-stream MCS 7 short-guard packet still decodes
     # when a false trigger, detected as soon as detection re-arms, closes early.
-    # Full-rank 64-QAM needs 40 dB in the model on most draws, as in latency. With
-    # two chains the model finds a fine boundary in the noise after the lone short
-    # training on every draw tried, and the loss monitor then closes it with cause 5.
-    if chains > 2:
-        causes, seed, snr = [0, 1, 0, 1, 0], 1090, 40
-    else:
-        causes, seed, snr = [0, 5, 0, 1, 0], 9, 30
-    return [dict(name="order", seed=seed, causes=causes, redraw=10,
+    # Full-rank 64-QAM needs 40 dB in the model on most draws, as in latency. The
+    # lone short training finds no T2 and closes with an acquisition timeout.
+    seed, snr = (1090, 40) if chains > 2 else (9, 30)
+    return [dict(name="order", seed=seed, causes=[0, 1, 0, 1, 0], redraw=10,
                  settings=[f"nss={streams}", "mcs=7", "sgi=1", "length=1000", "after=0",
                            f"snr={snr}"])]
 
