@@ -24,6 +24,7 @@ module dvr_agc_det
     input logic room,
     input logic acq_timeout,
     input logic air_done,
+    input logic boundary_valid,
 
     output logic [GAIN_W-1:0] rf_gain,
 
@@ -279,6 +280,7 @@ module dvr_agc_det
   logic [RUN_W-1:0] run_at_det;
   logic [LOSS_W-1:0] loss_count;
   logic loss_done;
+  logic loss_armed;
   logic gain_change;
   logic [GAIN_W-1:0] gain_next;
   logic [7:0] since_change;
@@ -311,6 +313,7 @@ module dvr_agc_det
       plateau_log <= '0;
       loss_count <= '0;
       loss_done <= 1'b0;
+      loss_armed <= 1'b0;
       tail_active <= 1'b0;
       tail_seen <= 1'b0;
       tail_age <= '0;
@@ -343,8 +346,8 @@ module dvr_agc_det
           if (falling_edge || det_age == AGE_W'(FALL_LIMIT)) coarse_active <= 1'b0;
         end
 
-        // Signal loss
-        if (on_air && below_loss) begin
+        // Signal loss, counted from the fine boundary
+        if (on_air && loss_armed && below_loss) begin
           if (loss_count != '1) loss_count <= loss_count + 1'b1;
         end else begin
           loss_count <= '0;
@@ -352,6 +355,8 @@ module dvr_agc_det
         if (!on_air) loss_done <= 1'b0;
         else if (signal_loss) loss_done <= 1'b1;
       end
+
+      if (boundary_valid && on_air) loss_armed <= 1'b1;
 
       // A taken plateau
       if (held && room) begin
@@ -364,6 +369,7 @@ module dvr_agc_det
         level_det <= level_now;
         loss_count <= '0;
         loss_done <= 1'b0;
+        loss_armed <= 1'b0;
       end
 
       // The reference power follows the gain set at detection

@@ -228,6 +228,7 @@ module dvr_rx
   logic signed [        CORR_W-1:0]  coarse_corr_im;
   logic                              long_plateau;
   logic                              signal_loss;
+  logic                              boundary_valid;
 
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -239,6 +240,7 @@ module dvr_rx
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
+      .boundary_valid(boundary_valid),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
       .det_index     (det_index),
@@ -274,7 +276,6 @@ module dvr_rx
   // Timing and frequency acquisition
   logic        acq_abort;
   logic        nco_update;
-  logic        boundary_valid;
   logic [31:0] boundary_index;
 
   /* verilator lint_off PINCONNECTEMPTY */  // the fine-correction flag is for the unit bench

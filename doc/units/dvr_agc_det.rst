@@ -35,6 +35,9 @@ Ports
    * - ``air_done``
      - in
      - Strobe, the packet on air closed for any other cause or left the air
+   * - ``boundary_valid``
+     - in
+     - Strobe from ``dvr_sync``, the fine boundary of the packet on air was found
    * - ``rf_gain``
      - out
      - Gain index, a register, 64 after reset
@@ -215,10 +218,13 @@ rewinds the DC estimates at a lost detection, as it does at a detection.
 Monitors
 --------
 
-The power-rise monitor is the preemption rule above. The loss monitor counts full sets on air
-whose summed power is more than ``PKT.LOSS_THRESHOLD`` dB below the locked level, and pulses
-``signal_loss`` when ``PKT.LOSS_TIME`` x 16 consecutive sets have done so (a value of 0 turns
-it off). It pulses once per packet.
+The power-rise monitor is the preemption rule above. The loss monitor starts at the packet's
+fine boundary (``boundary_valid``), so a short training without a long training closes on the
+acquisition timeout. From then on it counts full sets whose summed power is more than
+``PKT.LOSS_THRESHOLD`` dB below the locked level, and pulses ``signal_loss`` when
+``PKT.LOSS_TIME`` x 16 consecutive sets have done so (a value of 0 turns it off). It pulses
+once per packet. The unit bench ties ``boundary_valid`` low and does not check the monitor,
+which the top-level ``signal_loss`` cases exercise.
 
 Latency
 -------

@@ -79,6 +79,7 @@ module tb_sync;
       .room          (1'b1),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
+      .boundary_valid(boundary_valid),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
       .det_index     (det_index),
