@@ -555,4 +555,25 @@ gets no SINR. For example, a packet preempted after a good header and two data w
 reports its header fields, HDR_CRC_OK 1, DATA_SYMS 2, the bytes of the whole words it sent,
 and the SINR codes if the detector had reported them.
 
+A signal-loss record (cause 5) needs care, because the loss is declared some time after the
+signal vanished. The monitor starts at the fine boundary and declares the loss once the power
+has stayed below its level for ``PKT.LOSS_TIME`` x 16 samples, and the 32-sample power
+average takes most of its length to fall, so the signal vanished about 16 x ``PKT.LOSS_TIME``
++ 31 samples before the close (192 at reset, 1,152 cycles in narrow mode). Until the close
+the receiver takes windows and decodes them, and the bytes of those symbols can reach the
+stream before the close flushes the rest. The record may therefore carry the whole words of
+every data symbol whose window was taken, which DATA_SYMS counts. Only these bytes are
+payload:
+
+- the bytes of the data symbols that ended before the signal vanished,
+- less the last 6 decoded bits of each stream, because the code's memory ties them to the
+  coded bits of the next symbol, which carries noise,
+- rounded down to whole words.
+
+The bytes after them were decoded from noise. For example, an MCS 3 packet whose signal
+vanishes right after its 44th data symbol delivers 396 clean bytes less 6 bits, so 392
+bytes of payload, and the decoder, running on into the noise of the 45th symbol, may already
+get byte 395 wrong. CFO, SCO and SLIPS of such a record come from the last tracked symbol,
+which can be one of the noise symbols.
+
 TRUNCATED can be set with any cause that sends payload.

@@ -329,7 +329,9 @@ The signal-loss monitor runs from the fine boundary, so a short training with no
 training after it closes with cause 1 and not cause 5. For causes 4 to 8 the record counts
 the payload bytes that reached the output buffer. That count depends on the decoder latency,
 so a test accepts any whole-word prefix of the transmitted payload up to the bytes of the
-data symbols that ended before the event.
+data symbols that ended before the event. A signal loss is declared long after the signal
+vanished, and the Interface page gives under Status record which of a signal-loss record's
+bytes are payload.
 
 Only the packet on air can close with causes 1 to 5 and 7. Packets that are past the air
 and drain in the back end always finish, unless their watchdog or an internal error closes

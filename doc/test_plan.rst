@@ -23,13 +23,17 @@ rules on every packet:
 - framing: payload beats with ``tuser`` 0 and contiguous ``tkeep``, then eight record words
   with ``tuser`` 1 and ``tlast`` on word 7 only, and no change on a stalled beat,
 - payload bytes equal to the expected bytes, and no payload for causes 1 to 3. After causes
-  4 to 8 any whole-word prefix up to the model's bytes is accepted,
+  4 to 8 any whole-word prefix up to the model's bytes is accepted, and after cause 5 the
+  record may carry more whole words, up to the reach that the Interface page gives for a
+  signal-loss record, of which only the model's bytes are compared,
 - cause, CRC flags and the whole of word 2 as the model decoded it, for every cause (0 before
   the header), and BYTES equal to the payload bytes sent,
 - DATA_SYMS equal to N_SYM for cause 0, 0 for causes 1 to 3 and within 1 of the model for
   causes 4 to 8,
 - RSSI within 2 dB, SINR within 0.5 dB (2 units) on well-conditioned channels, CFO within
-  2 kHz, SCO within 2 ppm and SLIPS within 1 of the model,
+  2 kHz (for an acquisition-timeout record, which carries the coarse estimate alone, within
+  2.6 kHz with four chains and 4.6 kHz with two, as derived below), SCO within 2 ppm and
+  SLIPS within 1 of the model,
 - GAIN within 2 of the gain that puts the model's strongest chain at ``AGC.TARGET``, within 1
   of the same rule applied to the record's own RSSI, and seen on ``rf_gain`` between the
   detection and the record,
@@ -40,6 +44,19 @@ rules on every packet:
   flight and an empty output buffer, and ``CNT_LOST_DET`` equals the detections that the
   case's buffer rule loses (none unless the row says so),
 - the cycle watchdog of the testbench never fires.
+
+The coarse estimate of a timeout record is the angle of the delay-16 products summed from
+the settled gain after the detection to the falling edge, in the model and in the design.
+On 300 short trainings at 8 dB in 50 ns multipath (the weak packets of ``order`` and
+``false_trigger_drain``), that span holds about 76 products and the estimate has a standard
+deviation of 3.7 kHz with four chains and 6.6 kHz with two. The model and the design sum
+the same products except for up to 2 at each end, because the falling edge and the restart
+after the gain change can each fall one or two sets apart. Their difference therefore has a
+standard deviation of about sqrt(4 / 76) = 0.23 of the estimate's, and 3 of those give the
+tolerance: 0.7 x 3.7 = 2.6 kHz with four chains and 0.7 x 6.6 = 4.6 kHz with two. The
+design also adds the 128 products from before the gain change, scaled by the gain step.
+For these weak packets the gain rises by about 30 dB at the detection, so that part carries
+about a thousandth of the weight. The 2 kHz tolerance stays in force where it is larger.
 
 Unit tests
 ----------

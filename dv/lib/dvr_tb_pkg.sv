@@ -238,6 +238,11 @@ package dvr_tb_pkg;
     bit has_truncated = 0;
     int truncated_min;
     int truncated_max;
+
+    // After a signal loss, the most bytes a record may carry. Only the first
+    // payload.size() of them are compared, the rest were decoded from noise.
+    bit has_reach = 0;
+    int reach;
   endclass
 
   // Sample sets of wave.txt, held as re/im pairs per chain
@@ -413,6 +418,9 @@ package dvr_tb_pkg;
             if ($sscanf(line, "truncated %d %d", packet.truncated_min, packet.truncated_max) != 2)
               return {"bad truncated at ", where()};
             packet.has_truncated = 1;
+          end else if (key == "reach") begin
+            if ($sscanf(line, "reach %d", packet.reach) != 1) return {"bad reach at ", where()};
+            packet.has_reach = 1;
           end else begin
             break;
           end
@@ -460,6 +468,9 @@ package dvr_tb_pkg;
     int rssi_tol = 2;
     int sinr_tol = 2;
     int cfo_tol_hz = 2000;
+    // A timeout record carries the coarse estimate alone, held to 0.7 standard
+    // deviations of that estimate at 8 dB with two and four chains
+    int coarse_cfo_tol_hz[int] = '{2: 4600, 4: 2600};
     int sco_tol = 33;
     int slips_tol = 1;
     int gain_tol = 2;
@@ -500,10 +511,14 @@ package dvr_tb_pkg;
     endfunction
 
     // CFO tolerance in record units of fs / 2^24
-    function int cfo_tolerance(bit narrow);
+    function int cfo_tolerance(bit narrow, bit coarse = 0);
       real fs;
+      int  hz;
       fs = narrow ? 10.0e6 : 20.0e6;
-      return int'($floor(real'(cfo_tol_hz) * 16777216.0 / fs));
+      hz = cfo_tol_hz;
+      if (coarse && coarse_cfo_tol_hz.exists(num_chains) && coarse_cfo_tol_hz[num_chains] > hz)
+        hz = coarse_cfo_tol_hz[num_chains];
+      return int'($floor(real'(hz) * 16777216.0 / fs));
     endfunction
 
     function void load(dvr_expect_packet packets[$]);
@@ -641,12 +656,14 @@ package dvr_tb_pkg;
           mismatch(index, "truncated payload longer than expected");
       end else if (want.cause > int'(CAUSE_UNSUPPORTED)) begin
         // An early close delivers any whole-word prefix up to the expected bytes
-        if (packet.payload.size() > want.payload.size() || packet.payload.size() % 4 != 0)
+        int limit;
+        limit = want.has_reach ? want.reach : want.payload.size();
+        if (packet.payload.size() > limit || packet.payload.size() % 4 != 0)
           mismatch(index, $sformatf(
                    "%0d bytes delivered after cause %0d, expected a multiple of 4 up to %0d",
                    packet.payload.size(),
                    want.cause,
-                   want.payload.size()
+                   limit
                    ));
       end else if (got.bytes != want.bytes_delivered || packet.payload.size() != want.payload.size()) begin
         mismatch(index, $sformatf(
@@ -689,7 +706,9 @@ package dvr_tb_pkg;
       end
       // Files with the optional lines carry the model's figures for every cause
       if (want.hdr_crc_ok != 0 || want.has_header) begin
-        if (distance(got.cfo, want.cfo) > cfo_tolerance(want.narrow != 0))
+        int cfo_limit;
+        cfo_limit = cfo_tolerance(want.narrow != 0, want.cause == int'(CAUSE_ACQ_TIMEOUT));
+        if (distance(got.cfo, want.cfo) > cfo_limit)
           mismatch(index, $sformatf("CFO %0d, expected %0d", got.cfo, want.cfo));
         if (distance(got.sco, want.sco) > sco_tol)
           mismatch(index, $sformatf("SCO %0d, expected %0d", got.sco, want.sco));

@@ -522,6 +522,7 @@ class Expected:
     gain: int = None
     air: tuple = None
     truncated: tuple = None
+    reach: int = None
 
 
 def receiver_available():
@@ -579,7 +580,7 @@ def expected_from_receiver(case):
                             rssi=rssi[:4], sinr=sinr[:4], cfo=int(result.cfo),
                             sco=int(result.sco), payload=payload, source="receiver",
                             header=header, n_sym=int(result.n_sym), slips=int(result.slips),
-                            gain=locked_gain(rssi[:4]), air=_air(sent)))
+                            gain=locked_gain(rssi[:4]), air=_air(sent), reach=result.reach))
     return out
 
 
@@ -636,6 +637,8 @@ def write_expect(path, expected, lost=None):
             lines.append(f"air {e.air[0]} {e.air[1]}")
         if e.truncated is not None:
             lines.append(f"truncated {e.truncated[0]} {e.truncated[1]}")
+        if e.reach is not None:
+            lines.append(f"reach {e.reach}")
         lines.append(f"payload {len(e.payload)}")
         for offset in range(0, len(e.payload), 32):
             lines.append(e.payload[offset:offset + 32].hex().upper())

@@ -52,6 +52,7 @@ class PacketResult:
     n_sym: int = 0
     detected: int = 0
     end: int = 0
+    reach: int = None
 
 
 def _enabled_chains(samples, cfg):
@@ -165,11 +166,17 @@ def _decode_header(packet, legacy, header_start, closed):
     return phy.parse_header(bits)
 
 
-def _partial_payload(llrs, fields, symbols):
-    """Whole words of payload decoded from the first data symbols of a closed packet."""
+def _partial_payload(llrs, fields, symbols, held=0):
+    """Whole words of payload decoded from the first data symbols of a closed packet.
+
+    held drops that many decoded bits at the end of each stream. The code's
+    memory ties the last 6 bits to the coded bits of the next symbol, so after a
+    signal loss they are decoded against noise.
+    """
     entry = phy.MCS_TABLE[fields["mcs"]]
     nss = fields["nss"]
-    count = min(fields["length"], symbols * nss * entry.ndbps // 8) // 4 * 4
+    bits = symbols * nss * entry.ndbps - (held * nss if symbols else 0)
+    count = min(fields["length"], max(bits, 0) // 8) // 4 * 4
     if count == 0:
         return b""
     streams = []
@@ -178,6 +185,12 @@ def _partial_payload(llrs, fields, symbols):
         streams.append(viterbi.decode(pairs, terminated=False))
     bits = phy.scramble(phy.stream_merge(streams), fields["seed"])
     return phy.bits_to_bytes(bits[: 8 * count])
+
+
+def _reach(fields, symbols):
+    """Whole words of payload that the data symbols up to symbols can carry."""
+    entry = phy.MCS_TABLE[fields["mcs"]]
+    return min(fields["length"], symbols * fields["nss"] * entry.ndbps // 8) // 4 * 4
 
 
 # Header decoding stopped by the close of the packet
@@ -268,7 +281,14 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
         window = data_start + i * symbol_len + gi
         if closed(window):
             clean = int(np.clip((onset - data_start) // symbol_len, 0, i))
-            result.payload = _partial_payload(llrs, fields, clean)
+            if stop_cause == CAUSE_SIGNAL_LOST:
+                # The decoder runs on through the symbols between the loss and
+                # its detection, so the record may carry their bytes, one symbol
+                # more for the window count, but only the clean ones are payload
+                result.payload = _partial_payload(llrs, fields, clean, phy.TAIL_BITS)
+                result.reach = _reach(fields, i + 1)
+            else:
+                result.payload = _partial_payload(llrs, fields, clean)
             result.n_sym = i
             return close_early()
         bins = packet.bins(window)

@@ -98,6 +98,21 @@ def test_signal_loss_alone():
     check_closed_early(records[0], case.sent[0], rx.CAUSE_SIGNAL_LOST)
 
 
+def test_signal_loss_holds_the_bits_tied_to_noise():
+    # The MCS 3 packet vanishes right after its 44th data symbol (396 bytes). The
+    # last 6 bits depend on the noise symbol after it, so 392 bytes are payload,
+    # and the record may carry the bytes of every window taken before the close.
+    case = cases.build("signal_loss", 1121, ["mcs=3", "length=800", "n_rx=2", "streams=2"])
+    record = receive(case)[0]
+    sent = case.sent[0]
+    assert record.cause == rx.CAUSE_SIGNAL_LOST
+    assert len(record.payload) == 392
+    assert record.payload == sent.info.payload[:392]
+    taken = record.n_sym + 1
+    assert record.reach == min(800, taken * phy.MCS_TABLE[3].ndbps // 8) // 4 * 4
+    assert record.reach > 396
+
+
 def test_stray_trigger_rearms_at_timeout():
     case = cases.build("stray_trigger", SEED)
     records = receive(case)
