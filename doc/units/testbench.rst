@@ -193,6 +193,9 @@ that need them are left out.
    * - ``truncated <min> <max>``
      - the packet must be flagged truncated with ``min`` to ``max`` payload bytes. A
        scenario adds it where the buffer rule predicts truncation.
+   * - ``reach <n>``
+     - a signal-loss record may deliver up to n bytes, of which only the expected payload
+       is compared, as the Interface page gives for cause 5
 
 After the last block the file may end with ``lost <n>``, the detections that the scenario's
 buffer rule loses for lack of record space. Such a detection leaves no record, so it has no
@@ -391,7 +394,8 @@ that line.
    * - payload
      - for causes 0 to 3 exactly the expected bytes, with BYTES equal to the count of the
        ``result`` line. After causes 4 to 8 any whole-word prefix of the expected bytes is
-       accepted, that is a multiple of 4 bytes and no more than expected. A truncated packet
+       accepted, that is a multiple of 4 bytes and no more than expected (no more than the
+       ``reach`` line where it is given). A truncated packet
        must deliver a multiple of 4 bytes within the bounds of its ``truncated`` line, and
        with ``allow_truncation`` any prefix. The delivered bytes must equal the expected ones
        as far as both go.
@@ -403,7 +407,10 @@ that line.
    * - CFO, SCO
      - within ``cfo_tol_hz`` (2 kHz, converted with the mode's sample rate) and ``sco_tol``
        (33 units, 2 ppm) when the header CRC passed or the packet has a ``header`` line,
-       because the model receiver gives its estimates for every cause
+       because the model receiver gives its estimates for every cause. An
+       acquisition-timeout record carries the coarse CFO alone and is held to
+       ``coarse_cfo_tol_hz`` instead (2.6 kHz with four chains, 4.6 kHz with two, from the
+       test plan)
    * - SLIPS
      - within ``slips_tol`` (1) of the ``slips`` line
    * - GAIN

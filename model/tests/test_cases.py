@@ -27,7 +27,8 @@ CAUSES = {
 }
 
 # Optional lines after "cfo .. sco ..", each with its number of values
-OPTIONAL = {"header": 1, "symbols": 1, "slips": 1, "gain": 1, "air": 2, "truncated": 2}
+OPTIONAL = {"header": 1, "symbols": 1, "slips": 1, "gain": 1, "air": 2, "truncated": 2,
+            "reach": 1}
 
 
 @pytest.fixture(scope="module")
