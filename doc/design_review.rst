@@ -4,8 +4,9 @@ Design review
 Before design work started, the architecture was reviewed against the requirements by
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
-second review of the revised plan found two more cases (S1 and S2 below), and a code review of
-the landed units found two more (C1 and C2). The table keeps the result. Top-level cases are
+second review of the revised plan found two more cases (S1 and S2 below), a code review of
+the landed units found two more (C1 and C2), and the failing top-level cases gave three more
+(F1 to F3), where the model and the design had not followed one rule. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -28,10 +29,7 @@ All of them are part of the test suite.
        early wait in record staging and enter the output buffer strictly in detection order.
      - top_e2e.order and top_e2e.false_trigger_drain (both builds); at unit level
        dv/tb/pkt_ctrl and dv/tb/outbuf (order)
-     - unit tests and the large build of false_trigger_drain pass; order and the small build
-       of false_trigger_drain keep the records in order but fail on the weak packet's coarse
-       CFO (2.5 to 4 kHz off), and the small false_trigger_drain also on the false trigger's
-       cause, where the model departs from the acquisition rule
+     - unit tests, order and false_trigger_drain pass in both builds (see F1 and F3)
    * - 2
      - The host holds off for 2 ms while 64-byte packets arrive back to back. A separate
        16-record queue fills with only 1 KiB of the buffer used, and detection stops.
@@ -112,9 +110,8 @@ All of them are part of the test suite.
        match. S1 never chooses a scale.
      - top_e2e.cover_cancel (both builds); at unit level dv/tb/fft_win (level: exponent
        from T1 only)
-     - unit tests pass; cover_cancel fails in both builds on the SINR, because the model's T1
-       window takes in part of the next symbol, on the SCO, and on the payload CRC of a
-       4-stream packet
+     - unit tests and the small build of cover_cancel pass; the large build fails on the
+       payload CRC of the 4-stream MCS 4 packet, whose SINR and SCO match the model's
    * - S2
      - A false trigger on noise is still in its acquisition window when a real packet starts.
        After the timeout detection waited for the correlation to fall, which happened only
@@ -124,8 +121,8 @@ All of them are part of the test suite.
        preemption margin. If either is latched at the timeout, detection re-arms at once and
        may accept a plateau already in progress.
      - top_e2e.stray (both builds); at unit level dv/tb/agc_det (stray, stray_late) and the model's stray_trigger case
-     - unit tests pass; stray fails in both builds on the SCO at 3 dB (up to 17 ppm off)
-       and, with two chains, a timeout on seed 2
+     - unit tests pass; stray fails in both builds on the SCO of one 3 dB packet (3.1 ppm
+       off) and, with two chains, a timeout on seed 2
    * - C1
      - At 3 dB the plateau often qualifies late. Qualified 120 samples into the short
        training, the detection's gain change restarts the correlator, which is ready again
@@ -147,8 +144,50 @@ All of them are part of the test suite.
        still lost, as listed with its seed in the sync unit note.
      - top_e2e.stray (both builds); at unit level dv/tb/sync (stray, small_stray) and the
        model's test_stray_trigger_seeds
-     - unit tests run, one seed at two chains (10) lost to the energy bound; stray fails as
-       in S2
+     - unit tests pass, with seed 10 at two chains lost to the energy bound, which the model
+       passes by 0.4%; stray fails as in S2
+
+   * - F1
+     - The model placed the T1 window 3 samples before its last single matched-filter output
+       and took a boundary on one peak, the design 4 before its last significant pair after
+       the 8-position energy bound. Four streams, short guard, 4,095 bytes at 40 dB: the
+       windows differed by a sample and the design lost one byte. On the cover channel and at
+       3 dB the SINR and SCO of the two differed.
+     - high
+     - One rule, the design's, in the microarchitecture and the sync unit note. The model
+       now runs it on the same 1-bit filter with the same energy bound, and the sync bench
+       takes its expected windows from the model. A backoff of 3 for a spread of 6 was tried
+       again and left out, because it moves two-antenna windows by 2 for a one-position
+       change of the last path.
+     - top_e2e.latency, cover_cancel, stray and false_trigger_drain (both builds); sync (all
+       cases, small_stray); model test_acquisition
+     - latency, max_packet, order, false_trigger_drain, short_guard, back_to_back and the
+       small build of cover_cancel pass, and sync passes in full. The large cover_cancel
+       fails on a payload CRC after acquisition, stray as in S2, and the small build of mcs
+       on the SCO of a 4-symbol packet whose first path sits at the fraction
+   * - F2
+     - A packet loses its signal mid-payload. The design decodes on until the loss is
+       declared, about 192 samples later, and delivers bytes decoded from noise, and the
+       last clean byte can be wrong. The loss monitor also counted from the detection.
+     - high
+     - The monitor starts at the fine boundary. The Interface page gives which bytes of a
+       signal-loss record are payload: those of the symbols that ended before the signal
+       vanished, less the 6 bits the code ties to the next symbol. The record may carry
+       more, up to the windows taken, and the model and the scoreboard follow that rule.
+     - top_e2e.signal_loss (both builds); model test_events
+     - the payloads of signal_loss pass in both builds; the CFO and SCO of the cause-5
+       records, taken from noise symbols, still differ from the model's
+   * - F3
+     - A weak false trigger times out, and its record carries the coarse CFO alone. The
+       design summed about 55 products after the gain change, the model 128 before its
+       falling edge, so the records differed by 2.5 to 4 kHz.
+     - medium
+     - The model sums the products from the settled gain to the falling edge, as the
+       design does. A coarse-only record is held to a tolerance derived in the test plan
+       from the span's standard deviation at 8 dB.
+     - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
+     - order and false_trigger_drain pass in both builds. The weak record of
+       false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -384,39 +384,28 @@ fills the packet table, because a packet leaves it once its record is in the buf
 host cannot hold off, and four packets are never decoding at once. A lost detection for lack
 of a table entry is therefore covered by ``pkt_ctrl`` alone.
 
-The new top-level cases that fail on the design fail for these reasons:
+The top-level cases that fail on the design fail for these reasons:
 
-- ``cover_cancel``: the model places T1 from its last single matched-filter output and the
-  design from the last pair, and on this channel, whose legacy copies spread over 4 to 6
-  samples, the model's window lets 1 to 3 samples of the next symbol in. Its SINR is then
-  up to 7 dB below the design's, and the SCO figures differ by more than 2 ppm. With the
-  model's window moved 2 samples earlier the two agree within 1 code. Apart from that, the
-  design fails the payload CRC of the 4-stream MCS 4 packet, whose SINR is within 2 codes of
-  the model's, while the model decodes it.
-- ``stray``: at 3 dB the SCO of a 100-byte packet differs from the model's by up to 17 ppm,
-  mostly because the two T1 windows lie a sample or two apart, and with two chains the design
-  times out on seed 2, whose header the model decodes and whose payload CRC then fails in the
-  model.
-- ``false_trigger_drain`` with two chains: the model finds a boundary in the noise after the
-  false trigger on a single matched-filter peak and closes it on signal loss, where the
-  design applies the 8-position energy bound, finds none and times out, as the
-  microarchitecture requires.
-- ``order`` and ``false_trigger_drain``: the weak packet's record carries the coarse CFO, which
-  at 8 dB differs from the model's by 2.5 to 4 kHz against the 2 kHz allowed. Both take the
-  coarse estimate alone, over different spans of delay-16 products. The sync unit allows its
-  coarse estimate 12 kHz at 10 dB, and the test plan gives no separate tolerance for a record
-  that carries the coarse estimate alone.
-- ``signal_loss``: in narrow mode the design delivers 472 bytes of the MCS 6 packet where only
-  the 432 bytes of the data symbols that ended before the signal vanished are allowed, and with
-  two chains the last byte of the MCS 3 packet's 396 is wrong (0x85 for 0x05). The CFO and SCO
-  of the cause-5 record differ from the model's as well, but the model's own figures lie far
-  from the true offsets of zero (CFO 11,245 and SCO 2,567 in narrow mode), because the symbols
-  between the loss and its detection carry only noise. These two fields are set by the noise,
-  and the test plan gives no tolerance that fits them.
-- ``slip``: on three of the four -40 ppm packets (both in the large build, the -200 kHz one
-  in the small build) the record SINR is 0.75 to 2.5 dB below the model's, and in the large
-  build the SCO of the +200 kHz packet is -623 where the model gives -666 (true value -671).
-  The payloads are exact, and the +40 ppm packets match in every field.
+- ``cover_cancel`` in the large build: the design fails the payload CRC of the 4-stream MCS 4
+  packet (byte 94 wrong), whose SINR and SCO match the model's, while the model decodes it.
+  The T1 windows of the two follow the same rule, so the cause lies after acquisition.
+- ``stray``: at 3 dB the SCO of one 100-byte packet per build differs from the model's by 52
+  units (3.1 ppm). With two chains the design also times out on seed 2, whose plateau in
+  progress ends just before the stray burst's timeout, where the model decodes the packet.
+- ``mcs`` in the small build: the 64-byte MCS 5 packet in narrow mode with the short guard
+  has 4 data symbols, and its SCO is 143 where the model gives 107, 3 units past the
+  tolerance. The model's first path sits at 0.55 of the peak against the fraction of 0.5,
+  and its window lies 1 sample ahead of the design's. Put on the design's window, the model
+  gives 142.
+- ``signal_loss``: the payload follows the rule of the Interface page in both builds, but the
+  CFO and SCO of the cause-5 records differ from the model's (in narrow mode CFO -392
+  against 11,471 in the large build and 913 against 5,035 in the small one, and the SCO of
+  the normal-mode record of the small build by 79 units). They come from the last tracked
+  symbol, which is one of the noise symbols between the loss and its detection, and the test
+  plan gives no tolerance that fits them.
+- ``slip``: the record SINR of the -40 ppm packets is 0.75 to 2.75 dB below the model's.
+  Each of them follows a +40 ppm packet whose inserts the design still carries. Played alone,
+  the first -40 ppm packet of the large build matches, and the second is 1 dB low.
 
 Target runs
 -----------
