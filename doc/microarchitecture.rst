@@ -169,7 +169,9 @@ Acquisition
 -----------
 
 The coarse boundary is taken from the falling edge of the correlation average at the end of
-the short training, and the coarse CFO from the phase of the short-training correlation. The
+the short training, and the coarse CFO from the phase of the short-training correlation,
+which sums the delay-16 products from the settled gain after the detection to the falling
+edge (at most 128). The
 fine CFO comes from the T1 and T2 correlation through the CORDIC. The fine boundary comes
 from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
 earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak and lies at
@@ -178,7 +180,8 @@ most 4 samples ahead of it. The last path is the latest pair of neighbouring out
 T1 window starts at the later of 2 samples before the first path and 4 before the last path.
 The boundary is taken only when the energy of the filter output
 over 8 consecutive samples shows T2, because with several transmit antennas the legacy cyclic
-shifts split the peak over up to four copies. If no fine boundary is found within
+shifts split the peak over up to four copies. The reference model applies the same rule to
+the same 1-bit filter. If no fine boundary is found within
 ``ACQ.WINDOW`` x 16 samples of the detection, the packet closes with cause 1 (acquisition
 timeout).
 
@@ -187,7 +190,9 @@ correlation dips below the threshold and the plateau starts again. The detection
 restarts the correlator, which is ready again about 45 samples later, so for a late detection
 the falling edge is measured on a short, refilled sum. The coarse CFO keeps the 128-sample
 correlation from before the gain change and adds the refilled part to it, which keeps its angle
-valid however little of the short training follows the refill. The latest detection that
+valid however little of the short training follows the refill. That part was measured at the
+old gain, so after the usual gain rise of a weak packet it carries almost no weight, and the
+reference model uses it only when no product follows the settled gain. The latest detection that
 still decodes is 150 samples into the short training (10 before its end). From about 151
 samples on, the refilled correlator first sees the falling edge too late, the coarse boundary
 lands more than 20 samples late, the fine search does not find T2 and the packet closes with
