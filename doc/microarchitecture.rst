@@ -171,9 +171,8 @@ Acquisition
 The coarse boundary is taken from the falling edge of the correlation average at the end of
 the short training, and the coarse CFO from the phase of the short-training correlation,
 which sums the delay-16 products from the settled gain after the detection to the falling
-edge (at most 128). The
-fine CFO comes from the T1 and T2 correlation through the CORDIC. The fine boundary comes
-from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
+edge (at most 128). The fine CFO comes from the T1 and T2 correlation through the CORDIC.
+The fine boundary comes from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
 earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak and lies at
 most 4 samples ahead of it. The last path is the latest pair of neighbouring outputs, at most
 6 samples after the first path, whose sum reaches half of the window's largest pair, and the
