@@ -104,27 +104,32 @@ SYN_TOPS ?= dvr_rx dvr_rx_small
 override SYN_TOPS := $(if $(filter units,$(SYN_TOPS)),$(SYN_UNITS),$(SYN_TOPS))
 SYN_PARAMS_dvr_rx = NUM_CHAINS 4 NUM_STREAMS 4
 SYN_PARAMS_dvr_rx_small = NUM_CHAINS 2 NUM_STREAMS 2
+SYN_JOBS ?= 3
 SYN_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  WORK_HOME=$(SYN_WORK) NUM_CORES=2 DESIGN_NAME=$(patsubst %_small,%,$*) DESIGN_NICKNAME=$* \
-  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)"
+  WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_JOBS) DESIGN_NAME=$(patsubst %_small,%,$*) DESIGN_NICKNAME=$* \
+  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" SYNTH_SCRIPT=$(CURDIR)/syn/synth.tcl
 .PHONY: synth $(addprefix synth-,$(SYN_TOPS))
 
 synth: $(addprefix synth-,$(SYN_TOPS))
 	python3 syn/report.py --work $(SYN_WORK) --units $(SYN_TOPS)
 
+# Elaboration, then one Yosys process per unique module (syn/synth.py), then timing
 $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	@test -d "$(FLOW_HOME)" || { echo "synth: set FLOW_HOME to the OpenROAD flow"; exit 1; }
 	@mkdir -p $(SYN_WORK)/sta
-	$(SYN_FLOW) synth > $(SYN_WORK)/$*.log 2>&1 || { tail -n 30 $(SYN_WORK)/$*.log; exit 1; }
+	@start=$$(date +%s); \
+	{ $(SYN_FLOW) do-yosys-canonicalize && $(SYN_FLOW) do-yosys; } > $(SYN_WORK)/$*.log 2>&1 || \
+	  { tail -n 30 $(SYN_WORK)/$*.log; exit 1; }; \
+	echo "synth: $* synthesized in $$(( $$(date +%s) - start )) s"
 	@vars() { for v in "$$@"; do $(SYN_FLOW) -s print-$$v | sed -n 's/^[A-Z_]*: //p'; done; }; \
-	results=$(SYN_WORK)/results/ihp-sg13g2/$*/base; \
+	results=$(SYN_WORK)/results/ihp-sg13g2/$*/base; start=$$(date +%s); \
 	DVR_STA_LEFS="$$(vars TECH_LEF SC_LEF ADDITIONAL_LEFS)" DVR_STA_SLOW_LIBS="$$(vars SLOW_LIB_FILES)" \
 	  DVR_STA_FAST_LIBS="$$(vars FAST_LIB_FILES)" DVR_STA_NETLIST=$$results/1_2_yosys.v \
 	  DVR_STA_TOP=$(patsubst %_small,%,$*) DVR_STA_SDC=$$results/1_synth.sdc \
-	  DVR_STA_UNITS=$(if $(filter dvr_rx dvr_rx_small,$*),200000,0) \
-	  openroad -no_init -no_splash -threads 2 -exit syn/sta.tcl > $(SYN_WORK)/sta/$*.txt 2>&1 || \
-	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }
-	@echo "synth: $* done"
+	  DVR_STA_UNITS=100000000 \
+	  openroad -no_init -no_splash -threads $(SYN_JOBS) -exit syn/sta.tcl > $(SYN_WORK)/sta/$*.txt 2>&1 || \
+	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }; \
+	echo "synth: $* timed in $$(( $$(date +%s) - start )) s"
 
 # Target runs below resume from earlier logs with TARGET_REUSE=passed, or only print with all
 TARGET_REUSE ?=

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Summary of the synthesis and timing reports, one line per design."""
+"""Summary of the synthesis and timing reports of each design and of the
+units inside it."""
 
 import argparse
 import json
@@ -9,6 +10,11 @@ from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
 MACRO_MIN_BITS = 4096
+BUFFER = re.compile(r"sg13g2_buf_\d+$")
+FLOP = re.compile(r"sg13g2_s?df")
+LATCH = re.compile(r"sg13g2_dl[hl]")
+MACRO = "RM_IHPSG13"
+CORNERS = (("setup", "slow"), ("setup", "fast"), ("hold", "slow"), ("hold", "fast"))
 
 
 class ReportError(Exception):
@@ -21,70 +27,102 @@ def read(path):
     return path.read_text()
 
 
-def synth_stat(work, name):
-    return read(work / "reports" / PLATFORM / name / "base" / "synth_stat.txt")
+def hierarchy(work, name):
+    text = read(work / "reports" / PLATFORM / name / "base" / "synth_hier.json")
+    data = json.loads(text)
+    if not data.get("modules") or data["top"] not in data["modules"]:
+        raise ReportError(f"no modules in the hierarchy of {name}")
+    return data
 
 
-def synth_figures(work, name):
-    text = synth_stat(work, name)
-    # A hierarchical netlist lists every module and then the totals, which
-    # follow the design hierarchy header
-    totals = text.split("=== design hierarchy ===", 1)[-1]
-    cells = {}
-    for count, kind in re.findall(r"^\s+(\d+)\s+\S+\s+((?:sg13g2|RM_IHPSG13)\w+)\s*$", totals, re.M):
-        cells[kind] = cells.get(kind, 0) + int(count)
-    area = re.search(r"Chip area for top module '\\?" + name + r"':\s*([\d.]+)", text) or re.search(
-        r"Chip area for module '\\?" + name + r"':\s*([\d.]+)", text
-    )
-    if not cells or not area:
-        raise ReportError(f"no cell table or area for {name}")
-    flops = sum(n for kind, n in cells.items() if re.match(r"sg13g2_(s?df|dl[hl])", kind))
-    macros = {kind: n for kind, n in cells.items() if kind.startswith("RM_IHPSG13")}
+def totals(modules, module, memo=None):
+    """Leaf cells by type, area and multipliers of one module with everything below it."""
+    memo = {} if memo is None else memo
+    if module in memo:
+        return memo[module]
+    entry = modules[module]
+    cells = dict(entry["cells"])
+    area = entry["area"]
+    multipliers = list(entry["multipliers"])
+    for kind in entry["submodules"].values():
+        if kind not in modules:
+            raise ReportError(f"submodule {kind} of {module} was not synthesized")
+        below = totals(modules, kind, memo)
+        for cell, count in below["cells"].items():
+            cells[cell] = cells.get(cell, 0) + count
+        area += below["area"]
+        multipliers += below["multipliers"]
+    memo[module] = {"cells": cells, "area": area, "multipliers": multipliers}
+    return memo[module]
+
+
+def figures(total):
+    cells = total["cells"]
+    count = sum(cells.values())
+    buffers = sum(n for kind, n in cells.items() if BUFFER.match(kind))
+    macros = {}
+    for kind, n in cells.items():
+        if kind.startswith(MACRO):
+            short = kind[len(MACRO) + 1 :].split("_c")[0]
+            macros[short] = macros.get(short, 0) + n
     return {
-        "cells": sum(cells.values()),
-        "area": float(area.group(1)),
-        "flops": flops,
-        "macros": macros,
+        "cells": count,
+        "buffers": buffers,
+        "area": total["area"],
+        "flops": sum(n for kind, n in cells.items() if FLOP.match(kind)),
+        "latches": sum(n for kind, n in cells.items() if LATCH.match(kind)),
+        "macros": " ".join(f"{n}x{kind}" for kind, n in sorted(macros.items())) or "-",
+        "multipliers": total["multipliers"],
     }
 
 
-def unit_figures(work, name):
-    """Cells, area and worst setup slack of each unit directly below the top
-    of a hierarchical netlist, over the instances of one module, as (module,
-    instances, cells, area, slack). A flat netlist has no units."""
-    text = synth_stat(work, name)
-    if "=== design hierarchy ===" not in text:
-        return []
-    listing = text.split("=== design hierarchy ===", 1)[1].split("+----------Count", 2)[1]
-    entries = []
-    for count, area, module in re.findall(r"^\s+(\d+)\s+([\d.E+-]+)\s+(\S+)\s*$", listing, re.M):
-        kind, _, path = module.partition("$")
-        if path:
-            entries.append((kind, path, int(count), 0.0 if area == "-" else float(area)))
-    slacks = unit_slacks(work, name)
-    units = {}
-    for kind, path, count, area in entries:
-        if any(path.startswith(other + ".") for _, other, _, _ in entries):
-            continue
-        instance = path.split(".", 1)[1]
-        instances, cells, total, slack = units.get(kind, (0, 0, 0.0, None))
-        if instance in slacks:
-            slack = slacks[instance] if slack is None else min(slack, slacks[instance])
-        units[kind] = (instances + 1, cells + count, total + area, slack)
-    if not units:
-        raise ReportError(f"no units in the hierarchy of {name}")
-    return sorted(((kind, *figures) for kind, figures in units.items()), key=lambda row: -row[3])
+def sections(text, title):
+    part = text.split(title + "\n", 1)
+    return part[1] if len(part) == 2 else None
 
 
-def unit_slacks(work, name):
-    """Worst setup slack at the slow corner of the endpoints in each instance
-    below the top, where the timing script was asked for it."""
+def cell_usage(text, title):
+    part = sections(text, title)
+    found = part and re.search(r"^\s+Total\s+(\d+)\s+([\d.]+)", part, re.M)
+    if not found:
+        raise ReportError(f"no cell usage after '{title}'")
+    table = part.split("Total", 1)[0]
+    buffers = sum(int(count) for count in re.findall(r"^\s+[\w ]*Buffer\s+(\d+)", table, re.M))
+    return int(found.group(1)), buffers
+
+
+def timing(work, name):
+    """Worst slack of setup and hold at both corners, cell counts of the
+    timed netlist and the worst setup path at the slow corner."""
     text = read(work / "sta" / f"{name}.txt")
-    part = text.split("setup per unit, slow corner\n", 1)
-    if len(part) < 2:
-        return {}
-    found = re.findall(r"^(\S+)\s+(-?[\d.]+)\s*$", part[1], re.M)
-    return {unit.replace("\\", ""): float(slack) for unit, slack in found}
+    slacks = {}
+    worst = None
+    for check, corner in CORNERS:
+        part = sections(text, f"{check}, {corner} corner")
+        path = part and re.search(r"Startpoint: (\S+).*?\nEndpoint: (\S+).*?\n\s*(-?[\d.]+)\s+slack \(", part, re.S)
+        if not path:
+            raise ReportError(f"no {check} path at the {corner} corner for {name}")
+        slacks[(check, corner)] = float(path.group(3))
+        if (check, corner) == ("setup", "slow"):
+            worst = f"{path.group(1)} -> {path.group(2)}"
+    usage = {title: cell_usage(text, f"cells, {title}") for title in ("synthesized", "without buffers", "rebuffered")}
+    return slacks, usage, worst
+
+
+def unit_slacks(work, name, check, corner):
+    """Worst slack of the endpoints in each instance below the top."""
+    text = read(work / "sta" / f"{name}.txt")
+    part = re.search(rf"^{check} per unit, {corner} corner, (\d+) endpoints\n", text, re.M)
+    if not part:
+        raise ReportError(f"no {check} slack per unit at the {corner} corner for {name}")
+    body = text[part.end() :]
+    found = {}
+    for line in body.split("\n"):
+        match = re.match(r"^(\S+)\s+(-?[\d.]+)\s*$", line)
+        if not match:
+            break
+        found[match.group(1).replace("\\", "")] = float(match.group(2))
+    return found
 
 
 def flop_memories(work, name):
@@ -92,8 +130,8 @@ def flop_memories(work, name):
     whose ports all have fixed indices are pipeline registers and are left out."""
     data = json.loads(read(work / "results" / PLATFORM / name / "base" / "mem.json"))
     found = []
-    for module in data["modules"].values():
-        for cell, info in module["cells"].items():
+    for module, content in data["modules"].items():
+        for cell, info in content["cells"].items():
             if info["type"] != "$mem_v2":
                 continue
             ports = info["connections"]
@@ -103,44 +141,69 @@ def flop_memories(work, name):
             width = int(info["parameters"]["WIDTH"], 2)
             size = int(info["parameters"]["SIZE"], 2)
             rom = int(info["parameters"]["WR_PORTS"], 2) == 0
-            found.append((cell, width * size, rom))
+            found.append((f"{module}.{cell}", width * size, rom))
     return found
 
 
-def timing(work, name):
-    """Worst setup path at the slow corner and worst hold slack at the fast one."""
-    text = read(work / "sta" / f"{name}.txt")
-    figures = []
-    for section in ("setup, slow corner", "hold, fast corner"):
-        part = text.split(section + "\n", 1)
-        path = re.search(
-            r"Startpoint: (\S+).*?\nEndpoint: (\S+).*?\n\s*(-?[\d.]+)\s+slack \(", part[-1], re.S
-        )
-        if len(part) < 2 or not path:
-            raise ReportError(f"no {section} path for {name}")
-        figures.append((float(path.group(3)), path.group(1), path.group(2)))
-    (setup, start, end), (hold, _, _) = figures
-    return setup, hold, start, end
+def multiplier_summary(multipliers):
+    shapes = {}
+    for a, b, _, _ in multipliers:
+        shape = f"{max(a, b)}x{min(a, b)}"
+        shapes[shape] = shapes.get(shape, 0) + 1
+    ordered = sorted(shapes.items(), key=lambda item: [-int(x) for x in item[0].split("x")])
+    bits = sum(a * b for a, b, _, _ in multipliers)
+    return len(multipliers), bits, " ".join(f"{n}x({shape})" for shape, n in ordered) or "-"
+
+
+def design_row(label, fig, slacks):
+    return (
+        f"{label:<28} {fig['cells']:>9} {fig['cells'] - fig['buffers']:>9} {fig['area'] / 1e6:>8.2f} "
+        f"{fig['flops']:>7}  {fig['macros']:<34} "
+        + " ".join("-".rjust(7) if slack is None else f"{slack:>7.3f}" for slack in slacks)
+    )
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", type=Path, required=True)
-    parser.add_argument("--units", action="store_true", help="also list the units of a hierarchical netlist")
+    parser.add_argument("--units", action="store_true", help="also list the units below the top of each design")
     parser.add_argument("designs", nargs="+")
     args = parser.parse_args()
 
-    rows = []
     errors = []
     notes = []
+    header = (
+        f"{'design':<28} {'cells':>9} {'no buf':>9} {'mm2':>8} {'flops':>7}  {'macros':<34} "
+        f"{'s.slow':>7} {'s.fast':>7} {'h.slow':>7} {'h.fast':>7}"
+    )
+    print("Cells and area are those of the synthesized netlist, buffers included; 'no buf'")
+    print("leaves out the sg13g2_buf cells. After timing, 'timed' counts the netlist that")
+    print("was timed: every buffer removed, then rebuffered for fanout, slew and capacitance.")
+    print("Slacks in ns: setup and hold at the slow and fast corners.\n")
+    print(header)
+    unit_tables = []
     for name in args.designs:
         try:
-            figures = synth_figures(args.work, name)
+            data = hierarchy(args.work, name)
+            modules = data["modules"]
+            memo = {}
+            fig = figures(totals(modules, data["top"], memo))
+            slacks, usage, worst = timing(args.work, name)
             memories = flop_memories(args.work, name)
-            setup, hold, start, end = timing(args.work, name)
         except ReportError as error:
             errors.append(f"{name}: {error}")
             continue
+        print(design_row(name, fig, [slacks[corner] for corner in CORNERS]))
+        count, bits, _ = multiplier_summary(fig["multipliers"])
+        timed, timed_buffers = usage["rebuffered"]
+        print(
+            f"{'':<28} {fig['buffers']} buffers, timed {timed} cells of which {timed_buffers} buffers, "
+            f"{count} multipliers of {bits} partial-product bits, worst setup {worst}"
+        )
+        if fig["latches"]:
+            errors.append(f"{name}: {fig['latches']} latches")
+        if usage["synthesized"][0] != fig["cells"]:
+            errors.append(f"{name}: {fig['cells']} cells synthesized but {usage['synthesized'][0]} timed")
         for cell, bits, rom in memories:
             if bits <= MACRO_MIN_BITS:
                 continue
@@ -148,33 +211,48 @@ def main():
                 notes.append(f"{name}: ROM {cell} of {bits} bits is built from logic")
             else:
                 errors.append(f"{name}: memory {cell} of {bits} bits is built from flops")
-        macros = " ".join(f"{n}x{kind[11:].split('_c')[0]}" for kind, n in figures["macros"].items())
-        rows.append((name, figures, macros or "-", setup, hold, start, end))
+        for check, corner in CORNERS:
+            if slacks[(check, corner)] < 0:
+                notes.append(f"{name}: negative {check} slack at the {corner} corner")
 
-    header = ("design", "cells", "area um2", "flops", "macros", "setup slow", "hold fast", "worst path")
-    print("{:<16} {:>8} {:>12} {:>7}  {:<22} {:>10} {:>9}  {}".format(*header))
-    for name, figures, macros, setup, hold, start, end in rows:
-        print(
-            f"{name:<16} {figures['cells']:>8} {figures['area']:>12.0f} {figures['flops']:>7}  "
-            f"{macros:<22} {setup:>10.3f} {hold:>9.3f}  {start} -> {end}"
-        )
-    failing = [row[0] for row in rows if row[3] < 0 or row[4] < 0]
-    if failing:
-        print("negative slack: " + " ".join(failing))
-    if args.units:
-        for name, *_ in rows:
+        top = modules[data["top"]]
+        if args.units and top["submodules"]:
             try:
-                units = unit_figures(args.work, name)
+                setup = unit_slacks(args.work, name, "setup", "slow")
+                hold = unit_slacks(args.work, name, "hold", "fast")
             except ReportError as error:
                 errors.append(f"{name}: {error}")
                 continue
-            if not units:
-                continue
-            print(f"\nunits of {name}")
-            print("{:<24} {:>9} {:>8} {:>12} {:>10}".format("module", "instances", "cells", "area um2", "setup slow"))
-            for kind, instances, cells, area, slack in units:
-                shown = "-" if slack is None else f"{slack:.3f}"
-                print(f"{kind:<24} {instances:>9} {cells:>8} {area:>12.0f} {shown:>10}")
+            rows = []
+            for instance, kind in top["submodules"].items():
+                unit = figures(totals(modules, kind, memo))
+                if instance not in setup or instance not in hold:
+                    errors.append(f"{name}: no timing endpoint in {instance}")
+                rows.append((instance, modules[kind]["kind"], unit, setup.get(instance), hold.get(instance)))
+            rows.sort(key=lambda row: -row[2]["area"])
+            top_cells = {kind: n for kind, n in top["cells"].items()}
+            unit_tables.append((name, rows, figures({"cells": top_cells, "area": top["area"], "multipliers": top["multipliers"]})))
+
+    for name, rows, own in unit_tables:
+        print(f"\nunits of {name}, setup slack at the slow corner and hold slack at the fast corner")
+        print(
+            f"{'instance':<28} {'cells':>9} {'no buf':>9} {'mm2':>8} {'flops':>7}  {'macros':<34} {'setup':>7} {'hold':>7}"
+        )
+        for instance, kind, unit, setup, hold in rows:
+            print(design_row(f"{instance}", unit, [setup, hold]) + f"  {kind}")
+        print(design_row("(top-level logic)", own, []))
+        print(f"\nmultipliers of {name} before mapping, by unit (count, partial-product bits, shapes)")
+        for instance, kind, unit, _, _ in rows:
+            count, bits, shapes = multiplier_summary(unit["multipliers"])
+            print(f"{instance:<28} {count:>5} {bits:>8}  {shapes}")
+    print("\nmultipliers before mapping (count, partial-product bits, shapes)")
+    for name in args.designs:
+        try:
+            data = hierarchy(args.work, name)
+        except ReportError:
+            continue
+        count, bits, shapes = multiplier_summary(totals(data["modules"], data["top"])["multipliers"])
+        print(f"{name:<28} {count:>5} {bits:>8}  {shapes}")
     for note in notes:
         print("note: " + note)
     for error in errors:

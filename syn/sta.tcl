@@ -17,9 +17,15 @@ read_sdc $::env(DVR_STA_SDC)
 # ABC leaves long buffer chains and flop outputs with fanouts in the
 # thousands, so we rebuild the buffering as the floorplan step does and time
 # the netlist without wires.
+puts "cells, synthesized"
+report_cell_usage
 set_max_fanout 16 [current_design]
 remove_buffers
+puts "cells, without buffers"
+report_cell_usage
 repair_design -pre_placement
+puts "cells, rebuffered"
+report_cell_usage
 
 # The reset tree is built and timed with the clock tree after placement, so
 # the reset port is left out here.
@@ -28,28 +34,32 @@ if { [llength $reset_ports] > 0 } {
   set_false_path -from $reset_ports
 }
 
-puts "setup, slow corner"
-report_checks -scenes slow -path_delay max -fields {fanout cap slew} -digits 3
-puts "hold, fast corner"
-report_checks -scenes fast -path_delay min -digits 3
+foreach {check corner delay} {setup slow max setup fast max hold slow min hold fast min} {
+  puts "$check, $corner corner"
+  report_checks -scenes $corner -path_delay $delay -fields {fanout cap slew} -digits 3
+}
 
-# Worst setup endpoint of each unit below the top, for hierarchical netlists
+# Worst setup endpoint at the slow corner and worst hold endpoint at the fast
+# corner of each instance below the top, for hierarchical netlists
 if { [info exists ::env(DVR_STA_UNITS)] && $::env(DVR_STA_UNITS) } {
-  set worst [dict create]
-  foreach path_end [find_timing_paths -path_delay max -scenes slow \
-                      -group_path_count $::env(DVR_STA_UNITS) -endpoint_path_count 1] {
-    set pin [get_full_name [$path_end pin]]
-    set unit [lindex [split $pin /] 0]
-    if { $unit eq $pin } {
-      set unit "(outputs)"
+  foreach {check corner delay} {setup slow max hold fast min} {
+    set worst [dict create]
+    set paths [find_timing_paths -path_delay $delay -scenes $corner \
+                 -group_path_count $::env(DVR_STA_UNITS) -endpoint_path_count 1]
+    foreach path_end $paths {
+      set pin [get_full_name [$path_end pin]]
+      set unit [lindex [split $pin /] 0]
+      if { $unit eq $pin } {
+        set unit "(outputs)"
+      }
+      set slack [$path_end slack]
+      if { ![dict exists $worst $unit] || $slack < [dict get $worst $unit] } {
+        dict set worst $unit $slack
+      }
     }
-    set slack [$path_end slack]
-    if { ![dict exists $worst $unit] || $slack < [dict get $worst $unit] } {
-      dict set worst $unit $slack
+    puts "$check per unit, $corner corner, [llength $paths] endpoints"
+    dict for {unit slack} $worst {
+      puts [format "%-40s %8.3f" $unit [expr {$slack * 1e9}]]
     }
-  }
-  puts "setup per unit, slow corner"
-  dict for {unit slack} $worst {
-    puts [format "%-32s %8.3f" $unit [expr {$slack * 1e9}]]
   }
 }

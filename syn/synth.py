@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Synthesis of a hierarchical design with one Yosys process per unique module.
+
+Runs inside the flow's synthesis step, after elaboration has written the
+canonical RTLIL, and takes its settings from the flow's environment."""
+
+import hashlib
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+SYN_DIR = Path(__file__).resolve().parent
+AUTO_NUMBER = re.compile(r"\$(\d+)")
+
+
+class SynthError(Exception):
+    pass
+
+
+def parse_rtlil(path):
+    """Modules of an RTLIL file as name -> (attribute lines, body lines)."""
+    modules = {}
+    attributes = []
+    current = None
+    for line in path.read_text().split("\n"):
+        if current is None:
+            if line.startswith("attribute "):
+                attributes.append(line)
+            elif line.startswith("module "):
+                current = (line.split()[1], attributes, [])
+                attributes = []
+            elif line.strip() and not line.startswith(("#", "autoidx")):
+                raise SynthError(f"unexpected line in {path}: {line[:80]}")
+        elif line == "end":
+            modules[current[0]] = (current[1], current[2])
+            current = None
+        else:
+            current[2].append(line)
+    if current is not None:
+        raise SynthError(f"module {current[0]} of {path} has no end")
+    return modules
+
+
+def children(body, design):
+    """Submodule instances of a module body as (line index, type, instance)."""
+    found = []
+    for index, line in enumerate(body):
+        if line.startswith("  cell "):
+            kind, instance = line[7:].split(" ", 1)
+            if kind in design:
+                found.append((index, kind, instance))
+    return found
+
+
+def normalized(attributes, body, child_key):
+    """Module text with submodule types replaced by their keys and the
+    numbers of automatic names renumbered in order of appearance, so that
+    two instances of one module elaborated apart compare equal."""
+    numbers = {}
+
+    def renumber(match):
+        return "$" + str(numbers.setdefault(match.group(1), len(numbers)))
+
+    out = []
+    for line in attributes + body:
+        if line.startswith("  cell "):
+            kind, rest = line[7:].split(" ", 1)
+            line = "  cell " + child_key.get(kind, kind) + " " + rest
+        head, quote, tail = line.partition('"')
+        out.append(AUTO_NUMBER.sub(renumber, head) + quote + tail)
+    return "\n".join(out)
+
+
+def unit_kind(name):
+    return name.lstrip("\\").split("$", 1)[0]
+
+
+def split_design(canonical, top):
+    """Unique modules below top in bottom-up order, with their texts rewritten
+    to instantiate the unique modules, and the black boxes of the library."""
+    modules = parse_rtlil(canonical)
+    boxes = ("attribute \\blackbox 1", "attribute \\whitebox 1")
+    library = {name: mod for name, mod in modules.items() if any(box in mod[0] for box in boxes)}
+    design = {name: mod for name, mod in modules.items() if name not in library}
+    top_name = "\\" + top
+    if top_name not in design:
+        raise SynthError(f"top {top} not in {canonical}")
+
+    order = []
+    seen = set()
+
+    def visit(name):
+        if name in seen:
+            return
+        seen.add(name)
+        for _, kind, _ in children(design[name][1], design):
+            visit(kind)
+        order.append(name)
+
+    sys.setrecursionlimit(10000)
+    visit(top_name)
+
+    key = {}
+    unique = {}
+    counts = {}
+    rename = {}
+    for name in order:
+        attributes, body = design[name]
+        text = normalized(attributes, body, key)
+        digest = hashlib.sha256(text.encode()).hexdigest()
+        key[name] = digest
+        if digest not in unique:
+            if name == top_name:
+                new = top_name
+            else:
+                kind = unit_kind(name)
+                counts[kind] = counts.get(kind, 0) + 1
+                new = f"\\{kind}__{counts[kind] - 1}"
+            unique[digest] = {"name": new, "source": name, "instances_of": []}
+        unique[digest]["instances_of"].append(name)
+        rename[name] = unique[digest]["name"]
+
+    result = []
+    for digest, entry in unique.items():
+        attributes, body = design[entry["source"]]
+        body = list(body)
+        submodules = {}
+        for index, kind, instance in children(body, design):
+            body[index] = f"  cell {rename[kind]} {instance}"
+            submodules[instance] = rename[kind]
+        entry.update(attributes=attributes, body=body, submodules=submodules, kind=unit_kind(entry["source"]))
+        result.append(entry)
+    return result, library
+
+
+def port_stub(name, body):
+    ports = [line for line in body if line.startswith("  wire ") and re.search(r" (input|output|inout) \d+ ", line)]
+    return ["attribute \\blackbox 1", f"module {name}", *ports, "end"]
+
+
+def write_inputs(work, modules, library):
+    lines = []
+    for name, (attributes, body) in library.items():
+        lines += [*attributes, f"module {name}", *body, "end"]
+    for entry in modules:
+        lines += port_stub(entry["name"], entry["body"])
+    stubs = work / "stubs.il"
+    stubs.write_text("\n".join(lines) + "\n")
+    for index, entry in enumerate(modules):
+        folder = work / f"m{index:04d}"
+        if folder.exists():
+            shutil.rmtree(folder)
+        folder.mkdir(parents=True)
+        text = [*entry["attributes"], f"module {entry['name']}", *entry["body"], "end"]
+        (folder / "module.il").write_text("\n".join(text) + "\n")
+        entry["folder"] = folder
+    return stubs
+
+
+def run_module(entry, stubs):
+    folder = entry["folder"]
+    env = dict(os.environ)
+    env.update(
+        DVR_SYN_MODULE=entry["name"].lstrip("\\"),
+        DVR_SYN_DIR=str(folder),
+        DVR_SYN_STUBS=str(stubs),
+        OBJECTS_DIR=str(folder),
+    )
+    command = [os.environ.get("YOSYS_EXE", "yosys"), "-q", "-l", str(folder / "synth.log"), "-c", str(SYN_DIR / "synth_module.tcl")]
+    start = time.time()
+    done = subprocess.run(command, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+    seconds = time.time() - start
+    if done.returncode != 0:
+        raise SynthError(f"{entry['name']} failed after {seconds:.0f} s, see {folder / 'synth.log'}: {done.stderr[-500:]}")
+    for output in ("netlist.v", "stat.json", "mul.json", "mem.json"):
+        if not (folder / output).is_file():
+            raise SynthError(f"{entry['name']} wrote no {output}")
+    return seconds
+
+
+def module_figures(entry):
+    folder = entry["folder"]
+    name = entry["name"]
+    stat = json.loads((folder / "stat.json").read_text())["modules"]
+    if name not in stat:
+        raise SynthError(f"no statistics for {name}")
+    figures = stat[name]
+    cells = {kind.lstrip("\\"): count for kind, count in figures["num_cells_by_type"].items()}
+    for submodule in set(entry["submodules"].values()):
+        cells.pop(submodule.lstrip("\\"), None)
+    if "area" not in figures:
+        raise SynthError(f"no area for {name}")
+    muls = []
+    for module in json.loads((folder / "mul.json").read_text())["modules"].values():
+        for cell in module["cells"].values():
+            parameters = cell["parameters"]
+            muls.append(
+                [
+                    int(parameters["A_WIDTH"], 2),
+                    int(parameters["B_WIDTH"], 2),
+                    int(parameters["Y_WIDTH"], 2),
+                    int(parameters["A_SIGNED"], 2) and int(parameters["B_SIGNED"], 2),
+                ]
+            )
+    return {
+        "kind": entry["kind"],
+        "cells": cells,
+        "area": figures["area"],
+        "submodules": {instance.lstrip("\\"): kind.lstrip("\\") for instance, kind in entry["submodules"].items()},
+        "multipliers": muls,
+        "elaborated_as": [source.lstrip("\\") for source in entry["instances_of"]],
+    }
+
+
+def main():
+    env = os.environ
+    top = env["DESIGN_NAME"]
+    results = Path(env["RESULTS_DIR"])
+    reports = Path(env["REPORTS_DIR"])
+    work = Path(env["OBJECTS_DIR"]) / "modules"
+    jobs = int(env.get("NUM_CORES", "1"))
+    work.mkdir(parents=True, exist_ok=True)
+    reports.mkdir(parents=True, exist_ok=True)
+
+    start = time.time()
+    modules, library = split_design(results / "1_1_yosys_canonicalize.rtlil", top)
+    stubs = write_inputs(work, modules, library)
+    elaborated = sum(len(entry["instances_of"]) for entry in modules)
+    print(f"synth: {elaborated} modules, {len(modules)} unique, {jobs} at a time", flush=True)
+
+    # Largest first, so that the long runs start early
+    order = sorted(modules, key=lambda entry: -(entry["folder"] / "module.il").stat().st_size)
+    failures = []
+    seconds = {}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_module, entry, stubs): entry for entry in order}
+        for future, entry in futures.items():
+            try:
+                seconds[entry["name"]] = future.result()
+                print(f"synth: {entry['name'].lstrip(chr(92))} {seconds[entry['name']]:.0f} s", flush=True)
+            except SynthError as error:
+                failures.append(str(error))
+    if failures:
+        for failure in failures:
+            print("synth: " + failure, file=sys.stderr)
+        return 1
+
+    # Netlist, memories and figures of the whole design
+    with open(results / "1_2_yosys.v", "w") as netlist:
+        for entry in modules:
+            netlist.write((entry["folder"] / "netlist.v").read_text())
+    memories = {"modules": {}}
+    for entry in modules:
+        memories["modules"].update(json.loads((entry["folder"] / "mem.json").read_text())["modules"])
+    (results / "mem.json").write_text(json.dumps(memories))
+    shutil.copy(env["SDC_FILE"], results / "1_synth.sdc")
+
+    hierarchy = {
+        "top": top,
+        "modules": {entry["name"].lstrip("\\"): module_figures(entry) for entry in modules},
+        "seconds": {name.lstrip("\\"): round(value, 1) for name, value in seconds.items()},
+    }
+    (reports / "synth_hier.json").write_text(json.dumps(hierarchy, indent=1))
+    print(f"synth: {top} done in {time.time() - start:.0f} s", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except SynthError as error:
+        print(f"synth: {error}", file=sys.stderr)
+        sys.exit(1)
