@@ -438,17 +438,41 @@ Record staging      4 records of 8 words                   records that close be
 Synthesis
 ---------
 
-``make synth`` runs the stock OpenROAD flow for the ``ihp-sg13g2`` platform from
-``syn/config.mk`` and ``syn/dvr_rx.sdc`` and times each netlist with OpenSTA at the slow
-(1.08 V, 125 C) and fast (1.32 V, -40 C) corners. It synthesizes the large and the small
-build of ``dvr_rx``, and ``SYN_TOPS=units`` synthesizes every receive-path unit on its own at
-the large-build parameters. Every module keeps its hierarchy through synthesis, so Yosys
-runs resource sharing and ABC one module at a time, and multipliers are mapped to Booth
-partial products with a carry-save tree. Before timing we remove the buffer chains that ABC leaves and
-rebuffer the netlist for fanout, slew and capacitance without wires, as the floorplan step
-does. Without this, flop outputs that fan out to thousands of loads show slacks of -30 ns
-and worse, which placement would never produce. The reset port is left out of the timing,
-because the reset tree is built with the clock tree.
+``make synth`` elaborates the design with the stock OpenROAD flow for the ``ihp-sg13g2``
+platform, from ``syn/config.mk``, and then synthesizes it with its own step
+(``syn/synth.py``) in place of the flow's. It builds the large and the small build of
+``dvr_rx``, and ``SYN_TOPS=units`` builds every receive-path unit on its own at the
+large-build parameters. Every module keeps its hierarchy. The elaborated design holds one
+module per instance, so we first fold the instances whose text is the same, apart from the
+numbering of generated names, into one module. The 64 add-compare-select instances of a
+decoder become one module this way. Each remaining module is synthesized in its own
+Yosys process, with the modules below it read as black boxes, and ``SYN_JOBS`` processes
+(three by default) run at a time, the largest first. A process runs the coarse and fine
+steps of ``synth`` with Booth multipliers and a carry-save tree, maps the flops and runs
+ABC, which is what the flow itself does for a kept module. ABC runs the flow's area script
+without its last steps, which buffer and size the gates (``syn/abc_map.script``). Timing
+removes those buffers anyway, and on ``dvr_chest_smooth`` both scripts gave the same timed
+netlist, with the same slack, while ABC ran 16 % faster. The module netlists are then joined into one netlist of the whole build. A process that is
+killed from outside, for example by the out-of-memory killer of a shared machine, is
+started again up to twice. With ``SYN_REUSE=1`` a module whose text, submodule ports and
+settings have not changed is taken from the previous run.
+
+Each netlist is timed with OpenSTA at the slow (1.08 V, 125 C) and fast (1.32 V, -40 C)
+corners. Before timing we remove every buffer and rebuffer the netlist for a fanout of 16,
+slew and capacitance without wires, as the floorplan step does. Without this, flop outputs
+that fan out to thousands of loads show slacks of -30 ns and worse, which placement would
+never produce. The reset port is left out of the timing, because the reset tree is built
+with the clock tree.
+
+The report of ``syn/report.py`` counts the cells of the synthesized netlist through the
+hierarchy, every standard cell and SRAM macro included. It gives this count with and
+without the few ``sg13g2_buf`` cells left by synthesis, and the count of the timed netlist
+after rebuffering, which is the figure to compare with a budget that includes buffers. Area is the Liberty cell area including
+the macros. Flops are the ``sg13g2_dfrbp`` and ``sg13g2_sdf`` cells, and a latch fails the
+report. A unit is an instance directly below the top, and its worst slacks are those of the
+timing endpoints inside it. Multipliers are counted as the Yosys ``$mul`` cells after width
+reduction and before Booth encoding, and their partial-product bits as the product of the
+two operand widths. A section that cannot be read from the reports fails ``make synth``.
 
 Every unit synthesized so far meets 60 MHz at the slow corner, so no pipeline needed
 splitting. The tightest is ``dvr_sync`` with 3.2 ns of setup slack, on a path from the

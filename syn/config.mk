@@ -27,6 +27,11 @@ export SYNTH_HIERARCHICAL = 1
 # ABC's speed script takes several times longer on the large units, and the
 # area script still buffers and sizes for the clock period
 export ABC_AREA = 1
+# We run the area script without its buffering and sizing steps. Timing removes
+# every buffer and rebuffers anyway, and on dvr_chest_smooth both scripts gave
+# the same timed netlist (29,087 cells, 5.46 ns), while the synthesized one
+# came out 21 % smaller and ABC ran 16 % faster.
+export DVR_SYN_ABC_SCRIPT = $(SYN_DIR)/abc_map.script
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 
 # The flow counts pipeline arrays with fixed indices as memories, so its own

@@ -176,10 +176,10 @@ def main():
         f"{'design':<28} {'cells':>9} {'no buf':>9} {'mm2':>8} {'flops':>7}  {'macros':<34} "
         f"{'s.slow':>7} {'s.fast':>7} {'h.slow':>7} {'h.fast':>7}"
     )
-    print("Cells and area are those of the synthesized netlist, buffers included; 'no buf'")
-    print("leaves out the sg13g2_buf cells. After timing, 'timed' counts the netlist that")
-    print("was timed: every buffer removed, then rebuffered for fanout, slew and capacitance.")
-    print("Slacks in ns: setup and hold at the slow and fast corners.\n")
+    print("Cells and area are those of the synthesized netlist with its few buffers, and")
+    print("'no buf' leaves out the sg13g2_buf cells. 'timed' counts the netlist that was")
+    print("timed, in which every buffer was removed and the nets rebuffered for fanout,")
+    print("slew and capacitance. Slacks in ns, setup and hold at the slow and fast corners.\n")
     print(header)
     unit_tables = []
     for name in args.designs:
@@ -194,6 +194,14 @@ def main():
             errors.append(f"{name}: {error}")
             continue
         print(design_row(name, fig, [slacks[corner] for corner in CORNERS]))
+        runs = data["runs"]
+        longest = max(runs, key=lambda module: runs[module]["cpu"])
+        print(
+            f"{'':<28} {len(runs)} unique modules of {sum(len(m['elaborated_as']) for m in modules.values())}, "
+            f"{len(data['reused'])} reused, CPU {sum(r['cpu'] for r in runs.values()) / 60:.1f} min in all, "
+            f"longest {longest} {runs[longest]['cpu'] / 60:.1f} min, "
+            f"peak memory {max(r['memory'] for r in runs.values())} MB"
+        )
         count, bits, _ = multiplier_summary(fig["multipliers"])
         timed, timed_buffers = usage["rebuffered"]
         print(

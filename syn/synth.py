@@ -8,11 +8,12 @@ import hashlib
 import json
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 SYN_DIR = Path(__file__).resolve().parent
@@ -144,27 +145,52 @@ def port_stub(name, body):
     return ["attribute \\blackbox 1", f"module {name}", *ports, "end"]
 
 
+def settings_key():
+    """What besides its own text decides the netlist of a module."""
+    parts = [(SYN_DIR / "synth_module.tcl").read_text()]
+    abc = os.environ.get("DVR_SYN_ABC_SCRIPT", "")
+    if abc:
+        parts.append(Path(abc).read_text())
+    for name in ("ABC_AREA", "LIB_FILES", "DONT_USE_CELLS", "DFF_LIB_FILE", "LATCH_MAP_FILE", "ADDER_MAP_FILE",
+                 "TIEHI_CELL_AND_PORT", "TIELO_CELL_AND_PORT", "MIN_BUF_CELL_AND_PORTS", "SYNTH_INSBUF",
+                 "ABC_DRIVER_CELL", "ABC_LOAD_IN_FF"):
+        parts.append(f"{name}={os.environ.get(name, '')}")
+    return "\n".join(parts)
+
+
 def write_inputs(work, modules, library):
     lines = []
     for name, (attributes, body) in library.items():
         lines += [*attributes, f"module {name}", *body, "end"]
+    stubs_of = {}
     for entry in modules:
-        lines += port_stub(entry["name"], entry["body"])
+        stubs_of[entry["name"]] = port_stub(entry["name"], entry["body"])
+        lines += stubs_of[entry["name"]]
     stubs = work / "stubs.il"
     stubs.write_text("\n".join(lines) + "\n")
-    for index, entry in enumerate(modules):
-        folder = work / f"m{index:04d}"
+    settings = settings_key()
+    for entry in modules:
+        text = "\n".join([*entry["attributes"], f"module {entry['name']}", *entry["body"], "end"]) + "\n"
+        below = sorted(set(entry["submodules"].values()))
+        key = hashlib.sha256("\n".join([text, settings, *("\n".join(stubs_of[kind]) for kind in below)]).encode())
+        folder = work / f"{entry['name'].lstrip(chr(92))}.{key.hexdigest()[:16]}"
+        entry["folder"] = folder
+        entry["reuse"] = (folder / "done").is_file()
+        if entry["reuse"]:
+            continue
         if folder.exists():
             shutil.rmtree(folder)
         folder.mkdir(parents=True)
-        text = [*entry["attributes"], f"module {entry['name']}", *entry["body"], "end"]
-        (folder / "module.il").write_text("\n".join(text) + "\n")
-        entry["folder"] = folder
+        (folder / "module.il").write_text(text)
     return stubs
 
 
-def run_module(entry, stubs):
+def run_module(entry, stubs, reuse):
     folder = entry["folder"]
+    if reuse and entry["reuse"]:
+        return None
+    for name in ("done", "netlist.v", "stat.json", "mul.json", "mem.json"):
+        (folder / name).unlink(missing_ok=True)
     env = dict(os.environ)
     env.update(
         DVR_SYN_MODULE=entry["name"].lstrip("\\"),
@@ -173,15 +199,33 @@ def run_module(entry, stubs):
         OBJECTS_DIR=str(folder),
     )
     command = [os.environ.get("YOSYS_EXE", "yosys"), "-q", "-l", str(folder / "synth.log"), "-c", str(SYN_DIR / "synth_module.tcl")]
+    # CPU time and peak memory, ABC included
+    command = ["/usr/bin/time", "-o", str(folder / "time.txt"), "-f", "%e %U %S %M"] + command
+    # The same run again by hand, for debugging
+    script = [f"export {key}={shlex.quote(value)}" for key, value in sorted(env.items()) if re.match(r"^\w+$", key)]
+    (folder / "rerun.sh").write_text("\n".join(script + [shlex.join(command)]) + "\n")
     start = time.time()
-    done = subprocess.run(command, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+    # A process killed from outside (out of memory on a shared machine) is
+    # started again, at most twice
+    for attempt in range(3):
+        done = subprocess.run(command, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+        if done.returncode >= 0:
+            break
+        print(f"synth: {entry['name'].lstrip(chr(92))} killed by signal {-done.returncode}, started again", flush=True)
     seconds = time.time() - start
     if done.returncode != 0:
         raise SynthError(f"{entry['name']} failed after {seconds:.0f} s, see {folder / 'synth.log'}: {done.stderr[-500:]}")
     for output in ("netlist.v", "stat.json", "mul.json", "mem.json"):
         if not (folder / output).is_file():
             raise SynthError(f"{entry['name']} wrote no {output}")
+    (folder / "done").write_text(f"{seconds:.1f}\n")
     return seconds
+
+
+def usage(entry):
+    """Wall and CPU seconds and peak memory in MB of the run of one module."""
+    wall, user, system, memory = (entry["folder"] / "time.txt").read_text().strip().split("\n")[-1].split()
+    return {"wall": float(wall), "cpu": round(float(user) + float(system), 1), "memory": int(memory) // 1024}
 
 
 def module_figures(entry):
@@ -225,6 +269,7 @@ def main():
     reports = Path(env["REPORTS_DIR"])
     work = Path(env["OBJECTS_DIR"]) / "modules"
     jobs = int(env.get("NUM_CORES", "1"))
+    reuse = env.get("SYN_REUSE", "0") == "1"
     work.mkdir(parents=True, exist_ok=True)
     reports.mkdir(parents=True, exist_ok=True)
 
@@ -232,18 +277,23 @@ def main():
     modules, library = split_design(results / "1_1_yosys_canonicalize.rtlil", top)
     stubs = write_inputs(work, modules, library)
     elaborated = sum(len(entry["instances_of"]) for entry in modules)
-    print(f"synth: {elaborated} modules, {len(modules)} unique, {jobs} at a time", flush=True)
+    reused = sum(entry["reuse"] for entry in modules) if reuse else 0
+    print(f"synth: {elaborated} modules, {len(modules)} unique, {reused} reused, {jobs} at a time", flush=True)
 
     # Largest first, so that the long runs start early
     order = sorted(modules, key=lambda entry: -(entry["folder"] / "module.il").stat().st_size)
     failures = []
     seconds = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_module, entry, stubs): entry for entry in order}
-        for future, entry in futures.items():
+        futures = {pool.submit(run_module, entry, stubs, reuse): entry for entry in order}
+        for future in as_completed(futures):
+            entry = futures[future]
             try:
-                seconds[entry["name"]] = future.result()
-                print(f"synth: {entry['name'].lstrip(chr(92))} {seconds[entry['name']]:.0f} s", flush=True)
+                result = future.result()
+                if result is None:
+                    continue
+                seconds[entry["name"]] = result
+                print(f"synth: {entry['name'].lstrip(chr(92))} {result:.0f} s", flush=True)
             except SynthError as error:
                 failures.append(str(error))
     if failures:
@@ -264,7 +314,8 @@ def main():
     hierarchy = {
         "top": top,
         "modules": {entry["name"].lstrip("\\"): module_figures(entry) for entry in modules},
-        "seconds": {name.lstrip("\\"): round(value, 1) for name, value in seconds.items()},
+        "runs": {entry["name"].lstrip(chr(92)): usage(entry) for entry in modules},
+        "reused": sorted(entry["name"].lstrip(chr(92)) for entry in modules if reuse and entry["reuse"]),
     }
     (reports / "synth_hier.json").write_text(json.dumps(hierarchy, indent=1))
     print(f"synth: {top} done in {time.time() - start:.0f} s", flush=True)
