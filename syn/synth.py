@@ -12,12 +12,18 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 SYN_DIR = Path(__file__).resolve().parent
 AUTO_NUMBER = re.compile(r"\$(\d+)")
+# Peak memory of a module run against the size of its RTLIL text, from ABC on
+# dvr_chest_smooth (330 kB, 650 MB) and a QR step of dvr_mimo_prep (1.2 MB, 4.7 GB)
+MEMORY_PER_BYTE = 4000
+running = {"jobs": 0, "reserved": 0}
+running_lock = threading.Lock()
 
 
 class SynthError(Exception):
@@ -205,13 +211,14 @@ def run_module(entry, stubs, reuse):
     script = [f"export {key}={shlex.quote(value)}" for key, value in sorted(env.items()) if re.match(r"^\w+$", key)]
     (folder / "rerun.sh").write_text("\n".join(script + [shlex.join(command)]) + "\n")
     start = time.time()
-    # A process killed from outside (out of memory on a shared machine) is
-    # started again, at most twice
-    for attempt in range(3):
-        done = subprocess.run(command, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
-        if done.returncode >= 0:
-            break
-        print(f"synth: {entry['name'].lstrip(chr(92))} killed by signal {-done.returncode}, started again", flush=True)
+    need = (folder / "module.il").stat().st_size * MEMORY_PER_BYTE
+    admit(need)
+    try:
+        done = run_attempts(entry, command, env)
+    finally:
+        with running_lock:
+            running["jobs"] -= 1
+            running["reserved"] -= need if need >= 1 << 30 else 0
     seconds = time.time() - start
     if done.returncode != 0:
         raise SynthError(f"{entry['name']} failed after {seconds:.0f} s, see {folder / 'synth.log'}: {done.stderr[-500:]}")
@@ -220,6 +227,43 @@ def run_module(entry, stubs, reuse):
             raise SynthError(f"{entry['name']} wrote no {output}")
     (folder / "done").write_text(f"{seconds:.1f}\n")
     return seconds
+
+
+def available_memory():
+    found = re.search(r"^MemAvailable:\s+(\d+) kB", Path("/proc/meminfo").read_text(), re.M)
+    return int(found.group(1)) * 1024 if found else None
+
+
+def admit(need):
+    """Wait until the machine has the memory a run is expected to take, on
+    top of what the other large runs of ours will take, or until no other run
+    of ours is left. A shared machine otherwise kills the larger runs for lack
+    of memory. Runs expected below 1 GB start at once."""
+    while True:
+        with running_lock:
+            free = available_memory()
+            large = need >= 1 << 30
+            if not large or running["jobs"] == 0 or free is None or free >= need + running["reserved"]:
+                running["jobs"] += 1
+                running["reserved"] += need if large else 0
+                return
+        time.sleep(15)
+
+
+def run_attempts(entry, command, env):
+    folder = entry["folder"]
+    # A run whose Yosys or ABC process was killed from outside (out of memory
+    # on a shared machine) is started again, at most twice
+    for attempt in range(3):
+        done = subprocess.run(command, env=env, stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
+        killed = -done.returncode if done.returncode < 0 else 0
+        if done.returncode > 0:
+            found = re.search(r"ABC failed with status (9|15)\b", (folder / "synth.log").read_text()[-2000:])
+            killed = int(found.group(1)) if found else 0
+        if not killed or attempt == 2:
+            break
+        print(f"synth: {entry['name'].lstrip(chr(92))} killed by signal {killed}, started again", flush=True)
+    return done
 
 
 def usage(entry):
