@@ -22,7 +22,7 @@ AUTO_NUMBER = re.compile(r"\$(\d+)")
 # Peak memory of a module run against the size of its RTLIL text, from ABC on
 # dvr_chest_smooth (330 kB, 650 MB) and a QR step of dvr_mimo_prep (1.2 MB, 4.7 GB)
 MEMORY_PER_BYTE = 4000
-running = {"jobs": 0, "reserved": 0}
+running = {"jobs": 0, "reserved": 0, "waiting": {}}
 running_lock = threading.Lock()
 
 
@@ -191,7 +191,7 @@ def write_inputs(work, modules, library):
     return stubs
 
 
-def run_module(entry, stubs, reuse):
+def run_module(index, entry, stubs, reuse):
     folder = entry["folder"]
     if reuse and entry["reuse"]:
         return None
@@ -210,9 +210,9 @@ def run_module(entry, stubs, reuse):
     # The same run again by hand, for debugging
     script = [f"export {key}={shlex.quote(value)}" for key, value in sorted(env.items()) if re.match(r"^\w+$", key)]
     (folder / "rerun.sh").write_text("\n".join(script + [shlex.join(command)]) + "\n")
-    start = time.time()
     need = (folder / "module.il").stat().st_size * MEMORY_PER_BYTE
-    admit(need)
+    admit(index, need)
+    start = time.time()
     try:
         done = run_attempts(entry, command, env)
     finally:
@@ -234,20 +234,40 @@ def available_memory():
     return int(found.group(1)) * 1024 if found else None
 
 
-def admit(need):
-    """Wait until the machine has the memory a run is expected to take, on
-    top of what the other large runs of ours will take, or until no other run
-    of ours is left. A shared machine otherwise kills the larger runs for lack
-    of memory. Runs expected below 1 GB start at once."""
+def job_limit():
+    """Runs at a time, NUM_CORES unless a number was written to the jobs file
+    of the work folder while the step runs."""
+    try:
+        return int(running["jobs_file"].read_text())
+    except (OSError, ValueError):
+        return running["cores"]
+
+
+def admit(index, need):
+    """Wait for a free slot, taken in the order of the queue, and for the
+    memory a large run is expected to take on top of what the other large runs
+    of ours will take. A shared machine otherwise kills the larger runs for
+    lack of memory. Runs expected below 1 GB and the only run of ours start
+    without that check, and a run waiting for memory lets the next ones pass."""
+
+    def fits(need):
+        if need < 1 << 30 or running["jobs"] == 0:
+            return True
+        free = available_memory()
+        return free is None or free >= need + running["reserved"]
+
+    with running_lock:
+        running["waiting"][index] = need
     while True:
         with running_lock:
-            free = available_memory()
-            large = need >= 1 << 30
-            if not large or running["jobs"] == 0 or free is None or free >= need + running["reserved"]:
-                running["jobs"] += 1
-                running["reserved"] += need if large else 0
-                return
-        time.sleep(15)
+            if running["jobs"] < job_limit() and fits(need):
+                ahead = [other for other in running["waiting"] if other < index and fits(running["waiting"][other])]
+                if not ahead:
+                    del running["waiting"][index]
+                    running["jobs"] += 1
+                    running["reserved"] += need if need >= 1 << 30 else 0
+                    return
+        time.sleep(2)
 
 
 def run_attempts(entry, command, env):
@@ -314,6 +334,7 @@ def main():
     work = Path(env["OBJECTS_DIR"]) / "modules"
     jobs = int(env.get("NUM_CORES", "1"))
     reuse = env.get("SYN_REUSE", "0") == "1"
+    running.update(cores=jobs, jobs_file=work / "jobs")
     work.mkdir(parents=True, exist_ok=True)
     reports.mkdir(parents=True, exist_ok=True)
 
@@ -328,8 +349,8 @@ def main():
     order = sorted(modules, key=lambda entry: -(entry["folder"] / "module.il").stat().st_size)
     failures = []
     seconds = {}
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_module, entry, stubs, reuse): entry for entry in order}
+    with ThreadPoolExecutor(max_workers=max(jobs, 16)) as pool:
+        futures = {pool.submit(run_module, index, entry, stubs, reuse): entry for index, entry in enumerate(order)}
         for future in as_completed(futures):
             entry = futures[future]
             try:
