@@ -20,6 +20,14 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique", "-O2", "-j", "4", "-Wno-lint", "-Wno-style",
 ]
 
+# Line, branch and cover-point data of every case, for make coverage. The
+# replacement vl_stop writes the data of a case that stops on a failure too.
+COVERAGE_FLAGS = [
+    "--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_STOP",
+    str(ROOT / "dv" / "lib" / "dvr_sim_stop.cpp"),
+]
+COVERAGE_FILE = "coverage.dat"
+
 
 def known_issues():
     """Failing tests listed in the README's known-issues section as "- `name`: reason"."""
@@ -71,13 +79,14 @@ def build_key(tb, compile_args):
     return tb.name + "".join("_" + re.sub(r"[^A-Za-z0-9]+", "", a) for a in compile_args)
 
 
-def build_tb(tb, compile_args, build):
+def build_tb(tb, compile_args, build, coverage=False):
     """Verilate one testbench once for each set of compile-time parameters."""
     obj = build / "obj" / build_key(tb, compile_args)
     obj.mkdir(parents=True, exist_ok=True)
     log = obj / "build.log"
     log.write_text("")
-    cmd = (["verilator"] + VERILATOR_FLAGS + ["--Mdir", str(obj), "--top-module", f"tb_{tb.name}", "-o", "sim"]
+    cmd = (["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
+           + ["--Mdir", str(obj), "--top-module", f"tb_{tb.name}", "-o", "sim"]
            + compile_args + ["-f", str(tb / "files.f")])
     return run(cmd, ROOT, log, 1200)
 
@@ -87,6 +96,7 @@ def run_case(tb, name, compile_args, run_args, build, seed, built):
     case_dir.mkdir(parents=True, exist_ok=True)
     log = case_dir / "log.txt"
     log.write_text("")
+    (case_dir / COVERAGE_FILE).unlink(missing_ok=True)
     start = time.time()
     if not built.result():
         return name, False, f"build failed, see obj/{build_key(tb, compile_args)}/build.log", 0.0
@@ -99,7 +109,7 @@ def run_case(tb, name, compile_args, run_args, build, seed, built):
 
     sim = build / "obj" / build_key(tb, compile_args) / "sim"
     sim_cmd = [str(sim), f"+outdir={case_dir}", "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}"] + run_args
+               f"+verilator+seed+{seed}", f"+verilator+coverage+file+{case_dir / COVERAGE_FILE}"] + run_args
     ok = run(sim_cmd, case_dir, log, 1800)
     text = log.read_text(errors="replace")
     if not ok:
@@ -144,6 +154,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-model", action="store_true")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build without coverage, which leaves no data for make coverage")
     parser.add_argument("filter", nargs="*", help="run only cases whose name starts with one of these")
     args = parser.parse_args()
 
@@ -166,7 +178,7 @@ def main():
         for tb, _, cargs, _ in jobs:
             key = build_key(tb, cargs)
             if key not in builds:
-                builds[key] = pool.submit(build_tb, tb, cargs, build)
+                builds[key] = pool.submit(build_tb, tb, cargs, build, not args.no_coverage)
         futures = [case_pool.submit(run_case, tb, name, cargs, rargs, build, args.seed,
                                     builds[build_key(tb, cargs)])
                    for tb, name, cargs, rargs in jobs]
