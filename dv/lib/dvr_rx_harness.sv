@@ -129,6 +129,301 @@ module dvr_rx_harness
 
   dvr_scoreboard scoreboard = new(NUM_CHAINS, NUM_STREAMS);
 
+  // Cover points of the test plan. The record groups are sampled from each
+  // record as the host collects it and from the model's case description, the
+  // AGC group from rf_gain and the transceiver's clip counts, and the staging
+  // group from the output buffer's ports inside dvr_rx, because the number of
+  // records waiting in staging is seen nowhere else. make coverage reads the
+  // bins from the coverage data.
+  localparam int HEADER_START = STF_LEN + LTF_LEN;
+  localparam int TRAINING_START = HEADER_START + 2 * 80;
+  localparam logic [11:0] REG_CTRL = 12'h004;
+  localparam int SEARCH_GAIN = 64;
+
+  typedef enum int {
+    FLUSH_ACQUISITION,
+    FLUSH_HEADER,
+    FLUSH_TRAINING,
+    FLUSH_PAYLOAD
+  } flush_point_e;
+
+  typedef enum int {
+    RULE_CRC,
+    RULE_MCS8,
+    RULE_MCS_ABOVE_8,
+    RULE_LDPC,
+    RULE_STBC,
+    RULE_BW40,
+    RULE_STREAMS_BUILD,
+    RULE_STREAMS_CHAINS,
+    RULE_LENGTH,
+    RULE_SEED
+  } header_rule_e;
+
+  typedef enum int {
+    AGC_STEP_DOWN,
+    AGC_STEP_UP,
+    AGC_SEARCH_GAIN,
+    AGC_SATURATION_STEP,
+    AGC_SATURATION_RECOVERY
+  } agc_event_e;
+
+  int cover_cause;
+  int cover_mcs;
+  int cover_nss;
+  int cover_sgi;
+  int cover_narrow;
+  int cover_bf;
+  int cover_keep;
+  int cover_flush;
+  int cover_phase;
+  int cover_truncation;
+  int cover_slip;
+  int cover_rule;
+  int cover_agc;
+  int cover_in_flight;
+  int cover_waiting;
+
+  covergroup records;
+    cause: coverpoint cover_cause {
+      bins none = {0};
+      bins acq_timeout = {1};
+      bins hdr_crc = {2};
+      bins unsupported = {3};
+      bins preempted = {4};
+      bins signal_lost = {5};
+      bins packet_timeout = {6};
+      bins disabled = {7};
+      bins internal = {8};
+    }
+  endgroup
+
+  covergroup decoded;
+    mcs: coverpoint cover_mcs {bins mcs[] = {[0 : 7]};}
+    streams: coverpoint cover_nss {bins nss[] = {[1 : NUM_STREAMS]};}
+    guard: coverpoint cover_sgi {bins long_guard = {0}; bins short_guard = {1};}
+    width: coverpoint cover_narrow {bins normal = {0}; bins narrow = {1};}
+    steering: coverpoint cover_bf {bins basic = {0}; bins beamformed = {1};}
+    last_keep: coverpoint cover_keep {
+      bins keep_1 = {1};
+      bins keep_3 = {3};
+      bins keep_7 = {7};
+      bins keep_f = {15};
+    }
+    mcs_streams: cross mcs, streams;
+  endgroup
+
+  covergroup flushes;
+    point: coverpoint cover_flush {
+      bins acquisition = {FLUSH_ACQUISITION};
+      bins header = {FLUSH_HEADER};
+      bins training = {FLUSH_TRAINING};
+      bins payload = {FLUSH_PAYLOAD};
+    }
+  endgroup
+
+  covergroup preemption;
+    phase: coverpoint cover_phase {
+      bins acquisition = {FLUSH_ACQUISITION};
+      bins header = {FLUSH_HEADER};
+      bins payload = {FLUSH_PAYLOAD};
+    }
+  endgroup
+
+  covergroup truncation;
+    packet: coverpoint cover_truncation {bins truncated = {0}; bins next_complete = {1};}
+  endgroup
+
+  covergroup slips;
+    sign: coverpoint cover_slip {bins negative = {-1}; bins positive = {1};}
+  endgroup
+
+  covergroup header_rules;
+    rule: coverpoint cover_rule {
+      bins crc = {RULE_CRC};
+      bins mcs8 = {RULE_MCS8};
+      bins mcs_above_8 = {RULE_MCS_ABOVE_8};
+      bins ldpc = {RULE_LDPC};
+      bins stbc = {RULE_STBC};
+      bins bw40 = {RULE_BW40};
+      bins streams_build = {RULE_STREAMS_BUILD};
+      bins streams_chains = {RULE_STREAMS_CHAINS};
+      bins length = {RULE_LENGTH};
+      bins seed = {RULE_SEED};
+    }
+  endgroup
+
+  covergroup agc;
+    step: coverpoint cover_agc {
+      bins step_down = {AGC_STEP_DOWN};
+      bins step_up = {AGC_STEP_UP};
+      bins search_gain = {AGC_SEARCH_GAIN};
+      bins saturation_step = {AGC_SATURATION_STEP};
+      bins saturation_recovery = {AGC_SATURATION_RECOVERY};
+    }
+  endgroup
+
+  covergroup staging;
+    in_flight: coverpoint cover_in_flight {bins packets[] = {[1 : 4]};}
+    waiting: coverpoint cover_waiting {bins records[] = {[1 : 4]};}
+  endgroup
+
+  records records_cover = new();
+  decoded decoded_cover = new();
+  flushes flushes_cover = new();
+  preemption preemption_cover = new();
+  truncation truncation_cover = new();
+  slips slips_cover = new();
+  header_rules header_rules_cover = new();
+  agc agc_cover = new();
+  staging staging_cover = new();
+
+  // State carried from one record to the next
+  bit last_truncated = 0;
+  bit saturated = 0;
+  logic [MAX_CHAINS-1:0] chain_mask = '1;
+
+  function automatic void sample_rule(header_rule_e rule);
+    cover_rule = rule;
+    header_rules_cover.sample();
+  endfunction
+
+  function automatic void sample_agc(agc_event_e step);
+    cover_agc = step;
+    agc_cover.sample();
+  endfunction
+
+  // Phase of the packet on air that a preempting packet arrived in, from the
+  // start samples of both in the model's case
+  function automatic flush_point_e arrival_phase(dvr_expect_packet first, dvr_expect_packet next);
+    int offset;
+    int scale;
+    int ltf_symbols;
+    scale = first.narrow ? 2 : 1;
+    ltf_symbols = first.nss > 2 ? 4 : first.nss;
+    offset = next.start - first.start;
+    if (offset < scale * HEADER_START) return FLUSH_ACQUISITION;
+    if (offset < scale * TRAINING_START) return FLUSH_HEADER;
+    if (offset < scale * (TRAINING_START + 80 * ltf_symbols)) return FLUSH_TRAINING;
+    return FLUSH_PAYLOAD;
+  endfunction
+
+  function automatic void sample_record(dvr_packet packet, int index);
+    dvr_record record;
+    dvr_expect_packet want;
+    dvr_expect_packet next;
+    int enabled;
+    record = packet.record;
+    if (index < scoreboard.expected.size()) want = scoreboard.expected[index];
+    if (index + 1 < scoreboard.expected.size()) next = scoreboard.expected[index+1];
+
+    cover_cause = record.cause;
+    records_cover.sample();
+
+    if (record.cause == int'(CAUSE_NONE) && record.pay_crc_ok != 0) begin
+      cover_mcs = record.mcs;
+      cover_nss = record.nss;
+      cover_sgi = record.sgi;
+      cover_narrow = want != null ? want.narrow : -1;
+      cover_bf = record.bf;
+      cover_keep = packet.payload.size() == 0 ? 0 : 4'hF >> (3 - (packet.payload.size() + 3) % 4);
+      decoded_cover.sample();
+      if (saturated) sample_agc(AGC_SATURATION_RECOVERY);
+    end
+    saturated = 0;
+
+    // Where the packet was flushed
+    if (record.cause == int'(CAUSE_ACQ_TIMEOUT)) cover_flush = FLUSH_ACQUISITION;
+    else if (record.cause == int'(CAUSE_HDR_CRC) || record.cause == int'(CAUSE_UNSUPPORTED))
+      cover_flush = FLUSH_HEADER;
+    else if (record.hdr_crc_ok == 0) cover_flush = FLUSH_ACQUISITION;
+    else if (record.data_syms == 0) cover_flush = FLUSH_TRAINING;
+    else cover_flush = FLUSH_PAYLOAD;
+    if (record.cause != int'(CAUSE_NONE)) flushes_cover.sample();
+
+    if (record.cause == int'(CAUSE_PREEMPTED) && want != null && next != null) begin
+      cover_phase = arrival_phase(want, next);
+      preemption_cover.sample();
+    end
+
+    if (record.truncated != 0) begin
+      cover_truncation = 0;
+      truncation_cover.sample();
+    end else if (last_truncated && record.cause == int'(CAUSE_NONE)) begin
+      cover_truncation = 1;
+      truncation_cover.sample();
+    end
+    last_truncated = record.truncated != 0;
+
+    if (record.slips != 0) begin
+      cover_slip = record.slips > 0 ? 1 : -1;
+      slips_cover.sample();
+    end
+
+    // Every rule that the header breaks
+    enabled = $countones(chain_mask & {MAX_CHAINS{1'b1}} >> (MAX_CHAINS - NUM_CHAINS));
+    if (record.cause == int'(CAUSE_HDR_CRC)) sample_rule(RULE_CRC);
+    if (record.cause == int'(CAUSE_UNSUPPORTED)) begin
+      if (record.mcs == 8) sample_rule(RULE_MCS8);
+      if (record.mcs > 8) sample_rule(RULE_MCS_ABOVE_8);
+      if (record.ldpc != 0) sample_rule(RULE_LDPC);
+      if (record.stbc != 0) sample_rule(RULE_STBC);
+      if (record.bw40 != 0) sample_rule(RULE_BW40);
+      if (record.nss > NUM_STREAMS) sample_rule(RULE_STREAMS_BUILD);
+      else if (record.nss > enabled) sample_rule(RULE_STREAMS_CHAINS);
+      if (record.length < 5) sample_rule(RULE_LENGTH);
+      if (record.seed == 0) sample_rule(RULE_SEED);
+    end
+  endfunction
+
+  // Chain mask as last written over APB
+  always @(posedge clk) begin
+    if (!rst_n) chain_mask <= '1;
+    else if (psel && penable && pwrite && paddr == REG_CTRL && pstrb[0])
+      chain_mask <= pwdata[7:4];
+  end
+
+  // Gain steps, with a step down counted as a saturation step when the
+  // transceiver clipped since the previous change
+  logic [GAIN_W-1:0] previous_gain;
+  longint clipped_before = 0;
+  always @(posedge clk) begin
+    longint clipped;
+    previous_gain <= rf_gain;
+    if (rst_n && rf_gain != previous_gain) begin
+      clipped = xcvr.total_clipped();
+      if (rf_gain < previous_gain) begin
+        sample_agc(AGC_STEP_DOWN);
+        if (clipped > clipped_before) begin
+          sample_agc(AGC_SATURATION_STEP);
+          saturated = 1;
+        end
+      end else begin
+        sample_agc(AGC_STEP_UP);
+      end
+      if (rf_gain == GAIN_W'(SEARCH_GAIN)) sample_agc(AGC_SEARCH_GAIN);
+      clipped_before = clipped;
+    end
+  end
+
+  // Packets reserved and records handed to the output buffer, less those written
+  int reserved_count = 0;
+  int record_count = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_count <= 0;
+      record_count <= 0;
+    end else begin
+      reserved_count <= reserved_count + int'(dut.reserve_valid) - int'(dut.written.valid);
+      record_count <= record_count + int'(dut.record_valid) - int'(dut.written.valid);
+      if (reserved_count > 0 || record_count > 0) begin
+        cover_in_flight = reserved_count;
+        cover_waiting = record_count;
+        staging_cover.sample();
+      end
+    end
+  end
+
   // Record time base: cycle 0 is the first cycle out of reset, and the
   // transceiver cycle count at that point is kept for detection times
   longint reset_xcvr_cycle = 0;
@@ -249,6 +544,7 @@ module dvr_rx_harness
 
     gain_before = xcvr.gain_target;
     xcvr.clear_statistics();
+    clipped_before = 0;
     lost_detections += expect_file.lost;
     scoreboard.load(expect_file.packets);
     scoreboard.first_seq = int'(host.packets_seen - packets_at_reset);
@@ -266,6 +562,7 @@ module dvr_rx_harness
               void'(scoreboard.check(packet));
               if (packet.record != null) begin
                 string problem;
+                sample_record(packet, index);
                 tally(packet.record);
                 problem = gain_seen(packet.record, packet.first_cycle, gain_before);
                 if (problem != "") begin
