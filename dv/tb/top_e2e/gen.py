@@ -7,7 +7,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "model"))
-from dvr_model import cases, phy, sync  # noqa: E402
+from dvr_model import cases, phy, sync, tx  # noqa: E402
 
 # Output buffer words, and the words a record takes and reserves
 BUFFER_WORDS = 2048
@@ -311,6 +311,33 @@ def header_rules(chains, streams):
             for i, kind in enumerate(("mcs8", "stbc", "bw40", "length4"))]
 
 
+def mcs_streams(chains, streams):
+    # Every MCS with 2 to NUM_STREAMS streams, guards and modes alternating. At
+    # 40 dB, as in latency, the model decodes full-rank 64-QAM on most draws.
+    entries = []
+    for nss in range(2, streams + 1):
+        for mcs in range(8):
+            entry = single(1160 + len(entries), mcs, 100, sgi=(mcs + nss) % 2, narrow=int(mcs % 4 == nss),
+                           nss=nss, extra=["snr=40"])
+            entry["redraw"] = 5
+            entries.append(entry)
+    return entries
+
+
+def preempt_phases(chains, streams):
+    # A packet 10 dB stronger arrives 20 samples into the long training, the
+    # header and the stream training of a two-stream packet. The preempt case
+    # places the arrival at a fraction of the payload, which is negative here.
+    length, mcs, nss = 300, 2, 2
+    total = tx.packet_samples(length, mcs, nss)
+    data = phy.PREAMBLE_LEN + phy.n_ltf(nss) * phy.SYM_LONG
+    arrivals = (phy.STF_LEN, phy.STF_LEN + phy.LTF_LEN, phy.PREAMBLE_LEN)
+    return [dict(name="preempt", seed=1190 + i, causes=[4, 0], redraw=3,
+                 settings=["rise=10", f"at={(arrival + 20 - data) / (total - data):.6f}", f"mcs={mcs}",
+                           f"length={length}", f"nss={nss}"])
+            for i, arrival in enumerate(arrivals)]
+
+
 def reset(chains, streams):
     return [single(901, 2, 100)]
 
@@ -343,6 +370,8 @@ SCENARIOS = {
     "signal_loss": signal_loss,
     "slip": slip,
     "header_rules": header_rules,
+    "mcs_streams": mcs_streams,
+    "preempt_phases": preempt_phases,
 }
 
 
