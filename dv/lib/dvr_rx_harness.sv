@@ -226,6 +226,7 @@ module dvr_rx_harness
     phase: coverpoint cover_phase {
       bins acquisition = {FLUSH_ACQUISITION};
       bins header = {FLUSH_HEADER};
+      bins training = {FLUSH_TRAINING};
       bins payload = {FLUSH_PAYLOAD};
     }
   endgroup
