@@ -417,9 +417,9 @@ module dvr_rx_harness
     end else begin
       reserved_count <= reserved_count + int'(dut.reserve_valid) - int'(dut.written.valid);
       record_count <= record_count + int'(dut.record_valid) - int'(dut.written.valid);
-      if (reserved_count > 0 || record_count > 0) begin
-        cover_in_flight = reserved_count;
-        cover_waiting = record_count;
+      if (dut.reserve_valid || dut.record_valid) begin
+        cover_in_flight = reserved_count + int'(dut.reserve_valid) - int'(dut.written.valid);
+        cover_waiting = record_count + int'(dut.record_valid) - int'(dut.written.valid);
         staging_cover.sample();
       end
     end
