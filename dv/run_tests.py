@@ -24,7 +24,7 @@ VERILATOR_FLAGS = [
 # replacement vl_stop writes the data of a case that stops on a failure too.
 COVERAGE_FLAGS = [
     "--coverage-line", "--coverage-user", "-CFLAGS", "-DVL_USER_STOP",
-    str(ROOT / "dv" / "lib" / "dvr_sim_stop.cpp"),
+    str(ROOT / "dv" / "coverage" / "dvr_coverage.vlt"), str(ROOT / "dv" / "lib" / "dvr_sim_stop.cpp"),
 ]
 COVERAGE_FILE = "coverage.dat"
 
