@@ -45,6 +45,13 @@ $(addprefix lint-,$(UNITS)): lint-%:
 test:
 	python3 dv/run_tests.py --build $(BUILD)/tests --jobs $(JOBS)
 
+# Line, branch and cover-point figures merged from the data that make test
+# leaves in every case folder. Nothing is simulated here, and missing data fail.
+COVERAGE_LIMIT ?= 90
+.PHONY: coverage
+coverage:
+	python3 dv/coverage/report.py --tests $(BUILD)/tests --work $(BUILD)/coverage --limit $(COVERAGE_LIMIT)
+
 # Yosys elaboration: no latch, loop, undriven or multiply driven net. Yosys
 # keeps its full log next to the check's, and a failure shows the end of it.
 ELAB = yosys -q -l $(BUILD)/elab/$(1).yosys.log -p "$(2); hierarchy -check -top $(3); proc; \
