@@ -194,10 +194,11 @@ the row says otherwise.
      - every MCS x guard x mode at 5, 100, 1,500 and 4,095 bytes, 1 stream, outside CI
      - modes
      - exists
-   * - top_mcs
-     - every MCS with 2 to NUM_STREAMS streams, both guards, normal and narrow mode
+   * - ``mcs_streams``
+     - 100-byte packets with every MCS and 2 to NUM_STREAMS streams at 40 dB, the guard and
+       the mode alternating, bit-exact
      - modes
-     - planned
+     - exists
    * - ``order``
      - a false trigger and a weak packet that time out, each detected while the previous
        packet drains, records in detection order, normal and narrow mode
@@ -236,11 +237,12 @@ the row says otherwise.
        figures of its last symbol reported before the close, the second decoded
      - review 3, corner case
      - exists
-   * - top_preempt_phases
-     - as ``preempt`` with the stronger packet arriving in the header and in the training
-       (covered in the model's tests only)
+   * - ``preempt_phases``
+     - as ``preempt`` with a 2-stream packet and the stronger packet arriving 20 samples into
+       the long training, the header and the stream training, exactly two records each, the
+       first with no payload
      - review 3
-     - planned
+     - exists
    * - ``max_packet``
      - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
        large build only. The decoder's idle cycles are not visible at the ports and are
@@ -461,44 +463,80 @@ tables again from the logs. Each target exits non-zero when it is missed.
 Note that 99% detection is shown with 95% confidence only from 299 packets without a miss,
 and that a few packets per point resolve the offset loss only coarsely.
 
+Coverage
+--------
+
+``make test`` builds every bench with Verilator's line, branch and user coverage, and each
+case leaves ``coverage.dat`` in its folder, also when it stops on a failure. ``make
+coverage`` simulates nothing. It merges the data with ``verilator_coverage`` once per build
+and runs ``dv/coverage/report.py``, which prints line and branch figures for every unit and
+for the whole design, and the hit count of every cover point. A case named for a build
+(``_large``, ``_small``) counts in that build and every other case, which is a unit case, in
+both. A source line counts once and is hit when any block that contains it ran, and each arm
+of an ``if``, ``case`` or conditional operator is a branch. Sub-modules count in the unit
+whose name prefixes theirs, and the header route, the LLR split and the package count in
+``dvr_rx``.
+
+The limit is 90% of lines and 90% of branches in every unit and over the design, in both
+builds, and at least one hit on every cover point. The report fails on a missing data file,
+a line of the data it cannot parse, an exclusion that matches nothing, or an item under the
+limit that the README does not list as a known issue (``coverage.<unit>`` or
+``coverage.<build>.<unit>``, and ``cover.<point>`` or ``cover.<build>.<point>``).
+Exclusions are kept in ``dv/coverage/exclusions.txt``, each with its reason. Only code that
+no input can reach is excluded, for example the default arm of a case that lists every
+value, never a feature that no test reaches yet.
+
 Cover points
-------------
+~~~~~~~~~~~~
+
+The cover points are covergroups in the top-level harness, so ``top_e2e``, ``top_reset``
+and ``top_targets`` all add to them. The record groups are sampled from every record the
+host collects, together with the model's case description (the packet's mode and the
+start of the packet that follows it). The AGC group watches ``rf_gain`` and the
+transceiver model's clip counts. Only the staging group looks inside ``dvr_rx``, at the
+output buffer's reserve, record and written ports, because the records waiting in staging
+show at no top-level port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 27 73
+   :widths: 34 66
 
    * - Cover point
      - Hit when
-   * - cause_0 to cause_8
-     - a record with each cause enters the stream
-   * - mode_cross
-     - every MCS x streams x guard x narrow combination decodes
-   * - last_beat_keep
-     - tkeep 0x1, 0x3, 0x7 and 0xF on a packet's last payload beat
-   * - truncation
-     - a packet is truncated and the next one is complete
-   * - table_full
-     - four packets in flight and a detection is lost
-   * - staging_full
-     - four records wait in record staging
-   * - preempt_phase
-     - preemption during the header, the training and the payload
-   * - slip_both
-     - a slip of +1 and of -1, each in a guard interval
-   * - fft_exponent
-     - every exponent value used by a packet
-   * - rearm_latched
-     - re-arm at once after a latched fall and after a latched rise
-   * - long_plateau
-     - a plateau rejected for its length
-   * - strobe_drop
-     - an early strobe is dropped
-   * - w1c_race
-     - W1C of an ``IRQ_STATUS`` bit in the cycle of its event
-   * - clear_race
-     - counter clear in the cycle of a counter event
-   * - snapshot_race
-     - configuration write in the cycle of a detection
-   * - reset_phase
-     - reset during search, acquisition, header, payload and stream output
+   * - ``records.cause``
+     - a record with each cause 0 to 8 enters the stream, one bin per cause
+   * - ``decoded.mcs_streams``
+     - a packet with each MCS and each stream count of the build decodes with a good CRC-32
+   * - ``decoded.guard``, ``decoded.width``, ``decoded.steering``
+     - a packet decodes with the long and the short guard, in normal and narrow mode, basic
+       and beamformed
+   * - ``decoded.last_keep``
+     - a decoded packet's last payload beat has ``tkeep`` 0x1, 0x3, 0x7 and 0xF
+   * - ``flushes.point``
+     - a packet closes early in acquisition (cause 1, or an abort before the header
+       result), at the header (causes 2 and 3), in the stream training (an abort after the
+       header and before the first data window) and in the payload
+   * - ``preemption.phase``
+     - a preempting packet starts in the long training, the header, the stream training or
+       the payload of the packet on air, from the two start samples in the case (320 and 480 samples mark the
+       header and the stream training, twice that in narrow mode)
+   * - ``truncation.packet``
+     - a record is flagged truncated, and the record after it is complete
+   * - ``slips.sign``
+     - a record reports a negative and a positive SLIPS count
+   * - ``header_rules.rule``
+     - a record with cause 2 (``crc``) or cause 3 whose header breaks each rule of the
+       header unit: MCS 8, MCS above 8, LDPC, STBC, 40 MHz, more streams than the build,
+       more streams than enabled chains, LENGTH below 5 and SEED 0
+   * - ``agc.step``
+     - ``rf_gain`` steps down and up and returns to the search gain, steps down while the
+       transceiver clips (``saturation_step``), and a packet decodes after such a step
+       (``saturation_recovery``)
+   * - ``staging.in_flight``, ``staging.waiting``
+     - 1 to 4 packets reserved in the output buffer and not yet written, and 1 to 4 records
+       waiting in staging
+
+These earlier cover points are planned and not yet sampled: a detection lost for a full
+table (``pkt_ctrl`` only), every FFT exponent, re-arm after a latched fall and rise, a
+plateau rejected for its length (``tone`` checks ``CNT_LONG_PLATEAU``), a dropped early
+strobe, the W1C, clear and snapshot races (``regs``) and reset in every phase.
