@@ -307,8 +307,13 @@ def slip(chains, streams):
 
 
 def header_rules(chains, streams):
-    return [dict(name="unsupported", seed=1141 + i, settings=[f"kind={kind}"], causes=[3, 0])
-            for i, kind in enumerate(("mcs8", "stbc", "bw40", "length4"))]
+    # The last case enables one chain and sends two streams, which both builds can
+    # receive with more chains
+    entries = [dict(name="unsupported", seed=1141 + i, settings=[f"kind={kind}"], causes=[3, 0])
+               for i, kind in enumerate(("mcs8", "stbc", "bw40", "length4"))]
+    entries.append(dict(name="unsupported", seed=1145, settings=["kind=streams", "mask=0x1"],
+                        causes=[3, 0]))
+    return entries
 
 
 def mcs_streams(chains, streams):
