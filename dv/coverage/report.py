@@ -84,7 +84,10 @@ def read_exclusions():
         parts = [p.strip() for p in line.split("|")]
         if len(parts) != 4 or not all(parts):
             raise Failure(f"{EXCLUSIONS.name} line {number}: want 'file | kind | source text | reason'")
-        if not re.fullmatch(r"line|branch:\w+", parts[1]):
+        if parts[0].startswith("cover"):
+            if parts[1] != "bin" or not re.fullmatch(r"cover(\.(large|small))?", parts[0]):
+                raise Failure(f"{EXCLUSIONS.name} line {number}: want 'cover[.<build>] | bin | <name> | reason'")
+        elif not re.fullmatch(r"line|branch:\w+", parts[1]):
             raise Failure(f"{EXCLUSIONS.name} line {number}: kind must be line or branch:<name>")
         rows.append(tuple(parts) + (number,))
     return rows
@@ -116,6 +119,8 @@ def figures(points, exclusions):
     excluded = set()
     used = defaultdict(int)
     for path, kind, source, reason, number in exclusions:
+        if kind == "bin":
+            continue
         if kind == "line":
             keys = [k for k in line_hits if k[0] == path and text(*k) == source]
         else:
@@ -189,6 +194,7 @@ def main():
                       f"{', '.join(absent[:5])}; run make test first")
 
     exclusions = read_exclusions()
+    used_anywhere = defaultdict(int)
     failures = []
     waived = []
     for build in BUILDS:
@@ -225,8 +231,11 @@ def main():
             raise Failure(f"no cover point in the {build} build's data")
         print(f"\ncover points, {build} build")
         for name, count in sorted(bins.items()):
-            print(f"  {name:52} {count:>9}")
-            if count == 0:
+            rows = [r for r in exclusions if r[1] == "bin" and r[2] == name and r[0] in ("cover", f"cover.{build}")]
+            for row in rows:
+                used[row[4]] += 1
+            print(f"  {name:52} {count:>9}{'  excluded' if rows else ''}")
+            if count == 0 and not rows:
                 what = f"cover.{build}.{name}: never hit"
                 (waived if listed(f"cover.{build}.{name}", f"cover.{name}") else failures).append(what)
 
@@ -235,9 +244,12 @@ def main():
                 print(f"missed line {path}:{line}")
             for path, line, column, kind in missed["branches"]:
                 print(f"missed branch {path}:{line} column {column} {kind}")
-        for path, kind, source, _, number in exclusions:
-            if not used[number] and build == BUILDS[0]:
-                failures.append(f"exclusion on line {number} ({path}, {kind}) matches no point")
+        for number, count in used.items():
+            used_anywhere[number] += count
+
+    for path, kind, source, _, number in exclusions:
+        if not used_anywhere[number]:
+            failures.append(f"exclusion on line {number} ({path}, {kind}) matches no point")
 
     print()
     for what in waived:
