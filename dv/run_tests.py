@@ -88,7 +88,7 @@ def build_tb(tb, compile_args, build, coverage=False):
     cmd = (["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
            + ["--Mdir", str(obj), "--top-module", f"tb_{tb.name}", "-o", "sim"]
            + compile_args + ["-f", str(tb / "files.f")])
-    return run(cmd, ROOT, log, 1200)
+    return run(cmd, ROOT, log, 2400)
 
 
 def run_case(tb, name, compile_args, run_args, build, seed, built):
