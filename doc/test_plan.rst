@@ -536,6 +536,9 @@ show at no top-level port.
      - 1 to 4 packets reserved in the output buffer and not yet written, and 1 to 4 records
        waiting in staging
 
+Verilator numbers the bins of a bin array from 0, so ``decoded.streams.nss[0]`` counts one
+stream and ``decoded.mcs_streams.mcs[7]_x_nss[3]`` MCS 7 with four streams.
+
 These earlier cover points are planned and not yet sampled: a detection lost for a full
 table (``pkt_ctrl`` only), every FFT exponent, re-arm after a latched fall and rise, a
 plateau rejected for its length (``tone`` checks ``CNT_LONG_PLATEAU``), a dropped early
