@@ -317,13 +317,14 @@ def header_rules(chains, streams):
 
 
 def mcs_streams(chains, streams):
-    # Every MCS with 2 to NUM_STREAMS streams, guards and modes alternating. At
-    # 40 dB, as in latency, the model decodes full-rank 64-QAM on most draws.
+    # Every MCS with 2 to NUM_STREAMS streams, guards and modes alternating, and
+    # lengths of 100 to 103 bytes for every tkeep of the last beat. At 40 dB, as
+    # in latency, the model decodes full-rank 64-QAM on most draws.
     entries = []
     for nss in range(2, streams + 1):
         for mcs in range(8):
-            entry = single(1160 + len(entries), mcs, 100, sgi=(mcs + nss) % 2, narrow=int(mcs % 4 == nss),
-                           nss=nss, extra=["snr=40"])
+            entry = single(1160 + len(entries), mcs, 100 + mcs % 4, sgi=(mcs + nss) % 2,
+                           narrow=int(mcs % 4 == nss), nss=nss, extra=["snr=40"])
             entry["redraw"] = 5
             entries.append(entry)
     return entries
