@@ -195,8 +195,8 @@ the row says otherwise.
      - modes
      - exists
    * - ``mcs_streams``
-     - 100-byte packets with every MCS and 2 to NUM_STREAMS streams at 40 dB, the guard and
-       the mode alternating, bit-exact
+     - packets of 100 to 103 bytes with every MCS and 2 to NUM_STREAMS streams at 40 dB, the
+       guard and the mode alternating, bit-exact
      - modes
      - exists
    * - ``order``
