@@ -104,7 +104,7 @@ def figures(points, exclusions):
         if kind not in ("line", "branch") or not path.startswith("rtl/"):
             continue
         if kind == "line":
-            for line in lines_of(fields["S"]):
+            for line in lines_of(fields.get("S", fields["l"])):
                 key = (path, line)
                 line_hits[key] = max(line_hits[key], count)
         else:
