@@ -189,13 +189,13 @@ def main():
                 print(f"no coverage data from {name}, listed as a known issue")
             else:
                 absent.append(name)
-    if absent:
-        raise Failure(f"no coverage data in {tests} for {len(absent)} cases, for example "
-                      f"{', '.join(absent[:5])}; run make test first")
+    if not files:
+        raise Failure(f"no coverage data in {tests}; run make test first")
 
+    # The figures of the cases found are still printed, and the run fails
     exclusions = read_exclusions()
     used_anywhere = defaultdict(int)
-    failures = []
+    failures = [f"no coverage data from {name}" for name in absent]
     waived = []
     for build in BUILDS:
         merged = work / f"{build}.dat"
