@@ -149,11 +149,10 @@ def figures(points, exclusions):
 
 
 def cover_points(points):
+    """Bins of the test plan's covergroups; the checkers' cover properties are left to their benches."""
     bins = defaultdict(int)
     for fields, count in points:
         if fields.get("t") == "covergroup":
-            bins[fields["h"]] += count
-        elif fields.get("t") == "user" and fields.get("f", "").startswith("dv/"):
             bins[fields["h"]] += count
     return bins
 
