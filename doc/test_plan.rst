@@ -537,7 +537,8 @@ show at no top-level port.
        waiting in staging
 
 Verilator numbers the bins of a bin array from 0, so ``decoded.streams.nss[0]`` counts one
-stream and ``decoded.mcs_streams.mcs[7]_x_nss[3]`` MCS 7 with four streams.
+stream, ``decoded.mcs_streams.mcs[7]_x_nss[3]`` MCS 7 with four streams and
+``staging.in_flight.packets[3]`` four packets in flight.
 
 These earlier cover points are planned and not yet sampled: a detection lost for a full
 table (``pkt_ctrl`` only), every FFT exponent, re-arm after a latched fall and rise, a
