@@ -307,13 +307,15 @@ def slip(chains, streams):
 
 
 def header_rules(chains, streams):
-    # The last case enables one chain and sends two streams, which both builds can
-    # receive with more chains
-    entries = [dict(name="unsupported", seed=1141 + i, settings=[f"kind={kind}"], causes=[3, 0])
-               for i, kind in enumerate(("mcs8", "stbc", "bw40", "length4"))]
-    entries.append(dict(name="unsupported", seed=1145, settings=["kind=streams", "mask=0x1"],
-                        causes=[3, 0]))
-    return entries
+    return [dict(name="unsupported", seed=1141 + i, settings=[f"kind={kind}"], causes=[3, 0])
+            for i, kind in enumerate(("mcs8", "stbc", "bw40", "length4"))]
+
+
+def one_chain(chains, streams):
+    # With only chain 0 enabled, two streams break the chain rule in both
+    # builds, and the one-stream packet after it decodes on that chain alone
+    return [dict(name="unsupported", seed=1145, settings=["kind=streams", "mask=0x1"],
+                 causes=[3, 0])]
 
 
 def mcs_streams(chains, streams):
@@ -378,6 +380,7 @@ SCENARIOS = {
     "header_rules": header_rules,
     "mcs_streams": mcs_streams,
     "preempt_phases": preempt_phases,
+    "one_chain": one_chain,
 }
 
 
