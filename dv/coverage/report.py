@@ -205,8 +205,9 @@ def main():
             raise Failure(f"verilator_coverage failed for the {build} build: {result.stderr.strip()[-400:]}")
         points = read_points(merged)
         units, used, missed = figures(points, exclusions)
-        if not units:
-            raise Failure(f"no RTL line in the {build} build's data")
+        for unit in UNITS:
+            if unit not in units:
+                failures.append(f"coverage.{build}.{unit}: no line or branch of the unit in the data")
 
         print(f"\n{build} build, {len(files[build])} cases merged")
         print(f"{'unit':18} {'lines':>16} {'branches':>17}")
@@ -227,7 +228,7 @@ def main():
 
         bins = cover_points(points)
         if not bins:
-            raise Failure(f"no cover point in the {build} build's data")
+            failures.append(f"cover.{build}: no cover point in the data")
         print(f"\ncover points, {build} build")
         for name, count in sorted(bins.items()):
             rows = [r for r in exclusions if r[1] == "bin" and r[2] == name and r[0] in ("cover", f"cover.{build}")]
