@@ -198,7 +198,7 @@ the row says otherwise.
      - packets of 100 to 103 bytes with every MCS and 2 to NUM_STREAMS streams at 40 dB, the
        guard and the mode alternating, bit-exact
      - modes
-     - exists
+     - exists; fails, see below
    * - ``order``
      - a false trigger and a weak packet that time out, each detected while the previous
        packet drains, records in detection order, normal and narrow mode
@@ -242,7 +242,12 @@ the row says otherwise.
        the long training, the header and the stream training, exactly two records each, the
        first with no payload
      - review 3
-     - exists
+     - exists; fails, see below
+   * - ``one_chain``
+     - ``CHAIN_MASK`` 1 with a 2-stream header (cause 3), then a 1-stream packet that decodes
+       on chain 0 alone
+     - header rules, chain mask
+     - exists; fails, see below
    * - ``max_packet``
      - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
        large build only. The decoder's idle cycles are not visible at the ports and are
@@ -402,6 +407,16 @@ The new top-level cases that fail on the design fail for these reasons:
   in the small build) the record SINR is 0.75 to 2.5 dB below the model's, and in the large
   build the SCO of the +200 kHz packet is -623 where the model gives -666 (true value -671).
   The payloads are exact, and the +40 ppm packets match in every field.
+
+- ``mcs_streams`` (large build): three of the 24 packets (MCS 0 with 3 streams, MCS 3 and 4
+  with 4 streams) report an SCO of 50 to 63 where the model gives -9 to 3, beyond 2 ppm. The
+  payloads are exact.
+- ``preempt_phases`` (large build): with the arrival in the long training the second packet's
+  SCO is -254 where the model gives -159. With the arrival in the stream training the
+  preempted packet's record has no header (HDR_CRC_OK 0, word 2 zero) where the model has
+  it, and the deinterleaver checker's ``a_last_position`` assertion fails.
+- ``one_chain`` (large build): the 1-stream packet on chain 0 closes with cause 8 (internal)
+  after 2 data symbols where the model decodes it.
 
 Target runs
 -----------
