@@ -6,7 +6,9 @@ reviewers who had no part in it. They worked concrete cases through it step by s
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
 the landed units found two more (C1 and C2), and the failing top-level cases gave three more
-(F1 to F3), where the model and the design had not followed one rule. The table keeps the result. Top-level cases are
+(F1 to F3), where the model and the design had not followed one rule. The reworked prep and
+chest were read against the rates, the flushes and the latency chain by a reviewer who had not
+written them, which gave P1 to P4. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -188,6 +190,40 @@ All of them are part of the test suite.
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
      - order and false_trigger_drain pass in both builds. The weak record of
        false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+   * - P1
+     - The reworked prep (rows and steps sized from the build parameters, pivot read back from
+       the slot store) at four streams and one subcarrier every 8 cycles: the projection
+       array of step k works 3 - k of 8 cycles in basic mode and 3 of 8 in beamformed mode,
+       the update array 3 - k of 8 and never in beamformed mode, and the pivot scaling 1 of
+       8, against at least half of the cycles that the area rule asks for.
+     - high
+     - The pivot scaling was folded to half a column per cycle. The projection and update
+       arrays are not folded yet, which keeps the prep at about half of the design's cells.
+     - make synth, per unit
+     - open, listed with the synthesis figures
+   * - P2
+     - A four-stream basic pass followed by a one-stream pass: the shorter jobs of the new
+       pass catch up with the old pass in the later steps, and the first subcarrier of the
+       new pass must come at least 17 cycles after the last one of the old pass, where the
+       input pacing guarantees 8.
+     - low
+     - None needed. A one-stream pass after a four-stream pass is the next packet's header
+       pass, which starts only after that packet's long training is in the FD buffer, at
+       least 960 cycles after its detection, and only one packet is on air at a time. The
+       step checker asserts the spacing in every run.
+     - dv/chk/dvr_mimo_prep_step_chk.sv in mimo and every top_e2e case
+     - closed by the argument, the assertion has not fired
+   * - P4
+     - The reworked chest smooths one stream row per cycle through a reservation vector of
+       rotator cycles, a raw hold register and a five-place output queue. A flush of the
+       current tag in the middle of the smoothing pass must clear all three, and no chest
+       bench case flushes a pass.
+     - medium
+     - The abort clears the reservation vector, the hold register, the window flags and the
+       output queue (read in the RTL). A case that preempts a packet while its estimate
+       pass runs is the test.
+     - top_e2e.preempt_estimate (both builds)
+     - see P3
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
