@@ -384,8 +384,12 @@ Payload and output           one word per cycle                        30       
 
 Prep was planned at 40 cycles of pipeline and takes up to 123, because each QR step reads
 its pivot column back through a norm and a reciprocal square root before it can project the
-others. The budget was moved to 130 instead of splitting the stages further, since the chain
-below keeps more than 250 cycles of margin.
+others. A step takes 17 cycles plus one per word it reads, which is 21 cycles with four basic
+streams, so a four-stream subcarrier accepted in cycle 0 has its last row written in cycle 114
+(123 in beamformed mode, 99 with one stream), as the prep design note details. The budget was
+moved to 130 instead of splitting the stages further, since the chain below keeps more than
+250 cycles of margin. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and
+``NUM_STREAMS``, so the small build has 4-row columns and two steps.
 
 A data symbol with the short guard lasts 216 cycles. At MCS 7 each decoder then needs 216
 steps per symbol and is busy on every cycle, so any gap in its input adds to the latency for

@@ -28,21 +28,178 @@ The input stage takes a matrix, starts ``dvr_rsqrt`` on the noise variance to ge
 parks the matrix in a small FIFO until sigma is known. It then sends the N_ss columns, with
 their norms, as one word per cycle into a chain of ``NUM_STREAMS`` step stages
 (``dvr_mimo_prep_step``), one per QR step. A stage writes the words of a subcarrier into its
-own slot memory (``dvr_ram_2p``, 8 slots of 8 words) and keeps the best pivot candidate as
-the words go by. The pivot norm goes through ``dvr_rsqrt``, which carries the pivot column
-along as side data, and the pivot is scaled to unit norm (``q``). The stage then reads the
-other words back one per cycle. For each column it forms ``r = q^H a``, in basic mode it
-subtracts ``r q`` and recomputes the norm, and it collects the ``r`` values for the row. The
-finished step leaves as a row word behind the forwarded words, so the last stage sends only
-row words (and, in beamformed mode, the picked columns, which are ignored). The row stage
-(``dvr_mimo_prep_row``) computes the MSE, two reciprocals (``dvr_recip``) and the scaled
-filter and cancellation terms, and writes the row.
+own slot store and keeps the best pivot candidate as the words go by. The pivot norm goes
+through ``dvr_rsqrt``, which carries the pivot's place in the slot along. When the 1/sqrt
+comes out, the stage reads the pivot column back and scales it to unit norm (``q``), and then
+reads the other words back one per cycle. For each column it forms ``r = q^H a``, in basic
+mode it subtracts ``r q`` and recomputes the norm, and it collects the ``r`` values for the
+row. The finished step leaves as a row word behind the forwarded words, so the last stage
+sends only row words (and, in beamformed mode, the picked columns, which are ignored). The
+row stage (``dvr_mimo_prep_row``) computes the MSE, two reciprocals (``dvr_recip``) and the
+scaled filter and cancellation terms, and writes the row.
 
-Every stage handles a subcarrier in at most 2 x N_ss cycles. The multipliers of a stage work
-on one column per cycle, so a stage has 8 complex multipliers for the projection, 8 for the
-update and 8 squarers for the norm, whatever the stream count. Stages beyond ``nss_m1``
+Everything is sized from the unit's parameters. A column has ``NUM_CHAINS + NUM_STREAMS``
+rows (8 in the large build, 4 in the small one), and there are ``NUM_STREAMS`` step stages.
+A column word and a row word never need the same fields, so they share one packed union: the
+column entries on one side, and the top of ``q``, the cancellation terms, the residual and
+the pivot's 1/sqrt on the other. The last stage never updates a column, because no column
+is left after the last step, so it has no update or norm datapath.
+
+Every stage handles a subcarrier in at most 2 x N_ss cycles. Stages beyond ``nss_m1``
 forward the words unchanged. The basic-mode read order copies the column swap of the
 reference QR, so ties between equal norms are resolved the same way as in the model.
+
+Schedule
+--------
+
+The table follows one four-stream subcarrier in basic mode, accepted in cycle 0. A cycle
+is the one in which the named register holds the result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Operation
+   * - 0
+     - Subcarrier accepted, noise variance into the sigma ``dvr_rsqrt``, matrix into the wait
+       FIFO
+   * - 9
+     - 1/sqrt of the noise variance out, matrix leaves the FIFO
+   * - 10
+     - ``noise_var * m`` registered, serializer on column 0
+   * - 11 to 14
+     - Column words 0 to 3, sigma rounded into the diagonal row of their own column
+   * - 12 to 15
+     - Squares of the entries
+   * - 13 to 16
+     - Column words with their norms enter step 0 (``F_0`` = 16, the final word)
+   * - F + 0
+     - Pivot known as the final word goes by, its norm enters the step's ``dvr_rsqrt``
+   * - F + 9
+     - 1/sqrt of the pivot norm out, pivot column read from the slot store
+   * - F + 10
+     - Pivot column times the mantissa
+   * - F + 10 to F + 12
+     - Reads of the three other words (columns or earlier rows), ``q`` ready from F + 12
+   * - F + 13
+     - Row word of the step (read slot with no memory access)
+   * - read + 2
+     - X0, read data registered
+   * - read + 3
+     - X1, products with ``q``
+   * - read + 4
+     - X2, ``r`` summed and rounded
+   * - read + 5
+     - X3, ``r q`` and ``|r|^2``
+   * - read + 6
+     - X4, column updated, row word takes the ``r`` values
+   * - read + 7, read + 8
+     - X5 squares, X6 new norm, word leaves for the next step
+   * - 37, 58, 79
+     - ``F_1``, ``F_2``, ``F_3``, the row word of the previous step arriving
+   * - 97 to 100
+     - The four row words leave step 3 in QR order
+   * - row + 1 to row + 3
+     - R0 to R2, inverse norm squared, denominator, ``noise_var / r_ii^2``
+   * - row + 10
+     - Both reciprocals out
+   * - row + 11 to row + 13
+     - R4 to R6, gain and SNR, SINR, filter and cancellation products
+   * - 111 to 114
+     - The four rows written
+
+A step reads M words of a subcarrier in M consecutive cycles from F + 10, the last of them
+being its own row word, and sends the i-th one on at F + 18 + i, so the next step's final
+word arrives at F + 17 + M. An active basic step reads M = N_ss words. An active beamformed
+step reads every word, the pivot included, and adds its row word, so M = N_ss + k + 1 for
+step k, except that the last step skips its pivot. A step beyond ``nss_m1`` forwards its
+words and has no row word. Step 0 sees its final word at cycle 12 + N_ss. For one stream
+the last row is written at cycle 99, for four basic streams at 114 and for four beamformed
+streams at 123.
+
+The step's one-job registers set the pace. A job must not start before the row word of the
+previous job has been read, which holds inside a pass because M is at most 2 x N_ss - 1.
+When the stream count drops from one pass to the next, the shorter jobs of the new pass
+catch up with the old pass in the later steps. A four-stream basic pass followed by a
+one-stream pass needs the first subcarrier of the new pass to be accepted at least 17
+cycles after the last one of the old pass, against the 8 that the input pacing gives. The
+step checker asserts the rule.
+
+Multipliers and stores
+----------------------
+
+Busy fractions are given for four streams at one subcarrier every 8 cycles, in basic mode
+and, where different, in beamformed mode. The row stage and the input squares work on half
+of the cycles. The step datapaths are not folded, so their arrays work on a minority of the
+cycles, because a basic step k updates only N_ss - 1 - k columns while every beamformed step
+projects N_ss - 1.
+
+.. list-table:: Large build
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Group
+     - Real multipliers
+     - Busy at the top rate
+   * - Input, sigma product and ``dvr_rsqrt``
+     - 1 and the rsqrt's own
+     - 1 of 8 cycles
+   * - Input, squares of the entries
+     - 16 squarers
+     - 4 of 8
+   * - Each step, pivot ``dvr_rsqrt``
+     - the rsqrt's own
+     - 1 of 8
+   * - Each step, pivot scaling into ``q``
+     - 16
+     - 1 of 8
+   * - Each step k, projection ``q^H a``
+     - 24 (three per complex product)
+     - 3 - k of 8 (basic), 3 of 8 (beamformed)
+   * - Steps 0 to 2, update ``r q``
+     - 24
+     - 3 - k of 8 (basic), none (beamformed)
+   * - Steps 0 to 2, squares of the updated entries
+     - 16 squarers
+     - 3 - k of 8 (basic), none (beamformed)
+   * - Each step, ``|r|^2``
+     - 2 squarers
+     - none (basic), 3 of 8 (beamformed)
+   * - Row stage, products and two reciprocals
+     - 4, 8 for the filter, 8 for the cancellation terms
+     - 4 of 8
+
+.. list-table:: Stores
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Store
+     - Large build
+     - Small build
+   * - Wait FIFO of the input stage
+     - 8 matrices, registers
+     - 8 matrices, registers
+   * - Slot store of each step (``dvr_ram_2p``)
+     - 64 words of 493 bits, 16 macros of 64 x 32
+     - 32 words of 331 bits, 11 macros of 64 x 32
+   * - Legacy flag queue
+     - 4 bits
+     - 4 bits
+
+A slot holds the 2 x ``NUM_STREAMS`` words that a beamformed subcarrier can bring, and the 8
+slots cover the one-stream case, where a subcarrier arrives every 2 cycles and stays about
+13 cycles in a stage.
+
+Flushes
+-------
+
+Prep has no flush input. A subcarrier that is inside prep when its tag is flushed goes on
+through every stage, and its rows are written with its tag. The detector has dropped the tag
+by then and never asks for those rows, and the next pass overwrites them. The chest stops
+sending a flushed pass, so prep can see a pass end without its last subcarrier. The legacy
+flag queue and the store's row count then still belong to the cut pass when the next pass
+starts.
 
 Ports
 -----
@@ -86,9 +243,10 @@ Input formats
        taken as no noise, which makes the SINR saturate.
 
 Inside, column entries are signed 24 bits with 6 fraction bits, norms are unsigned 50 bits
-with 12 fraction bits and ``q`` is Q1.15. Sigma is ``noise_var * m >> (7 - e)`` from the
-``dvr_rsqrt`` result ``(m, e)`` and rounded half up. Every rounding in the unit is half up,
-and every narrowing saturates.
+with 12 fraction bits and ``q`` is Q1.15. These widths leave headroom and have not been
+narrowed by a quantization study against the implementation-loss budget. Sigma is
+``noise_var * m >> (7 - e)`` from the ``dvr_rsqrt`` result ``(m, e)`` and rounded half up.
+Every rounding in the unit is half up, and every narrowing saturates.
 
 The rsqrt takes all 24 bits of the noise variance, and both of its products (sigma and the
 MSE ``noise_var * 16 / r_ii^2``) are kept at 40 bits, so any variance up to 2^24 - 1 (sigma
@@ -166,9 +324,9 @@ Timing
      - 63 to 68 cycles
 
 A stage that is not needed for the packet's stream count still passes the words through its
-full pipeline, so the latency depends little on N_ss. It is well above the 40 cycles of the
-architecture budget, which moves the end of prep in the worst-case packet from 490 to about
-573 cycles after the last sample.
+full pipeline, so the latency depends little on N_ss. The figures follow from the schedule
+above. They are well above the 40 cycles of the architecture budget, and the budget row of
+the microarchitecture carries them.
 
 Verification
 ------------
@@ -212,7 +370,9 @@ The filter and cancellation limits leave room for the growth of the Q.6 and Q1.1
 (about 2^-14 relative) with the condition number. The bench also checks ``wr_tag`` and
 ``wr_legacy`` one cycle after every row. The checker ``dv/chk/dvr_mimo_prep_chk.sv`` asserts
 the input spacing, room in the wait FIFO, the row address range, and that every row belongs to
-a queued pass that had room.
+a queued pass that had room. ``dv/chk/dvr_mimo_prep_step_chk.sv`` asserts in every step that a
+job starts only after the previous job has read its row word, and that the write side never
+enters a slot that a job still has to read.
 
 .. list-table:: Measured, seeds 1 to 4
    :header-rows: 1
