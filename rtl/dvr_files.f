@@ -6,6 +6,7 @@ dvr_burst_if.sv
 dvr_bin_if.sv
 dvr_fdrd_if.sv
 dvr_chmat_if.sv
+dvr_mimo_prep_link_if.sv
 dvr_coef_if.sv
 dvr_soft_if.sv
 dvr_llr_if.sv

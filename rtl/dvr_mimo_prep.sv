@@ -19,7 +19,7 @@ module dvr_mimo_prep
 );
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
-  localparam int PACE_W = $clog2(2 * MAX_STREAMS);
+  localparam int PACE_W = $clog2(2 * NUM_STREAMS);
   localparam int FIFO_DEPTH = 8;
   // A pass takes at least 96 cycles and the pipeline at most 124, so no
   // more than three passes are inside at once
@@ -147,47 +147,59 @@ module dvr_mimo_prep
       ENTRY_W
   ));
 
-  // Column words, then their norms
-  logic col_valid;
-  prep_word_t col_word;
-  logic sq_valid;
-  prep_word_t sq_word;
+  // Column words, then their norms. The word registers sit in link
+  // instances, which carry the word format for our parameters.
+  localparam int NUM_ROWS = NUM_CHAINS + NUM_STREAMS;
+
+  dvr_mimo_prep_link_if #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) col ();
+  dvr_mimo_prep_link_if #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) sq ();
+  dvr_mimo_prep_link_if #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) link[NUM_STREAMS+1] ();
+
   logic [NORM_W-1:0] square[NUM_ROWS];
-  logic first_valid;
-  prep_word_t first_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      col_valid <= 1'b0;
-      sq_valid <= 1'b0;
-      first_valid <= 1'b0;
+      col.valid <= 1'b0;
+      sq.valid <= 1'b0;
+      link[0].valid <= 1'b0;
     end else begin
-      col_valid <= ser_busy;
-      sq_valid <= col_valid;
-      first_valid <= sq_valid;
+      col.valid <= ser_busy;
+      sq.valid <= col.valid;
+      link[0].valid <= sq.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    col_word <= '0;
-    col_word.side <= ser_side;
-    col_word.first <= ser_pos == '0;
-    col_word.final_word <= ser_pos == ser_side.nss_m1;
-    col_word.stream <= ser_pos;
+    col.word <= '0;
+    col.word.side <= ser_side;
+    col.word.first <= ser_pos == '0;
+    col.word.final_word <= ser_pos == ser_side.nss_m1;
+    col.word.stream <= ser_pos;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      col_word.entry[c].re <= ENTRY_W'(ser_h[ser_pos][c].re) <<< ENTRY_FRAC;
-      col_word.entry[c].im <= ENTRY_W'(ser_h[ser_pos][c].im) <<< ENTRY_FRAC;
+      col.word.body.column.entry[c].re <= ENTRY_W'(ser_h[ser_pos][c].re) <<< ENTRY_FRAC;
+      col.word.body.column.entry[c].im <= ENTRY_W'(ser_h[ser_pos][c].im) <<< ENTRY_FRAC;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (!ser_side.beamformed && STREAM_W'(s) == ser_pos) col_word.entry[MAX_CHAINS+s].re <= sigma;
+      if (!ser_side.beamformed && STREAM_W'(s) == ser_pos)
+        col.word.body.column.entry[NUM_CHAINS+s].re <= sigma;
     end
   end
 
   always_ff @(posedge clk) begin
-    sq_word <= col_word;
+    sq.word <= col.word;
     for (int k = 0; k < NUM_ROWS; k++) begin
-      square[k] <= NORM_W'(square_of(col_word.entry[k].re)) +
-          NORM_W'(square_of(col_word.entry[k].im));
+      entry_t entry;
+      entry = col.word.body.column.entry[k];
+      square[k] <= NORM_W'(square_of(entry.re)) + NORM_W'(square_of(entry.im));
     end
   end
 
@@ -195,27 +207,21 @@ module dvr_mimo_prep
     logic [NORM_W-1:0] total;
     total = '0;
     for (int k = 0; k < NUM_ROWS; k++) total += square[k];
-    first_word <= sq_word;
-    first_word.norm <= total;
+    link[0].word <= sq.word;
+    link[0].word.norm <= total;
   end
 
   // QR steps
-  logic step_valid[NUM_STREAMS+1];
-  prep_word_t step_word[NUM_STREAMS+1];
-
-  assign step_valid[0] = first_valid;
-  assign step_word[0]  = first_word;
-
   for (genvar i = 0; i < NUM_STREAMS; i++) begin : g_step
     dvr_mimo_prep_step #(
-        .STEP(i)
+        .NUM_CHAINS (NUM_CHAINS),
+        .NUM_STREAMS(NUM_STREAMS),
+        .STEP       (i)
     ) u_step (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(step_valid[i]),
-        .in_word(step_word[i]),
-        .out_valid(step_valid[i+1]),
-        .out_word(step_word[i+1])
+        .in_link(link[i]),
+        .out_link(link[i+1])
     );
   end
 
@@ -229,8 +235,7 @@ module dvr_mimo_prep
   ) u_row (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(step_valid[NUM_STREAMS]),
-      .in_word(step_word[NUM_STREAMS]),
+      .in_link(link[NUM_STREAMS]),
       .wr_valid(coef.wr_valid),
       .wr_addr(coef.wr_addr),
       .wr_stream(coef.wr_row.stream),

@@ -15,15 +15,9 @@ package dvr_mimo_prep_pkg;
   // Noise variance LSB is 2^NOISE_SHIFT chan_t LSB squared
   localparam int NOISE_SHIFT = 4;
 
-  // Entries 0 to MAX_CHAINS-1 hold the channel, the rest the sigma I rows
-  localparam int NUM_ROWS = MAX_CHAINS + MAX_STREAMS;
-
-  // Slot memory of one step stage
+  // Slot store of one step stage
   localparam int SLOTS = 8;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int WORDS_PER_SLOT = 2 * MAX_STREAMS;
-  localparam int WORD_IDX_W = $clog2(WORDS_PER_SLOT);
-  localparam int WORD_COUNT_W = WORD_IDX_W + 1;
 
   // Row coefficient formats
   localparam int CANCEL_FRAC = 10;
@@ -44,26 +38,6 @@ package dvr_mimo_prep_pkg;
     logic                beamformed;
     logic [NOISE_W-1:0]  noise_var;
   } side_t;
-
-  // A column of the working matrix, or a finished QR step travelling to the
-  // row stage. Both share one word so that every stage forwards them alike.
-  typedef struct packed {
-    side_t                    side;
-    logic                     first;
-    logic                     final_word;
-    logic                     is_row;
-    logic                     picked;
-    logic [STREAM_W-1:0]      stream;
-    logic [STREAM_W-1:0]      qr_index;
-    entry_t [NUM_ROWS-1:0]    entry;
-    logic [NORM_W-1:0]        norm;
-    chan_t [MAX_CHAINS-1:0]   q_top;
-    entry_t [MAX_STREAMS-1:0] cancel;
-    logic [MAX_STREAMS-1:0]   cancel_valid;
-    logic [NORM_W-1:0]        resid;
-    logic [MANT_W-1:0]        inv_mant;
-    logic signed [EXPO_W-1:0] inv_exp;
-  } prep_word_t;
 
   // Rounded arithmetic right shift by a signed amount, negative shifts go left
   function automatic logic signed [63:0] shift_round(input logic signed [63:0] value,

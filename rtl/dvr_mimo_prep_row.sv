@@ -10,20 +10,27 @@ module dvr_mimo_prep_row
     parameter int NUM_STREAMS = MAX_STREAMS,
     parameter int ROW_ADDR_W  = 8
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    input  prep_word_t                   in_word,
-    output logic                         wr_valid,
-    output logic       [ ROW_ADDR_W-1:0] wr_addr,
-    output logic       [   STREAM_W-1:0] wr_stream,
-    output chan_t      [ NUM_CHAINS-1:0] wr_filter,
-    output chan_t      [NUM_STREAMS-1:0] wr_cancel,
-    output logic       [     SINR_W-1:0] wr_sinr,
-    output logic       [    SHIFT_W-1:0] wr_shift,
-    output logic                         wr_done,
-    output logic       [      TAG_W-1:0] wr_tag
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+           dvr_mimo_prep_link_if.dst                   in_link,
+    output logic                                       wr_valid,
+    output logic                     [ ROW_ADDR_W-1:0] wr_addr,
+    output logic                     [   STREAM_W-1:0] wr_stream,
+    output chan_t                    [ NUM_CHAINS-1:0] wr_filter,
+    output chan_t                    [NUM_STREAMS-1:0] wr_cancel,
+    output logic                     [     SINR_W-1:0] wr_sinr,
+    output logic                     [    SHIFT_W-1:0] wr_shift,
+    output logic                                       wr_done,
+    output logic                     [      TAG_W-1:0] wr_tag
 );
+
+  typedef in_link.word_t word_t;
+
+  logic  in_valid;
+  word_t in_word;
+
+  assign in_valid = in_link.valid;
+  assign in_word  = in_link.word;
 
   localparam int UNBIAS_W = 17;
   localparam int UNBIAS_FRAC = 16;
@@ -33,7 +40,7 @@ module dvr_mimo_prep_row
   localparam int SINR_Q12_MAX = ((1 << SINR_W) - 1) << (12 - SINR_FRAC);
 
   typedef struct packed {
-    prep_word_t               word;
+    word_t                    word;
     logic [MANT_W-1:0]        norm_mant;
     logic signed [EXPO_W-1:0] norm_exp;
   } payload_t;
@@ -46,8 +53,8 @@ module dvr_mimo_prep_row
   endfunction
 
   // R0, rows only
-  logic r0_valid;
-  prep_word_t r0;
+  logic  r0_valid;
+  word_t r0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) r0_valid <= 1'b0;
@@ -60,7 +67,7 @@ module dvr_mimo_prep_row
 
   // R1, inverse norm squared, denominator, normalized norm
   logic r1_valid;
-  prep_word_t r1;
+  word_t r1;
   logic [MANT_W-1:0] r1_inv_square;
   logic [DEN_W-1:0] r1_den;
   logic [MANT_W-1:0] r1_norm_mant;
@@ -75,8 +82,9 @@ module dvr_mimo_prep_row
     logic signed [EXPO_W-1:0] position;
     position = msb_of(r0.norm);
     r1 <= r0;
-    r1_inv_square <= MANT_W'((2 * MANT_W)'(r0.inv_mant) * (2 * MANT_W)'(r0.inv_mant) >> MANT_W);
-    r1_den <= (DEN_W'(r0.side.noise_var) << (NOISE_SHIFT + NORM_FRAC)) + DEN_W'(r0.resid);
+    r1_inv_square <= MANT_W'((2 * MANT_W)'(r0.body.row.inv_mant) *
+                             (2 * MANT_W)'(r0.body.row.inv_mant) >> MANT_W);
+    r1_den <= (DEN_W'(r0.side.noise_var) << (NOISE_SHIFT + NORM_FRAC)) + DEN_W'(r0.body.row.resid);
     if (position >= EXPO_W'(MANT_W - 1))
       r1_norm_mant <= MANT_W'(r0.norm >> (position - EXPO_W'(MANT_W - 1)));
     else r1_norm_mant <= MANT_W'(r0.norm << (EXPO_W'(MANT_W - 1) - position));
@@ -85,7 +93,7 @@ module dvr_mimo_prep_row
 
   // R2, noise times inverse norm squared
   logic r2_valid;
-  prep_word_t r2;
+  word_t r2;
   logic [DEN_W-1:0] r2_den;
   logic [NOISE_W+MANT_W-1:0] r2_mse_raw;
   logic [MANT_W-1:0] r2_norm_mant;
@@ -110,8 +118,8 @@ module dvr_mimo_prep_row
 
   always_comb begin
     logic signed [63:0] mse;
-    mse = shift_round(64'(r2_mse_raw), -(2 * int'(r2.inv_exp) + NOISE_SHIFT + 2));
-    if (r2.inv_mant == '0 || mse > 64'(UNBIAS_ONE)) mse = 64'(UNBIAS_ONE);
+    mse = shift_round(64'(r2_mse_raw), -(2 * int'(r2.body.row.inv_exp) + NOISE_SHIFT + 2));
+    if (r2.body.row.inv_mant == '0 || mse > 64'(UNBIAS_ONE)) mse = 64'(UNBIAS_ONE);
     if (r2.side.beamformed) unbias = UNBIAS_ONE;
     else if (64'(UNBIAS_ONE) - mse < 64'(UNBIAS_MIN)) unbias = UNBIAS_MIN;
     else unbias = UNBIAS_W'(64'(UNBIAS_ONE) - mse);
@@ -173,7 +181,7 @@ module dvr_mimo_prep_row
 
   // R4, gain and SNR products
   logic r4_valid;
-  prep_word_t r4;
+  word_t r4;
   logic [2*MANT_W-1:0] r4_gain;
   logic signed [EXPO_W-1:0] r4_gain_exp;
   logic [2*MANT_W-1:0] r4_snr;
@@ -187,8 +195,8 @@ module dvr_mimo_prep_row
 
   always_ff @(posedge clk) begin
     r4 <= g_payload.word;
-    r4_gain <= g_payload.word.inv_mant * g_mant;
-    r4_gain_exp <= g_payload.word.inv_exp + g_exp;
+    r4_gain <= g_payload.word.body.row.inv_mant * g_mant;
+    r4_gain_exp <= g_payload.word.body.row.inv_exp + g_exp;
     r4_snr <= g_payload.norm_mant * d_mant;
     r4_snr_exp <= (EXPO_W + 2)'(g_payload.norm_exp) + (EXPO_W + 2)'(d_exp);
     r4_den_zero <= d_zero;
@@ -196,7 +204,7 @@ module dvr_mimo_prep_row
 
   // R5, gain normalized to [1, 2), SINR in Q.12
   logic r5_valid;
-  prep_word_t r5;
+  word_t r5;
   logic [MANT_W-1:0] r5_gain_mant;
   logic signed [EXPO_W-1:0] r5_gain_exp;
   logic [SINR_W-1:0] r5_sinr;
@@ -231,7 +239,7 @@ module dvr_mimo_prep_row
 
   logic r6_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // only the row fields are left at this point
-  prep_word_t r6;
+  word_t r6;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [F_PROD_W-1:0] f_re[NUM_CHAINS];
   logic signed [F_PROD_W-1:0] f_im[NUM_CHAINS];
@@ -260,13 +268,13 @@ module dvr_mimo_prep_row
     r6_cancel_drop <= 15 + ENTRY_FRAC - CANCEL_FRAC - int'(r5_gain_exp);
     r6_sinr <= r5_sinr;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      f_re[c] <= r5.q_top[c].re * $signed({1'b0, r5_gain_mant});
-      f_im[c] <= -(r5.q_top[c].im * $signed({1'b0, r5_gain_mant}));
+      f_re[c] <= r5.body.row.q_top[c].re * $signed({1'b0, r5_gain_mant});
+      f_im[c] <= -(r5.body.row.q_top[c].im * $signed({1'b0, r5_gain_mant}));
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (r5.cancel_valid[s]) begin
-        c_re[s] <= r5.cancel[s].re * $signed({1'b0, r5_gain_mant});
-        c_im[s] <= r5.cancel[s].im * $signed({1'b0, r5_gain_mant});
+      if (r5.body.row.cancel_valid[s]) begin
+        c_re[s] <= r5.body.row.cancel[s].re * $signed({1'b0, r5_gain_mant});
+        c_im[s] <= r5.body.row.cancel[s].im * $signed({1'b0, r5_gain_mant});
       end else begin
         c_re[s] <= '0;
         c_im[s] <= '0;

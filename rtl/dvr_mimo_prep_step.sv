@@ -1,23 +1,39 @@
 // One step of the sorted QR, or of the beamformed ordering, for a stream of
 // subcarriers. The words of a subcarrier are written to a slot memory while
-// we pick the pivot column, and once 1/sqrt of its norm is known the other
-// words are read back one per cycle. Each column is projected on the pivot
-// and, in basic mode, has the projection removed. The finished step leaves
-// as a row word behind the forwarded words.
+// we pick the pivot column. Once 1/sqrt of its norm is known we read the
+// pivot back, scale it into q and then read the other words one per cycle.
+// Each column is projected on the pivot and, in basic mode, has the
+// projection removed. The finished step leaves as a row word behind the
+// forwarded words.
 module dvr_mimo_prep_step
   import dvr_pkg::*;
   import dvr_mimo_prep_pkg::*;
 #(
-    parameter int STEP = 0
+    parameter int NUM_CHAINS  = MAX_CHAINS,
+    parameter int NUM_STREAMS = MAX_STREAMS,
+    parameter int STEP        = 0
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       in_valid,
-    input  prep_word_t in_word,
-    output logic       out_valid,
-    output prep_word_t out_word
+    input logic                     clk,
+    input logic                     rst_n,
+          dvr_mimo_prep_link_if.dst in_link,
+          dvr_mimo_prep_link_if.src out_link
 );
 
+  typedef in_link.word_t word_t;
+
+  logic  in_valid;
+  word_t in_word;
+
+  assign in_valid = in_link.valid;
+  assign in_word  = in_link.word;
+
+  localparam int NUM_ROWS = NUM_CHAINS + NUM_STREAMS;
+  localparam int WORDS_PER_SLOT = 2 * NUM_STREAMS;
+  localparam int WORD_IDX_W = $clog2(WORDS_PER_SLOT);
+  localparam int WORD_COUNT_W = WORD_IDX_W + 1;
+  localparam int STREAM_IDX_W = NUM_STREAMS > 1 ? $clog2(NUM_STREAMS) : 1;
+  // The last step never has a column left to update
+  localparam bit HAS_UPDATE = STEP < NUM_STREAMS - 1;
   localparam int ADDR_W = SLOT_W + WORD_IDX_W;
   localparam int DEPTH = SLOTS * WORDS_PER_SLOT;
   localparam int LAST = 6;
@@ -32,7 +48,6 @@ module dvr_mimo_prep_step
     logic [WORD_COUNT_W-1:0] words;
     logic [STREAM_W-1:0]     stream;
     logic [NORM_W-1:0]       norm;
-    entry_t [NUM_ROWS-1:0]   entry;
   } job_t;
 
   typedef struct packed {
@@ -53,7 +68,6 @@ module dvr_mimo_prep_step
   logic [WORD_IDX_W-1:0] cand_index;
   logic [NORM_W-1:0] cand_norm;
   logic [STREAM_W-1:0] cand_stream;
-  entry_t [NUM_ROWS-1:0] cand_entry;
   logic eligible;
   logic take;
   logic win_found;
@@ -82,7 +96,6 @@ module dvr_mimo_prep_step
     job_in.pivot  = take ? cur_index : cand_index;
     job_in.stream = take ? in_word.stream : cand_stream;
     job_in.norm   = take ? in_word.norm : cand_norm;
-    job_in.entry  = take ? in_word.entry : cand_entry;
   end
 
   always_ff @(posedge clk) begin
@@ -102,7 +115,6 @@ module dvr_mimo_prep_step
       cand_index  <= cur_index;
       cand_norm   <= in_word.norm;
       cand_stream <= in_word.stream;
-      cand_entry  <= in_word.entry;
     end
   end
 
@@ -132,8 +144,10 @@ module dvr_mimo_prep_step
       .out_user(job_out)
   );
 
-  // Pivot column scaled to unit norm. q is held for one job only and is
-  // overwritten two cycles after the next job starts. The basic-mode update of
+  // Pivot column scaled to unit norm. A job starts one cycle after its 1/sqrt,
+  // when its pivot column comes back from the slot store. q is held for one
+  // job only and is overwritten two cycles after the next job starts. The
+  // basic-mode update of
   // the last column still gets the right q, because a stage reads at most
   // N_ss - 1 columns there, and beamformed mode uses q only for the projection.
   typedef struct packed {
@@ -145,9 +159,14 @@ module dvr_mimo_prep_step
     logic [NORM_W-1:0]     norm;
   } held_t;
 
+  job_t pend;
+  logic [MANT_W-1:0] pend_inv_mant;
+  logic signed [EXPO_W-1:0] pend_inv_exp;
   held_t job;
   logic [MANT_W-1:0] job_inv_mant;
   logic signed [EXPO_W-1:0] job_inv_exp;
+  logic pivot_valid;
+  word_t rd_data;
   logic q_valid;
   prod_t [NUM_ROWS-1:0] q_prod_re;
   prod_t [NUM_ROWS-1:0] q_prod_im;
@@ -157,24 +176,39 @@ module dvr_mimo_prep_step
   logic signed [CH_W:0] q_diff[NUM_ROWS];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) q_valid <= 1'b0;
-    else q_valid <= inv_valid;
+    if (!rst_n) begin
+      pivot_valid <= 1'b0;
+      q_valid <= 1'b0;
+    end else begin
+      pivot_valid <= inv_valid;
+      q_valid <= pivot_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (inv_valid) begin
-      job.side <= job_out.side;
-      job.active <= job_out.active;
-      job.slot <= job_out.slot;
-      job.pivot <= job_out.pivot;
-      job.stream <= job_out.stream;
-      job.norm <= job_out.norm;
-      job_inv_mant <= inv_zero ? '0 : inv_mant;
-      job_inv_exp <= inv_exp;
-      q_exp <= inv_exp;
+      pend <= job_out;
+      pend_inv_mant <= inv_zero ? '0 : inv_mant;
+      pend_inv_exp <= inv_exp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pivot_valid) begin
+      job.side <= pend.side;
+      job.active <= pend.active;
+      job.slot <= pend.slot;
+      job.pivot <= pend.pivot;
+      job.stream <= pend.stream;
+      job.norm <= pend.norm;
+      job_inv_mant <= pend_inv_mant;
+      job_inv_exp <= pend_inv_exp;
+      q_exp <= pend_inv_exp;
       for (int k = 0; k < NUM_ROWS; k++) begin
-        q_prod_re[k] <= job_out.entry[k].re * $signed({1'b0, inv_zero ? MANT_W'(0) : inv_mant});
-        q_prod_im[k] <= job_out.entry[k].im * $signed({1'b0, inv_zero ? MANT_W'(0) : inv_mant});
+        entry_t entry;
+        entry = rd_data.body.column.entry[k];
+        q_prod_re[k] <= entry.re * $signed({1'b0, pend_inv_mant});
+        q_prod_im[k] <= entry.im * $signed({1'b0, pend_inv_mant});
       end
     end
   end
@@ -206,9 +240,13 @@ module dvr_mimo_prep_step
   logic [WORD_IDX_W-1:0] seq_word;
   logic seq_token;
   logic seq_is_pivot;
+  logic pivot_read;
   logic rd_en;
   logic [ADDR_W-1:0] rd_addr;
-  prep_word_t rd_data;
+
+  // A stage beyond nss_m1 has no use for q. Its jobs can come as close as
+  // their reads, so they must not read a pivot.
+  assign pivot_read = inv_valid && job_out.active;
 
   // Basic mode mirrors the column swap of the reference QR, so the first
   // column takes the place the pivot leaves.
@@ -217,8 +255,8 @@ module dvr_mimo_prep_step
     seq_word  = seq_pos[WORD_IDX_W-1:0];
     if (seq_basic && !seq_token && seq_word == job.pivot) seq_word = '0;
     seq_is_pivot = job.active && seq_word == job.pivot;
-    rd_en = seq_busy && !seq_token;
-    rd_addr = {job.slot, seq_word};
+    rd_en = pivot_read || (seq_busy && !seq_token);
+    rd_addr = pivot_read ? {job_out.slot, job_out.pivot} : {job.slot, seq_word};
   end
 
   always_ff @(posedge clk) begin
@@ -229,15 +267,14 @@ module dvr_mimo_prep_step
       seq_basic <= 1'b0;
       seq_skip_pivot <= 1'b0;
       seq_first <= 1'b0;
-    end else if (inv_valid) begin
+    end else if (pivot_valid) begin
       seq_busy <= 1'b1;
-      seq_basic <= job_out.active && !job_out.side.beamformed;
-      seq_skip_pivot <= job_out.active && job_out.side.beamformed &&
-          STEP == int'(job_out.side.nss_m1);
-      seq_pos <= ((job_out.active && !job_out.side.beamformed) ||
-                  (job_out.active && STEP == int'(job_out.side.nss_m1) && job_out.pivot == '0)) ?
+      seq_basic <= pend.active && !pend.side.beamformed;
+      seq_skip_pivot <= pend.active && pend.side.beamformed && STEP == int'(pend.side.nss_m1);
+      seq_pos <= ((pend.active && !pend.side.beamformed) ||
+                  (pend.active && STEP == int'(pend.side.nss_m1) && pend.pivot == '0)) ?
           WORD_COUNT_W'(1) : '0;
-      seq_end <= job_out.words;
+      seq_end <= pend.words;
       seq_first <= 1'b1;
     end else if (seq_busy) begin
       seq_first <= 1'b0;
@@ -249,7 +286,7 @@ module dvr_mimo_prep_step
   end
 
   dvr_ram_2p #(
-      .WIDTH  ($bits(prep_word_t)),
+      .WIDTH  ($bits(word_t)),
       .DEPTH  (DEPTH),
       .OUT_REG(1'b0)
   ) u_slots (
@@ -285,9 +322,9 @@ module dvr_mimo_prep_step
   end
 
   // Pipeline X0 to X6
-  prep_word_t x_word[LAST+1];
+  word_t x_word[LAST+1];
   ctx_t x_ctx[LAST+1];
-  prep_word_t token_word;
+  word_t token_word;
   logic signed [DOT_W+2:0] dot_re[NUM_ROWS];
   logic signed [DOT_W+2:0] dot_im[NUM_ROWS];
   entry_t r2_r;
@@ -304,9 +341,9 @@ module dvr_mimo_prep_step
     token_word.stream = job.stream;
     token_word.qr_index = STREAM_W'(STEP);
     token_word.norm = job.norm;
-    token_word.inv_mant = job_inv_mant;
-    token_word.inv_exp = job_inv_exp;
-    for (int c = 0; c < MAX_CHAINS; c++) token_word.q_top[c] = q[c];
+    token_word.body.row.inv_mant = job_inv_mant;
+    token_word.body.row.inv_exp = job_inv_exp;
+    for (int c = 0; c < NUM_CHAINS; c++) token_word.body.row.q_top[c] = q[c];
   end
 
   // Valid bits
@@ -339,10 +376,12 @@ module dvr_mimo_prep_step
     for (int k = 0; k < NUM_ROWS; k++) begin
       logic signed [ENTRY_W:0] entry_sum;
       logic signed [DOT_W+2:0] common;
-      entry_sum = (ENTRY_W + 1)'(x_word[0].entry[k].re) + (ENTRY_W + 1)'(x_word[0].entry[k].im);
+      entry_t entry;
+      entry = x_word[0].body.column.entry[k];
+      entry_sum = (ENTRY_W + 1)'(entry.re) + (ENTRY_W + 1)'(entry.im);
       common = q[k].re * entry_sum;
-      dot_re[k] <= common - x_word[0].entry[k].im * q_diff[k];
-      dot_im[k] <= common - x_word[0].entry[k].re * q_sum[k];
+      dot_re[k] <= common - entry.im * q_diff[k];
+      dot_im[k] <= common - entry.re * q_sum[k];
     end
   end
 
@@ -371,7 +410,7 @@ module dvr_mimo_prep_step
       x_ctx[2].token, x_ctx[2].dot, x_ctx[2].update
     };
     r3_r <= r2_r;
-    r3_square <= NORM_W'(r2_r.re) * NORM_W'(r2_r.re) + NORM_W'(r2_r.im) * NORM_W'(r2_r.im);
+    r3_square <= NORM_W'(square_of(r2_r.re)) + NORM_W'(square_of(r2_r.im));
     for (int k = 0; k < NUM_ROWS; k++) begin
       logic signed [ENTRY_W:0] r_sum;
       prod_t common;
@@ -383,8 +422,8 @@ module dvr_mimo_prep_step
   end
 
   // X4, column update and the row accumulator
-  entry_t [MAX_STREAMS-1:0] acc_cancel;
-  logic [MAX_STREAMS-1:0] acc_valid;
+  entry_t [NUM_STREAMS-1:0] acc_cancel;
+  logic [NUM_STREAMS-1:0] acc_valid;
   logic [NORM_W-1:0] acc_resid;
 
   always_ff @(posedge clk) begin
@@ -392,20 +431,22 @@ module dvr_mimo_prep_step
     {x_ctx[4].token, x_ctx[4].dot, x_ctx[4].update} <= {
       x_ctx[3].token, x_ctx[3].dot, x_ctx[3].update
     };
-    if (x_ctx[3].update) begin
+    if (HAS_UPDATE && x_ctx[3].update) begin
       for (int k = 0; k < NUM_ROWS; k++) begin
-        x_word[4].entry[k].re <= ENTRY_W'(saturate(
-            64'(x_word[3].entry[k].re) - shift_round(64'(upd_re[k]), CH_W - 1), ENTRY_W
+        entry_t entry;
+        entry = x_word[3].body.column.entry[k];
+        x_word[4].body.column.entry[k].re <= ENTRY_W'(saturate(
+            64'(entry.re) - shift_round(64'(upd_re[k]), CH_W - 1), ENTRY_W
         ));
-        x_word[4].entry[k].im <= ENTRY_W'(saturate(
-            64'(x_word[3].entry[k].im) - shift_round(64'(upd_im[k]), CH_W - 1), ENTRY_W
+        x_word[4].body.column.entry[k].im <= ENTRY_W'(saturate(
+            64'(entry.im) - shift_round(64'(upd_im[k]), CH_W - 1), ENTRY_W
         ));
       end
     end
     if (x_ctx[3].token) begin
-      x_word[4].cancel <= acc_cancel;
-      x_word[4].cancel_valid <= acc_valid;
-      x_word[4].resid <= acc_resid;
+      x_word[4].body.row.cancel <= acc_cancel;
+      x_word[4].body.row.cancel_valid <= acc_valid;
+      x_word[4].body.row.resid <= acc_resid;
     end
   end
 
@@ -416,8 +457,8 @@ module dvr_mimo_prep_step
       acc_resid  <= '0;
     end else if (x_ctx[3].valid && x_ctx[3].dot) begin
       if (!x_word[3].side.beamformed || x_word[3].picked) begin
-        acc_cancel[x_word[3].stream] <= r3_r;
-        acc_valid[x_word[3].stream]  <= 1'b1;
+        acc_cancel[x_word[3].stream[STREAM_IDX_W-1:0]] <= r3_r;
+        acc_valid[x_word[3].stream[STREAM_IDX_W-1:0]]  <= 1'b1;
       end else begin
         acc_resid <= acc_resid + r3_square;
       end
@@ -431,8 +472,9 @@ module dvr_mimo_prep_step
       x_ctx[4].token, x_ctx[4].dot, x_ctx[4].update
     };
     for (int k = 0; k < NUM_ROWS; k++) begin
-      square[k] <= NORM_W'(square_of(x_word[4].entry[k].re)) +
-          NORM_W'(square_of(x_word[4].entry[k].im));
+      entry_t entry;
+      entry = x_word[4].body.column.entry[k];
+      square[k] <= NORM_W'(square_of(entry.re)) + NORM_W'(square_of(entry.im));
     end
   end
 
@@ -445,10 +487,10 @@ module dvr_mimo_prep_step
     {x_ctx[6].token, x_ctx[6].dot, x_ctx[6].update} <= {
       x_ctx[5].token, x_ctx[5].dot, x_ctx[5].update
     };
-    if (x_ctx[5].update) x_word[6].norm <= total;
+    if (HAS_UPDATE && x_ctx[5].update) x_word[6].norm <= total;
   end
 
-  assign out_valid = x_ctx[LAST].valid;
-  assign out_word  = x_word[LAST];
+  assign out_link.valid = x_ctx[LAST].valid;
+  assign out_link.word  = x_word[LAST];
 
 endmodule

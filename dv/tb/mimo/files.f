@@ -1,6 +1,7 @@
 rtl/dvr_pkg.sv
 rtl/dvr_mimo_prep_pkg.sv
 rtl/dvr_chmat_if.sv
+rtl/dvr_mimo_prep_link_if.sv
 rtl/dvr_coef_if.sv
 rtl/dvr_soft_if.sv
 rtl/dvr_pkt_if.sv
@@ -28,5 +29,6 @@ dv/chk/dvr_tag_queue_chk.sv
 dv/chk/dvr_ram_2p_chk.sv
 dv/chk/dvr_fdbuf_chk.sv
 dv/chk/dvr_mimo_prep_chk.sv
+dv/chk/dvr_mimo_prep_step_chk.sv
 dv/chk/dvr_mimo_det_chk.sv
 dv/tb/mimo/tb_mimo.sv
