@@ -375,18 +375,18 @@ Tracker                      one symbol per symbol period              64       
 Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 90 with the five-tap kernel
                                                                                                               (``chest``)
 Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (478 with
-                                                                                                              smoothing), prep 99 to 123 (``chest``,
+                                                                                                              smoothing), prep 103 to 127 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
 Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            69 (``viterbi``)
 Payload and output           one word per cycle                        30                                     not measured on its own
 ===========================  ========================================  =====================================  ======================================
 
-Prep was planned at 40 cycles of pipeline and takes up to 123, because each QR step reads
+Prep was planned at 40 cycles of pipeline and takes up to 127, because each QR step reads
 its pivot column back through a norm and a reciprocal square root before it can project the
-others. A step takes 17 cycles plus one per word it reads, which is 21 cycles with four basic
-streams, so a four-stream subcarrier accepted in cycle 0 has its last row written in cycle 114
-(123 in beamformed mode, 99 with one stream), as the prep design note details. The budget was
+others. A step takes 18 cycles plus one per word it reads, which is 22 cycles with four basic
+streams, so a four-stream subcarrier accepted in cycle 0 has its last row written in cycle 118
+(127 in beamformed mode, 103 with one stream), as the prep design note details. The budget was
 moved to 130 instead of splitting the stages further, since the chain below keeps more than
 250 cycles of margin. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and
 ``NUM_STREAMS``, so the small build has 4-row columns and two steps.
@@ -402,11 +402,11 @@ measured unit figures, the chain runs as follows.
    The header result of such a packet came long before, so the estimate pass starts at once.
 #. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 280.
 #. The chest sends its last data beat at 412 (488 with smoothing), and prep writes the last
-   row at 535 (611).
-#. The detector follows prep row by row and ends at 555 (631).
+   row at 539 (615).
+#. The detector follows prep row by row and ends at 559 (635).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 775 (851). The final traceback ends at 844 (920).
-#. The last byte leaves at about 875 cycles (950 with smoothing), against the required 1,200.
+   steps by 779 (855). The final traceback ends at 848 (924).
+#. The last byte leaves at about 880 cycles (955 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead, and

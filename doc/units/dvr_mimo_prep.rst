@@ -79,10 +79,10 @@ is the one in which the named register holds the result.
    * - F + 9
      - 1/sqrt of the pivot norm out, pivot column read from the slot store
    * - F + 10
-     - Pivot column times the mantissa
-   * - F + 10 to F + 12
+     - Job starts, pivot column times the mantissa
+   * - F + 11 to F + 13
      - Reads of the three other words (columns or earlier rows), ``q`` ready from F + 12
-   * - F + 13
+   * - F + 14
      - Row word of the step (read slot with no memory access)
    * - read + 2
      - X0, read data registered
@@ -96,9 +96,9 @@ is the one in which the named register holds the result.
      - X4, column updated, row word takes the ``r`` values
    * - read + 7, read + 8
      - X5 squares, X6 new norm, word leaves for the next step
-   * - 37, 58, 79
+   * - 38, 60, 82
      - ``F_1``, ``F_2``, ``F_3``, the row word of the previous step arriving
-   * - 97 to 100
+   * - 101 to 104
      - The four row words leave step 3 in QR order
    * - row + 1 to row + 3
      - R0 to R2, inverse norm squared, denominator, ``noise_var / r_ii^2``
@@ -106,20 +106,23 @@ is the one in which the named register holds the result.
      - Both reciprocals out
    * - row + 11 to row + 13
      - R4 to R6, gain and SNR, SINR, filter and cancellation products
-   * - 111 to 114
+   * - 115 to 118
      - The four rows written
 
-A step reads M words of a subcarrier in M consecutive cycles from F + 10, the last of them
-being its own row word, and sends the i-th one on at F + 18 + i, so the next step's final
-word arrives at F + 17 + M. An active basic step reads M = N_ss words. An active beamformed
+A step reads M words of a subcarrier in M consecutive cycles from F + 11, the last of them
+being its own row word, and sends the i-th one on at F + 19 + i, so the next step's final
+word arrives at F + 18 + M. An active basic step reads M = N_ss words. An active beamformed
 step reads every word, the pivot included, and adds its row word, so M = N_ss + k + 1 for
 step k, except that the last step skips its pivot. A step beyond ``nss_m1`` forwards its
 words and has no row word. Step 0 sees its final word at cycle 12 + N_ss. For one stream
-the last row is written at cycle 99, for four basic streams at 114 and for four beamformed
-streams at 123.
+the last row is written at cycle 103, for four basic streams at 118 and for four beamformed
+streams at 127.
 
-The step's one-job registers set the pace. A job must not start before the row word of the
-previous job has been read, which holds inside a pass because M is at most 2 x N_ss - 1.
+The step's one-job registers set the pace. A job, and the pivot read one cycle ahead of it,
+must not start before the previous job has reached its row word, which holds inside a pass
+because M is at most 2 x N_ss - 1 for an active step. A step beyond ``nss_m1`` reads one
+word more than it forwards and so can take all 2 x N_ss cycles, but it has no use for ``q``
+and reads no pivot.
 When the stream count drops from one pass to the next, the shorter jobs of the new pass
 catch up with the old pass in the later steps. A four-stream basic pass followed by a
 one-stream pass needs the first subcarrier of the new pass to be accepted at least 17
@@ -320,8 +323,8 @@ Timing
      - 2 x N_ss cycles
      - 2 x N_ss cycles
    * - Accept to last row written (measured)
-     - 99 to 123 cycles
-     - 63 to 68 cycles
+     - 103 to 127 cycles
+     - 65 to 70 cycles
 
 A stage that is not needed for the packet's stream count still passes the words through its
 full pipeline, so the latency depends little on N_ss. The figures follow from the schedule
