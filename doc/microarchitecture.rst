@@ -409,10 +409,10 @@ measured unit figures, the chain runs as follows.
 #. The last byte leaves at about 880 cycles (955 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
-first symbol on. With one stream the estimate pass waits for the header result instead, and
-the one- and two-stream packets that ``make latency`` measures take between 565
-and 743 cycles end to end. Four-stream packets have not been measured end to end, because they do not
-yet acquire at the top level.
+first symbol on. With one stream the estimate pass waits for the header result instead. The
+packets that ``make latency`` measures, one to four streams in both builds, take between 565
+and 831 cycles end to end, the longest being a four-stream packet of 105 bytes with the short
+guard.
 
 The FD buffer holds the four training slots until the estimate pass has read them, about 400
 cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
@@ -478,12 +478,21 @@ rotation of twelve entries and the mean of sixteen per beat), then the detector 
 and the tracker (9,000). In the large build no addressed array above 4,096 bits is left in
 flops, and the only larger tables in logic are the front end's two 512 x 15 sine ROMs.
 
-The QR step now takes each complex product with q in three real multiplies, since the sum
+The QR step takes each complex product with q in three real multiplies, since the sum
 and difference of the parts of q are registered with q, and forms each square from the
-partial products on and above the diagonal. The results are bit-exact and the latency is
-unchanged. With Booth mapping a stage now takes 523,000 cells and 6.7 mm2, 1.5 mm2 of it in
-its 28 slot macros of 64 x 32 bits, against 684,000 cells and 9.4 mm2 before. About half of
-those cells (255,000, 2.0 mm2) are ABC's buffers.
+partial products on and above the diagonal. With Booth mapping a stage took 523,000 cells and
+6.7 mm2, 1.5 mm2 of it in its 28 slot macros of 64 x 32 bits, against 684,000 cells and
+9.4 mm2 before the three-multiply form. About half of those cells (255,000, 2.0 mm2) were
+ABC's buffers.
+
+Since then a column word and a row word share one format, which brings a stage's slot store
+from 28 to 16 macros in the large build, and the pivot column is read back from the slot
+store instead of travelling through the reciprocal square root as nine stages of side data.
+The last step has no update datapath, ``|r|^2`` is formed from 24-bit partial products
+instead of a 50-bit multiply, and the small build has 4-row columns and two steps. The rows
+are bit-exact, and the prep latency grows by one cycle per step. These changes have not been
+through synthesis yet. They leave the step multipliers unfolded, so the prep stays well above
+its share of the area budget.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~
