@@ -381,17 +381,21 @@ Tracker                      one symbol per symbol period              64       
 Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 92 with the five-tap kernel
                                                                                                               (``chest``)
 Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (482 with
-                                                                                                              smoothing), prep 99 to 123 (``chest``,
+                                                                                                              smoothing), prep 103 to 127 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
 Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            69 (``viterbi``)
 Payload and output           one word per cycle                        30                                     not measured on its own
 ===========================  ========================================  =====================================  ======================================
 
-Prep was planned at 40 cycles of pipeline and takes up to 123, because each QR step reads
+Prep was planned at 40 cycles of pipeline and takes up to 127, because each QR step reads
 its pivot column back through a norm and a reciprocal square root before it can project the
-others. The budget was moved to 130 instead of splitting the stages further, since the chain
-below keeps more than 250 cycles of margin.
+others. A step takes 18 cycles plus one per word it reads, which is 22 cycles with four basic
+streams, so a four-stream subcarrier accepted in cycle 0 has its last row written in cycle 118
+(127 in beamformed mode, 103 with one stream), as the prep design note details. The budget was
+moved to 130 instead of splitting the stages further, since the chain below keeps more than
+250 cycles of margin. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and
+``NUM_STREAMS``, so the small build has 4-row columns and two steps.
 
 A data symbol with the short guard lasts 216 cycles. At MCS 7 each decoder then needs 216
 steps per symbol and is busy on every cycle, so any gap in its input adds to the latency for
@@ -404,17 +408,17 @@ measured unit figures, the chain runs as follows.
    The header result of such a packet came long before, so the estimate pass starts at once.
 #. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 286.
 #. The chest sends its last data beat at 412 (492 with smoothing), and prep writes the last
-   row at 535 (615).
-#. The detector follows prep row by row and ends at 555 (635).
+   row at 539 (619).
+#. The detector follows prep row by row and ends at 559 (639).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 775 (855). The final traceback ends at 844 (924).
-#. The last byte leaves at about 875 cycles (954 with smoothing), against the required 1,200.
+   steps by 779 (859). The final traceback ends at 848 (928).
+#. The last byte leaves at about 880 cycles (960 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
-first symbol on. With one stream the estimate pass waits for the header result instead, and
-the one- and two-stream packets that ``make latency`` measures take between 565
-and 743 cycles end to end. Four-stream packets have not been measured end to end, because they do not
-yet acquire at the top level.
+first symbol on. With one stream the estimate pass waits for the header result instead. The
+packets that ``make latency`` measures, one to four streams in both builds, take between 565
+and 831 cycles end to end, the longest being a four-stream packet of 105 bytes with the short
+guard.
 
 The FD buffer holds the four training slots until the estimate pass has read them, about 400
 cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
@@ -508,12 +512,21 @@ rotators. It comes to 140,000 cells and 1.77 mm2 with buffers, against 521,000 c
 5.62 mm2 before. The detector follows with 12,000 bits and the tracker with 9,000. In the large build no addressed array above 4,096 bits is left in
 flops, and the only larger tables in logic are the front end's two 512 x 15 sine ROMs.
 
-The QR step now takes each complex product with q in three real multiplies, since the sum
+The QR step takes each complex product with q in three real multiplies, since the sum
 and difference of the parts of q are registered with q, and forms each square from the
-partial products on and above the diagonal. The results are bit-exact and the latency is
-unchanged. With Booth mapping a stage now takes 523,000 cells and 6.7 mm2, 1.5 mm2 of it in
-its 28 slot macros of 64 x 32 bits, against 684,000 cells and 9.4 mm2 before. About half of
-those cells (255,000, 2.0 mm2) are ABC's buffers.
+partial products on and above the diagonal. With Booth mapping a stage took 523,000 cells and
+6.7 mm2, 1.5 mm2 of it in its 28 slot macros of 64 x 32 bits, against 684,000 cells and
+9.4 mm2 before the three-multiply form. About half of those cells (255,000, 2.0 mm2) were
+ABC's buffers.
+
+Since then a column word and a row word share one format, which brings a stage's slot store
+from 28 to 16 macros in the large build, and the pivot column is read back from the slot
+store instead of travelling through the reciprocal square root as nine stages of side data.
+The last step has no update datapath, ``|r|^2`` is formed from 24-bit partial products
+instead of a 50-bit multiply, and the small build has 4-row columns and two steps. The rows
+are bit-exact, and the prep latency grows by one cycle per step. These changes have not been
+through synthesis yet. They leave the step multipliers unfolded, so the prep stays well above
+its share of the area budget.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~
