@@ -23,6 +23,8 @@ MCS_OF_NBPSC = {1: 0, 2: 2, 4: 4, 6: 6}
 BAND = range(12, 22)
 CANCEL_MAX = 32
 MODS = {1: "BPSK", 2: "QPSK", 4: "16-QAM", 6: "64-QAM"}
+PHASE_SIZE = 2**16
+PHASOR_ONE = 2**15
 
 
 def args():
@@ -198,6 +200,12 @@ def main():
     (out / "rows.txt").write_text("\n".join(rows) + "\n")
     (out / "ysym.txt").write_text("\n".join(ysym) + "\n")
     (out / "soft.txt").write_text("\n".join(soft) + "\n")
+
+    # exact unit phasor of every angle, and its rounding for the table angles
+    turn = 2 * np.pi * np.arange(PHASE_SIZE) / PHASE_SIZE
+    cosine, sine = PHASOR_ONE * np.cos(turn), PHASOR_ONE * np.sin(turn)
+    (out / "phasor.txt").write_text("".join(
+        f"{c:.4f} {s:.4f} {round(c)} {round(s)}\n" for c, s in zip(cosine, sine)))
     print(f"{o['packets']} packets, {len(rows)} rows, {len(soft)} soft symbols, "
           f"{clipped} subcarrier symbols with a cancellation term out of range")
 

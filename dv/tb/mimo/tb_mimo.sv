@@ -748,6 +748,70 @@ module tb_mimo;
     pkt.flush_valid = 1'b0;
   endtask
 
+  // Detector phasor against the exact unit phasor. The bound is the one the
+  // phasor is specified to, and an angle on a table step has no remainder to
+  // turn, so its phasor must be the rounded table entry itself.
+  localparam int PHASE_SIZE = 1 << 16;
+  localparam int PHASOR_LATENCY = 6;
+  localparam int TABLE_STEP = 256;
+  localparam real PHASOR_TOL = 1.6;
+
+  real phasor_cos[PHASE_SIZE];
+  real phasor_sin[PHASE_SIZE];
+  int phasor_cos_round[PHASE_SIZE];
+  int phasor_sin_round[PHASE_SIZE];
+  logic [15:0] angle_history[PHASOR_LATENCY];
+  int angle_count = 0;
+  int phasor_checked = 0;
+  int phasor_steps_checked = 0;
+  real phasor_err_max = 0.0;
+
+  initial begin
+    string dir;
+    int fd;
+    if (!$value$plusargs("outdir=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/phasor.txt"}, "r");
+    if (fd == 0) fail("cannot open phasor.txt");
+    for (int a = 0; a < PHASE_SIZE; a++) begin
+      if ($fscanf(fd, "%f %f %d %d", phasor_cos[a], phasor_sin[a], phasor_cos_round[a],
+                  phasor_sin_round[a]) != 4) begin
+        fail($sformatf("bad phasor.txt line %0d", a + 1));
+      end
+    end
+    $fclose(fd);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && angle_count >= PHASOR_LATENCY) begin
+      int  a;
+      real error;
+      a = int'(angle_history[PHASOR_LATENCY-1]);
+      error = absr(real'(u_det.u_phasor.cosine) - phasor_cos[a]);
+      if (absr(real'(u_det.u_phasor.sine) - phasor_sin[a]) > error) begin
+        error = absr(real'(u_det.u_phasor.sine) - phasor_sin[a]);
+      end
+      if (error > phasor_err_max) phasor_err_max = error;
+      if (error > PHASOR_TOL) begin
+        fail($sformatf("phasor of angle %0d is %0d %0d, %.2f LSB from %.4f %.4f", a,
+                       u_det.u_phasor.cosine, u_det.u_phasor.sine, error, phasor_cos[a],
+                       phasor_sin[a]));
+      end
+      if (a % TABLE_STEP == 0) begin
+        if (int'(u_det.u_phasor.cosine) != phasor_cos_round[a] ||
+            int'(u_det.u_phasor.sine) != phasor_sin_round[a]) begin
+          fail($sformatf("phasor of table angle %0d is %0d %0d, expected %0d %0d", a,
+                         u_det.u_phasor.cosine, u_det.u_phasor.sine, phasor_cos_round[a],
+                         phasor_sin_round[a]));
+        end
+        phasor_steps_checked++;
+      end
+      phasor_checked++;
+    end
+    for (int i = PHASOR_LATENCY - 1; i > 0; i--) angle_history[i] = angle_history[i-1];
+    angle_history[0] = u_det.u_phasor.angle;
+    if (angle_count < PHASOR_LATENCY) angle_count++;
+  end
+
   // Vector accept times for the detector's own latency
   int take_cycle[NUM_DATA_SC];
 
@@ -1048,6 +1112,7 @@ module tb_mimo;
     end
     if (soft_index != softs.size()) fail("soft symbols missing");
     if (sinr_checked == 0 || soft_checked == 0) fail("nothing compared");
+    if (phasor_checked == 0) fail("no phasor compared");
     if (stall_permille == 0 && !contend && rate_checked == 0) fail("rate not checked");
     if (contend && chest_reads == 0) fail("no chest reads");
     if (packets[0].header && header_checked == 0) fail("no header symbol compared");
@@ -1066,6 +1131,8 @@ module tb_mimo;
         det_latency_min, det_latency_max, event_latency_min, event_latency_max);
     $display("rate checked on %0d symbols, longest symbol %0d cycles, flushes %0d, chest reads %0d",
              rate_checked, det_span_max + 1, flushes, chest_reads);
+    $display("phasor compared on %0d cycles (%0d on a table step), max error %.3f LSB",
+             phasor_checked, phasor_steps_checked, phasor_err_max);
     $display("TEST PASSED");
     $finish;
   end
