@@ -309,6 +309,21 @@ def reset(chains, streams):
     return [single(901, 2, 100)]
 
 
+def preempt_estimate(chains, streams):
+    # A packet 10 dB stronger arriving 50 to 150 samples after the first data
+    # symbol, so that the flush lands while the chest's estimate pass is still
+    # sending subcarriers to prep. Arrivals and seeds are those for which the
+    # model decodes the second packet, and the seed goes with the arrival.
+    settings = ["rise=10", "mcs=3", "length=400", f"nss={streams}"]
+    probe = cases.build("preempt", 1200, settings + ["at=0", f"n_rx={chains}",
+                                                     f"streams={streams}"])
+    info = probe.sent[0].info
+    payload = info.n_samples - info.offsets["data"]
+    offsets = (90, 110) if streams == 2 else (50, 70, 90, 110, 150)
+    return [dict(name="preempt", seed=1200 + (offset + 30) // 20, causes=[4, 0],
+                 settings=settings + [f"at={(offset + 0.5) / payload:.6f}"])
+            for offset in offsets]
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -337,6 +352,7 @@ SCENARIOS = {
     "signal_loss": signal_loss,
     "slip": slip,
     "header_rules": header_rules,
+    "preempt_estimate": preempt_estimate,
 }
 
 
