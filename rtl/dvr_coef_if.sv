@@ -21,7 +21,10 @@ interface dvr_coef_if #(
   logic                  wr_valid;
   logic [ROW_ADDR_W-1:0] wr_addr;
   coef_row_t             wr_row;
+  /* verilator lint_off UNUSEDSIGNAL */  // the last row of a pass, for the checkers
   logic                  wr_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  wr_first;
   logic [TAG_W-1:0]      wr_tag;
   logic                  wr_legacy;
 
@@ -36,6 +39,7 @@ interface dvr_coef_if #(
       output wr_addr,
       output wr_row,
       output wr_done,
+      output wr_first,
       output wr_tag,
       output wr_legacy
   );
@@ -43,7 +47,7 @@ interface dvr_coef_if #(
       input wr_valid,
       input wr_addr,
       input wr_row,
-      input wr_done,
+      input wr_first,
       input wr_tag,
       input rd_valid,
       input rd_addr,

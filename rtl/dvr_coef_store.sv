@@ -14,7 +14,6 @@ module dvr_coef_store #(
   localparam int WIDTH = $bits(row_t);
 
   logic [1:0] read_pipe;
-  logic restart;
 
   dvr_ram_2p #(
       .WIDTH  (WIDTH),
@@ -38,15 +37,11 @@ module dvr_coef_store #(
 
   assign coef.rd_data_valid = read_pipe[1];
 
-  // The count restarts with the first write after a packet's last row
+  // The count restarts with the first row of every pass. A pass the chest
+  // cuts short never writes its last row, so that row cannot mark the restart.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      coef.rows_written <= '0;
-      restart <= 1'b1;
-    end else if (coef.wr_valid) begin
-      coef.rows_written <= restart ? (ADDR_W + 1)'(1) : coef.rows_written + 1'b1;
-      restart <= coef.wr_done;
-    end
+    if (!rst_n) coef.rows_written <= '0;
+    else if (coef.wr_valid) coef.rows_written <= coef.wr_first ? (ADDR_W + 1)'(1) : coef.rows_written + 1'b1;
   end
 
 endmodule

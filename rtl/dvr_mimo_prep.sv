@@ -3,8 +3,8 @@
 // pipeline stage per QR step, weakest column first. In beamformed mode the
 // same stages order the streams by power and project without updating, which
 // gives D^-2 M^H and the terms of M^H M. A row stage turns every step into a
-// coefficient row of the store. The legacy flag of each pass is queued at
-// its first subcarrier and goes out with the pass's rows.
+// coefficient row of the store. The legacy flag travels with every
+// subcarrier, so a pass the chest cuts short leaves nothing behind.
 module dvr_mimo_prep
   import dvr_pkg::*;
   import dvr_mimo_prep_pkg::*;
@@ -21,10 +21,6 @@ module dvr_mimo_prep
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
   localparam int PACE_W = $clog2(2 * MAX_STREAMS);
   localparam int FIFO_DEPTH = 8;
-  // A pass takes at least 96 cycles and the pipeline at most 124, so no
-  // more than three passes are inside at once
-  localparam int PASS_DEPTH = 4;
-  localparam int PASS_W = $clog2(PASS_DEPTH);
 
   typedef chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] matrix_t;
 
@@ -52,6 +48,7 @@ module dvr_mimo_prep
     in_entry.side.subcarrier = chmat.subcarrier;
     in_entry.side.tag = chmat.tag;
     in_entry.side.last = chmat.last;
+    in_entry.side.legacy = chmat.legacy;
     in_entry.side.nss_m1 = chmat.nss_m1;
     in_entry.side.beamformed = chmat.beamformed;
     in_entry.side.noise_var = chmat.noise_var;
@@ -239,42 +236,11 @@ module dvr_mimo_prep
       .wr_sinr(coef.wr_row.sinr),
       .wr_shift(wr_shift),
       .wr_done(coef.wr_done),
-      .wr_tag(coef.wr_tag)
+      .wr_first(coef.wr_first),
+      .wr_tag(coef.wr_tag),
+      .wr_legacy(coef.wr_legacy)
   );
 
   assign coef.wr_row.shift = wr_shift;
-
-  // Legacy flag per pass, in order
-  logic [PASS_DEPTH-1:0] pass_legacy;
-  logic [PASS_W:0] pass_write;
-  logic [PASS_W:0] pass_read;
-  logic pass_open;
-  logic pass_push;
-  logic pass_pop;
-
-  assign pass_push = take && !pass_open;
-  assign pass_pop  = coef.wr_valid && coef.wr_done;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pass_open  <= 1'b0;
-      pass_write <= '0;
-      pass_read  <= '0;
-    end else begin
-      if (take) pass_open <= !chmat.last;
-      if (pass_push) pass_write <= pass_write + 1'b1;
-      if (pass_pop) pass_read <= pass_read + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pass_push) pass_legacy[pass_write[PASS_W-1:0]] <= chmat.legacy;
-  end
-
-  // Same timing as wr_tag, one cycle after the row
-  always_ff @(posedge clk) begin
-    if (!rst_n) coef.wr_legacy <= 1'b0;
-    else if (coef.wr_valid) coef.wr_legacy <= pass_legacy[pass_read[PASS_W-1:0]];
-  end
 
 endmodule

@@ -40,6 +40,7 @@ package dvr_mimo_prep_pkg;
     logic [SC_IDX_W-1:0] subcarrier;
     logic [TAG_W-1:0]    tag;
     logic                last;
+    logic                legacy;
     logic [STREAM_W-1:0] nss_m1;
     logic                beamformed;
     logic [NOISE_W-1:0]  noise_var;

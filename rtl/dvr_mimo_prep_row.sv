@@ -22,7 +22,9 @@ module dvr_mimo_prep_row
     output logic       [     SINR_W-1:0] wr_sinr,
     output logic       [    SHIFT_W-1:0] wr_shift,
     output logic                         wr_done,
-    output logic       [      TAG_W-1:0] wr_tag
+    output logic                         wr_first,
+    output logic       [      TAG_W-1:0] wr_tag,
+    output logic                         wr_legacy
 );
 
   localparam int UNBIAS_W = 17;
@@ -278,6 +280,7 @@ module dvr_mimo_prep_row
   // with the store's row count, so that the detector never pairs a new tag
   // with the old count.
   logic [TAG_W-1:0] row_tag;
+  logic row_legacy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) wr_valid <= 1'b0;
@@ -286,9 +289,15 @@ module dvr_mimo_prep_row
 
   always_ff @(posedge clk) begin
     logic [STREAM_W-1:0] step;
-    if (!rst_n) wr_tag <= '0;
-    else if (wr_valid) wr_tag <= row_tag;
+    if (!rst_n) begin
+      wr_tag <= '0;
+      wr_legacy <= 1'b0;
+    end else if (wr_valid) begin
+      wr_tag <= row_tag;
+      wr_legacy <= row_legacy;
+    end
     row_tag <= r6.side.tag;
+    row_legacy <= r6.side.legacy;
     step = r6.side.beamformed ? r6.qr_index : r6.side.nss_m1 - r6.qr_index;
     wr_addr <= ROW_ADDR_W'(r6.side.subcarrier) * (ROW_ADDR_W'(r6.side.nss_m1) + 1'b1) +
         ROW_ADDR_W'(step);
@@ -304,6 +313,7 @@ module dvr_mimo_prep_row
     wr_sinr  <= r6_sinr;
     wr_shift <= r6_shift;
     wr_done  <= r6.side.last && r6.qr_index == r6.side.nss_m1;
+    wr_first <= r6.side.subcarrier == '0 && r6.qr_index == '0;
   end
 
 endmodule

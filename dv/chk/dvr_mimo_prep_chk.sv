@@ -1,23 +1,22 @@
-// Prep checks: input spacing, wait FIFO room, coefficient writes, pass flags
+// Prep checks: input spacing, wait FIFO room, pass order, coefficient writes
 module dvr_mimo_prep_chk
   import dvr_pkg::*;
 #(
     parameter int NUM_STREAMS = MAX_STREAMS,
-    parameter int ROW_ADDR_W  = 8,
-    parameter int PASS_DEPTH  = 4,
-    parameter int PASS_W      = 2
+    parameter int ROW_ADDR_W  = 8
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  take,
     input logic [  STREAM_W-1:0] nss_m1,
+    input logic [  SC_IDX_W-1:0] subcarrier,
+    input logic [     TAG_W-1:0] tag,
+    input logic                  last,
     input logic                  fifo_full,
     input logic                  wr_valid,
     input logic [ROW_ADDR_W-1:0] wr_addr,
     input logic                  wr_done,
-    input logic                  pass_push,
-    input logic [      PASS_W:0] pass_write,
-    input logic [      PASS_W:0] pass_read
+    input logic                  wr_first
 );
 
   // Cycles since the last accepted subcarrier and the spacing it asked for
@@ -54,30 +53,54 @@ module dvr_mimo_prep_chk
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(wr_valid));
 
-  // Every row belongs to a queued pass
-  a_pass_room :
+  // A pass starts at data subcarrier 0 and goes on in order within one tag.
+  // The chest drops a flushed pass without its last subcarrier, so a new
+  // pass may begin while the previous one is open, and prep must not rely on
+  // the last flag to find the start of a pass.
+  logic open;
+  logic [SC_IDX_W-1:0] open_subcarrier;
+  logic [TAG_W-1:0] open_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      open_subcarrier <= '0;
+      open_tag <= '0;
+    end else if (take) begin
+      open <= !last;
+      open_subcarrier <= subcarrier;
+      open_tag <= tag;
+    end
+  end
+
+  a_pass_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pass_push |-> (PASS_W + 1)'(pass_write - pass_read) < (PASS_W + 1)'(PASS_DEPTH));
-  a_pass_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> pass_write != pass_read);
+    take && subcarrier != '0 |-> open && subcarrier == open_subcarrier + 1'b1 && tag == open_tag);
+  c_pass_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) take && subcarrier == '0 && open)
+    $info("prep: pass of tag %0d cut after subcarrier %0d", open_tag, open_subcarrier);
+
+  // The first row of a pass restarts the store's row count
+  a_first_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_first |-> int'(wr_addr) < NUM_STREAMS);
 
 endmodule
 
 bind dvr_mimo_prep dvr_mimo_prep_chk #(
     .NUM_STREAMS(NUM_STREAMS),
-    .ROW_ADDR_W (ROW_ADDR_W),
-    .PASS_DEPTH (PASS_DEPTH),
-    .PASS_W     (PASS_W)
+    .ROW_ADDR_W (ROW_ADDR_W)
 ) u_dvr_mimo_prep_chk (
     .clk(clk),
     .rst_n(rst_n),
     .take(take),
     .nss_m1(chmat.nss_m1),
+    .subcarrier(chmat.subcarrier),
+    .tag(chmat.tag),
+    .last(chmat.last),
     .fifo_full(fifo_full),
     .wr_valid(coef.wr_valid),
     .wr_addr(coef.wr_addr),
     .wr_done(coef.wr_done),
-    .pass_push(pass_push),
-    .pass_write(pass_write),
-    .pass_read(pass_read)
+    .wr_first(coef.wr_first)
 );
