@@ -41,7 +41,8 @@ module dvr_coef_store #(
   // cuts short never writes its last row, so that row cannot mark the restart.
   always_ff @(posedge clk) begin
     if (!rst_n) coef.rows_written <= '0;
-    else if (coef.wr_valid) coef.rows_written <= coef.wr_first ? (ADDR_W + 1)'(1) : coef.rows_written + 1'b1;
+    else if (coef.wr_valid)
+      coef.rows_written <= coef.wr_first ? (ADDR_W + 1)'(1) : coef.rows_written + 1'b1;
   end
 
 endmodule
