@@ -5,7 +5,7 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found two more (C1 and C2), and the failing top-level cases gave three more
+the landed units found three more (C1 to C3), and the failing top-level cases gave three more
 (F1 to F3), where the model and the design had not followed one rule. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
@@ -188,6 +188,19 @@ All of them are part of the test suite.
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
      - order and false_trigger_drain pass in both builds. The weak record of
        false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+   * - C3
+     - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
+       The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep
+       then took the next pass for the continuation of the cut one, and the next pass went
+       out with the cut pass's legacy flag, while the store's row count went on from the cut
+       pass's rows.
+     - high
+     - The legacy flag travels with every subcarrier through the prep pipeline, and the
+       store's row count restarts on the first row of every pass (subcarrier 0, first QR
+       step), which prep marks with ``wr_first``. The bound prep checker asserts that a pass
+       starts at subcarrier 0 and runs in order within one tag.
+     - top_e2e.preempt_estimate (both builds); mimo (both builds) for the rows
+     - Pending, see the results of the listed benches.
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

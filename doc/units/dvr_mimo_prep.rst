@@ -126,25 +126,27 @@ clamp removes is put back into the mantissa (with saturation). The gain is
 The row of subcarrier ``k`` and detection step ``i`` is written to address
 ``k * N_ss + i``. The rows of a subcarrier are written on N_ss consecutive cycles in QR
 order, which in basic mode is the reverse of the detection order. ``wr_done`` marks the last
-row of the last subcarrier of a pass. ``wr_tag`` takes the tag of a row one cycle after the
-row is written, in the same cycle as the store's row count, so the detector never sees the new
-tag with the old count.
+row of the last subcarrier of a pass, and ``wr_first`` the first row of subcarrier 0.
+``wr_tag`` takes the tag of a row one cycle after the row is written, in the same cycle as the
+store's row count, so the detector never sees the new tag with the old count.
 
 A tag gets two passes. The chest first sends the legacy estimate as a one-stream channel for
 the header, with ``legacy`` high on every beat, and after the header result the MIMO estimate
-with ``legacy`` low. The flag does not travel down the QR pipeline. We queue it when the first
-subcarrier of a pass is taken (four entries, because a pass takes at least 96 cycles at the
-input and the pipeline at most 124), and ``wr_legacy`` takes the flag at the head of that queue
-with the same timing as ``wr_tag``. The queue advances on the row that carries ``wr_done``.
-The detector needs the flag because the row count alone does not show which pass is in the
-store.
+with ``legacy`` low. The flag travels down the QR pipeline with the tag, and ``wr_legacy`` takes
+it with the same timing as ``wr_tag``. The detector needs the flag because the row count alone
+does not show which pass is in the store.
+
+Prep has no flush input. When the current tag is flushed, the chest drops the rest of its pass,
+so prep may see a pass end without ``last``. The rows already inside still go out with the
+flushed tag, which the detector ignores. Nothing else is left behind, because a pass is
+recognised by its subcarrier 0 and not by the ``last`` of the pass before it.
 
 Coefficient store
 -----------------
 
 ``dvr_coef_store`` holds 48 x ``NUM_STREAMS`` rows in a ``dvr_ram_2p`` with ``OUT_REG`` set,
 so ``rd_row`` and ``rd_data_valid`` come 2 cycles after ``rd_valid``. ``rows_written`` counts
-the rows written since the first write that follows a ``wr_done`` (or reset). A read and a
+the rows written since the last row with ``wr_first``, that is within the current pass. A read and a
 write of one address in the same cycle return the old row. Prep must not start a pass while
 the detector still reads the previous one, because both share the store.
 
