@@ -200,7 +200,10 @@ All of them are part of the test suite.
        step), which prep marks with ``wr_first``. The bound prep checker asserts that a pass
        starts at subcarrier 0 and runs in order within one tag.
      - top_e2e.preempt_estimate (both builds); mimo (both builds) for the rows
-     - Pending, see the results of the listed benches.
+     - Open. Before the fix the second packet's header failed with cause 8 (internal) in 6
+       of 7 arrivals, after it in 1 of 7, and mimo passes unchanged. preempt_estimate still
+       fails in both builds on the SINR of the preempted packet, a few payload bytes of the
+       second packet, and one large-build arrival that still ends in cause 8.
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
