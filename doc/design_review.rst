@@ -201,9 +201,10 @@ All of them are part of the test suite.
        starts at subcarrier 0 and runs in order within one tag.
      - top_e2e.preempt_estimate (both builds); mimo (both builds) for the rows
      - Open. Before the fix the second packet's header failed with cause 8 (internal) in 6
-       of 7 arrivals, after it in 1 of 7, and mimo passes unchanged. preempt_estimate still
-       fails in both builds on the SINR of the preempted packet, a few payload bytes of the
-       second packet, and one large-build arrival that still ends in cause 8.
+       of 7 arrivals, after it in 2 of 7 (large build, 110 and 150 samples into the data, run
+       one after the other in one simulation), and mimo passes unchanged. preempt_estimate
+       still fails in both builds on the SINR of the preempted packet and on a few payload
+       bytes of the second packet as well.
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
