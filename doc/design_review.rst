@@ -5,10 +5,10 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found two more (C1 and C2), and the failing top-level cases gave three more
-(F1 to F3), where the model and the design had not followed one rule. The reworked prep and
-chest were read against the rates, the flushes and the latency chain by a reviewer who had not
-written them, which gave P1 to P4. The table keeps the result. Top-level cases are
+the landed units found three more (C1 to C3), and the failing top-level cases gave three
+more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
+and chest were read against the rates, the flushes and the latency chain by a reviewer who had
+not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -190,6 +190,23 @@ All of them are part of the test suite.
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
      - order and false_trigger_drain pass in both builds. The weak record of
        false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+   * - C3
+     - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
+       The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep
+       then took the next pass for the continuation of the cut one, and the next pass went
+       out with the cut pass's legacy flag, while the store's row count went on from the cut
+       pass's rows.
+     - high
+     - The legacy flag travels with every subcarrier through the prep pipeline, and the
+       store's row count restarts on the first row of every pass (subcarrier 0, first QR
+       step), which prep marks with ``wr_first``. The bound prep checker asserts that a pass
+       starts at subcarrier 0 and runs in order within one tag.
+     - top_e2e.preempt_estimate (both builds); mimo (both builds) for the rows
+     - Open. Before the fix the second packet's header failed with cause 8 (internal) in 6
+       of 7 arrivals, after it in 2 of 7 (large build, 110 and 150 samples into the data, run
+       one after the other in one simulation), and mimo passes unchanged. preempt_estimate
+       still fails in both builds on the SINR of the preempted packet and on a few payload
+       bytes of the second packet as well.
    * - P1
      - The reworked prep (rows and steps sized from the build parameters, pivot read back from
        the slot store) at four streams and one subcarrier every 8 cycles: the projection
@@ -213,7 +230,7 @@ All of them are part of the test suite.
        step checker asserts the spacing in every run.
      - dv/chk/dvr_mimo_prep_step_chk.sv in mimo and every top_e2e case
      - closed by the argument, the assertion has not fired
-   * - P4
+   * - P3
      - The reworked chest smooths one stream row per cycle through a reservation vector of
        rotator cycles, a raw hold register and a five-place output queue. A flush of the
        current tag in the middle of the smoothing pass must clear all three, and no chest
@@ -223,7 +240,7 @@ All of them are part of the test suite.
        output queue (read in the RTL). A case that preempts a packet while its estimate
        pass runs is the test.
      - top_e2e.preempt_estimate (both builds)
-     - see P3
+     - see C3
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
