@@ -261,9 +261,16 @@ def detect(metric, start, cfg):
 
 
 def falling_edge(metric, detection, cfg):
-    """End of the short training from the falling edge, or None on a timeout or a tone."""
+    """End of the short training from the falling edge, or None on a timeout or a tone.
+
+    The edge is the first sample below half the correlation at the detection
+    sample, as the detector keeps it, and not half the plateau's mean. In narrow
+    mode at 30 dB the two references put the edge 2 samples apart, the coarse
+    CFO then differs by about 250 Hz and the 1-bit filter's first path by a
+    sample.
+    """
     limit = min(metric.size, detection.index + cfg.fall_timeout)
-    half = detection.level / 2
+    half = metric[detection.index] / 2
     below = np.flatnonzero(metric[detection.index:limit] < half)
     if below.size == 0:
         return None

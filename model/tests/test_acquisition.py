@@ -92,3 +92,16 @@ def test_coarse_cfo_sums_from_the_settled_gain():
     products[:settled] = 3 * np.exp(-2j * np.pi * 16 * 0.02)
     assert sync.coarse_cfo(products, 400, detection) == pytest.approx(0.01)
     assert sync.coarse_cfo(products, settled, detection) == pytest.approx(-0.02)
+
+
+def test_falling_edge_from_the_detection_level():
+    # The detector keeps the level of the qualifying sample, so the edge is
+    # found at half of it and not at half the plateau's mean
+    cfg = sync.SyncConfig()
+    metric = np.zeros(400)
+    metric[100:200] = 0.7
+    metric[131] = 1.0
+    metric[200:210] = np.linspace(0.65, 0.05, 10)
+    detection = sync.Detection(131, 100, float(np.mean(metric[100:132])))
+    fall = 200 + int(np.flatnonzero(metric[200:210] < 0.5)[0])
+    assert sync.falling_edge(metric, detection, cfg) == fall - cfg.corr_length // 2 + 1
