@@ -120,8 +120,18 @@ positions. A pair sum collects a split peak, while a lone sidelobe usually stays
 the largest sum. The span of 6 reaches from the -6 copy to the unshifted one.
 
 The reference model runs this rule on the same 1-bit filter, with the same magnitude
-approximation and energy bound, on its floating-point samples after the coarse correction,
-so its windows and the design's differ only where the fixed-point samples change a sign.
+approximation and energy bound, on its floating-point samples after its own coarse
+correction. An output reaches a fraction when 16 times the output is at least the fraction
+times the peak, in integers on both sides. The hard limiter is sensitive to the phase of the
+samples, so the model's windows follow the design's only as far as the coarse estimates
+agree. A few hundred hertz turn the samples at T2 by a few degrees, which flips the signs of
+a few percent of the parts and moves a first path that sits near the fraction by a sample.
+The model therefore sums the same delay-16 products as the detector, from the settled gain to
+the set before the falling edge, and finds the falling edge at half the correlation average
+of the detection set, not at half the plateau's mean. In the narrow-mode MCS 5 packet of the
+top-level ``mcs`` case with two chains the two references put the edge 2 sets apart, which
+moved the model's coarse estimate by 250 Hz, its window by a sample and its SCO from 107 to
+142.
 
 With four transmit antennas and the 8-sample short guard, the backoff of 4 from the last path
 leaves 4 samples of guard for the channel. We tried a backoff of 3 when the last pair lies the
