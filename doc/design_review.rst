@@ -164,7 +164,11 @@ All of them are part of the test suite.
      - latency, max_packet, order, false_trigger_drain, short_guard, back_to_back and the
        small build of cover_cancel pass, and sync passes in full. The large cover_cancel
        fails on a payload CRC after acquisition, stray as in S2, and the small build of mcs
-       on the SCO of a 4-symbol packet whose first path sits at the fraction
+       failed on the SCO of a 4-symbol packet whose first path sits at the fraction. The
+       model found its falling edge at half the plateau's mean and the detector at half the
+       detection set's level, so the coarse estimates and then the windows differed. The
+       model now follows the detector and gives the design's window and an SCO of 142
+       against 143. The top-level cases were not rerun with this change
    * - F2
      - A packet loses its signal mid-payload. The design decodes on until the loss is
        declared, about 192 samples later, and delivers bytes decoded from noise, and the
