@@ -278,8 +278,8 @@ in the model lies within 10% of the energy bound. At 3 dB the design's coarse es
 up to 52 kHz from the model's, which moves that rms by several percent (seed 10 with two
 chains reads 348 without offset and 365 at -25 kHz, against a bound of 364). A seed whose
 burst gives the model no detection is left out (seed 18 with four chains, 7 and 16 with two).
-With two chains seeds 10 (1.004 of the bound) and 24 (1.093) may go either way, and with
-four chains none. The runs acquire 22 of 23 packets with four chains and 19 of 22 with two,
+With two chains seeds 10 (1.038 of the bound), 12 (1.034), 19 (1.070) and 24 (1.020) may go
+either way, and with four chains none. The runs acquire 22 of 23 packets with four chains and 19 of 22 with two,
 against 22 and 20 for the model. The stray burst's timeout and the in-progress take worked on
 every seed, and every loss comes from the 3 dB statistics of the packet itself, so it would
 happen without the stray burst as well.
@@ -305,7 +305,7 @@ happen without the stray burst as well.
    * - 2
      - 10
      - The 8-position energy stays under its bound at 3 dB, acquisition timeout. The model's
-       lies 0.4% above it.
+       lies 3.8% above it.
 
 Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
