@@ -168,7 +168,10 @@ All of them are part of the test suite.
        model found its falling edge at half the plateau's mean and the detector at half the
        detection set's level, so the coarse estimates and then the windows differed. The
        model now follows the detector and gives the design's window and an SCO of 142
-       against 143. The top-level cases were not rerun with this change
+       against 143. With that change mcs, smoke, high_snr, late_detect, order and latency
+       pass in both builds and false_trigger_drain in the small build. The large
+       false_trigger_drain fails on the coarse CFO of its timeout record (32 against -3,888),
+       as it did before the change (against -3,445)
    * - F2
      - A packet loses its signal mid-payload. The design decodes on until the loss is
        declared, about 192 samples later, and delivers bytes decoded from noise, and the
