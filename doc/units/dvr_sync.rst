@@ -120,8 +120,18 @@ positions. A pair sum collects a split peak, while a lone sidelobe usually stays
 the largest sum. The span of 6 reaches from the -6 copy to the unshifted one.
 
 The reference model runs this rule on the same 1-bit filter, with the same magnitude
-approximation and energy bound, on its floating-point samples after the coarse correction,
-so its windows and the design's differ only where the fixed-point samples change a sign.
+approximation and energy bound, on its floating-point samples after its own coarse
+correction. An output reaches a fraction when 16 times the output is at least the fraction
+times the peak, in integers on both sides. The hard limiter is sensitive to the phase of the
+samples, so the model's windows follow the design's only as far as the coarse estimates
+agree. A few hundred hertz turn the samples at T2 by a few degrees, which flips the signs of
+a few percent of the parts and moves a first path that sits near the fraction by a sample.
+The model therefore sums the same delay-16 products as the detector, from the settled gain to
+the set before the falling edge, and finds the falling edge at half the correlation average
+of the detection set, not at half the plateau's mean. In the narrow-mode MCS 5 packet of the
+top-level ``mcs`` case with two chains the two references put the edge 2 sets apart, which
+moved the model's coarse estimate by 250 Hz, its window by a sample and its SCO from 107 to
+142.
 
 With four transmit antennas and the 8-sample short guard, the backoff of 4 from the last path
 leaves 4 samples of guard for the channel. We tried a backoff of 3 when the last pair lies the
@@ -268,8 +278,8 @@ in the model lies within 10% of the energy bound. At 3 dB the design's coarse es
 up to 52 kHz from the model's, which moves that rms by several percent (seed 10 with two
 chains reads 348 without offset and 365 at -25 kHz, against a bound of 364). A seed whose
 burst gives the model no detection is left out (seed 18 with four chains, 7 and 16 with two).
-With two chains seeds 10 (1.004 of the bound) and 24 (1.093) may go either way, and with
-four chains none. The runs acquire 22 of 23 packets with four chains and 19 of 22 with two,
+With two chains seeds 10 (1.038 of the bound), 12 (1.034), 19 (1.070) and 24 (1.020) may go
+either way, and with four chains none. The runs acquire 22 of 23 packets with four chains and 19 of 22 with two,
 against 22 and 20 for the model. The stray burst's timeout and the in-progress take worked on
 every seed, and every loss comes from the 3 dB statistics of the packet itself, so it would
 happen without the stray burst as well.
@@ -295,7 +305,7 @@ happen without the stray burst as well.
    * - 2
      - 10
      - The 8-position energy stays under its bound at 3 dB, acquisition timeout. The model's
-       lies 0.4% above it.
+       lies 3.8% above it.
 
 Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
