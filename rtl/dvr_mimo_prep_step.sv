@@ -28,6 +28,7 @@ module dvr_mimo_prep_step
   assign in_word  = in_link.word;
 
   localparam int NUM_ROWS = NUM_CHAINS + NUM_STREAMS;
+  localparam int HALF = (NUM_ROWS + 1) / 2;
   localparam int WORDS_PER_SLOT = 2 * NUM_STREAMS;
   localparam int WORD_IDX_W = $clog2(WORDS_PER_SLOT);
   localparam int WORD_COUNT_W = WORD_IDX_W + 1;
@@ -144,12 +145,15 @@ module dvr_mimo_prep_step
       .out_user(job_out)
   );
 
-  // Pivot column scaled to unit norm. A job starts one cycle after its 1/sqrt,
-  // when its pivot column comes back from the slot store. q is held for one
-  // job only and is overwritten two cycles after the next job starts. The
-  // basic-mode update of
-  // the last column still gets the right q, because a stage reads at most
-  // N_ss - 1 columns there, and beamformed mode uses q only for the projection.
+  // Pivot column scaled to unit norm, half a column per cycle. A job starts
+  // one cycle after its 1/sqrt, when its pivot column comes back from the
+  // slot store. We multiply the first half straight from the read data and park
+  // the second half for the next cycle. Jobs beyond nss_m1 leave q alone.
+  //
+  // q changes in one cycle, two cycles after the job starts. By then the
+  // previous job has read its last word, so its products and its row word
+  // (which takes q at X1) still see the old q, while the first word of the
+  // new job reaches X1 just as the new q is in place.
   typedef struct packed {
     side_t                 side;
     logic                  active;
@@ -159,6 +163,12 @@ module dvr_mimo_prep_step
     logic [NORM_W-1:0]     norm;
   } held_t;
 
+  typedef struct packed {
+    chan_t                value;
+    logic signed [CH_W:0] sum;
+    logic signed [CH_W:0] diff;
+  } q_entry_t;
+
   job_t pend;
   logic [MANT_W-1:0] pend_inv_mant;
   logic signed [EXPO_W-1:0] pend_inv_exp;
@@ -167,21 +177,31 @@ module dvr_mimo_prep_step
   logic signed [EXPO_W-1:0] job_inv_exp;
   logic pivot_valid;
   word_t rd_data;
-  logic q_valid;
-  prod_t [NUM_ROWS-1:0] q_prod_re;
-  prod_t [NUM_ROWS-1:0] q_prod_im;
-  logic signed [EXPO_W-1:0] q_exp;
+  logic scale_start;
+  logic scale_second;
+  logic scale_done;
+  entry_t [HALF-1:0] pivot_rest;
+  logic [MANT_W-1:0] scale_mant;
+  logic signed [EXPO_W-1:0] scale_exp;
+  prod_t [HALF-1:0] scale_prod_re;
+  prod_t [HALF-1:0] scale_prod_im;
+  q_entry_t [HALF-1:0] scale_round;
+  q_entry_t [HALF-1:0] q_first_half;
   chan_t [NUM_ROWS-1:0] q;
   logic signed [CH_W:0] q_sum[NUM_ROWS];
   logic signed [CH_W:0] q_diff[NUM_ROWS];
 
+  assign scale_start = pivot_valid && pend.active;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pivot_valid <= 1'b0;
-      q_valid <= 1'b0;
+      pivot_valid  <= 1'b0;
+      scale_second <= 1'b0;
+      scale_done   <= 1'b0;
     end else begin
-      pivot_valid <= inv_valid;
-      q_valid <= pivot_valid;
+      pivot_valid  <= inv_valid;
+      scale_second <= scale_start;
+      scale_done   <= scale_second;
     end
   end
 
@@ -203,29 +223,65 @@ module dvr_mimo_prep_step
       job.norm <= pend.norm;
       job_inv_mant <= pend_inv_mant;
       job_inv_exp <= pend_inv_exp;
-      q_exp <= pend_inv_exp;
-      for (int k = 0; k < NUM_ROWS; k++) begin
+    end
+  end
+
+  // One set of multipliers, first on the read data, then on the parked half
+  always_ff @(posedge clk) begin
+    if (scale_start) begin
+      scale_mant <= pend_inv_mant;
+      scale_exp  <= pend_inv_exp;
+      for (int k = 0; k < HALF; k++) begin
+        pivot_rest[k] <= HALF + k < NUM_ROWS ? rd_data.body.column.entry[HALF+k] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_start || scale_second) begin
+      for (int k = 0; k < HALF; k++) begin
         entry_t entry;
-        entry = rd_data.body.column.entry[k];
-        q_prod_re[k] <= entry.re * $signed({1'b0, pend_inv_mant});
-        q_prod_im[k] <= entry.im * $signed({1'b0, pend_inv_mant});
+        logic [MANT_W-1:0] mant;
+        entry = scale_start ? rd_data.body.column.entry[k] : pivot_rest[k];
+        mant  = scale_start ? pend_inv_mant : scale_mant;
+        scale_prod_re[k] <= entry.re * $signed({1'b0, mant});
+        scale_prod_im[k] <= entry.im * $signed({1'b0, mant});
       end
     end
   end
 
   // The sum and difference of the parts of q let the complex products with q
   // take three real multiplies instead of four
+  always_comb begin
+    for (int k = 0; k < HALF; k++) begin
+      logic signed [CH_W-1:0] q_re;
+      logic signed [CH_W-1:0] q_im;
+      q_re =
+          CH_W'(saturate(shift_round(64'(scale_prod_re[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
+      q_im =
+          CH_W'(saturate(shift_round(64'(scale_prod_im[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
+      scale_round[k].value.re = q_re;
+      scale_round[k].value.im = q_im;
+      scale_round[k].sum = (CH_W + 1)'(q_re) + (CH_W + 1)'(q_im);
+      scale_round[k].diff = (CH_W + 1)'(q_re) - (CH_W + 1)'(q_im);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (q_valid) begin
-      for (int k = 0; k < NUM_ROWS; k++) begin
-        logic signed [CH_W-1:0] q_re;
-        logic signed [CH_W-1:0] q_im;
-        q_re = CH_W'(saturate(shift_round(64'(q_prod_re[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
-        q_im = CH_W'(saturate(shift_round(64'(q_prod_im[k]), ENTRY_FRAC - int'(q_exp)), CH_W));
-        q[k].re   <= q_re;
-        q[k].im   <= q_im;
-        q_sum[k]  <= (CH_W + 1)'(q_re) + (CH_W + 1)'(q_im);
-        q_diff[k] <= (CH_W + 1)'(q_re) - (CH_W + 1)'(q_im);
+    if (scale_second) q_first_half <= scale_round;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_done) begin
+      for (int k = 0; k < HALF; k++) begin
+        q[k] <= q_first_half[k].value;
+        q_sum[k] <= q_first_half[k].sum;
+        q_diff[k] <= q_first_half[k].diff;
+        if (HALF + k < NUM_ROWS) begin
+          q[HALF+k] <= scale_round[k].value;
+          q_sum[HALF+k] <= scale_round[k].sum;
+          q_diff[HALF+k] <= scale_round[k].diff;
+        end
       end
     end
   end
@@ -343,7 +399,6 @@ module dvr_mimo_prep_step
     token_word.norm = job.norm;
     token_word.body.row.inv_mant = job_inv_mant;
     token_word.body.row.inv_exp = job_inv_exp;
-    for (int c = 0; c < NUM_CHAINS; c++) token_word.body.row.q_top[c] = q[c];
   end
 
   // Valid bits
@@ -367,9 +422,12 @@ module dvr_mimo_prep_step
     x_ctx[0].update <= !rd_token && job.active && !rd_data.is_row && !job.side.beamformed;
   end
 
-  // X1, products with the pivot
+  // X1, products with the pivot, and q into the row word
   always_ff @(posedge clk) begin
     x_word[1] <= x_word[0];
+    if (x_ctx[0].token) begin
+      for (int c = 0; c < NUM_CHAINS; c++) x_word[1].body.row.q_top[c] <= q[c];
+    end
     {x_ctx[1].token, x_ctx[1].dot, x_ctx[1].update} <= {
       x_ctx[0].token, x_ctx[0].dot, x_ctx[0].update
     };

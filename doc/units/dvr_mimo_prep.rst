@@ -79,15 +79,17 @@ is the one in which the named register holds the result.
    * - F + 9
      - 1/sqrt of the pivot norm out, pivot column read from the slot store
    * - F + 10
-     - Job starts, pivot column times the mantissa
+     - Job starts, first half of the pivot column times the mantissa, second half parked
+   * - F + 11
+     - Second half times the mantissa, first half of ``q`` rounded
    * - F + 11 to F + 13
-     - Reads of the three other words (columns or earlier rows), ``q`` ready from F + 12
+     - Reads of the three other words (columns or earlier rows), ``q`` ready from F + 13
    * - F + 14
      - Row word of the step (read slot with no memory access)
    * - read + 2
      - X0, read data registered
    * - read + 3
-     - X1, products with ``q``
+     - X1, products with ``q``, and ``q`` into the step's row word
    * - read + 4
      - X2, ``r`` summed and rounded
    * - read + 5
@@ -134,9 +136,18 @@ Multipliers and stores
 
 Busy fractions are given for four streams at one subcarrier every 8 cycles, in basic mode
 and, where different, in beamformed mode. The row stage and the input squares work on half
-of the cycles. The step datapaths are not folded, so their arrays work on a minority of the
-cycles, because a basic step k updates only N_ss - 1 - k columns while every beamformed step
-projects N_ss - 1.
+of the cycles.
+
+A step scales its pivot into ``q`` half a column per cycle, taking the first half straight
+from the slot read and the second half from a register one cycle later. The whole ``q`` is
+written in one cycle, once the words of the previous job are past their products with
+``q``. The scaling cannot be folded further than two cycles because
+one-stream subcarriers arrive every 2 cycles and each needs its own ``q``. Its 8 multipliers
+are therefore busy on every cycle with one stream, but on only 2 of 8 with four. In the
+small build the scaling has 4 multipliers, busy on 2 of the 4 cycles of a two-stream
+subcarrier. The projection and update arrays are not folded, so they work on a minority of
+the cycles, because a basic step k updates only N_ss - 1 - k columns while every beamformed
+step projects N_ss - 1.
 
 .. list-table:: Large build
    :header-rows: 1
@@ -155,8 +166,8 @@ projects N_ss - 1.
      - the rsqrt's own
      - 1 of 8
    * - Each step, pivot scaling into ``q``
-     - 16
-     - 1 of 8
+     - 8
+     - 2 of 8, every cycle with one stream
    * - Each step k, projection ``q^H a``
      - 24 (three per complex product)
      - 3 - k of 8 (basic), 3 of 8 (beamformed)
