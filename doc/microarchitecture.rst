@@ -524,9 +524,13 @@ from 28 to 16 macros in the large build, and the pivot column is read back from 
 store instead of travelling through the reciprocal square root as nine stages of side data.
 The last step has no update datapath, ``|r|^2`` is formed from 24-bit partial products
 instead of a 50-bit multiply, and the small build has 4-row columns and two steps. The rows
-are bit-exact, and the prep latency grows by one cycle per step. These changes have not been
-through synthesis yet. They leave the step multipliers unfolded, so the prep stays well above
-its share of the area budget.
+are bit-exact, and the prep latency grows by one cycle per step. Each step now also scales
+its pivot into q half a column per cycle, on 8 multipliers instead of 16, which is as far as
+that fold can go, because a one-stream pass needs a new q every 2 cycles. At the large-build
+parameters the four steps then come to 446,112, 444,852, 431,371 and 242,982 cells with
+buffers and the prep to 22.4 mm2 (``make synth SYN_TOPS=dvr_mimo_prep``, synthesis only).
+The projection and update arrays are still unfolded, so the prep stays well above its share
+of the area budget.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~

@@ -385,10 +385,12 @@ random one-stream channel and check its rows the same way.
 The filter and cancellation limits leave room for the growth of the Q.6 and Q1.15 rounding
 (about 2^-14 relative) with the condition number. The bench also checks ``wr_tag`` and
 ``wr_legacy`` one cycle after every row. The checker ``dv/chk/dvr_mimo_prep_chk.sv`` asserts
-the input spacing, room in the wait FIFO, the row address range, and that every row belongs to
-a queued pass that had room. ``dv/chk/dvr_mimo_prep_step_chk.sv`` asserts in every step that a
-job starts only after the previous job has read its row word, and that the write side never
-enters a slot that a job still has to read.
+the input spacing, room in the wait FIFO, the row address range, and that a pass starts at
+subcarrier 0 and runs in order within one tag, with its first row marked. The step checker
+``dv/chk/dvr_mimo_prep_step_chk.sv`` asserts in every step that a job starts only after the
+previous job has read its row word, that the write side never enters a slot that a job still
+has to read, that the scaler holds one pivot at a time, and that every product with q and
+every row word use the q of their own job.
 
 .. list-table:: Measured, seeds 1 to 4
    :header-rows: 1
