@@ -569,6 +569,11 @@ four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, u
        only in the cycle after a detection, to the live configuration
      - 2
      - 8
+   * - ``dvr_regs_counters``
+     - ``NUM_CHAINS`` and ``NUM_STREAMS`` 4, one counter read in every cycle
+     - a counter either keeps its value or grows by one, and stays at 0xFFFFFFFF once there
+     - 4
+     - none
 
 The environments assume only what the neighbours give: detections only when packet control
 has room and, without preemption, nothing on air; in the stand-alone output buffer, tags

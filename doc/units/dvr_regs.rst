@@ -235,11 +235,10 @@ The cases are ``large`` (4/4), ``small`` (2/2) and ``large_hold``, run with
 but that takes about 2^32 cycles, which is well over an hour in Verilator, so it is not one of
 the cases.
 
-The saturation is proved instead. ``dv/tb/regs/dvr_regs_formal.sv`` holds a read of one
-counter, chosen freely, in every cycle and asserts that the value either stays or grows by
-one, and stays at 0xFFFFFFFF once there. No write reaches ``CNT_CTRL`` in that harness, so the
-clear is left to the simulation. The proof runs by k-induction with depth 4 in a few seconds:
-
-.. code-block:: sh
-
-   cd dv/tb/regs && sby -f dvr_regs_formal.sby -d ../../../build/regs/formal
+The saturation is proved instead. ``dv/formal/dvr_regs_counters_formal.sv`` holds a read of
+one counter, chosen freely, in every cycle and asserts that the value either stays or grows
+by one, and stays at 0xFFFFFFFF once there. No write reaches ``CNT_CTRL`` in that harness, so
+the clear is left to the simulation. The proof runs by k-induction with depth 4 in a few
+seconds as part of ``make formal``. It has no planted-fault task, because saturation lies far
+beyond any bounded run from reset. With the saturation taken out of the counter, its induction
+step fails.

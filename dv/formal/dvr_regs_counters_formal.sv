@@ -1,5 +1,5 @@
 // Formal harness: a counter at 0xFFFFFFFF stays there and never skips a value
-module dvr_regs_formal (
+module dvr_regs_counters_formal (
     input logic        clk,
     input logic        rst_n,
     input logic [ 4:0] slot,
