@@ -15,9 +15,13 @@ ROOT = Path(__file__).resolve().parent.parent
 TB_DIR = ROOT / "dv" / "tb"
 README = ROOT / "README.md"
 
+# Functions are split at 500 statements. With coverage on, the top-level harness
+# otherwise becomes one function of about 15,000 lines, which takes gcc about 25
+# minutes where the split build takes one.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
     "--x-initial", "unique", "-O2", "-j", "4", "-Wno-lint", "-Wno-style",
+    "--output-split-cfuncs", "500",
 ]
 
 # Line, branch and cover-point data of every case, for make coverage. The
