@@ -669,8 +669,10 @@ value, never a feature that no test reaches yet.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are covergroups in the top-level harness, so ``top_e2e``, ``top_reset``
-and ``top_targets`` all add to them. The record groups are sampled from every record the
+The cover points are covergroups in the top-level harness, and they are counted over the
+``top_e2e`` scenarios only. The ``top_targets`` bench carries the same covergroups without
+sampling them, and in its runs their counters start from random values, which once made bins
+that no scenario reaches read as hit. The record groups are sampled from every record the
 host collects, together with the model's case description (the packet's mode and the
 start of the packet that follows it). The AGC group watches ``rf_gain`` and the
 transceiver model's clip counts. Only the staging group looks inside ``dvr_rx``, at the

@@ -226,7 +226,14 @@ def main():
                 what = f"coverage.{build}.{unit}: lines {lines:.1f}%, branches {branches:.1f}%"
                 (waived if name else failures).append(what)
 
-        bins = cover_points(points)
+        # The plan's cover points come from the top-level scenarios alone. The target
+        # bench carries the same covergroups but never samples them, and its counters
+        # start from random values.
+        bins = defaultdict(int)
+        for data in files[build]:
+            if data.parent.name.startswith("top_e2e."):
+                for name, count in cover_points(read_points(data)).items():
+                    bins[name] += count
         if not bins:
             failures.append(f"cover.{build}: no cover point in the data")
         print(f"\ncover points, {build} build")
