@@ -121,7 +121,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.2% and 96.9% (small); every unit at or above 90% but `dvr_rx` lines (87.0%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 8 proofs by k-induction and 7 cover tasks pass in `make formal`; `make formal_faults`, last run before the counter proof joined, caught 7 of 7 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two listed | MUTANTS | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`) | `make mutants`, `make equiv` |
 | setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the reworked prep not timed | `make synth SYN_TOPS=<unit>` |
 ## Build and test
 
