@@ -29,14 +29,39 @@ PHASOR_ONE = 2**15
 
 def args():
     opts = {"chains": 4, "streams": 4, "seed": 1, "packets": 8, "mode": "mixed", "snr": "18:30",
-            "header": 0, "flush": 0}
+            "header": 0, "flush": 0, "plan": "", "chain": 0, "gaps": 0, "cut": 0, "cut_gap": "0:0"}
     for word in sys.argv[2:]:
         if "=" in word:
             key, value = word.split("=", 1)
             opts[key] = value
-    for key in ("chains", "streams", "seed", "packets", "header", "flush"):
+    for key in ("chains", "streams", "seed", "packets", "header", "flush", "chain", "gaps", "cut"):
         opts[key] = int(opts[key])
     return opts
+
+
+def plan_of(o):
+    """Streams, mode and legacy pass of every packet, from +plan or the default rotation.
+
+    A plan word is an optional h (legacy pass first), the stream count and b or f
+    (basic or beamformed), for example h4b:1f:2b.
+    """
+    if o["plan"]:
+        plan = []
+        for word in o["plan"].split(":"):
+            header = word.startswith("h")
+            plan.append((int(word[header:-1]), word[-1] == "f", header))
+        return plan
+    plan = []
+    for pkt in range(o["packets"]):
+        if o["mode"] == "mixed":
+            beamformed = (pkt // o["streams"]) % 2 == 1
+        else:
+            beamformed = o["mode"] == "beamformed"
+        plan.append((1 + pkt % o["streams"], beamformed, o["header"] != 0))
+    if o["gaps"]:
+        # every packet is sent twice, without and with gaps
+        plan = [entry for entry in plan[:(len(plan) + 1) // 2] for _ in range(2)]
+    return plan
 
 
 def quantize(values, limit=CH_MAX):
@@ -105,39 +130,64 @@ def main():
     snr_low, snr_high = (float(v) for v in o["snr"].split(":"))
     data_freq = np.where(phy.DATA_BINS >= 32, phy.DATA_BINS - 64, phy.DATA_BINS)
 
+    plan = plan_of(o)
+    cut_low, cut_high = (int(v) for v in o["cut_gap"].split(":"))
     packets, chmat, rows, ysym, soft = [], [], [], [], []
     clipped = 0
-    for pkt in range(o["packets"]):
-        n_ss = 1 + pkt % max_ss
-        if o["mode"] == "mixed":
-            beamformed = (pkt // max_ss) % 2 == 1
-        else:
-            beamformed = o["mode"] == "beamformed"
-        kind = ["well", "random", "singular"][pkt % 3] if not beamformed else ["well", "random"][pkt % 2]
-        H = channel(rng, kind, n_rx, n_ss, beamformed)
-        snr_db = rng.uniform(snr_low, snr_high)
-        signal = np.mean(np.sum(np.abs(H) ** 2, axis=2))
-        nv = int(np.clip(round(signal / 10 ** (snr_db / 10) / 2**NOISE_SHIFT), 1, NOISE_MAX))
-        if snr_high < 10:
-            # a low-SNR case is only useful past the range of a 16-bit noise variance
-            assert nv > NOISE_MAX_16, f"noise variance {nv} fits 16 bits"
-        var = nv * 2**NOISE_SHIFT
+    drawn = []
+    for pkt, (n_ss, beamformed, header) in enumerate(plan):
+        assert n_ss <= max_ss, f"packet {pkt} has {n_ss} streams"
+        twin = pkt - 1 if o["gaps"] and pkt % 2 == 1 else -1
+        base = twin if twin >= 0 else pkt
+        kind = ["well", "random", "singular"][base % 3] if not beamformed else ["well", "random"][base % 2]
         nbpsc = [1, 2, 4, 6][pkt % 4]
+        if twin >= 0:
+            # the same channels as the packet before, sent with gaps
+            H, H_legacy, nv = drawn[twin]
+        else:
+            H = channel(rng, kind, n_rx, n_ss, beamformed)
+            snr_db = rng.uniform(snr_low, snr_high)
+            signal = np.mean(np.sum(np.abs(H) ** 2, axis=2))
+            nv = int(np.clip(round(signal / 10 ** (snr_db / 10) / 2**NOISE_SHIFT), 1, NOISE_MAX))
+            if snr_high < 10:
+                # a low-SNR case is only useful past the range of a 16-bit noise variance
+                assert nv > NOISE_MAX_16, f"noise variance {nv} fits 16 bits"
+            H_legacy = channel(rng, "random", n_rx, 1, False) if header else None
+        drawn.append((H, H_legacy, nv))
+        var = nv * 2**NOISE_SHIFT
 
         # passes: the legacy one-stream estimate for the header, then the MIMO rows
         passes = []
-        if o["header"]:
-            H_legacy = channel(rng, "random", n_rx, 1, False)
+        if header:
             passes.append((1, H_legacy, False, "random"))
         passes.append((0, H, beamformed, kind))
 
         # flush during the reads of the last data symbol, after this many reads
         flush_after = int(rng.integers(4, 44)) if o["flush"] and pkt % o["flush"] == o["flush"] - 1 else -1
-        packets.append(" ".join(map(str, [pkt, n_ss - 1, MCS_OF_NBPSC[nbpsc], int(o["header"] != 0),
-                                          SYMBOLS, flush_after])))
+
+        # a cut pass stops after cut_sc without last and its tag is flushed, and
+        # the next packet's first pass follows after next_gap cycles
+        cut_sc, cut_legacy, next_gap = -1, 0, -1
+        if o["cut"] and pkt % o["cut"] == o["cut"] - 1 and pkt < len(plan) - 1:
+            cut_legacy = int(header and rng.integers(0, 2) == 1)
+            cut_sc = int(rng.integers(0, NUM_SC - 1))
+            next_gap = int(rng.integers(cut_low, cut_high + 1))
+        if o["chain"] and pkt % o["chain"] != o["chain"] - 1 and pkt < len(plan) - 1:
+            next_gap = 0
+
+        # symbols go through the detector only where their rows are still in the store
+        if cut_sc >= 0:
+            hdr_syms, data_syms = (0 if cut_legacy else HDR_SYMBOLS) if header else 0, 0
+        elif next_gap >= 0 or (header and o["chain"]):
+            hdr_syms, data_syms = 0, (0 if next_gap >= 0 else SYMBOLS)
+        else:
+            hdr_syms, data_syms = (HDR_SYMBOLS if header else 0), SYMBOLS
+        packets.append(" ".join(map(str, [pkt, n_ss - 1, MCS_OF_NBPSC[nbpsc], int(header), data_syms,
+                                          flush_after, hdr_syms, next_gap, cut_sc, cut_legacy, twin])))
 
         sym = 0
         for legacy, Hp, bf, pkind in passes:
+            decoded = hdr_syms if legacy else data_syms
             nss = Hp.shape[2]
             coef = prep(Hp, var, bf)
             amb = ambiguous_order(Hp, var, bf, rng, coef)
@@ -165,7 +215,7 @@ def main():
             # header symbols are BPSK on the legacy rows, data symbols use the packet's modulation
             sym_nbpsc = 1 if legacy else nbpsc
             sym_kind = KIND_HDR if legacy else KIND_DATA
-            for index in range(HDR_SYMBOLS if legacy else SYMBOLS):
+            for index in range(decoded):
                 yq, rot, phase, ramp = received(rng, Hp, var, sym_nbpsc, data_freq)
                 z, sinr = mimo.detect(yq * np.conj(rot)[:, None], coef, MODS[sym_nbpsc])
                 # a decision close to a boundary may go either way and changes every later stream
@@ -206,7 +256,7 @@ def main():
     cosine, sine = PHASOR_ONE * np.cos(turn), PHASOR_ONE * np.sin(turn)
     (out / "phasor.txt").write_text("".join(
         f"{c:.4f} {s:.4f} {round(c)} {round(s)}\n" for c, s in zip(cosine, sine)))
-    print(f"{o['packets']} packets, {len(rows)} rows, {len(soft)} soft symbols, "
+    print(f"{len(plan)} packets, {len(rows)} rows, {len(soft)} soft symbols, "
           f"{clipped} subcarrier symbols with a cancellation term out of range")
 
 

@@ -11,7 +11,6 @@ module tb_mimo;
   localparam int WATCHDOG_CYCLES = 1000000;
   localparam int MAX_SYMBOLS = 8;
   localparam int TRAIN_SYM = MAX_SYMBOLS - 1;
-  localparam int LEGACY_ROWS = NUM_DATA_SC;
   localparam real SINR_DB_TOL = 0.5;
   localparam real FILTER_TOL = 0.01;
   localparam real CANCEL_TOL = 0.01;
@@ -126,7 +125,23 @@ module tb_mimo;
     int header;
     int data_symbols;
     int flush_after;
+    int hdr_syms;
+    int next_gap;
+    int cut_sc;
+    int cut_legacy;
+    int twin;
   } packet_t;
+
+  // A pass as prep took it, with the rows it still owes
+  typedef struct {
+    int id;
+    int pkt;
+    int legacy;
+    int nss;
+    int sent;
+    int written;
+    bit closed;
+  } pass_t;
 
   typedef struct {
     int pkt;
@@ -182,6 +197,8 @@ module tb_mimo;
   soft_t_exp softs[$];
   int cycles = 0;
   int stall_permille;
+  int pilots;
+  int row_trace;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -231,6 +248,8 @@ module tb_mimo;
     int fd;
     if (!$value$plusargs("outdir=%s", dir)) dir = ".";
     if (!$value$plusargs("stall=%d", stall_permille)) stall_permille = 0;
+    if (!$value$plusargs("pilots=%d", pilots)) pilots = 1;
+    if (!$value$plusargs("rowtrace=%d", row_trace)) row_trace = 0;
     if (!$value$plusargs("contend=%d", contend)) contend = 0;
     fd = $fopen({dir, "/packets.txt"}, "r");
     if (fd == 0) fail("cannot open packets.txt");
@@ -241,15 +260,21 @@ module tb_mimo;
       int number;
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d",
               number,
               p.nss_m1,
               p.mcs,
               p.header,
               p.data_symbols,
-              p.flush_after
-          ) != 6)
+              p.flush_after,
+              p.hdr_syms,
+              p.next_gap,
+              p.cut_sc,
+              p.cut_legacy,
+              p.twin
+          ) != 11)
         break;
+      num_syms[packets.size()] = 0;
       packets.push_back(p);
     end
     $fclose(fd);
@@ -368,7 +393,6 @@ module tb_mimo;
   // Packet state shared by the threads below
   int current_pkt = 0;
   int current_nss = 1;
-  int current_header = 0;
   int flush_cycle = -1;
   bit flushed = 1'b0;
   int slot_pkt[SLOTS];
@@ -381,15 +405,20 @@ module tb_mimo;
 
   function automatic int sym_of(int kind, int index);
     if (kind == int'(SYM_HDR)) return index;
-    return (current_header ? HDR_SYMS : 0) + index;
+    return packets[current_pkt].hdr_syms + index;
   endfunction
 
-  // Row monitor
+  // Row monitor. Rows belong to the passes in the order prep took them, and a
+  // pass is complete once every subcarrier it took has its N_ss rows.
+  localparam int ROW_BITS = STREAM_W + (NUM_CHAINS + NUM_STREAMS) * $bits(chan_t) + SINR_W + 6;
+
+  pass_t passes[$];
+  int pass_count = 0;
+  int accept_at[int];
+  logic [ROW_BITS-1:0] row_words[int];
   int rows_checked = 0;
-  int rows_expected = 0;
-  int legacy_rows = 0;
-  int rows_of_sc[2][NUM_DATA_SC];
-  int accept_cycle[2][NUM_DATA_SC];
+  int twin_rows = 0;
+  int steps_seen = 0;
   int prep_latency_min = 1 << 30;
   int prep_latency_max = 0;
   int order_skipped = 0;
@@ -399,28 +428,90 @@ module tb_mimo;
   real filter_err_max = 0.0;
   real cancel_err_max = 0.0;
   int hw_sinr_code[2][NUM_DATA_SC][NUM_STREAMS];
-  int row_pass = 0;
+  int row_tag = 0;
+  int row_legacy = 0;
+  int row_count = 0;
+
+  function automatic bit rows_done();
+    foreach (passes[i])
+    if (!passes[i].closed || passes[i].written != passes[i].sent * passes[i].nss) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  initial begin
+    if ($bits(coef.wr_row) != ROW_BITS) fail("row width");
+  end
 
   always @(posedge clk) begin
     if (rst_n && coef.wr_valid) begin
-      int sc, step, key, legacy, nss;
+      int sc, step, key, legacy, nss, pkt, index, twin;
       row_t e;
       real hw_sinr, fnorm, ferr, scale;
-      legacy = current_header && legacy_rows < LEGACY_ROWS;
-      nss = legacy ? 1 : current_nss;
-      if (legacy) legacy_rows++;
-      row_pass <= legacy;
+      while (passes.size() > 0 && passes[0].closed &&
+             passes[0].written == passes[0].sent * passes[0].nss)
+      void'(passes.pop_front());
+      if (passes.size() == 0) fail($sformatf("row at addr %0d with no pass open", coef.wr_addr));
+      if (passes[0].written == passes[0].sent * passes[0].nss)
+        fail($sformatf(
+             "pkt %0d: row at addr %0d before its subcarrier was taken", passes[0].pkt, coef.wr_addr
+             ));
+      pkt = passes[0].pkt;
+      legacy = passes[0].legacy;
+      nss = passes[0].nss;
+      index = passes[0].written;
+      if (row_trace)
+        $display(
+            "[%0d] row addr %0d stream %0d first %0d done %0d, due: pkt %0d pass %0d row %0d",
+            cycles,
+            coef.wr_addr,
+            coef.wr_row.stream,
+            coef.wr_first,
+            coef.wr_done,
+            pkt,
+            legacy,
+            index
+        );
       sc   = int'(coef.wr_addr) / nss;
       step = int'(coef.wr_addr) % nss;
-      key  = row_key(current_pkt, legacy, sc, step);
-      if (!rows.exists(key))
-        fail($sformatf("unexpected row pkt %0d addr %0d", current_pkt, coef.wr_addr));
+      if (sc != index / nss)
+        fail(
+            $sformatf(
+            "pkt %0d pass %0d: row of subcarrier %0d where %0d is due", pkt, legacy, sc, index / nss
+            ));
+      if (index % nss == 0) steps_seen = 0;
+      if (steps_seen & (1 << step))
+        fail($sformatf("pkt %0d sc %0d: step %0d written twice", pkt, sc, step));
+      steps_seen |= 1 << step;
+      if (coef.wr_first != (index == 0))
+        fail($sformatf(
+             "pkt %0d pass %0d: wr_first %0d on row %0d", pkt, legacy, coef.wr_first, index));
+      if (coef.wr_done != (index == NUM_DATA_SC * nss - 1))
+        fail($sformatf("pkt %0d pass %0d: wr_done %0d on row %0d", pkt, legacy, coef.wr_done, index
+             ));
+      key = row_key(pkt, legacy, sc, step);
+      if (!rows.exists(key)) fail($sformatf("unexpected row pkt %0d addr %0d", pkt, coef.wr_addr));
       e = rows[key];
+
+      // A packet sent again with gaps must give the same rows bit for bit
+      row_words[key] = ROW_BITS'(coef.wr_row);
+      twin = packets[pkt].twin;
+      if (twin >= 0) begin
+        if (row_words[key] != row_words[row_key(twin, legacy, sc, step)])
+          fail($sformatf(
+               "pkt %0d sc %0d step %0d: row differs from pkt %0d sent without gaps",
+               pkt,
+               sc,
+               step,
+               twin
+               ));
+        twin_rows++;
+      end
+
       hw_sinr = real'(coef.wr_row.sinr) / 16.0;
       if (!e.amb && int'(coef.wr_row.stream) != e.order)
         fail($sformatf(
              "pkt %0d sc %0d step %0d: stream %0d, model %0d",
-             current_pkt,
+             pkt,
              sc,
              step,
              coef.wr_row.stream,
@@ -434,8 +525,7 @@ module tb_mimo;
         if (err > sinr_err_max) sinr_err_max = err;
         if (err > SINR_DB_TOL)
           fail($sformatf(
-               "pkt %0d sc %0d step %0d: SINR %f, model %f", current_pkt, sc, step, hw_sinr, e.sinr
-               ));
+               "pkt %0d sc %0d step %0d: SINR %f, model %f", pkt, sc, step, hw_sinr, e.sinr));
         sinr_checked++;
         scale = 2.0 ** (-real'(coef.wr_row.shift) - 12.0);
         fnorm = 0.0;
@@ -450,7 +540,7 @@ module tb_mimo;
         ferr = $sqrt(ferr / fnorm);
         if (ferr > filter_err_max) filter_err_max = ferr;
         if (ferr > FILTER_TOL)
-          fail($sformatf("pkt %0d sc %0d step %0d: filter error %f", current_pkt, sc, step, ferr));
+          fail($sformatf("pkt %0d sc %0d step %0d: filter error %f", pkt, sc, step, ferr));
         for (int s = 0; s < NUM_STREAMS; s++) begin
           real cerr;
           cerr = absr(real'(coef.wr_row.cancel[s].re) / CANCEL_ONE - e.c[s][0]) +
@@ -458,8 +548,7 @@ module tb_mimo;
           if (absr(e.c[s][0]) >= CANCEL_MAX || absr(e.c[s][1]) >= CANCEL_MAX) cerr = 0.0;
           if (cerr > cancel_err_max) cancel_err_max = cerr;
           if (cerr > CANCEL_TOL)
-            fail($sformatf(
-                 "pkt %0d sc %0d step %0d: cancel %0d error %f", current_pkt, sc, step, s, cerr));
+            fail($sformatf("pkt %0d sc %0d step %0d: cancel %0d error %f", pkt, sc, step, s, cerr));
         end
       end
       if (e.band) begin
@@ -467,42 +556,105 @@ module tb_mimo;
         if (e.sinr < 1.0 && hw_sinr > BAND_SINR_MAX)
           fail($sformatf(
                "pkt %0d sc %0d step %0d: near-singular SINR %f, model %f",
-               current_pkt,
+               pkt,
                sc,
                step,
                hw_sinr,
                e.sinr
                ));
       end
-      rows_of_sc[legacy][sc]++;
-      if (rows_of_sc[legacy][sc] == nss) begin
+      if (index % nss == nss - 1) begin
         int latency;
-        latency = cycles - accept_cycle[legacy][sc];
+        latency = cycles - accept_at[passes[0].id*NUM_DATA_SC+sc];
         if (latency < prep_latency_min) prep_latency_min = latency;
         if (latency > prep_latency_max) prep_latency_max = latency;
       end
+      passes[0].written = index + 1;
+      row_tag <= pkt % 4;
+      row_legacy <= legacy;
+      row_count <= index + 1;
       rows_checked++;
     end
   end
 
-  // The tag and the pass follow the row count, one cycle after the write
+  // Tag, pass and row count follow one cycle after the write
   logic wrote = 1'b0;
   always @(posedge clk) begin
-    if (wrote && int'(coef.wr_tag) != current_pkt % 4) fail("row tag");
-    if (wrote && int'(coef.wr_legacy) != row_pass) fail("row pass");
+    if (wrote && int'(coef.wr_tag) != row_tag)
+      fail($sformatf("row tag %0d, expected %0d", coef.wr_tag, row_tag));
+    if (wrote && int'(coef.wr_legacy) != row_legacy) fail("row pass");
+    if (wrote && int'(coef.rows_written) != row_count)
+      fail($sformatf("rows_written %0d after row %0d of the pass", coef.rows_written, row_count));
     wrote <= rst_n && coef.wr_valid;
   end
 
-  // Channel driver, valid held high so that the accept spacing is the rate
+  // Ready is low for 2 x N_ss - 1 cycles after every data subcarrier taken
+  int since_take = 1 << 20;
+  int take_nss = 1;
+  int ready_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_take = 1 << 20;
+    end else begin
+      if (chmat.ready != (since_take >= 2 * take_nss))
+        fail($sformatf(
+             "prep ready %0d %0d cycles after a subcarrier with %0d streams",
+             chmat.ready,
+             since_take,
+             take_nss
+             ));
+      ready_checked++;
+      if (chmat.valid && chmat.ready && !chmat.pilot) begin
+        since_take = 1;
+        take_nss   = int'(chmat.nss_m1) + 1;
+      end else if (since_take < (1 << 20)) begin
+        since_take++;
+      end
+    end
+  end
+
+  // Channel driver. Valid stays high from one beat to the next, and across
+  // passes that follow at once, so that the accept spacing is the rate.
   int prep_gap_min = 1 << 30;
   int prep_gap_max = 0;
+  int last_take = -1;
+  int last_take_nss = 1;
+  int idle = 0;
+  int pilots_between = 0;
+  int gaps_sent = 0;
+  int spacing_checked = 0;
 
-  task automatic drive_chmat(int pkt, int legacy);
-    int last_accept;
-    last_accept = -1;
+  // Valid low for this many cycles, the next beat following at the next falling edge
+  task automatic hold_off(int length);
+    if (length <= 0) return;
+    @(negedge clk);
+    chmat.valid = 1'b0;
+    repeat (length - 1) @(negedge clk);
+    idle += length;
+  endtask
+
+  // Valid low for as long as the caller waits, which leaves the spacing open
+  task automatic release_chmat();
+    @(negedge clk);
+    chmat.valid = 1'b0;
+    last_take = -1;
+    idle = 0;
+  endtask
+
+  task automatic drive_chmat(int pkt, int legacy, int cut_sc, bit gaps);
+    pass_t pass;
+    pass.id = pass_count++;
+    pass.pkt = pkt;
+    pass.legacy = legacy;
+    pass.nss = legacy ? 1 : packets[pkt].nss_m1 + 1;
+    pass.sent = 0;
+    pass.written = 0;
+    pass.closed = 1'b0;
+    passes.push_back(pass);
 
     // Pilot subcarriers go to the tracker only and must leave no row
-    for (int p = 0; p < NUM_PILOT_SC; p++) begin
+    for (int p = 0; p < (pilots ? NUM_PILOT_SC : 0); p++) begin
       @(negedge clk);
       chmat.valid = 1'b1;
       chmat.pilot = 1'b1;
@@ -516,11 +668,18 @@ module tb_mimo;
         @(negedge clk);
         #1;
       end
+      pilots_between++;
       @(posedge clk);
     end
 
     foreach (chmats[i]) begin
+      int expected;
       if (chmats[i].pkt != pkt || chmats[i].legacy != legacy) continue;
+      if (cut_sc >= 0 && chmats[i].sc > cut_sc) break;
+      if (gaps && chmats[i].sc > 0 && $urandom_range(99) < 30) begin
+        hold_off($urandom_range(1, 20));
+        gaps_sent++;
+      end
       @(negedge clk);
       chmat.valid = 1'b1;
       chmat.pilot = 1'b0;
@@ -541,22 +700,68 @@ module tb_mimo;
         @(negedge clk);
         #1;
       end
-      accept_cycle[legacy][chmats[i].sc] = cycles;
-      if (last_accept >= 0) begin
-        if (cycles - last_accept < prep_gap_min) prep_gap_min = cycles - last_accept;
-        if (cycles - last_accept > prep_gap_max) prep_gap_max = cycles - last_accept;
-        if (cycles - last_accept != 2 * (chmats[i].nss_m1 + 1))
+      accept_at[pass.id*NUM_DATA_SC+chmats[i].sc] = cycles;
+      if (chmats[i].sc == 0)
+        $display(
+            "[%0d] pass %0d: pkt %0d tag %0d, %s, %0d streams%s, %0d cycles after the last subcarrier",
+            cycles,
+            pass.id,
+            pkt,
+            pkt % 4,
+            legacy ? "legacy" : "MIMO",
+            pass.nss,
+            chmats[i].bf ? " beamformed" : "",
+            last_take >= 0 ? cycles - last_take : -1
+        );
+      passes[passes.size()-1].sent++;
+
+      // The first beat after the last subcarrier taken goes at 2 x N_ss of that
+      // subcarrier, or after the source's idle cycles, and pilots take one cycle each
+      if (last_take >= 0) begin
+        expected = 2 * last_take_nss > idle + 1 ? 2 * last_take_nss : idle + 1;
+        expected += pilots_between;
+        if (idle == 0 && pilots_between == 0) begin
+          if (cycles - last_take < prep_gap_min) prep_gap_min = cycles - last_take;
+          if (cycles - last_take > prep_gap_max) prep_gap_max = cycles - last_take;
+        end
+        if (cycles - last_take != expected)
           fail($sformatf(
-               "prep took a subcarrier after %0d cycles with %0d streams",
-               cycles - last_accept,
-               chmats[i].nss_m1 + 1
+               "prep took a subcarrier after %0d cycles, expected %0d (%0d streams before, %0d idle, %0d pilots)",
+               cycles - last_take,
+               expected,
+               last_take_nss,
+               idle,
+               pilots_between
                ));
+        spacing_checked++;
       end
-      last_accept = cycles;
+      last_take = cycles;
+      last_take_nss = chmats[i].nss_m1 + 1;
+      idle = 0;
+      pilots_between = 0;
       @(posedge clk);
     end
-    @(negedge clk);
-    chmat.valid = 1'b0;
+    passes[passes.size()-1].closed = 1'b1;
+  endtask
+
+  // The chest drops the rest of a pass whose tag is flushed, so the flush comes
+  // in the cycle after the last subcarrier taken
+  int cuts = 0;
+
+  task automatic cut_flush(int number);
+    #1;
+    pkt.flush_valid = 1'b1;
+    pkt.flush_tag = TAG_W'(number % 4);
+    flushed = 1'b1;
+    flush_cycle = cycles;
+    cuts++;
+    fork
+      begin
+        @(posedge clk);
+        #1;
+        pkt.flush_valid = 1'b0;
+      end
+    join_none
   endtask
 
   // FFT stand-in: every symbol of the packet as bursts of 64 bins in
@@ -773,8 +978,14 @@ module tb_mimo;
     fd = $fopen({dir, "/phasor.txt"}, "r");
     if (fd == 0) fail("cannot open phasor.txt");
     for (int a = 0; a < PHASE_SIZE; a++) begin
-      if ($fscanf(fd, "%f %f %d %d", phasor_cos[a], phasor_sin[a], phasor_cos_round[a],
-                  phasor_sin_round[a]) != 4) begin
+      if ($fscanf(
+              fd,
+              "%f %f %d %d",
+              phasor_cos[a],
+              phasor_sin[a],
+              phasor_cos_round[a],
+              phasor_sin_round[a]
+          ) != 4) begin
         fail($sformatf("bad phasor.txt line %0d", a + 1));
       end
     end
@@ -792,16 +1003,27 @@ module tb_mimo;
       end
       if (error > phasor_err_max) phasor_err_max = error;
       if (error > PHASOR_TOL) begin
-        fail($sformatf("phasor of angle %0d is %0d %0d, %.2f LSB from %.4f %.4f", a,
-                       u_det.u_phasor.cosine, u_det.u_phasor.sine, error, phasor_cos[a],
-                       phasor_sin[a]));
+        fail($sformatf(
+             "phasor of angle %0d is %0d %0d, %.2f LSB from %.4f %.4f",
+             a,
+             u_det.u_phasor.cosine,
+             u_det.u_phasor.sine,
+             error,
+             phasor_cos[a],
+             phasor_sin[a]
+             ));
       end
       if (a % TABLE_STEP == 0) begin
         if (int'(u_det.u_phasor.cosine) != phasor_cos_round[a] ||
             int'(u_det.u_phasor.sine) != phasor_sin_round[a]) begin
-          fail($sformatf("phasor of table angle %0d is %0d %0d, expected %0d %0d", a,
-                         u_det.u_phasor.cosine, u_det.u_phasor.sine, phasor_cos_round[a],
-                         phasor_sin_round[a]));
+          fail($sformatf(
+               "phasor of table angle %0d is %0d %0d, expected %0d %0d",
+               a,
+               u_det.u_phasor.cosine,
+               u_det.u_phasor.sine,
+               phasor_cos_round[a],
+               phasor_sin_round[a]
+               ));
         end
         phasor_steps_checked++;
       end
@@ -1018,6 +1240,17 @@ module tb_mimo;
   // Packet sequence
   int flushes = 0;
 
+  task automatic send_param(int number);
+    @(negedge clk);
+    pkt.param_valid = 1'b1;
+    pkt.param_tag = TAG_W'(number % 4);
+    pkt.param = '0;
+    pkt.param.nss_m1 = STREAM_W'(packets[number].nss_m1);
+    pkt.param.mcs = 3'(packets[number].mcs);
+    @(negedge clk);
+    pkt.param_valid = 1'b0;
+  endtask
+
   initial begin
     chmat.valid = 1'b0;
     pkt.param_valid = 1'b0;
@@ -1028,38 +1261,33 @@ module tb_mimo;
     for (int n = 0; n < packets.size(); n++) begin
       int expected_soft;
       int first_index;
+      bit follows;
       packet_t p;
       p = packets[n];
+      follows = n > 0 && packets[n-1].next_gap >= 0;
       current_pkt = n;
       current_nss = p.nss_m1 + 1;
-      current_header = p.header;
-      legacy_rows = 0;
       flushed = 1'b0;
       det_reads = 0;
-      for (int k = 0; k < NUM_DATA_SC; k++) begin
-        rows_of_sc[0][k] = 0;
-        rows_of_sc[1][k] = 0;
-      end
       for (int s = 0; s < num_syms[n]; s++) begin
         first_soft[sym_key(n, s)] = -1;
         last_soft[sym_key(n, s)]  = -1;
       end
       delivered_of[n] = 0;
-      rows_expected += NUM_DATA_SC * (current_nss + (p.header ? 1 : 0));
       first_index = soft_index;
-      expected_soft = soft_index + NUM_DATA_SC * (p.data_symbols * current_nss +
-                                                  (p.header ? HDR_SYMS : 0));
+      expected_soft = soft_index + NUM_DATA_SC * (p.data_symbols * current_nss + p.hdr_syms);
 
       // Parameters by tag, here ahead of the header so that the header must
-      // ignore them
-      @(negedge clk);
-      pkt.param_valid = 1'b1;
-      pkt.param_tag = TAG_W'(n % 4);
-      pkt.param = '0;
-      pkt.param.nss_m1 = STREAM_W'(p.nss_m1);
-      pkt.param.mcs = 3'(p.mcs);
-      @(negedge clk);
-      pkt.param_valid = 1'b0;
+      // ignore them. A packet whose pass follows the previous one at once gets
+      // them while that pass is sent.
+      if (follows) begin
+        automatic int number = n;
+        fork
+          send_param(number);
+        join_none
+      end else begin
+        send_param(n);
+      end
 
       if (contend) begin
         symbol_t v;
@@ -1073,32 +1301,52 @@ module tb_mimo;
       fork
         begin
           if (p.header) begin
-            drive_chmat(n, 1);
-            // MIMO rows start once the detector has taken the last header vector
-            // and the first data symbol waits with its phase, so that the legacy
-            // rows are still in the store when the data could start
-            for (int h = 0; h < HDR_SYMS; h++) begin
-              do @(negedge clk); while (!(u_det.take && u_det.y_legacy && u_det.y_last));
+            drive_chmat(n, 1, p.cut_legacy ? p.cut_sc : -1, p.twin >= 0);
+            if (p.cut_sc >= 0 && p.cut_legacy) begin
+              cut_flush(n);
+            end else begin
+              if (p.hdr_syms > 0) begin
+                // MIMO rows start once the detector has taken the last header vector
+                // and the first data symbol waits with its phase, so that the legacy
+                // rows are still in the store when the data could start
+                release_chmat();
+                for (int h = 0; h < p.hdr_syms; h++) begin
+                  do @(negedge clk); while (!(u_det.take && u_det.y_legacy && u_det.y_last));
+                end
+                if (p.data_symbols > 0)
+                  while (!strobe_cycle.exists(sym_key(n, p.hdr_syms))) @(negedge clk);
+                repeat ($urandom_range(0, 40)) @(negedge clk);
+              end
+              drive_chmat(n, 0, p.cut_legacy ? -1 : p.cut_sc, p.twin >= 0);
+              if (p.cut_sc >= 0) cut_flush(n);
             end
-            while (!strobe_cycle.exists(sym_key(n, HDR_SYMS))) @(negedge clk);
-            repeat ($urandom_range(0, 40)) @(negedge clk);
-            drive_chmat(n, 0);
           end else begin
-            drive_chmat(n, 0);
+            drive_chmat(n, 0, p.cut_sc, p.twin >= 0);
+            if (p.cut_sc >= 0) cut_flush(n);
           end
+          if (p.next_gap > 0) hold_off(p.next_gap);
+          else if (p.next_gap < 0) release_chmat();
         end
         begin
           if (p.flush_after >= 0) drive_flush(n, p.flush_after);
         end
       join
+
+      // The next pass follows at once, and whatever this packet decodes is
+      // done. Soft symbols that a cut withdrew are not expected any more.
+      if (p.next_gap >= 0) begin
+        soft_index = expected_soft;
+        continue;
+      end
+
       if (p.flush_after >= 0) begin
         flushes++;
-        while (rows_checked < rows_expected) @(posedge clk);
+        while (!rows_done()) @(posedge clk);
         repeat (300) @(posedge clk);
         if (last_soft[sym_key(n, num_syms[n]-1)] >= 0) fail("flushed symbol completed");
         soft_index = expected_soft;
       end else begin
-        while (rows_checked < rows_expected || soft_index < expected_soft) @(posedge clk);
+        while (!rows_done() || soft_index < expected_soft) @(posedge clk);
       end
       if (contend) begin
         chest_finish = 1'b1;
@@ -1110,12 +1358,14 @@ module tb_mimo;
       if (free_count != (SLOT_W + 1)'(SLOTS)) fail("FD slots still held after the packet");
       if (track_queue.size() != 0) fail("symbols left with the tracker");
     end
+    if (!rows_done()) fail("rows missing");
     if (soft_index != softs.size()) fail("soft symbols missing");
     if (sinr_checked == 0 || soft_checked == 0) fail("nothing compared");
     if (phasor_checked == 0) fail("no phasor compared");
     if (stall_permille == 0 && !contend && rate_checked == 0) fail("rate not checked");
     if (contend && chest_reads == 0) fail("no chest reads");
-    if (packets[0].header && header_checked == 0) fail("no header symbol compared");
+    foreach (packets[i])
+    if (packets[i].hdr_syms > 0 && header_checked == 0) fail("no header symbol compared");
     $display(
         "rows %0d, SINR compared %0d, max SINR error %.3f dB, max filter error %.5f, max cancel error %.5f",
         rows_checked, sinr_checked, sinr_err_max, filter_err_max, cancel_err_max);
@@ -1126,6 +1376,9 @@ module tb_mimo;
         band_checked, band_soft_max);
     $display("prep accept spacing %0d to %0d cycles, latency %0d to %0d cycles to the last row",
              prep_gap_min, prep_gap_max, prep_latency_min, prep_latency_max);
+    $display(
+        "passes %0d, spacings checked %0d, ready checked on %0d cycles, input gaps %0d, cut passes %0d, rows compared with their twin %0d",
+        pass_count, spacing_checked, ready_checked, gaps_sent, cuts, twin_rows);
     $display(
         "detector latency from the vector %0d to %0d, from the complete slot with its phase %0d to %0d cycles",
         det_latency_min, det_latency_max, event_latency_min, event_latency_max);
