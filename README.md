@@ -228,6 +228,17 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
 - `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
 
+Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of the subcarrier
+just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
+before basic), the new pass's jobs catch up with the old pass in the later steps. A pass of
+another tag comes after the chest's sum pass and phase alignment (at least 133 cycles by the
+chest's unit page), so the top level should not meet this, but no test shows it.
+- `mimo.large_pass_drop`: a four-stream basic pass followed at the accept limit (8 cycles, no pilot beats) by a one-stream pass fires the step checker's `a_one_job` in step 1, 42 cycles into the new pass. Run by hand with idle cycles ahead of the pilots, the one-stream pass needs its first subcarrier at least 17 cycles after the last four-stream basic one, as the prep's unit page gives, and at least 26 after a four-stream beamformed one, which the page does not give.
+- `mimo.large_pass_drop_pilots`: the same sequence with the four pilot beats that the chest sends ahead of a pass (12 cycles) fires `a_one_job` in step 2.
+- `mimo.small_pass_drop`: a two-stream basic pass followed at the accept limit (4 cycles) by a one-stream pass writes the second row of the old pass's subcarrier 47 to address 3 instead of 94. With the pilot beats in between (`mimo.small_pass_drop_pilots`) the sequence passes.
+- `mimo.large_pass_mode`: a four-stream beamformed pass followed at the accept limit by a four-stream basic pass fires the step checker's `a_pivot_read` in step 2, because a beamformed step reads more words per subcarrier than a basic one. Run by hand, a three-stream beamformed pass followed by a four-stream basic one fires the same assertion in step 3.
+- `mimo.small_pass_mode`: a two-stream beamformed pass followed at the accept limit by a two-stream basic pass fires `a_pivot_read` in step 1. Run by hand with the pilot beats in between, it passes.
+
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 87.0% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
 - `coverage.small.dvr_mimo_det`: branches 88.0% in the small build; not looked into.
@@ -326,5 +337,3 @@ Other weaknesses:
   history (64 x 64 bits, about 23,000 cells) are held in flops.
 - The chest's per-tag training-slot records and cover accumulators keep their four-stream
   size in the small build.
-- The mimo bench does not cut a pass at unit level. Only the prep checker's pass-order
-  assertion and `top_e2e.preempt_estimate` cover a pass cut by a flush.
