@@ -114,7 +114,13 @@ Unit tests
    * - mimo
      - prep and detector
      - coefficient rows and SINR against the model within 0.5 dB on well-conditioned channels,
-       near-singular band, both modes, 1 to 4 streams
+       near-singular band, both modes, 1 to 4 streams, the ready rule on every cycle, the row
+       order, ``wr_first``, ``wr_done`` and the store's row count of every pass, passes that
+       follow one another at the accept limit with every change of stream count and mode,
+       input gaps (rows equal bit for bit to the same pass without gaps), passes cut without
+       ``last`` and followed by another tag, back-to-back passes of one stream count. The
+       cases where a pass with longer QR jobs is followed at once fail on the design, as listed
+       under Known issues in the README
      - exists
    * - regs
      - ``dvr_regs``

@@ -416,3 +416,29 @@ The larger SINR error of the low-SNR cases comes from the row format. Many SINRs
 close to 1, where the 1/16 step of ``sinr`` is worth up to 0.13 dB. Their largest filter
 errors are 1.3e-4 (large) and 1.1e-4 (small), and their largest cancellation errors 9.6e-4
 and 9.5e-4.
+
+The bench also runs passes back to back, with gaps and cut, each case as ``large_<case>`` and
+``small_<case>``. Rows are matched to the passes in the order prep took them, and every row
+checks ``wr_first``, ``wr_done``, the subcarrier order and, one cycle later, ``wr_tag``,
+``wr_legacy`` and ``rows_written``. ``ready`` is checked against its rule on every cycle.
+The cases are:
+
+- ``pass_rise``: every pass follows the previous one at the accept limit, with no pilot beats,
+  where the stream count stays or rises, including the legacy pass followed by the MIMO pass of
+  its own tag, and basic followed by beamformed,
+- ``pass_drop`` and ``pass_drop_pilots``: the stream count falls at the accept limit (four to
+  one first), without and with the chest's four pilot beats in between,
+- ``pass_mode``: a beamformed pass followed at the accept limit by a basic one of the same
+  stream count,
+- ``gaps``: every packet is sent twice, the second time with ``valid`` dropped for 1 to 20
+  cycles before 30% of the subcarriers, and its rows must equal the first ones bit for bit,
+- ``cut`` and ``cut_spaced``: every second packet has its legacy or MIMO pass cut after a
+  random subcarrier and its tag flushed, and the next packet starts 0 to 40 (40 to 140) cycles
+  later at subcarrier 0 with another stream count and is decoded by the detector,
+- ``back_to_back``: passes of one stream count and mode at the accept limit, with the spacing
+  staying exactly 2 x N_ss across the pass boundary.
+
+The last packet of every group of passes that follow at once is decoded by the detector.
+On the current design the ``pass_drop`` and ``pass_mode`` cases fail in both builds, and
+``pass_drop_pilots`` fails in the large build, because a pass whose jobs are shorter than
+those of the pass before catches up with it in the later steps.
