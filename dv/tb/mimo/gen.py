@@ -131,6 +131,8 @@ def main():
     data_freq = np.where(phy.DATA_BINS >= 32, phy.DATA_BINS - 64, phy.DATA_BINS)
 
     plan = plan_of(o)
+    # the detector tells the passes of a group apart by their tags
+    assert o["chain"] <= 4, "a group of passes has at most four packets"
     cut_low, cut_high = (int(v) for v in o["cut_gap"].split(":"))
     packets, chmat, rows, ysym, soft = [], [], [], [], []
     clipped = 0
