@@ -232,7 +232,12 @@ Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of t
 just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
 before basic), the new pass's jobs catch up with the old pass in the later steps. A pass of
 another tag comes after the chest's sum pass and phase alignment (at least 133 cycles by the
-chest's unit page), so the top level should not meet this, but no test shows it.
+chest's unit page), so the top level should not meet this, but no test shows it. Run by hand
+in the large build at the accept limit without pilot beats, every fall in the stream count
+fails (4 to 3 as well as 4 to 1, basic and beamformed), and so does a beamformed pass followed
+by a basic one with as many streams (two to four) or with four after three. Rises, basic
+followed by beamformed, one-stream beamformed followed by one-stream basic and two-stream
+beamformed followed by three- or four-stream basic pass.
 - `mimo.large_pass_drop`: a four-stream basic pass followed at the accept limit (8 cycles, no pilot beats) by a one-stream pass fires the step checker's `a_one_job` in step 1, 42 cycles into the new pass. Run by hand with idle cycles ahead of the pilots, the one-stream pass needs its first subcarrier at least 17 cycles after the last four-stream basic one, as the prep's unit page gives, and at least 26 after a four-stream beamformed one, which the page does not give.
 - `mimo.large_pass_drop_pilots`: the same sequence with the four pilot beats that the chest sends ahead of a pass (12 cycles) fires `a_one_job` in step 2.
 - `mimo.small_pass_drop`: a two-stream basic pass followed at the accept limit (4 cycles) by a one-stream pass writes the second row of the old pass's subcarrier 47 to address 3 instead of 94. With the pilot beats in between (`mimo.small_pass_drop_pilots`) the sequence passes.
