@@ -3,10 +3,14 @@
 // record, after its flush if it was aborted, and its record leaves in
 // detection order. With PROGRESS set, the receiver is armed again within
 // 120 cycles of any abort unless disabled, out of space or out of entries.
+// With CLOSURE set, a watched detection gets its record within a bound once
+// the acquisition timeout comes within ACQ_CYCLES of its detection.
 module dvr_pkt_ctrl_formal
   import dvr_pkg::*;
 #(
     parameter bit PROGRESS   = 1'b0,
+    parameter bit CLOSURE    = 1'b0,
+    parameter int ACQ_CYCLES = 1152,
     parameter bit STRENGTHEN = 1'b1
 ) (
     input logic clk,
@@ -228,7 +232,206 @@ module dvr_pkt_ctrl_formal
     end
   end
 
-  if (!PROGRESS) begin : g_records
+  if (CLOSURE) begin : g_closure
+    // Smallest watchdog limit instance: margin 0, normal mode, one long training
+    // symbol and at most 3 data symbols, so the limit after the header is
+    // (288 + 80 + 3 x 80) x 3 + 1,200 cycles. A limit is compared one cycle
+    // after the counter reaches it and the close follows one cycle later.
+    localparam int LIMIT_MAX = 3024;
+    localparam int BOUNDARY_CLOSE = LIMIT_MAX + 2;
+    localparam int RECORD_CYCLES = 6;
+    localparam int AGE_MAX = ACQ_CYCLES + BOUNDARY_CLOSE - 1 + RECORD_CYCLES;
+    localparam int AGE_W = $clog2(AGE_MAX + 2);
+
+    // Acquisition of dvr_sync, from each detection to its boundary, timeout or abort
+    logic sync_active;
+    logic [AGE_W-1:0] sync_age;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sync_active <= 1'b0;
+        sync_age <= '0;
+      end else if (det_valid) begin
+        sync_active <= 1'b1;
+        sync_age <= AGE_W'(1);
+      end else if (boundary_valid || acq_timeout || acq_abort) begin
+        sync_active <= 1'b0;
+      end else if (sync_active) begin
+        sync_age <= sync_age + 1'b1;
+      end
+    end
+
+    // Boundaries sent per tag, header results come only after them
+    logic [MAX_PACKETS-1:0] boundary_sent;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        boundary_sent <= '0;
+      end else begin
+        for (int t = 0; t < MAX_PACKETS; t++) begin
+          if (dut.take && dut.new_tag == TAG_W'(t)) boundary_sent[t] <= 1'b0;
+          else if (dut.boundary.valid && dut.boundary.tag == TAG_W'(t)) boundary_sent[t] <= 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (started && rst_n) begin
+        if (sync_active && sync_age >= AGE_W'(ACQ_CYCLES)) assume (acq_timeout);
+        if (boundary_valid) assume (sync_active && !acq_timeout);
+        if (hdr_valid) assume (boundary_sent[hdr_tag]);
+      end
+      assume (snapshot.watchdog_margin == '0 && !snapshot.narrow);
+    end
+
+    // Watched detection, its age and the ages at its boundary and close
+    logic watching;
+    logic [TAG_W-1:0] watch_tag;
+    logic [2:0] watch_ordinal;
+    logic [AGE_W-1:0] age;
+    logic [AGE_W-1:0] boundary_age;
+    logic [AGE_W-1:0] since_boundary;
+    logic [AGE_W-1:0] close_age;
+    logic [3:0] since_close;
+    logic watch_record;
+
+    assign watch_record = watching && record_valid && record_tag == watch_tag;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        watching <= 1'b0;
+      end else if (!watching && dut.take && watch_pick) begin
+        watching <= 1'b1;
+        watch_tag <= dut.new_tag;
+        watch_ordinal <= take_count;
+        age <= AGE_W'(1);
+        boundary_age <= '0;
+        since_boundary <= '0;
+        close_age <= '0;
+        since_close <= '0;
+      end else if (watching) begin
+        if (watch_record) watching <= 1'b0;
+        if (age != '1) age <= age + 1'b1;
+        if (dut.boundary_take && dut.air_tag == watch_tag) begin
+          boundary_age <= age;
+          since_boundary <= AGE_W'(1);
+        end else if (since_boundary != '0 && since_boundary != '1) begin
+          since_boundary <= since_boundary + 1'b1;
+        end
+        if (dut.open[watch_tag] && dut.close[watch_tag]) begin
+          close_age <= age;
+          since_close <= 4'd1;
+        end else if (since_close != '0 && since_close != '1) begin
+          since_close <= since_close + 1'b1;
+        end
+      end
+    end
+
+    logic phase_acquire;
+    logic phase_boundary;
+    logic phase_closed;
+
+    assign phase_acquire  = dut.open[watch_tag] && !dut.boundary_seen[watch_tag];
+    assign phase_boundary = dut.open[watch_tag] && dut.boundary_seen[watch_tag];
+    assign phase_closed   = !dut.open[watch_tag];
+
+    always_comb begin
+      if (started && rst_n && watching) begin
+        // Closed by the timeout without a boundary, by the watchdog after one,
+        // and the record follows the close
+        if (phase_acquire) assert (age <= AGE_W'(ACQ_CYCLES));
+        if (phase_boundary) assert (since_boundary <= AGE_W'(BOUNDARY_CLOSE));
+        if (phase_closed) assert (since_close <= 4'(RECORD_CYCLES));
+        assert (age <= AGE_W'(AGE_MAX));
+
+        if (STRENGTHEN) begin
+          assert (watch_tag == TAG_W'(watch_ordinal));
+          assert (dut.busy[watch_tag]);
+          assert (3'(watch_ordinal - written_count) < 3'(dut.in_flight));
+          assert (age != '0);
+          if (phase_acquire) begin
+            assert (dut.on_air && dut.air_tag == watch_tag);
+            assert (sync_active && sync_age == age);
+            assert (!boundary_sent[watch_tag] && !dut.header_seen[watch_tag]);
+            assert (since_boundary == '0 && since_close == '0);
+          end
+          if (phase_boundary) begin
+            assert (dut.u_watchdog.running[watch_tag]);
+            assert (boundary_age < AGE_W'(ACQ_CYCLES) && boundary_age != '0);
+            assert (age == boundary_age + since_boundary);
+            assert (20'(since_boundary) == dut.u_watchdog.elapsed[watch_tag] + 20'd1);
+            assert (since_close == '0);
+            if (since_boundary > AGE_W'(3)) assert (dut.u_watchdog.limited[watch_tag]);
+            if (!dut.u_watchdog.limited[watch_tag]) begin
+              assert ((dut.u_watchdog.request1 && dut.u_watchdog.tag1 == watch_tag &&
+                       since_boundary == AGE_W'(1)) ||
+                      (dut.u_watchdog.request2 && dut.u_watchdog.tag2 == watch_tag &&
+                       since_boundary == AGE_W'(2)) ||
+                      (dut.u_watchdog.request3 && dut.u_watchdog.tag3 == watch_tag &&
+                       since_boundary == AGE_W'(3)));
+            end
+            if (since_boundary == AGE_W'(BOUNDARY_CLOSE)) assert (dut.expired[watch_tag]);
+            if (dut.u_watchdog.limited[watch_tag]) begin
+              assert (dut.u_watchdog.limit[watch_tag] <= 20'(LIMIT_MAX));
+            end
+          end
+          if (phase_closed) begin
+            assert (dut.record_pending[watch_tag] || watch_record);
+            assert (since_close != '0);
+            assert (close_age <= AGE_W'(ACQ_CYCLES + BOUNDARY_CLOSE - 1));
+            assert (age == close_age + AGE_W'(since_close));
+          end
+
+        end
+      end
+    end
+
+    // Table invariants the watchdog relies on
+    always_comb begin
+      if (STRENGTHEN && started && rst_n) begin
+        if (dut.snapshot_load) assert (dut.busy[dut.snapshot_tag]);
+
+        // Watchdog limit pipeline of the smallest instance
+        if (dut.u_watchdog.header1) begin
+          assert (dut.u_watchdog.num_ltf1 == 3'd1 && dut.u_watchdog.num_sym1 <= SYM_W'(3));
+        end
+        if (dut.u_watchdog.request1) begin
+          assert (dut.busy[dut.u_watchdog.tag1]);
+          assert (!(dut.snapshot_load && dut.snapshot_tag == dut.u_watchdog.tag1));
+        end
+        if (dut.u_watchdog.request2) begin
+          assert (!dut.u_watchdog.narrow2 && dut.u_watchdog.base2 == 18'd288);
+          assert (dut.u_watchdog.extra2 <= 18'd320);
+        end
+        if (dut.u_watchdog.request3) begin
+          assert (!dut.u_watchdog.narrow3 && dut.u_watchdog.samples3 <= 18'd608);
+        end
+
+        for (int t = 0; t < MAX_PACKETS; t++) begin
+          if (dut.busy[t] && !(dut.snapshot_load && dut.snapshot_tag == TAG_W'(t))) begin
+            assert (dut.entry_cfg[t].watchdog_margin == '0 && !dut.entry_cfg[t].narrow);
+          end
+          if (boundary_sent[t] && dut.busy[t]) assert (dut.boundary_seen[t]);
+          if (dut.header_seen[t]) assert (boundary_sent[t]);
+          if (dut.header_good[t]) assert (dut.header_seen[t]);
+          if (dut.open[t] && dut.boundary_seen[t] && !dut.header_seen[t]) begin
+            assert (dut.on_air && dut.air_tag == TAG_W'(t));
+          end
+          if (dut.boundary.valid && dut.boundary.tag == TAG_W'(t)) assert (dut.boundary_seen[t]);
+        end
+      end
+    end
+
+    // Reachability
+    always_comb begin
+      if (started && rst_n) begin
+        cover (watch_record && record.w0.cause == CAUSE_ACQ_TIMEOUT && since_close == 4'd3);
+        cover (watch_record && since_close == 4'(RECORD_CYCLES));
+        cover (watch_record && record.w0.cause == CAUSE_PREEMPTED && since_boundary != '0);
+        cover (watch_record && record.w0.cause == CAUSE_NONE && dut.header_good[watch_tag]);
+      end
+    end
+  end else if (!PROGRESS) begin : g_records
     // Watched detection
     logic watching;
     logic [TAG_W-1:0] watch_tag;
