@@ -148,6 +148,89 @@ module dvr_pkt_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n) rearm_wait < REARM_CYCLES)
   else $error("detection not re-armed within 2 us of an abort");
 
+  // Every detection closes and yields its record. We read the boundary, the
+  // snapshot, the header parameters and the close flags by name in the bound
+  // unit, so the port list stays as it is. The acquisition timeout closes a
+  // packet without a boundary in its own cycle, the watchdog closes one with a
+  // boundary by its limit plus 2 cycles, and the record follows a close within
+  // 6 cycles when all four tags close together.
+  localparam int CLOSE_RECORD_CYCLES = 6;
+  localparam int LIMIT_SLACK = 1200;
+  localparam int PREAMBLE_SAMPLES = 288;
+
+  logic [MAX_PACKETS-1:0] started;
+  int since_start[MAX_PACKETS];
+  int since_close[MAX_PACKETS];
+  int limit_samples[MAX_PACKETS];
+  logic [MAX_PACKETS-1:0] narrow;
+  logic [7:0] margin[MAX_PACKETS];
+  logic snapshot_next;
+  logic [TAG_W-1:0] snapshot_tag;
+
+  function automatic int limit_of(input int samples, input logic narrow_mode);
+    return samples * (narrow_mode ? 6 : 3) + LIMIT_SLACK;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= '0;
+      snapshot_next <= 1'b0;
+      for (int t = 0; t < MAX_PACKETS; t++) begin
+        since_start[t] <= 0;
+        since_close[t] <= 0;
+      end
+    end else begin
+      snapshot_next <= reserve_valid;
+      if (reserve_valid) snapshot_tag <= reserve_tag;
+      if (snapshot_next) begin
+        narrow[snapshot_tag] <= dvr_pkt_ctrl.snapshot.narrow;
+        margin[snapshot_tag] <= dvr_pkt_ctrl.snapshot.watchdog_margin;
+        limit_samples[snapshot_tag] <= PREAMBLE_SAMPLES + 80 * int'(dvr_pkt_ctrl.snapshot.watchdog_margin);
+      end
+      if (param_valid) begin
+        limit_samples[param_tag] <= PREAMBLE_SAMPLES + 80 * int'(margin[param_tag]) +
+            80 * int'(dvr_pkt_ctrl.pkt.param.num_ltf) +
+            int'(dvr_pkt_ctrl.pkt.param.num_sym) * (dvr_pkt_ctrl.pkt.param.short_gi ? 72 : 80);
+      end
+      for (int t = 0; t < MAX_PACKETS; t++) begin
+        if (reserve_valid && reserve_tag == TAG_W'(t)) begin
+          started[t] <= 1'b0;
+          since_start[t] <= 0;
+          since_close[t] <= 0;
+        end else begin
+          if (dvr_pkt_ctrl.boundary_take && dvr_pkt_ctrl.air_tag == TAG_W'(t)) begin
+            started[t] <= 1'b1;
+            since_start[t] <= 1;
+          end else if (started[t]) begin
+            since_start[t] <= since_start[t] + 1;
+          end
+          if (dvr_pkt_ctrl.open[t] && dvr_pkt_ctrl.close[t]) since_close[t] <= 1;
+          else if (record_valid && record_tag == TAG_W'(t)) since_close[t] <= 0;
+          else if (since_close[t] != 0) since_close[t] <= since_close[t] + 1;
+        end
+      end
+    end
+  end
+
+  a_timeout_closes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      on_air && dvr_pkt_ctrl.acq_timeout && !started[dvr_pkt_ctrl.air_tag] |-> air_close)
+  else $error("acquisition timeout left packet %0d open", dvr_pkt_ctrl.air_tag);
+
+  for (genvar t = 0; t < MAX_PACKETS; t++) begin : g_close
+    a_watchdog_closes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dvr_pkt_ctrl.open[t] && started[t] |->
+        since_start[t] <= limit_of(
+        limit_samples[t], narrow[t]
+    ) + 2)
+    else $error("packet %0d open %0d cycles after its boundary", t, since_start[t]);
+
+    a_record_follows :
+    assert property (@(posedge clk) disable iff (!rst_n) since_close[t] <= CLOSE_RECORD_CYCLES)
+    else $error("no record of tag %0d %0d cycles after its close", t, since_close[t]);
+  end
+
 endmodule
 
 bind dvr_pkt_ctrl dvr_pkt_ctrl_chk u_dvr_pkt_ctrl_chk (
