@@ -78,6 +78,81 @@ module dvr_agc_det_chk
   coarse_on_air :
   assert property (@(posedge clk) disable iff (!rst_n) coarse_valid |-> $past(on_air));
 
+  // Re-arm after a close. We read the timeout, the correlator flags, the power
+  // rise and the re-arm flag by name in the bound unit, so the port list stays
+  // as it is. After air_done the detector is armed again within 2 us. After
+  // acq_timeout it is armed at once if the correlation fell or the power rose
+  // during the detection, and otherwise only after a set shows either, with no
+  // detection and no lost one while it waits.
+  localparam int REARM_CYCLES = 120;
+
+  logic rearm_searching;
+  logic rearm_taking;
+  logic fall_or_rise;
+  logic rearm_armed;
+  logic pkt_on_air;
+  logic latched;
+  logic waiting;
+  logic armed_model;
+  int   rearm_wait;
+
+  assign rearm_searching = dvr_agc_det.searching && !mode_change;
+  assign rearm_taking = held && room;
+  assign fall_or_rise = tick && ((dvr_agc_det.ready && !dvr_agc_det.above) || dvr_agc_det.rise_locked);
+  assign rearm_armed = !on_air && !dvr_agc_det.wait_rearm;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rearm_searching) begin
+      pkt_on_air <= 1'b0;
+      latched <= 1'b0;
+      waiting <= 1'b0;
+      armed_model <= 1'b1;
+      rearm_wait <= 0;
+    end else begin
+      if (det_valid) pkt_on_air <= 1'b1;
+      else if (dvr_agc_det.acq_timeout || air_done) pkt_on_air <= 1'b0;
+
+      if (pkt_on_air && fall_or_rise) latched <= 1'b1;
+      if (waiting && fall_or_rise) begin
+        waiting <= 1'b0;
+        armed_model <= 1'b1;
+      end
+      if (dvr_agc_det.acq_timeout && pkt_on_air) begin
+        waiting <= !latched && !fall_or_rise;
+        armed_model <= latched;
+      end
+      if (air_done && pkt_on_air) begin
+        armed_model <= 1'b1;
+        rearm_wait  <= 1;
+      end else if (rearm_wait != 0 && !rearm_armed) begin
+        rearm_wait <= rearm_wait + 1;
+      end else begin
+        rearm_wait <= 0;
+      end
+      if (rearm_taking) begin
+        latched <= 1'b0;
+        waiting <= 1'b0;
+        armed_model <= 1'b0;
+      end
+    end
+  end
+
+  a_rearm_after_air_done :
+  assert property (@(posedge clk) disable iff (!rst_n) rearm_wait < REARM_CYCLES)
+  else $error("detector not armed within 2 us of air_done");
+
+  a_rearm_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) rearm_searching && armed_model |-> rearm_armed)
+  else $error("detector not armed after a close that allows it");
+
+  a_no_detection_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid |-> !$past(waiting, 2))
+  else $error("detection while waiting to re-arm after a timeout");
+
+  a_no_lost_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_det |-> !$past(waiting))
+  else $error("lost detection while waiting to re-arm after a timeout");
+
 endmodule
 
 bind dvr_agc_det dvr_agc_det_chk u_dvr_agc_det_chk (
