@@ -508,7 +508,7 @@ wrappers also hold strengthening assertions (pointer, count and ownership invari
 watched item sits inside the unit) that make the property inductive. Each proof is k-induction
 with ``smtbmc`` from reset, and each has a cover task whose cover statements reach the
 interesting states, for example a record of an aborted packet leaving after its flush or a
-write into one deinterleaver buffer while another is read. ``make formal`` runs the 14 tasks,
+write into one deinterleaver buffer while another is read. ``make formal`` runs the 19 tasks,
 four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, undecided
 (induction step fails) or timed-out task (``FORMAL_TIMEOUT``, 240 s) is a failure.
 
@@ -537,6 +537,23 @@ four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, u
        packets in flight
      - 4
      - 40
+   * - ``dvr_pkt_ctrl_closure``
+     - as above, with watchdog margin 0, normal mode, one long training symbol and an
+       acquisition timeout at most 1,152 cycles after the detection
+     - every accepted detection gets its record within 4,183 cycles: a packet without a
+       boundary closes by the timeout, one with a boundary closes by the watchdog within
+       3,026 cycles of it, and the record follows the close within 6 cycles
+     - 12
+     - 40
+   * - ``dvr_agc_det``
+     - the detector with two chains and its correlator cut out, so the set strobe, the
+       ready, full and above flags and the logarithms are free
+     - after ``air_done`` the detector is armed again within 120 cycles (in fact the next
+       cycle). After ``acq_timeout`` it is armed at once if the correlation fell or the power
+       rose during the detection, and otherwise only at the first set that shows either, with
+       no detection and no lost detection before that
+     - 8
+     - 30
    * - ``dvr_outbuf``
      - 32-word ring (``BUF_WORDS``)
      - every ring write leaves as the host beat of the same ordinal under any ``tready``, the
@@ -584,10 +601,32 @@ APB4 requester that keeps the protocol. The record, ring and FD-buffer RAM conte
 the packet-control and FD-buffer proofs, because no control decision reads them. The FD-buffer
 cover uses 4-bin bursts to stay short, and its proof uses 64-bin bursts.
 
+The closure proof follows one detection with a cycle counter kept by the wrapper. Its bound is
+the sum of three parts. The timeout comes at most 1,152 cycles after the detection (``ACQ.WINDOW``
+at its reset value of 24, that is 384 sets of 3 cycles), so a boundary comes at most 1,151
+cycles after the detection. The largest watchdog limit of this instance is
+(288 + 80 + 3 x 80) x 3 + 1,200 = 3,024 cycles, compared one cycle after the counter reaches
+it and closed one cycle later. The record then waits behind the flushes and records of the
+three other tags, 6 cycles in all, which the cover task reaches. The environment adds that
+``dvr_sync`` reports a boundary or a timeout only while it searches for the latest detection
+and that header results come only after the tag's boundary. The watchdog is the real
+``dvr_pkt_ctrl_watchdog``. Its counters and limits are tied to the watched packet by
+strengthening assertions, which is why depth 12 is enough for a bound of thousands of cycles.
+The cover and fault tasks use an 8-cycle timeout instead, to stay short.
+
+The detector proof keeps the control part of ``dvr_agc_det`` whole and cuts the outputs of
+``dvr_agc_det_corr``. The correlator must keep sets 3 cycles apart and report a full set as
+ready, and packet control keeps a detection on air until ``acq_timeout`` or ``air_done``. The
+proof does not cover the correlator's refill after the restart at ``air_done`` (about 24 sets),
+which the 2 us also has to hold, nor the power-rise compare against the locked level, whose
+result it takes as given. It also leaves out two races, described with the unit, in which the
+packet on air closes or the search restarts between a decision and its ``det_valid``. With
+either race the detector leaves the air while packet control puts the new packet on air.
+
 Every proof has been seen to fail. ``make formal_faults`` plants the one-line fault of
 ``dv/formal/faults.tsv`` in a copy of ``rtl`` and runs the proof's ``fault`` task, a bounded
 check without the strengthening assertions, so that the counterexample has to break the
-property itself. All seven fail as they should:
+property itself. All nine fail as they should:
 
 .. list-table::
    :header-rows: 1
@@ -602,6 +641,12 @@ property itself. All seven fail as they should:
    * - ``dvr_pkt_ctrl_progress``
      - an abort does not clear the packet on air
      - nothing on air after the abort, step 3
+   * - ``dvr_pkt_ctrl_closure``
+     - the acquisition timeout closes only a packet that has its boundary
+     - closed by the timeout, 8-cycle timeout, step 10
+   * - ``dvr_agc_det``
+     - a timeout without a fall or rise does not make the detector wait
+     - no lost detection while waiting, step 6
    * - ``dvr_outbuf``
      - the output register drops its beat without ``tready``
      - the watched beat at its ordinal, step 9

@@ -349,3 +349,30 @@ and the design's estimate between 2 early and 4 late in the runs below.
        noise followed 48 sets after the packet.
    * - ``small_*``
      - ``mp10``, ``tone``, ``stray`` and ``stray_late`` with two chains
+
+``dvr_agc_det_chk`` checks the re-arm rules against its own model of them. After
+``air_done`` the detector must be armed (off the air and not waiting to re-arm) within 120
+cycles. After ``acq_timeout`` it must be armed at once if a ready set fell below the threshold
+or a full set showed the power rise during the detection, and otherwise only after such a set,
+with no detection and no lost detection in between. In the bench, ``stray`` and
+``stray_late`` reach the armed-at-once case, but no case has a plateau that would qualify while
+the detector waits, so a detector that never waited would still pass ``tone`` and ``stray``.
+
+``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``
+proof). The outputs of ``dvr_agc_det_corr`` are cut, so the correlator's flags and logarithms
+are free apart from one set per 3 cycles. The proof does not cover the correlator's refill after
+the restart at ``air_done``, which also has to fit in the 2 us, nor the power-rise compare,
+which it takes as given.
+
+Two races are left out of the proof because the design does not handle them. A decision is
+made 2 cycles before ``det_valid``, and the unit sets its on-air flag at the decision. If
+``acq_timeout`` or ``air_done`` for the old packet on air arrives in the decision cycle or in
+either of the two cycles after it, for example when a preempting plateau qualifies just as
+the old packet times out, the unit clears its on-air flag while packet control takes the
+detection and puts the new packet on air. The same happens when ``CTRL.ENABLE``,
+``CTRL.CHAIN_MASK`` or ``CTRL.NARROW`` changes in those cycles. The unit then takes the next
+plateau as a new detection without ``det_preempt``. Packet control makes that packet the one on
+air and leaves the previous one open without a boundary, where neither the timeout nor the
+watchdog closes it, so its entry and every record behind it wait until a restart. A bounded
+check of the proof's wrapper without these two assumptions reaches such a detection 9 cycles
+after reset.

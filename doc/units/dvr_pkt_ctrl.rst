@@ -324,6 +324,15 @@ exactly one record and the records are written in detection order, that an early
 flushes before its record and a normal one never flushes, that parameters go out once per
 packet, and that ``STATUS.IN_FLIGHT`` matches the scoreboard. After an abort of the packet on
 air it asserts ``air_done`` in the next cycle and ``room`` within 120 cycles (2 us), unless the
-table is full, the output buffer has no space or the receiver is disabled.
+table is full, the output buffer has no space or the receiver is disabled. It also asserts
+that every detection is closed and gets its record. An ``acq_timeout`` closes the packet on air
+in its own cycle when the packet has no boundary yet, an open packet with a boundary is closed
+within its watchdog limit plus 2 cycles (the checker computes the limit from the snapshot and
+the header parameters by the formula above), and the record follows any close within 6 cycles.
+
+``make formal`` proves the same closure on the smallest watchdog instance (margin 0, normal
+mode, one long training symbol, up to 3 data symbols) with an acquisition timeout at most
+1,152 cycles after the detection. Every accepted detection then gets its record within 4,183
+cycles: 1,151 to the boundary, 3,026 to the watchdog's close and 6 to the record.
 
 Run it with ``python3 dv/run_tests.py pkt_ctrl``.

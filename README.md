@@ -120,7 +120,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.2% and 96.9% (small); every unit at or above 90% but `dvr_rx` lines (87.0%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
-| formal proofs on small instances | every listed property proved | 8 proofs by k-induction and 7 cover tasks pass in `make formal`; `make formal_faults`, last run before the counter proof joined, caught 7 of 7 planted faults |  `make formal`, `make formal_faults` |
+| formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`) | `make mutants`, `make equiv` |
 | setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the reworked prep not timed | `make synth SYN_TOPS=<unit>` |
 ## Build and test
@@ -137,7 +137,7 @@ make lint test elab coverage formal mutants equiv
 | `make test` | every testbench under `dv/tb` on fixed seeds with assertions on, the top-level scenarios of `top_e2e` and the short target cases of `top_targets` in both builds, and the model's pytest suite; every bench is built with line and cover-point coverage and leaves its data in its case folder; ends with `N passed, N failed` |
 | `make elab` | Yosys (`read_slang`) on both builds and every unit in parallel, failing on any latch, combinational loop, undriven or multiply driven net, logs under `build/elab` |
 | `make coverage` | merges the line, branch and cover-point data that `make test` left, per build, and prints each unit's figures and every cover point's hits against 90%; fails on missing data, an unparsed line or a shortfall that is not listed under Known issues; exclusions with their reasons are in `dv/coverage/exclusions.txt` |
-| `make formal` | SymbiYosys proofs by k-induction, with cover tasks, on small instances of packet control with record staging, the output buffer, the tag queue, the FD buffer, the deinterleaver and the register block (`dv/formal`); a failed, undecided or timed-out task fails; ends with `N passed, N failed` |
+| `make formal` | SymbiYosys proofs by k-induction, with cover tasks, on small instances (`dv/formal`), induction depth in parentheses: packet control with record staging (4), its re-arm after an abort (4), its closure of every detection within 4,183 cycles (12), the output buffer (4), the tag queue (4), the FD buffer (4), the deinterleaver (6), the register block (2), counter saturation (4, no cover task) and the detector's re-arm rules (8); a failed, undecided or timed-out task fails; ends with `N passed, N failed` |
 | `make formal_faults` | plants each proof's one-line fault from `dv/formal/faults.tsv` in a copy and runs its bounded task, which must fail (outside CI) |
 | `make mutants` | applies every row of `dv/mutants/mutants.tsv` (deliberate test bugs) to a copy of the tree and runs the bench case named in the row, which must fail |
 | `make equiv` | proves by induction with SymbiYosys that each surviving mutant in `EQUIV_IDS` is equivalent to the original RTL; ends with `N passed, N failed` |
@@ -296,11 +296,18 @@ Other weaknesses:
   reset is found only through the random initial state.
 - Verilator's line coverage gives 0 to the arms of a `case` that return a constant from a
   function, even where every arm runs, so lookup functions show missed lines.
-- The formal proofs do not show that an accepted detection is ever closed (that rests on the
-  acquisition timeout and the watchdog, left free in the proof), nor the detector's restart in
-  `dvr_agc_det` after an abort. The packet table is proved at its design size of 4 entries
-  and the output buffer with a 32-word ring. The counter saturation proof has no planted
-  fault, because saturation lies beyond any bounded run from reset.
+- The closure proof of packet control assumes an acquisition timeout within 1,152 cycles
+  of the detection and takes the smallest watchdog limits (margin 0, normal mode, up to 3
+  data symbols). The detector's re-arm proof cuts out the correlator, so its refill after
+  `air_done` and the power-rise compare are not proved. The packet table is proved at its
+  design size of 4 entries and the output buffer with a 32-word ring. The counter saturation
+  proof has no planted fault, because saturation lies beyond any bounded run from reset.
+- The detector (`dvr_agc_det`) leaves the air when `acq_timeout` or `air_done` of the old
+  packet, or a change of `CTRL.ENABLE`, `CTRL.CHAIN_MASK` or `CTRL.NARROW`, comes in any of
+  the three cycles from a decision to its `det_valid`. Packet control still takes the
+  detection, so the next detection comes without `det_preempt` while a packet is on air,
+  and the earlier packet stays open without a boundary until a restart. The re-arm proof
+  leaves these races out, no test is known to reach them, and they are not fixed yet.
 - After a slip insert the front end emits the repeated sample set one cycle after the
   original. The window unit takes it, and the sync unit counts it but keeps it out of its
   correlators, which need three cycles per set.
