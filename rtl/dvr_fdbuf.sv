@@ -75,6 +75,7 @@ module dvr_fdbuf
   logic [TAG_W-1:0] burst_tag[PIPES];
   logic [PIPES-1:0] first;
   logic [PIPES-1:0] flushed;
+  logic [PIPES-1:0] chain_on;
 
   for (genvar p = 0; p < PIPES; p++) begin : g_pipe_io
     assign spectrum[p].ready = 1'b1;
@@ -84,10 +85,17 @@ module dvr_fdbuf
     assign pipe_exponent[p] = spectrum[p].exponent;
   end
 
+  // The window unit sends every chain, and a disabled chain's burst is dropped
+  // whole. Letting it in would open a second slot for its symbol once the
+  // enabled chains have completed the first, and that slot would never complete.
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      first[p]   = bin_valid[p] && !in_burst[p];
-      flushed[p] = pkt.flush_valid && pkt.flush_tag == pipe_tag[p].tag;
+      first[p]    = bin_valid[p] && !in_burst[p];
+      flushed[p]  = pkt.flush_valid && pkt.flush_tag == pipe_tag[p].tag;
+      chain_on[p] = 1'b0;
+      for (int c = 2 * p; c < 2 * p + 2 && c < NUM_CHAINS; c++) begin
+        if (pipe_tag[p].chain == CHAIN_W'(c)) chain_on[p] = chain_mask[c];
+      end
     end
   end
 
@@ -154,7 +162,7 @@ module dvr_fdbuf
       start_ok[p] = 1'b0;
       start_overrun[p] = 1'b0;
       start_slot[p] = match_slot[p];
-      if (first[p] && !flushed[p]) begin
+      if (first[p] && !flushed[p] && chain_on[p]) begin
         if (has_match[p]) begin
           start_ok[p] = 1'b1;
         end else if (p == 1 && allocate[0] && pipe_tag[0].tag == pipe_tag[p].tag &&

@@ -22,6 +22,14 @@ otherwise. The slot records the tag, kind, index, slip count and exponent of the
 it sees. A slot is complete once every chain enabled in ``chain_mask`` has written its last
 bin, and it is then held by its readers.
 
+The window unit sends a burst for every chain of the build, and those of chains disabled in
+``chain_mask`` carry zeros. Such a burst is dropped whole at its first bin. It takes no slot,
+writes nothing and raises no overrun. It has to be kept out, because it may arrive after the
+enabled chains have completed the symbol's slot. It would then take a second slot for the
+same symbol, and that slot would never complete. With chain 0 alone enabled, one slot was
+lost on every symbol in this way, and the packet closed with cause 8 after its second data
+symbol.
+
 If no slot is free when the first bin of a burst arrives, the burst is dropped and one
 ``overrun`` event is raised for it, one cycle later, with the burst's tag. Packet control
 closes the packet with cause 8 and flushes its tag. Other chains of the same symbol that had
@@ -125,29 +133,43 @@ releases it or its tag is flushed, that every read and release comes from an own
 slot, that at most one port is granted, that data returns two cycles after the grant and that
 no port waits more than two cycles.
 
+The checker also asserts that a burst of a disabled chain never writes, takes a slot or
+raises an overrun.
+
 The testbench in ``dv/tb/fdbuf`` plays symbols from ``gen.py`` (random bins, packets of
 T1, T2, header, training and data symbols over four tags) into the FFT ports in bit-reversed
 order with random gaps, while three reader models read random subsets of bins of the slots
 they own, in random slot order, and release them. Every response is compared with the bin
-written at that natural index, every complete symbol must be reported once with its
-descriptor and read by all its owners, and all slots must be free at the end. The flush cases
-flush a tag at a random point of a marked symbol. The overrun cases hold the readers until
-eight slots are held, send one more symbol and expect one overrun event per burst with its
-tag, kind and index, and no change to the slots.
+written at that natural index (zero for a disabled chain), every complete symbol must be
+reported once with its descriptor and read by all its owners, and all slots must be free at
+the end. The flush cases flush a tag at a random point of a marked symbol. The overrun cases
+hold the readers until eight slots are held, send one more symbol and expect one overrun
+event per burst of an enabled chain with its tag, kind and index, and no change to the
+slots. With ``+all_bursts`` the disabled chains send their bursts too, with random bins, as
+the window unit does. The ``*_mask_*`` cases and ``flush_mask`` and ``overrun_mask`` run that
+way, and all five failed before disabled bursts were dropped (assertion ``a_write_not_held``,
+an overrun with slots to spare, or slots lost).
+
+The proof in ``dv/formal`` lets disabled chains send bursts as well.
 
 Results of ``python3 dv/run_tests.py fdbuf``:
 
-=================  ==========  ===========  =======  ========  ========  ===========  ===========
-Case               Chains      Symbols      Bins     Flushes   Overruns  Peak held    Longest
-                                            checked                      slots        wait
-=================  ==========  ===========  =======  ========  ========  ===========  ===========
-traffic_large      4           522          48569    0         0         8            2
-traffic_mask       3 of 4      505          45993    0         0         8            2
-traffic_small      2           503          45097    0         0         8            2
-flush_large        4           288          18657    8         0         7            2
-flush_small        2           299          21896    8         0         8            2
-overrun_large      4           21           2070     0         4         8            2
-overrun_small      2           21           2027     0         2         8            2
-=================  ==========  ===========  =======  ========  ========  ===========  ===========
+==================  ==========  ===========  =======  ========  ========  ===========  ===========
+Case                Chains      Symbols      Bins     Flushes   Overruns  Peak held    Longest
+                                             checked                      slots        wait
+==================  ==========  ===========  =======  ========  ========  ===========  ===========
+traffic_large       4           522          48569    0         0         8            2
+traffic_mask        3 of 4      505          45993    0         0         8            2
+traffic_small       2           503          45097    0         0         8            2
+flush_large         4           288          18657    8         0         7            2
+flush_small         2           299          21896    8         0         8            2
+overrun_large       4           21           2070     0         4         8            2
+overrun_small       2           21           2027     0         2         8            2
+traffic_mask_one    1 of 4      467          41529    0         0         8            2
+traffic_mask_pair   2 of 4      550          49738    0         0         8            2
+traffic_mask_small  1 of 2      495          44799    0         0         8            2
+flush_mask          1 of 4      291          18590    8         0         8            2
+overrun_mask        1 of 4      21           2032     0         1         8            2
+==================  ==========  ===========  =======  ========  ========  ===========  ===========
 
 The longest wait is in cycles from ``req_valid`` to the grant, over all three ports.

@@ -18,6 +18,9 @@ module dvr_fdbuf_chk
     input logic [SLOTS-1:0][TAG_W+3+SYM_W+SLIP_W+EXP_W-1:0] slot_desc,
     input logic [SLOT_W:0] free_count,
 
+    input logic [NUM_CHAINS-1:0] chain_mask,
+    input burst_tag_t pipe_tag[PIPES],
+    input logic [PIPES-1:0] bin_valid,
     input logic [PIPES-1:0] first,
     input logic [PIPES-1:0] writing,
     input logic [PIPES-1:0] allocate,
@@ -88,6 +91,14 @@ module dvr_fdbuf_chk
     assert property (allocate[p] |-> free_mask[start_slot[p]]);
     a_overrun_full :
     assert property (start_overrun[p] |-> free_count <= (SLOT_W + 1)'(p));
+
+    // Bursts of disabled chains take no slot, raise no overrun and write nothing
+    logic enabled;
+
+    assign enabled = int'(pipe_tag[p].chain) < NUM_CHAINS && chain_mask[pipe_tag[p].chain];
+
+    a_disabled_dropped :
+    assert property (bin_valid[p] && !enabled |-> !writing[p] && !allocate[p] && !start_overrun[p]);
   end
 
   if (PIPES > 1) begin : g_two
@@ -132,6 +143,9 @@ bind dvr_fdbuf dvr_fdbuf_chk #(
     .owners(owners),
     .slot_desc(slot_desc),
     .free_count(free_count),
+    .chain_mask(chain_mask),
+    .pipe_tag(pipe_tag),
+    .bin_valid(bin_valid),
     .first(first),
     .writing(writing),
     .allocate(allocate),

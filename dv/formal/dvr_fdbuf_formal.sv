@@ -110,7 +110,8 @@ module dvr_fdbuf_formal
   end
 
   // Environment: a fixed chain mask, 64 bins per burst of one chain of the
-  // pipeline, one tag per burst, and readers that touch only slots they own
+  // pipeline, one tag per burst, and readers that touch only slots they own.
+  // Disabled chains send bursts as the window unit does.
   always_comb begin
     if (!started) assume (!rst_n);
     if (started) assume (chain_mask == past_mask);
@@ -119,7 +120,6 @@ module dvr_fdbuf_formal
       assume (bin_tag[p].kind inside {SYM_T1, SYM_T2, SYM_HDR, SYM_TRAIN, SYM_DATA});
       assume (int'(bin_tag[p].chain) / 2 == p);
       assume (bin_tag[p].index < SYM_W'(4));
-      assume (chain_mask[bin_tag[p].chain]);
       if (bin_count[p] != '0) begin
         assume (bin_tag[p] == burst_held[p]);
       end
@@ -198,6 +198,7 @@ module dvr_fdbuf_formal
             assert (!dut.landed[dut.burst_slot[p]][burst_held[p].chain]);
           end
           if (dut.in_burst[p]) assert (dut.burst_tag[p] == burst_held[p].tag);
+          if (dut.in_burst[p] && !chain_mask[burst_held[p].chain]) assert (dut.dropping[p]);
         end
       end
     end

@@ -223,6 +223,11 @@ module tb_fdbuf;
     end
   endtask
 
+  // With +all_bursts disabled chains send their bursts too, as the window unit does
+  bit all_bursts;
+
+  initial all_bursts = $test$plusargs("all_bursts");
+
   for (genvar p = 0; p < PIPES; p++) begin : g_driver
     initial begin
       bin_valid[p] = 1'b0;
@@ -233,7 +238,7 @@ module tb_fdbuf;
         while (allowed <= n) @(posedge clk);
         @(posedge clk);
         for (int c = 2 * p; c < 2 * p + 2; c++) begin
-          if (chain_mask_value[c] && !dead[sym_packet[n]]) drive_burst(p, n, c);
+          if ((chain_mask_value[c] || all_bursts) && !dead[sym_packet[n]]) drive_burst(p, n, c);
         end
         started[p] = n + 1;
       end
