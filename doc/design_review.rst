@@ -5,8 +5,8 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave three
-more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
+the landed units found three more (C1 to C3), and the failing top-level cases gave four
+more (F1 to F4), where the model and the design had not followed one rule. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
@@ -197,6 +197,27 @@ All of them are part of the test suite.
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
      - order and false_trigger_drain pass in both builds. The weak record of
        false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+   * - F4
+     - ``CTRL.CHAIN_MASK`` 1: a one-stream packet closed with cause 8 (internal) after two
+       data symbols. The window unit sends a burst for every chain, and chain 1's burst
+       arrived after chain 0 had completed the symbol's FD-buffer slot. It took a second
+       slot for the same symbol, which never completed, so one slot was lost per symbol.
+       Every mask without an odd-numbered chain (1, 4 and 5 in the large build, 1 in the
+       small) lost slots in this way, because the second burst of each pipeline came after
+       the slot was complete.
+     - high
+     - The FD buffer drops a disabled chain's burst whole at its first bin. It takes no
+       slot, writes nothing and raises no overrun. The bound checker asserts it, and the
+       proof lets disabled chains send bursts.
+     - top_e2e.one_chain (both builds); fdbuf (traffic_mask_one, traffic_mask_pair,
+       traffic_mask_small, flush_mask, overrun_mask, all of which failed before the fix)
+     - fdbuf and the proof pass, and one_chain passes in the large build. In the small
+       build the one-stream packet now decodes, but the unsupported record before it has
+       an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the
+       coarse and fine CFO, the design with the coarse CFO alone, because the fine
+       estimate is made from T1 and T2. With one chain the two header symbols then give
+       SCOs 3 ppm apart. Run with T1 and T2 derotated by the coarse CFO only, the model
+       gives -18
    * - C3
      - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
        The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep

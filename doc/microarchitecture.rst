@@ -298,7 +298,9 @@ same happens for two cycles at every write that changes ``CTRL.NARROW`` or
 and derotated paths, and the two paths do not hold the same number. The tracker gets the chest's pilot beats on a channel
 interface of its own, because it takes every pilot beat and never stalls, while prep drops
 them. The FD buffer, the chest and the header check take the chain mask from the packet's
-snapshot, and the front end, AGC and acquisition take the live configuration.
+snapshot, and the front end, AGC and acquisition take the live configuration. The window unit
+and the FFTs still send a burst for every chain of the build, with zeros on disabled chains,
+and the FD buffer drops those bursts.
 
 Packet control
 --------------

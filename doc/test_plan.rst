@@ -421,8 +421,10 @@ The top-level cases that fail on the design fail for these reasons:
   SCO is -254 where the model gives -159. With the arrival in the stream training the
   preempted packet's record has no header (HDR_CRC_OK 0, word 2 zero) where the model has
   it, and the deinterleaver checker's ``a_last_position`` assertion fails.
-- ``one_chain`` (large build): the 1-stream packet on chain 0 closes with cause 8 (internal)
-  after 2 data symbols where the model decodes it.
+- ``one_chain`` (small build): the unsupported record's SCO is -10 where the model gives
+  -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the
+  coarse CFO alone, and with one chain the SCO after the two header symbols is that
+  sensitive. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
 
 Target runs
 -----------

@@ -76,7 +76,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | `dvr_sync` | coarse and fine CFO through one CORDIC, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
-| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf`, `make formal` |
+| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun, bursts of disabled chains dropped | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, NCO correction, slips | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
@@ -225,8 +225,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.mcs_streams_small`: one 2-stream packet reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact.
 - `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one. With the arrival in the long training, the second packet's SCO is -254 where the model gives -159.
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
-- `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
-- `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
+- `top_e2e.one_chain_small`: the one-stream packet decodes, but the unsupported 2-stream record before it has an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the coarse CFO alone, because the fine estimate is made from T1 and T2. With one chain the SCO after the two header symbols then moves by 3 ppm. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 87.0% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
@@ -239,7 +238,6 @@ Coverage shortfalls (`make coverage`):
 - `cover.staging.waiting.records[1]`: for the same reason no more than one record waits in staging at the top level.
 - `cover.staging.waiting.records[2]`: as `cover.staging.waiting.records[1]`.
 - `cover.staging.waiting.records[3]`: as `cover.staging.waiting.records[1]`.
-- `cover.small.header_rules.rule.streams_chains`: the small build's one-chain case fails before its record is compared (`top_e2e.one_chain_small`).
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
