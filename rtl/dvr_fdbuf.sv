@@ -85,13 +85,18 @@ module dvr_fdbuf
     assign pipe_exponent[p] = spectrum[p].exponent;
   end
 
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      first[p]   = bin_valid[p] && !in_burst[p];
+      flushed[p] = pkt.flush_valid && pkt.flush_tag == pipe_tag[p].tag;
+    end
+  end
+
   // The window unit sends every chain, and a disabled chain's burst is dropped
   // whole. Letting it in would open a second slot for its symbol once the
   // enabled chains have completed the first, and that slot would never complete.
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      first[p]    = bin_valid[p] && !in_burst[p];
-      flushed[p]  = pkt.flush_valid && pkt.flush_tag == pipe_tag[p].tag;
       chain_on[p] = 1'b0;
       for (int c = 2 * p; c < 2 * p + 2 && c < NUM_CHAINS; c++) begin
         if (pipe_tag[p].chain == CHAIN_W'(c)) chain_on[p] = chain_mask[c];
