@@ -5,8 +5,10 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave four
-more (F1 to F4), where the model and the design had not followed one rule. The reworked prep
+the landed units found three more (C1 to C3), and the failing top-level cases gave five
+more (F1 to F5). In F1 to F3 the model and the design had not followed one rule, F4 was a
+slot leak in the FD buffer with a disabled chain, and F5 is the precision of the noise
+variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
@@ -218,6 +220,21 @@ All of them are part of the test suite.
        estimate is made from T1 and T2. With one chain the two header symbols then give
        SCOs 3 ppm apart. Run with T1 and T2 derotated by the coarse CFO only, the model
        gives -18
+   * - F5
+     - Two streams, MCS 2, narrow mode at 40 dB (``top_e2e.mcs_streams``, small build):
+       stream 1 reports an SINR code of 139 where the model gives 142. The record follows
+       the SINR rule of the Interface page. The difference comes from the noise variance
+       that the chest sends to prep, whose LSB is 16 squared ``chan_t`` LSBs. The legacy
+       value is 10 where the model's is 7.0 in the same units, about 40% above it from the
+       design's own rounding noise at 40 dB. The estimate pass takes a quarter of it for
+       the training exponent, and 2.5 is rounded to 3 against the model's 1.75. Given 3,
+       the model's prep returns 139.1, and given 2.5 it returns 140.4.
+     - medium
+     - Open. A noise variance with a finer LSB (or a mantissa and exponent) between the
+       chest and prep would keep the estimate pass to the precision of the legacy sum. It
+       changes both units and ``NOISE_W``, and the prep is being reworked.
+     - top_e2e.mcs_streams (small build)
+     - open, the case stays listed under Known issues
    * - C3
      - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
        The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep

@@ -222,7 +222,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.slip_large`: at -40 ppm the record SINR is 1.5 to 2.75 dB under the model's. The loss follows the previous packet's CFO, which the NCO keeps until the coarse update (see Other weaknesses).
 - `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 119 where the model gives 122, as in `top_e2e.slip_large`.
 - `top_e2e.mcs_streams_large`: three short 3- and 4-stream packets report an SCO of 49 to 67 where the model gives -6 to 9. Payloads are exact.
-- `top_e2e.mcs_streams_small`: one 2-stream packet reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact.
+- `top_e2e.mcs_streams_small`: one 2-stream packet (MCS 2, narrow mode, 40 dB) reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact. The SINR rule of the record is followed, and the noise variance makes the difference. The chest sends the estimate pass a noise variance of 3 in its format (16 squared `chan_t` LSBs), where the model's is 1.75 in the same units, and the model's prep given 3 returns 139.1. The legacy noise variance is 10 against the model's 7.0, about 40% above it, from the design's own rounding noise at 40 dB (the ADC alone adds 10% in the model), and it is 9 when the packet is played alone. Divided by 4 for the training exponent, 2.5 is rounded up to 3. Unrounded, the model's prep gives 140.4. A finer noise format between the chest and prep would remove the rounding step (see the design review, F5).
 - `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one. With the arrival in the long training, the second packet's SCO is -254 where the model gives -159.
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_small`: the one-stream packet decodes, but the unsupported 2-stream record before it has an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the coarse CFO alone, because the fine estimate is made from T1 and T2. With one chain the SCO after the two header symbols then moves by 3 ppm. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
