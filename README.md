@@ -276,6 +276,13 @@ Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
   of the 212 round-trip cases (basic mode, MCS 6 and 7, short guard), kept as strict expected
   failures in `model/tests/test_roundtrip.py`. At 50 dB all decode.
+- The model derotates T1 and T2 with the coarse and fine CFO, but the design can only use the
+  coarse CFO on them, because the fine estimate is made from T1 and T2. The two legacy
+  estimates then differ by the coarse error's phase and leakage, and the SCO of short packets
+  follows. With T1 and T2 derotated by the coarse CFO alone, the model gives -18 for the
+  one-chain header record where the design gives -10 (it gave -61), and 30, 42 and 38 for
+  the three `top_e2e.mcs_streams_large` packets where it gave 9, 0 and -6. The model has
+  not been changed, so those cases are still listed.
 - The model's post-detection SINR is about 2 to 4 dB optimistic at every SNR against the
   true channel, from channel-estimation error. The design computes it the same way, so the
   record comparison is not affected.
