@@ -115,6 +115,9 @@ and goes through an 8-entry FIFO to ``bursts[p]``. A read is issued only when th
 for it and for the reads in flight, so ``ready`` low from the FFT holds the reader and never
 loses a sample.
 
+The unit does not know the chain mask. A chain disabled in ``CTRL.CHAIN_MASK`` is written as
+zeros by the front end and still sent as a burst, and the FD buffer drops it.
+
 ==============================================================  ========
 Step after the window's last sample arrives (cycle w)           Cycle
 ==============================================================  ========
