@@ -76,7 +76,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | `dvr_sync` | coarse and fine CFO through one CORDIC, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
-| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf`, `make formal` |
+| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun, bursts of disabled chains dropped | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, NCO correction, slips | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
@@ -222,11 +222,10 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.slip_large`: at -40 ppm the record SINR is 1.5 to 2.75 dB under the model's. The loss follows the previous packet's CFO, which the NCO keeps until the coarse update (see Other weaknesses).
 - `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 119 where the model gives 122, as in `top_e2e.slip_large`.
 - `top_e2e.mcs_streams_large`: three short 3- and 4-stream packets report an SCO of 49 to 67 where the model gives -6 to 9. Payloads are exact.
-- `top_e2e.mcs_streams_small`: one 2-stream packet reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact.
+- `top_e2e.mcs_streams_small`: one 2-stream packet (MCS 2, narrow mode, 40 dB) reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact. The SINR rule of the record is followed, and the noise variance makes the difference. The chest sends the estimate pass a noise variance of 3 in its format (16 squared `chan_t` LSBs), where the model's is 1.75 in the same units, and the model's prep given 3 returns 139.1. The legacy noise variance is 10 against the model's 7.0, about 40% above it, from the design's own rounding noise at 40 dB (the ADC alone adds 10% in the model), and it is 9 when the packet is played alone. Divided by 4 for the training exponent, 2.5 is rounded up to 3. Unrounded, the model's prep gives 140.4. A finer noise format between the chest and prep would remove the rounding step (see the design review, F5).
 - `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one. With the arrival in the long training, the second packet's SCO is -254 where the model gives -159.
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
-- `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
-- `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
+- `top_e2e.one_chain_small`: the one-stream packet decodes, but the unsupported 2-stream record before it has an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the coarse CFO alone, because the fine estimate is made from T1 and T2. With one chain the SCO after the two header symbols then moves by 3 ppm. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
 
 Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of the subcarrier
 just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
@@ -255,7 +254,6 @@ Coverage shortfalls (`make coverage`):
 - `cover.staging.waiting.records[1]`: for the same reason no more than one record waits in staging at the top level.
 - `cover.staging.waiting.records[2]`: as `cover.staging.waiting.records[1]`.
 - `cover.staging.waiting.records[3]`: as `cover.staging.waiting.records[1]`.
-- `cover.small.header_rules.rule.streams_chains`: the small build's one-chain case fails before its record is compared (`top_e2e.one_chain_small`).
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
@@ -294,6 +292,13 @@ Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
   of the 212 round-trip cases (basic mode, MCS 6 and 7, short guard), kept as strict expected
   failures in `model/tests/test_roundtrip.py`. At 50 dB all decode.
+- The model derotates T1 and T2 with the coarse and fine CFO, but the design can only use the
+  coarse CFO on them, because the fine estimate is made from T1 and T2. The two legacy
+  estimates then differ by the coarse error's phase and leakage, and the SCO of short packets
+  follows. With T1 and T2 derotated by the coarse CFO alone, the model gives -18 for the
+  one-chain header record where the design gives -10 (it gave -61), and 30, 42 and 38 for
+  the three `top_e2e.mcs_streams_large` packets where it gave 9, 0 and -6. The model has
+  not been changed, so those cases are still listed.
 - The model's post-detection SINR is about 2 to 4 dB optimistic at every SNR against the
   true channel, from channel-estimation error. The design computes it the same way, so the
   record comparison is not affected.
