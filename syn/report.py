@@ -234,7 +234,8 @@ def main():
             rows = []
             for instance, kind in top["submodules"].items():
                 unit = figures(totals(modules, kind, memo))
-                if instance not in setup or instance not in hold:
+                # A unit without flops ends no path of its own
+                if unit["flops"] and (instance not in setup or instance not in hold):
                     errors.append(f"{name}: no timing endpoint in {instance}")
                 rows.append((instance, modules[kind]["kind"], unit, setup.get(instance), hold.get(instance)))
             rows.sort(key=lambda row: -row[2]["area"])
