@@ -139,6 +139,15 @@ next ``first``. If the flushed tag is the one being written, the partial symbol 
 any further subcarriers of that tag are accepted and dropped up to the symbol's ``last`` or
 until a subcarrier of another tag arrives.
 
+The detector withdraws a flushed tag at once, but the demapper's four stages can still hold
+subcarriers of it, and these may open a new symbol when nothing of the tag is being written.
+For example, a packet preempted just before its header is equalized leaves the first two
+header subcarriers in the demapper, which reach us in the two cycles after the flush. Every
+flush therefore opens a drain window for its tag, 8 cycles in which the input is not held.
+A subcarrier of the tag that arrives inside the window is dropped, and if it is not the last
+of its symbol, the rest of that symbol is dropped as above. The demapper delivers what it
+holds within 4 such cycles, so the window has a margin of 4.
+
 Verification
 ------------
 
@@ -149,8 +158,13 @@ followed by its ``depuncture`` of the block. Five packets are flushed in the mid
 or after their last symbol. A flushed packet may deliver any prefix of its steps, and the
 testbench fails if more than 8 of its steps leave after the flush. After a reset in mid-traffic
 the testbench drops every packet not yet delivered in full and restarts at the next packet,
-parameters included. The bound checker ``dvr_deint_chk`` holds the handshake, symbol length,
-buffer, bank and output space assertions.
+parameters included. The case ``late_flush`` adds four packets flushed before any of their
+subcarriers arrived, each followed at once by 1 to 4 of its first subcarriers without input
+stalls, as the demapper would deliver them, and then a normal packet. Without the drain window
+those subcarriers opened a symbol that the next packet's subcarriers ran into, and the checker's
+``a_last_position`` assertion failed. The bound checker ``dvr_deint_chk`` holds the handshake,
+symbol length, buffer, bank and output space assertions, and the proof in ``dv/formal`` carries
+the drain counter in its induction strengthening.
 
 .. list-table::
    :header-rows: 1
@@ -174,3 +188,6 @@ buffer, bank and output space assertions.
    * - ``resets``
      - 20% input, 30% output, a reset every 1,999 cycles
      - 4 resets, all delivered steps equal
+   * - ``late_flush``
+     - 70% input except on late subcarriers, 30% output
+     - all 8,848 delivered steps equal

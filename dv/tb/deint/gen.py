@@ -24,7 +24,7 @@ def symbol_llrs(rng, nbpsc):
     return values
 
 
-def block(rng, items, expect, tag, stream, nbpsc, rate, n_symbols, flushed=False):
+def block(rng, items, expect, tag, stream, nbpsc, rate, n_symbols, flushed=False, kind="S"):
     ncbps = phy.NUM_DATA * nbpsc
     coded = []
     for symbol in range(n_symbols):
@@ -33,7 +33,7 @@ def block(rng, items, expect, tag, stream, nbpsc, rate, n_symbols, flushed=False
             llrs = list(values[d * nbpsc:(d + 1) * nbpsc]) + [0] * (MAX_BPSC - nbpsc)
             last = int(d == phy.NUM_DATA - 1)
             opens = int(symbol == 0 and last == 1 and not flushed)
-            items.append("S %d %d %d %d %d %s" % (tag, stream, nbpsc, last, opens,
+            items.append("%s %d %d %d %d %d %s" % (kind, tag, stream, nbpsc, last, opens,
                                                   " ".join(str(v) for v in llrs)))
         coded.append(phy.deinterleave(values, nbpsc, ncbps, stream))
     pairs = viterbi.depuncture(np.concatenate(coded), RATE_NAMES[rate])
@@ -43,8 +43,36 @@ def block(rng, items, expect, tag, stream, nbpsc, rate, n_symbols, flushed=False
                                               flushed))
 
 
+def late_flushes(rng, items, expect, packet):
+    """Flushes that find nothing of their tag in the buffer, followed by the first
+    subcarriers of that tag that the demapper still held. They arrive back to
+    back and must be dropped like the rest of a cut symbol."""
+    for stream, mcs, late in ((0, None, 2), (0, None, 4), (1, 5, 3), (0, 2, 1)):
+        tag = packet % TAGS
+        dropped = []
+        items.append("B %d" % len(expect))
+        if mcs is None:
+            block(rng, dropped, expect, tag, 0, 1, (1, 2), HDR_SYMS, True, "L")
+        else:
+            entry = phy.MCS_TABLE[mcs]
+            items.append("P %d %d %d" % (tag, mcs, 2))
+            block(rng, dropped, expect, tag, stream, entry.nbpsc, entry.rate, 2, True, "L")
+        items.append("F %d" % tag)
+        items.extend(dropped[:late])
+        packet += 1
+
+        tag = packet % TAGS
+        items.append("B %d" % len(expect))
+        block(rng, items, expect, tag, 0, 1, (1, 2), HDR_SYMS)
+        items.append("P %d %d %d" % (tag, 3, 2))
+        block(rng, items, expect, tag, 0, 2, (3, 4), 2)
+        packet += 1
+    return packet
+
+
 def main():
     outdir = Path(sys.argv[1])
+    options = dict(arg.split("=", 1) for arg in sys.argv[2:] if "=" in arg)
     outdir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(2024)
     items = []
@@ -92,10 +120,13 @@ def main():
         block(rng, items, expect, tag, 0, 2, (3, 4), 2)
         packet += 1
 
+    if options.get("late") == "1":
+        packet = late_flushes(rng, items, expect, packet)
+
     (outdir / "items.txt").write_text("\n".join(items) + "\n")
     (outdir / "expect.txt").write_text("\n".join(expect) + "\n")
     print("%d packets, %d subcarriers, %d trellis steps"
-          % (packet, sum(i[0] == "S" for i in items), len(expect)))
+          % (packet, sum(i[0] in "SL" for i in items), len(expect)))
 
 
 if __name__ == "__main__":

@@ -24,6 +24,7 @@ module tb_deint;
     bit is_param;
     bit is_flush;
     bit is_mark;
+    bit is_late;
     int restart;
     int tag;
     int stream;
@@ -106,6 +107,7 @@ module tb_deint;
         item.is_flush = 1;
         if ($fscanf(fd, "%d", item.tag) != 1) fail("bad flush line");
       end else begin
+        item.is_late = kind == "L";
         if ($fscanf(
                 fd,
                 "%d %d %d %d %d %d %d %d %d %d %d",
@@ -246,7 +248,9 @@ module tb_deint;
     llr.last  <= 1'bx;
   endtask
 
-  // Next item: a packet mark, a parameter broadcast, a flush or a subcarrier
+  // Next item: a packet mark, a parameter broadcast, a flush or a subcarrier.
+  // Late subcarriers are those the demapper still held at a flush, and they
+  // come without input stalls, as the demapper's pipeline delivers them.
   task automatic drive();
     pkt.param_valid <= 1'b0;
     pkt.flush_valid <= 1'b0;
@@ -269,7 +273,8 @@ module tb_deint;
       flushed_tag = items[next_item].tag;
       after_flush = 0;
       next_item++;
-    end else if (next_item < items.size() && $urandom_range(999) >= in_stall_permille) begin
+    end else if (next_item < items.size() &&
+                 (items[next_item].is_late || $urandom_range(999) >= in_stall_permille)) begin
       llr.valid <= 1'b1;
       llr.tag <= TAG_W'(items[next_item].tag);
       llr.stream <= STREAM_W'(items[next_item].stream);
