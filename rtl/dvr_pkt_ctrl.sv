@@ -442,7 +442,9 @@ module dvr_pkt_ctrl
           entry_sco[e]   <= figure_sco;
           entry_slips[e] <= figure_slips;
         end
-        if (sinr_db_valid && sinr_db_tag == TAG_W'(e) && open[e]) begin
+        // Header symbols report the legacy rows before the header result,
+        // which is no stream SINR of the packet
+        if (sinr_db_valid && sinr_db_tag == TAG_W'(e) && open[e] && header_good[e]) begin
           entry_sinr[e][sinr_db_stream] <= sinr_db;
         end
       end

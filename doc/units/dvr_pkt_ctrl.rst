@@ -151,12 +151,18 @@ Word 2          header bits 0 to 29 once a header result arrived, 0 before
 BYTES           bits 12:0 of the ``done`` event for cause 0, else 0 from us
 DATA_SYMS       data windows taken, counted on ``data_window``
 RSSI            ``det_rssi``, 0x80 for chains absent or off in the snapshot
-SINR            last ``sinr_mean`` of the tag in quarter dB, 0 for unused streams
-                and packets without a good header
+SINR            last ``sinr_mean`` of the tag after a good header, in quarter dB,
+                0 for unused streams and packets without a good header
 CFO             acquisition frequency plus the tracker's last ``figure_cfo``
 SCO, SLIPS      the tracker's last figures, 0 without one
 GAIN            ``det_gain``
 ==============  ====================================================================
+
+The detector also reports a mean SINR for every header symbol, from the legacy rows in
+stream 0. Those reports come before the header result and are not a stream SINR of the
+packet, so an entry takes ``sinr_mean`` only once its header was good. A packet preempted in
+its stream training therefore reports SINR 0 on every stream, as the Interface page asks
+until the detector has reported a data symbol.
 
 The acquisition frequency is the last ``nco_freq`` that ``dvr_sync`` reported with
 ``nco_update`` while the packet was on air and before its header result. A packet that closed
@@ -309,7 +315,8 @@ with a good and a bad payload CRC and a stale figure after the close, header CRC
 unsupported header, acquisition timeouts with a detection three cycles after the timeout and
 one in the timeout cycle, a signal loss before the boundary that must be ignored, a long
 plateau, a false trigger and a weak packet that time out while the first packet drains,
-preemption after two data windows, signal loss, the watchdog before and after the header
+preemption after two data windows, a preemption after a good header whose header symbols
+reported a SINR (the record's SINR stays 0), signal loss, the watchdog before and after the header
 and in narrow mode against the formula above, a signal loss and a window overrun in the same
 cycle, a chain-mask change and a cleared enable, an FD overrun of a
 draining packet and a window overrun of the packet on air, a preemption during acquisition, a signal loss after

@@ -461,6 +461,15 @@ module tb_pkt_ctrl;
     end
   endtask
 
+  // Mean SINR of a header symbol, the legacy rows in stream 0 only, which is
+  // not a stream SINR of the packet
+  task automatic header_sinr(int index);
+    sinr_valid = 1'b1;
+    sinr_tag = TAG_W'(packets[index].tag);
+    sinr_mean = '0;
+    sinr_mean[0] = SINR_W'($urandom_range(65535, 16));
+  endtask
+
   task automatic done(int index, bit crc_ok);
     pay_done.valid = 1'b1;
     pay_done.tag = TAG_W'(packets[index].tag);
@@ -788,6 +797,32 @@ module tb_pkt_ctrl;
     air(b, 2, 1);
     finish(b);
     check_records("preempt");
+  endtask
+
+  // Preempted after a good header and before any data symbol. The header
+  // symbols' SINR reports came before the header result and must not show.
+  task automatic scenario_preempt_training();
+    int a;
+    int b;
+    detect(a);
+    step(5);
+    acquire(a, -1500);
+    step(20);
+    fine(a);
+    step(20);
+    figures(a);
+    step(2);
+    header_sinr(a);
+    step(6);
+    header_sinr(a);
+    step(20);
+    header(a, 1'b1, 1'b1, 7, NUM_STREAMS);
+    step(30);
+    detect(b, 1'b1);
+    expect_close(a, CAUSE_PREEMPTED);
+    air(b, 2, 1);
+    finish(b);
+    check_records("preempt training");
   endtask
 
   task automatic scenario_signal_loss();
@@ -1121,6 +1156,7 @@ module tb_pkt_ctrl;
     scenario_acq_timeout();
     scenario_drain_order();
     scenario_preempt();
+    scenario_preempt_training();
     scenario_signal_loss();
     scenario_watchdog();
     scenario_disable();
