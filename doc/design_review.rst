@@ -5,8 +5,9 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave three
-more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
+the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F6.
+In F1 to F3 and F6 the model and the design had not followed one rule, and F4 and F5 were
+faults of the design. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
@@ -213,7 +214,10 @@ All of them are part of the test suite.
        of 7 arrivals, after it in 2 of 7 (large build, 110 and 150 samples into the data, run
        one after the other in one simulation), and mimo passes unchanged. preempt_estimate
        still fails in both builds on the SINR of the preempted packet and on a few payload
-       bytes of the second packet as well.
+       bytes of the second packet as well. The SINR follows from F6. The second packet's
+       channel matrices, rows and soft symbols are the same when the chest's abort is held
+       off and the pass runs to its end, so the cut pass leaves nothing behind, and the
+       model itself decodes that packet on 3 of 16 seeds at this arrival (small build).
    * - P1
      - The reworked prep (rows and steps sized from the build parameters, pivot read back from
        the slot store) at four streams and one subcarrier every 8 cycles: the projection
@@ -248,6 +252,44 @@ All of them are part of the test suite.
        pass runs is the test.
      - top_e2e.preempt_estimate (both builds)
      - see C3
+   * - F4
+     - A stronger packet arrives 20 samples into the stream training of a two-stream packet.
+       The flush finds nothing of the old tag in the deinterleavers, but the demapper still
+       holds its first two header subcarriers, which open a symbol there. The next packet's
+       header subcarriers continue that symbol from position 2, and the checker's
+       ``a_last_position`` assertion fails at the 46th of them.
+     - high
+     - Every flush opens a drain window of 8 input cycles for its tag in the deinterleaver. A
+       subcarrier of the tag that arrives in it is dropped together with the rest of its
+       symbol.
+     - top_e2e.preempt_phases (both builds); at unit level dv/tb/deint (late_flush)
+     - late_flush failed before the fix and passes, and preempt_phases runs to the end in
+       both builds, failing on F6 only
+   * - F5
+     - A packet with a good header is preempted before its first data symbol is detected. Its
+       record carries the mean SINR of the header symbols, which the detector reports for the
+       legacy rows in stream 0, as the SINR of stream 0 (122 in preempt_estimate, where the
+       Interface page gives 0 until a data symbol is reported).
+     - medium
+     - Packet control takes ``sinr_mean`` only after a good header, and the header symbols'
+       reports always come before the header result.
+     - top_e2e.preempt_estimate (small build); at unit level dv/tb/pkt_ctrl (preemption in the
+       training)
+     - the pkt_ctrl case failed before the fix and passes in both builds. preempt_estimate
+       now reports SINR 0 and fails on F6
+   * - F6
+     - A packet is preempted after its header windows or its training windows were taken but
+       before the results came. The model gives the record the header once both header
+       windows ended before the preempting detection, and the estimate's SINR once every
+       training window did. The design gives the header only when its result, about 620
+       cycles after the last header sample, came no later than the close, and a SINR only
+       once the detector finished a data symbol, as the Interface page asks.
+     - medium
+     - Open. Either the model follows the Interface page, which needs the design's latencies,
+       or packet control holds the flush of such a packet until its header and estimate are
+       through, which needs the window unit and the tracker to stop the old tag at the close.
+     - top_e2e.preempt_phases and preempt_estimate
+     - open, both fail on it
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

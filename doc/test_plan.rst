@@ -417,10 +417,21 @@ The top-level cases that fail on the design fail for these reasons:
 - ``mcs_streams`` (large build): three of the 24 packets (MCS 0 with 3 streams, MCS 3 and 4
   with 4 streams) report an SCO of 50 to 63 where the model gives -9 to 3, beyond 2 ppm. The
   payloads are exact.
-- ``preempt_phases`` (large build): with the arrival in the long training the second packet's
-  SCO is -254 where the model gives -159. With the arrival in the stream training the
-  preempted packet's record has no header (HDR_CRC_OK 0, word 2 zero) where the model has
-  it, and the deinterleaver checker's ``a_last_position`` assertion fails.
+- ``preempt_phases`` (both builds): with the arrival in the stream training the preempted
+  packet's record has no header (HDR_CRC_OK 0, word 2 zero) where the model has it. The
+  preempting detection comes about 65 samples after the last header sample, and the design's
+  header result about 620 cycles (207 samples) after it, so by the rule of the Interface page
+  the record has no header. The model gives the header once both header windows ended before
+  the detection. The arrival in the long training now matches in both builds (SCO -254
+  against the model's -260 in the large build).
+- ``preempt_estimate`` (small build): the packet preempted in its estimate pass reports SINR
+  0 where the model gives the estimate's SINR. The design has no stream SINR until the
+  detector has finished a data symbol, which the preemption comes before, and the model takes
+  it from the estimate at the end of the training. The SCO of that record (-10 against -49)
+  lacks the first data symbol, whose tracker result the flush drops. The second packet has
+  one wrong payload byte. It is the same with the chest's abort held off (same channel
+  matrices, rows and soft symbols), and the model itself decodes that packet on 3 of 16
+  seeds at this arrival.
 - ``one_chain`` (large build): the 1-stream packet on chain 0 closes with cause 8 (internal)
   after 2 data symbols where the model decodes it.
 

@@ -213,7 +213,7 @@ fail the run.
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.cover_cancel_large`: stimulus generation fails. With its LLRs saturated at the 5-bit limit, as the design's are, the model no longer decodes the 4-stream MCS 4 packet on the cover channel on any of its redraws, and the design failed that packet's payload CRC (byte 94) before, with SINR and SCO matching.
 - `top_e2e.preempt_estimate_large`: stimulus generation fails, because the model no longer decodes one of the packets chosen for it since the falling edge was taken from the detection level. The case preempts a packet while its estimate pass runs.
-- `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
+- `top_e2e.preempt_estimate_small`: the preempted packet reports SINR 0 where the model gives its estimate's SINR, because the design has no stream SINR before the detector finishes a data symbol and the model takes it at the end of the training (review F6). Its SCO (-10 against -49) lacks the first data symbol, whose tracker result the flush drops. One payload byte of the next packet is wrong. That packet comes out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
 - `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
 - `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
@@ -223,7 +223,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 119 where the model gives 122, as in `top_e2e.slip_large`.
 - `top_e2e.mcs_streams_large`: three short 3- and 4-stream packets report an SCO of 49 to 67 where the model gives -6 to 9. Payloads are exact.
 - `top_e2e.mcs_streams_small`: one 2-stream packet reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact.
-- `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one. With the arrival in the long training, the second packet's SCO is -254 where the model gives -159.
+- `top_e2e.preempt_phases_large`: with the arrival in the stream training the preempted packet's record has no header where the model's has one. The design's header result comes about 620 cycles after the last header sample, after the preempting detection, and the Interface page then gives no header, while the model gives it once both header windows ended before the detection (review F6).
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
 - `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
