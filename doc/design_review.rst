@@ -261,7 +261,8 @@ All of them are part of the test suite.
      - high
      - Every flush opens a drain window of 8 input cycles for its tag in the deinterleaver. A
        subcarrier of the tag that arrives in it is dropped together with the rest of its
-       symbol.
+       symbol. A parameter broadcast for the tag ends the drop, so that a stream that sees no
+       other tag before the tag is used again keeps the new packet's first symbol.
      - top_e2e.preempt_phases (both builds); at unit level dv/tb/deint (late_flush)
      - late_flush failed before the fix and passes, and preempt_phases runs to the end in
        both builds, failing on F6 only

@@ -143,6 +143,10 @@ module dvr_deint
         discard_tag <= llr.tag;
       end else if (llr.valid && discard_active && !discard_match) begin
         discard_active <= 1'b0;
+      end else if (pkt.param_valid && pkt.param_tag == discard_tag && !(accept && discard_match)) begin
+        // The tag is in use again. Without this a stream that sees no other
+        // tag until then would drop the first symbol of the new packet.
+        discard_active <= 1'b0;
       end
       if (pkt.flush_valid && pkt.flush_tag == block_tag) block_open <= 1'b0;
     end
@@ -155,6 +159,8 @@ module dvr_deint
         drain_left[t] <= '0;
       end else if (pkt.flush_valid && pkt.flush_tag == TAG_W'(t)) begin
         drain_left[t] <= DRAIN_W'(DRAIN_CYCLES);
+      end else if (pkt.param_valid && pkt.param_tag == TAG_W'(t)) begin
+        drain_left[t] <= '0;
       end else if (drain_left[t] != '0 && !(llr.valid && !llr.ready)) begin
         drain_left[t] <= drain_left[t] - 1'b1;
       end

@@ -148,6 +148,12 @@ A subcarrier of the tag that arrives inside the window is dropped, and if it is 
 of its symbol, the rest of that symbol is dropped as above. The demapper delivers what it
 holds within 4 such cycles, so the window has a margin of 4.
 
+Since the detector never sends the rest of a cut symbol, a stream that sees no other tag
+afterwards would keep dropping that tag. A parameter broadcast for the tag therefore ends its
+drop and its drain window, because the tag is then in use again, and its data symbols only
+come after the broadcast. The source must not send a symbol of a tag while that tag's
+parameters are broadcast, which the packet timing gives.
+
 Verification
 ------------
 
@@ -162,7 +168,10 @@ parameters included. The case ``late_flush`` adds four packets flushed before an
 subcarriers arrived, each followed at once by 1 to 4 of its first subcarriers without input
 stalls, as the demapper would deliver them, and then a normal packet. Without the drain window
 those subcarriers opened a symbol that the next packet's subcarriers ran into, and the checker's
-``a_last_position`` assertion failed. The bound checker ``dvr_deint_chk`` holds the handshake,
+``a_last_position`` assertion failed. The case ends with a stream-1 symbol cut after 20
+subcarriers, whose rest never comes, and the same tag in use again with new parameters and
+nothing of another tag in between. Before the broadcast ended the drop, the new packet lost
+its first symbol. The bound checker ``dvr_deint_chk`` holds the handshake,
 symbol length, buffer, bank and output space assertions, and the proof in ``dv/formal`` carries
 the drain counter in its induction strengthening.
 
@@ -190,4 +199,4 @@ the drain counter in its induction strengthening.
      - 4 resets, all delivered steps equal
    * - ``late_flush``
      - 70% input except on late subcarriers, 30% output
-     - all 8,848 delivered steps equal
+     - all 9,232 delivered steps equal

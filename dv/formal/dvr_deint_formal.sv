@@ -93,6 +93,8 @@ module dvr_deint_formal
       if (held_valid) assume (llr.valid);
       if (symbol_going) begin
         assume (llr.tag == symbol_tag);
+        // Parameters follow the header and come before the data symbols
+        assume (!(pkt.param_valid && pkt.param_tag == symbol_tag));
         assume (llr.stream == symbol_stream);
         assume (llr.modulation == symbol_modulation);
       end

@@ -67,7 +67,23 @@ def late_flushes(rng, items, expect, packet):
         items.append("P %d %d %d" % (tag, 3, 2))
         block(rng, items, expect, tag, 0, 2, (3, 4), 2)
         packet += 1
-    return packet
+
+    # A symbol cut by a flush whose rest never comes, as the detector sends it,
+    # and the tag in use again on this stream with nothing of another tag in
+    # between. The cut symbol never completes, so none of its steps may leave.
+    tag = packet % TAGS
+    entry = phy.MCS_TABLE[4]
+    dropped = []
+    items.append("B %d" % len(expect))
+    items.append("P %d %d %d" % (tag, 4, 2))
+    block(rng, dropped, [], tag, 1, entry.nbpsc, entry.rate, 2)
+    items.extend(dropped[:20])
+    items.append("F %d" % tag)
+    entry = phy.MCS_TABLE[6]
+    items.append("B %d" % len(expect))
+    items.append("P %d %d %d" % (tag, 6, 2))
+    block(rng, items, expect, tag, 1, entry.nbpsc, entry.rate, 2)
+    return packet + 2
 
 
 def main():

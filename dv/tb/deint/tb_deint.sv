@@ -265,6 +265,8 @@ module tb_deint;
       pkt.param_tag <= TAG_W'(items[next_item].tag);
       pkt.param.mcs <= 3'(items[next_item].mcs);
       pkt.param.num_sym <= SYM_W'(items[next_item].num_sym);
+      // A tag whose parameters come again is in use again
+      if (items[next_item].tag == flushed_tag) flushed_tag = -1;
       next_item++;
     end else if (next_item < items.size() && items[next_item].is_flush) begin
       idle();
@@ -273,8 +275,9 @@ module tb_deint;
       flushed_tag = items[next_item].tag;
       after_flush = 0;
       next_item++;
-    end else if (next_item < items.size() &&
-                 (items[next_item].is_late || $urandom_range(999) >= in_stall_permille)) begin
+    end else if (next_item < items.size() && (items[next_item].is_late || $urandom_range(
+            999
+        ) >= in_stall_permille)) begin
       llr.valid <= 1'b1;
       llr.tag <= TAG_W'(items[next_item].tag);
       llr.stream <= STREAM_W'(items[next_item].stream);
