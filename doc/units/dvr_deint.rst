@@ -139,6 +139,21 @@ next ``first``. If the flushed tag is the one being written, the partial symbol 
 any further subcarriers of that tag are accepted and dropped up to the symbol's ``last`` or
 until a subcarrier of another tag arrives.
 
+The detector withdraws a flushed tag at once, but the demapper's four stages can still hold
+subcarriers of it, and these may open a new symbol when nothing of the tag is being written.
+For example, a packet preempted just before its header is equalized leaves the first two
+header subcarriers in the demapper, which reach us in the two cycles after the flush. Every
+flush therefore opens a drain window for its tag, 8 cycles in which the input is not held.
+A subcarrier of the tag that arrives inside the window is dropped, and if it is not the last
+of its symbol, the rest of that symbol is dropped as above. The demapper delivers what it
+holds within 4 such cycles, so the window has a margin of 4.
+
+Since the detector never sends the rest of a cut symbol, a stream that sees no other tag
+afterwards would keep dropping that tag. A parameter broadcast for the tag therefore ends its
+drop and its drain window, because the tag is then in use again, and its data symbols only
+come after the broadcast. The source must not send a symbol of a tag while that tag's
+parameters are broadcast, which the packet timing gives.
+
 Verification
 ------------
 
@@ -149,8 +164,16 @@ followed by its ``depuncture`` of the block. Five packets are flushed in the mid
 or after their last symbol. A flushed packet may deliver any prefix of its steps, and the
 testbench fails if more than 8 of its steps leave after the flush. After a reset in mid-traffic
 the testbench drops every packet not yet delivered in full and restarts at the next packet,
-parameters included. The bound checker ``dvr_deint_chk`` holds the handshake, symbol length,
-buffer, bank and output space assertions.
+parameters included. The case ``late_flush`` adds four packets flushed before any of their
+subcarriers arrived, each followed at once by 1 to 4 of its first subcarriers without input
+stalls, as the demapper would deliver them, and then a normal packet. Without the drain window
+those subcarriers opened a symbol that the next packet's subcarriers ran into, and the checker's
+``a_last_position`` assertion failed. The case ends with a stream-1 symbol cut after 20
+subcarriers, whose rest never comes, and the same tag in use again with new parameters and
+nothing of another tag in between. Before the broadcast ended the drop, the new packet lost
+its first symbol. The bound checker ``dvr_deint_chk`` holds the handshake,
+symbol length, buffer, bank and output space assertions, and the proof in ``dv/formal`` carries
+the drain counter in its induction strengthening.
 
 .. list-table::
    :header-rows: 1
@@ -174,3 +197,6 @@ buffer, bank and output space assertions.
    * - ``resets``
      - 20% input, 30% output, a reset every 1,999 cycles
      - 4 resets, all delivered steps equal
+   * - ``late_flush``
+     - 70% input except on late subcarriers, 30% output
+     - all 9,232 delivered steps equal

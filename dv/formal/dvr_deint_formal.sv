@@ -93,6 +93,8 @@ module dvr_deint_formal
       if (held_valid) assume (llr.valid);
       if (symbol_going) begin
         assume (llr.tag == symbol_tag);
+        // Parameters follow the header and come before the data symbols
+        assume (!(pkt.param_valid && pkt.param_tag == symbol_tag));
         assume (llr.stream == symbol_stream);
         assume (llr.modulation == symbol_modulation);
       end
@@ -158,6 +160,7 @@ module dvr_deint_formal
         assert (dut.fill_sc == source_sc || dut.fill_sc == '0);
         if (dut.fill_sc != '0) begin
           assert (!dut.discard_active && dut.block_tag == symbol_tag);
+          assert (dut.drain_left[dut.block_tag] == '0);
           assert (dut.buffer_info[dut.fill_index].modulation == symbol_modulation);
         end
         if (symbol_going && dut.fill_sc == '0) begin
