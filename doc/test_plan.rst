@@ -260,6 +260,13 @@ the row says otherwise.
        first with no payload
      - review 3
      - exists; fails, see below
+   * - ``preempt_estimate``
+     - a NUM_STREAMS-stream MCS 3 packet preempted by one 10 dB stronger 50 to 150 samples
+       after its first data symbol (90 and 110 in the small build), so the flush lands while
+       the chest's estimate pass runs, then the stronger packet decodes. Each arrival keeps
+       its offset and up to 12 redraws are searched for a draw the model decodes
+     - review C3
+     - exists; fails, see below
    * - ``one_chain``
      - ``CHAIN_MASK`` 1 with a 2-stream header (cause 3), then a 1-stream packet that decodes
        on chain 0 alone
@@ -301,9 +308,10 @@ the row says otherwise.
      - 2- and NUM_STREAMS-stream 16-QAM packets on a channel with one path per antenna pair,
        delayed to undo the stream shifts and signed by the cover rows, so S1 cancels on every
        chain whose cover row differs from the first while the later training symbols and the
-       data add up there, bit-exact at 30 dB, ``CNT_FFT_OVF`` 0
+       data add up there, bit-exact at 30 dB, ``CNT_FFT_OVF`` 0. The model decodes about one
+       4-stream MCS 4 draw in four there, so up to 12 redraws are searched for one it decodes
      - S1
-     - exists; fails, see below
+     - exists
    * - ``stray``
      - stray-trigger seeds 1 to 6 at 3 dB (two chains in the small build, four in the large):
        an acquisition-timeout record for the burst, then the packet as the model receives it
@@ -393,9 +401,10 @@ of a table entry is therefore covered by ``pkt_ctrl`` alone.
 
 The top-level cases that fail on the design fail for these reasons:
 
-- ``cover_cancel`` in the large build: the design fails the payload CRC of the 4-stream MCS 4
-  packet (byte 94 wrong), whose SINR and SCO match the model's, while the model decodes it.
-  The T1 windows of the two follow the same rule, so the cause lies after acquisition.
+- ``preempt_estimate`` (large build): the preempted 4-stream packets report an SINR for
+  stream 0 alone, where the model has all four, and with the latest arrival the preempted
+  packet closes with cause 8 (internal) without its header. The packet that follows closes
+  with cause 8 after two of the five arrivals and fails its payload CRC after another.
 - ``stray``: at 3 dB the SCO of one 100-byte packet per build differs from the model's by 52
   units (3.1 ppm). With two chains the design also times out on seed 2, whose plateau in
   progress ends just before the stray burst's timeout, where the model decodes the packet.

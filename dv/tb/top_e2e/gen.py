@@ -228,12 +228,13 @@ def cover_cancel(chains, streams):
     # up there. The paths of this channel lie up to 12 samples apart, and the
     # model's T1 window, taken from the last legacy copy, then lets 1 to 3 samples
     # of the next symbol into stream 0's windows, so the model decodes 16-QAM but
-    # not 64-QAM.
+    # not 64-QAM. With four streams at MCS 4 that leak spoils about three draws in
+    # four, at any SNR, so the search for a decodable draw runs longer.
     counts = sorted({2, streams})
     entries = [single(1040 + i, mcs, 400, nss=nss, extra=["channel=cover"])
                for i, (nss, mcs) in enumerate((n, m) for n in counts for m in (3, 4))]
     for entry in entries:
-        entry["redraw"] = 3
+        entry["redraw"] = 12
     return entries
 
 
@@ -347,15 +348,16 @@ def reset(chains, streams):
 def preempt_estimate(chains, streams):
     # A packet 10 dB stronger arriving 50 to 150 samples after the first data
     # symbol, so that the flush lands while the chest's estimate pass is still
-    # sending subcarriers to prep. Arrivals and seeds are those for which the
-    # model decodes the second packet, and the seed goes with the arrival.
+    # sending subcarriers to prep. The first packet's tail lies only 10 dB under
+    # the second, so with four streams the model decodes the second packet on
+    # few draws, and the search keeps the arrival while it redraws.
     settings = ["rise=10", "mcs=3", "length=400", f"nss={streams}"]
     probe = cases.build("preempt", 1200, settings + ["at=0", f"n_rx={chains}",
                                                      f"streams={streams}"])
     info = probe.sent[0].info
     payload = info.n_samples - info.offsets["data"]
     offsets = (90, 110) if streams == 2 else (50, 70, 90, 110, 150)
-    return [dict(name="preempt", seed=1200 + (offset + 30) // 20, causes=[4, 0],
+    return [dict(name="preempt", seed=1200 + (offset + 30) // 20, causes=[4, 0], redraw=12,
                  settings=settings + [f"at={(offset + 0.5) / payload:.6f}"])
             for offset in offsets]
 

@@ -211,8 +211,7 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 fail the run.
 
 Failing top-level tests (`top_e2e`, both builds where named):
-- `top_e2e.cover_cancel_large`: stimulus generation fails. With its LLRs saturated at the 5-bit limit, as the design's are, the model no longer decodes the 4-stream MCS 4 packet on the cover channel on any of its redraws, and the design failed that packet's payload CRC (byte 94) before, with SINR and SCO matching.
-- `top_e2e.preempt_estimate_large`: stimulus generation fails, because the model no longer decodes one of the packets chosen for it since the falling edge was taken from the detection level. The case preempts a packet while its estimate pass runs.
+- `top_e2e.preempt_estimate_large`: the preempted 4-stream packets report an SINR for stream 0 only (134 to 143 where the model gives 97 to 119 on every stream), the last arrival's preempted packet closes with cause 8 (internal) with no header, the following packet closes with cause 8 in two of the five arrivals and fails its payload CRC in one, and one preempted record has an SCO of 1,648 where the model gives -10.
 - `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
 - `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
