@@ -272,6 +272,12 @@ the row says otherwise.
        on chain 0 alone
      - header rules, chain mask
      - exists; fails, see below
+   * - ``chain_mask``
+     - one 300-byte packet with ``CHAIN_MASK`` 1, 2, 4 and 8 (one stream, MCS 4) and 5 and 10
+       (two streams, MCS 3) in the large build, and 1 and 2 in the small build, one case per
+       mask (``chain_mask<mask>_<build>``), bit-exact with the record as the model's
+     - chain mask
+     - exists; fails, see below
    * - ``max_packet``
      - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
        large build only. The decoder's idle cycles are not visible at the ports and are
@@ -432,6 +438,9 @@ The top-level cases that fail on the design fail for these reasons:
   it, and the deinterleaver checker's ``a_last_position`` assertion fails.
 - ``one_chain`` (large build): the 1-stream packet on chain 0 closes with cause 8 (internal)
   after 2 data symbols where the model decodes it.
+- ``chain_mask``: every mask whose chains are all even (1, 4 and 5 in the large build, 1 in
+  the small one) closes the packet with cause 8 (internal), after 2 data symbols with one
+  stream and before the first with two, while masks 2, 8 and 10 decode bit-exact.
 
 Target runs
 -----------

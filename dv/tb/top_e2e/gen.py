@@ -313,6 +313,14 @@ def one_chain(chains, streams):
                  causes=[3, 0])]
 
 
+def chain_mask(chains, streams, mask=0x1):
+    # One packet on the chains of CHAIN_MASK, with as many streams as chains
+    nss = bin(mask).count("1")
+    entry = single(1210 + mask, 4 if nss == 1 else 3, 300, nss=nss, extra=[f"mask={mask:#x}"])
+    entry["redraw"] = 5
+    return [entry]
+
+
 def mcs_streams(chains, streams):
     # Every MCS with 2 to NUM_STREAMS streams, guards and modes alternating, and
     # lengths of 100 to 103 bytes for every tkeep of the last beat. At 40 dB, as
@@ -392,6 +400,7 @@ SCENARIOS = {
     "mcs_streams": mcs_streams,
     "preempt_phases": preempt_phases,
     "one_chain": one_chain,
+    "chain_mask": chain_mask,
     "preempt_estimate": preempt_estimate,
 }
 
@@ -403,7 +412,8 @@ def main():
     name = opts.get("scenario")
     if name not in SCENARIOS:
         raise SystemExit(f"unknown scenario {name}; scenarios: {', '.join(SCENARIOS)}")
-    cases.write_sequence(out, SCENARIOS[name](chains, streams), chains, streams)
+    options = {"mask": int(opts["mask"], 0)} if "mask" in opts else {}
+    cases.write_sequence(out, SCENARIOS[name](chains, streams, **options), chains, streams)
     if name == "reset":
         traffic = [dict(name="burst", seed=902, settings=["count=3", "gap=200", "length=600",
                                                           "mcs=3"])]

@@ -226,6 +226,10 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
 - `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
+- `top_e2e.chain_mask1_large`: with `CHAIN_MASK` 1 the one-stream MCS 4 packet closes with cause 8 (internal) after 2 data symbols and 4 bytes, with an SCO of 106 where the model gives -12, while the model decodes it. Masks 2 and 8 pass.
+- `top_e2e.chain_mask4_large`: as `top_e2e.chain_mask1_large` with `CHAIN_MASK` 4 (cause 8 after 2 data symbols).
+- `top_e2e.chain_mask5_large`: with `CHAIN_MASK` 5 the two-stream MCS 3 packet closes with cause 8 before its first data symbol, with stream 0's SINR 135 against the model's 118 and stream 1's 0 against 113. Mask 10 passes, so the fault follows chains 0 and 2, the first chain of each pair.
+- `top_e2e.chain_mask1_small`: as `top_e2e.chain_mask1_large` (cause 8 after 2 data symbols, SCO 122 against 5). Mask 2 passes.
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 87.0% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
