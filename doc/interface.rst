@@ -576,4 +576,10 @@ bytes of payload, and the decoder, running on into the noise of the 45th symbol,
 get byte 395 wrong. CFO, SCO and SLIPS of such a record come from the last tracked symbol,
 which can be one of the noise symbols.
 
+A signal that vanishes between the detection and the fine boundary gives no signal-loss
+record, because the monitor has not started and the fine boundary needs T2. The packet
+closes at the acquisition timeout with the record of cause 1, whose CFO is the coarse
+estimate if the falling edge came before the timeout. A loss in the short training makes
+that falling edge itself.
+
 TRUNCATED can be set with any cause that sends payload.

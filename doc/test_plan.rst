@@ -353,6 +353,12 @@ the row says otherwise.
        narrow mode), cause 5 with the bytes written, and a packet 2 us after the close decodes
      - corner case
      - exists; fails, see below
+   * - ``early_loss``
+     - the signal vanishes after the detection and before the fine boundary, 120 samples into
+       the short training and 40 samples into T1 (normal and narrow mode), giving the
+       acquisition-timeout record with the coarse CFO, and the next packet decodes
+     - corner case
+     - exists
    * - ``slip``
      - BPSK packets with SCO of +40 and -40 ppm and CFO of +200 and -200 kHz (all four
        pairs), slips land in guard intervals, bit-exact at 30 dB, SLIPS as the model within 1.

@@ -49,7 +49,7 @@ EXTRA = {
     "hdr_crc_fail": dict(follow=1),
     "unsupported": dict(kind="mcs", follow=1),
     "preempt": dict(rise=10.0, at=0.5),
-    "signal_loss": dict(at=0.5, follow=1, rest=40),
+    "signal_loss": dict(at=0.5, follow=1, rest=40, lost_at=0),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
     "order": dict(after=20, stray_len=160, weak_snr=8.0, rest=100),
 }
@@ -351,18 +351,34 @@ def case_preempt(opts, rng):
 
 
 def case_signal_loss(opts, rng):
+    """A packet whose signal vanishes, then optionally one that decodes.
+
+    The signal vanishes a fraction at of the way through the payload, or, with
+    lost_at set, that many samples (at the processing rate) after the packet's
+    first sample. The loss monitor runs from the fine boundary, so a packet that
+    vanishes before its T2 closes on the acquisition timeout.
+    """
     gap = opts["gap"]
     received, sent, _ = _packet(opts, rng)
     data = sent.info.offsets["data"]
-    cut = data + int(opts["at"] * (sent.info.n_samples - data))
-    received = channel.signal_loss(received, cut)
     scale = 2 if opts["narrow"] else 1
     supervision = sync.SyncConfig()
+    if opts["lost_at"]:
+        cut = opts["lost_at"] * scale
+    else:
+        cut = data + int(opts["at"] * (sent.info.n_samples - data))
+    received = channel.signal_loss(received, cut)
     closed = cut + (supervision.loss_time + supervision.corr_length) * scale
 
-    # A packet that ends before the loss time runs out closes normally
+    # A loss before T2 leaves no fine boundary, and the close comes at the
+    # timeout, at most a short training plus the window after the packet's start
     sent.pay_crc_ok = 0
-    if closed < sent.info.n_samples:
+    if cut < (phy.STF_LEN + phy.LTF_GI + phy.FFT_SIZE) * scale:
+        sent.cause, sent.hdr_crc_ok, sent.delivered = CAUSE_ACQ_TIMEOUT, 0, 0
+        closed = (phy.STF_LEN + supervision.window) * scale
+
+    # A packet that ends before the loss time runs out closes normally
+    elif closed < sent.info.n_samples:
         sent.cause = CAUSE_SIGNAL_LOST
         sent.delivered = _aborted_bytes(sent, gap, gap + cut)
     parts = [(received, sent, gap)]
@@ -370,7 +386,8 @@ def case_signal_loss(opts, rng):
 
     # The next packet starts once the loss time and one power window have run out
     if opts["follow"]:
-        start = gap + (closed if sent.cause == CAUSE_SIGNAL_LOST else received.shape[1])
+        early = sent.cause in (CAUSE_SIGNAL_LOST, CAUSE_ACQ_TIMEOUT)
+        start = gap + (closed if early else received.shape[1])
         start += opts["rest"] * scale
         follow, follow_sent, _ = _packet(opts, rng)
         parts.append((follow, follow_sent, start))

@@ -98,6 +98,22 @@ def test_signal_loss_alone():
     check_closed_early(records[0], case.sent[0], rx.CAUSE_SIGNAL_LOST)
 
 
+@pytest.mark.parametrize("lost_at", [120, 232])
+def test_signal_loss_before_the_fine_boundary_times_out(lost_at):
+    # In the short training and in T1 the loss monitor has not started, so the
+    # record is an acquisition timeout with the coarse estimate alone
+    case = cases.build("signal_loss", 1125, ["mcs=3", "length=300", f"lost_at={lost_at}"])
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE]
+    lost, packet = records
+    assert lost.detected < case.sent[0].start + lost_at
+    assert lost.end - lost.detected == SUPERVISION.window
+    assert lost.hdr is None and lost.payload == b"" and lost.n_sym == 0
+    assert lost.sinr == [0, 0, 0, 0] and lost.sco == 0 and lost.slips == 0
+    assert abs(lost.cfo) <= cases.record_cfo(2.6e3, False)
+    check_decoded(packet, case.sent[1])
+
+
 def test_signal_loss_holds_the_bits_tied_to_noise():
     # The MCS 3 packet vanishes right after its 44th data symbol (396 bytes). The
     # last 6 bits depend on the noise symbol after it, so 392 bytes are payload,

@@ -294,6 +294,16 @@ def signal_loss(chains, streams):
                  settings=["mcs=6", "length=1500", "at=0.3", "narrow=1", "rest=20"])]
 
 
+def early_loss(chains, streams):
+    # The signal vanishes after the detection and before the fine boundary, 120
+    # samples into the short training and 40 samples into T1 (narrow mode as
+    # well), which closes on the acquisition timeout, and the next packet decodes
+    rows = [(1125, 120, 0), (1126, 232, 0), (1127, 232, 1)]
+    return [dict(name="signal_loss", seed=seed, causes=[1, 0], redraw=3,
+                 settings=["mcs=3", "length=300", f"lost_at={lost_at}", f"narrow={narrow}"])
+            for seed, lost_at, narrow in rows]
+
+
 def slip(chains, streams):
     # BPSK packets at +-40 ppm and +-200 kHz, long enough for several slips
     rows = [(40, 200e3), (-40, -200e3), (40, -200e3), (-40, 200e3)]
@@ -395,6 +405,7 @@ SCENARIOS = {
     "saturation": saturation,
     "singular": singular,
     "signal_loss": signal_loss,
+    "early_loss": early_loss,
     "slip": slip,
     "header_rules": header_rules,
     "mcs_streams": mcs_streams,

@@ -307,8 +307,6 @@ Other weaknesses:
 - After a slip insert the front end emits the repeated sample set one cycle after the
   original. The window unit takes it, and the sync unit counts it but keeps it out of its
   correlators, which need three cycles per set.
-- No test exercises a signal loss between the detection and the fine boundary, where the
-  loss monitor now starts.
 - At a detection the NCO keeps the previous packet's frequency until the coarse update, which
   lands inside T1 when the coarse boundary is late, so part of the fine CFO sum is derotated
   with the old frequency. This is the likely cause of the slip cases' SINR loss.
