@@ -448,6 +448,92 @@ The top-level cases that fail on the design fail for these reasons:
   the small one) closes the packet with cause 8 (internal), after 2 data symbols with one
   stream and before the first with two, while masks 2, 8 and 10 decode bit-exact.
 
+Record SCO against the true offset
+----------------------------------
+
+``python3 dv/tb/top_e2e/extra.py sco_study`` (outside CI) plays 50 short packets per stream
+count in each build, as in ``mcs_streams`` (100 to 103 bytes, every MCS, guard and mode
+alternating), at 30 to 40 dB with the true clock offset spread evenly over -40 to +40 ppm. It
+prints the record SCO of the model and of the design against the truth for every packet that
+both give cause 0. The slope is the least-squares fit of the record on the truth, and the last
+two columns compare the design with the model. All figures are in ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, streams
+     - Model mean
+     - Model spread
+     - Model slope
+     - Design mean
+     - Design spread
+     - Design slope
+     - Design minus model, mean
+     - Design minus model, spread
+   * - large, 1
+     - -0.11
+     - 15.18
+     - 0.39
+     - 0.02
+     - 15.22
+     - 0.39
+     - 0.13
+     - 0.44
+   * - large, 2
+     - -0.09
+     - 17.90
+     - 0.26
+     - 0.14
+     - 17.93
+     - 0.26
+     - 0.23
+     - 0.66
+   * - large, 3
+     - 0.15
+     - 18.78
+     - 0.22
+     - 0.97
+     - 18.86
+     - 0.22
+     - 0.82
+     - 1.38
+   * - large, 4
+     - -0.26
+     - 19.66
+     - 0.18
+     - 0.42
+     - 19.95
+     - 0.17
+     - 0.68
+     - 1.43
+   * - small, 1
+     - -0.09
+     - 15.06
+     - 0.39
+     - 0.10
+     - 15.06
+     - 0.39
+     - 0.19
+     - 0.49
+   * - small, 2
+     - -0.33
+     - 17.76
+     - 0.27
+     - -0.17
+     - 17.80
+     - 0.27
+     - 0.16
+     - 0.65
+
+Both depart from the truth in the same way. A short packet gives the loop 2 header symbols
+and a few data symbols, and with a gain of 1/32 on the drift error the rate has moved only
+part of the way from 0 when the record is written, so the record holds 17% to 39% of the
+true offset and the error grows with it (a spread of 15 to 20 ppm over the +-40 ppm range,
+with the mean near 0 because the range is symmetric). The model follows the loop of the
+tracker page, and the design follows the model to within about 0.2 ppm on average with one or
+two streams, with one 2-stream packet per build just past 2 ppm. With three and four streams the design lies more than 2 ppm from the model in 9 of
+50 packets each (up to 100 units, 6 ppm), which is the fault listed for ``mcs_streams``.
+
 Target runs
 -----------
 

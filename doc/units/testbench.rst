@@ -489,6 +489,9 @@ Run-time options
    * - ``+long_plateaus=N``
      - the counter check also requires ``CNT_LONG_PLATEAU`` at N, the plateaus rejected for
        their length (``tone`` passes 1)
+   * - ``+records``
+     - every record is printed with its fields, for scripts that gather figures over many
+       packets (``sco_study`` in ``extra.py``)
 
 Tests
 -----

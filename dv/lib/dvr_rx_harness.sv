@@ -438,9 +438,11 @@ module dvr_rx_harness
   int lost_detections = 0;
 
   // With +no_fft_overflow the counter check also wants CNT_FFT_OVF at 0, and
-  // with +long_plateaus=N it wants CNT_LONG_PLATEAU at N
+  // with +long_plateaus=N it wants CNT_LONG_PLATEAU at N. With +records every
+  // record is printed for scripts that gather figures over many packets.
   bit no_fft_overflow = 0;
   int long_plateaus = -1;
+  bit print_records = 0;
 
   // Last sample of each decoded packet to its last payload byte
   longint wave_start_cycle = 0;
@@ -459,6 +461,7 @@ module dvr_rx_harness
     if ($value$plusargs("sco_tol=%d", value)) scoreboard.sco_tol = value;
     if ($value$plusargs("det_late=%d", value)) scoreboard.det_late = value;
     no_fft_overflow = $test$plusargs("no_fft_overflow");
+    print_records   = $test$plusargs("records");
     long_plateaus   = plusarg_int("long_plateaus", -1);
   end
 
@@ -563,6 +566,8 @@ module dvr_rx_harness
               void'(scoreboard.check(packet));
               if (packet.record != null) begin
                 string problem;
+                if (print_records)
+                  $display("record %s packet %0d: %s", dir, index, packet.record.sprint());
                 sample_record(packet, index);
                 tally(packet.record);
                 problem = gain_seen(packet.record, packet.first_cycle, gain_before);

@@ -7,6 +7,8 @@ import re
 import sys
 from pathlib import Path
 
+import numpy as np
+
 TB = Path(__file__).resolve().parent
 ROOT = TB.parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
@@ -18,6 +20,8 @@ BUILDS = {
 }
 LIMIT_US = 20.0
 LATENCY = re.compile(r"^latency (\S+) packet (\d+): (-?\d+) cycles", re.M)
+RECORD = re.compile(r"^record \S*/(case\d+) packet (\d+): .* cause (\d+) .* sco (-?\d+) ", re.M)
+SCO_PPM = 2 ** 24 * 1e-6
 
 
 def fields_of(case_dir):
@@ -52,6 +56,59 @@ def latency_table(name, case_dir):
     return rows
 
 
+def expected_records(case_dir):
+    """(cause, sco) of every packet block of a case folder's expect.txt."""
+    records = []
+    cause = None
+    for line in (case_dir / "expect.txt").read_text().splitlines():
+        words = line.split()
+        if words and words[0] == "result":
+            cause = int(words[1])
+        elif words and words[0] == "cfo":
+            records.append((cause, int(words[3])))
+    return records
+
+
+def sco_table(name, case_dir, chains, streams):
+    """Record SCO of model and design against the true offset, one row per stream count."""
+    sys.path.insert(0, str(TB))
+    import gen  # noqa: E402
+    entries = gen.sco_study(chains, streams)
+    log = (case_dir / "log.txt").read_text(errors="replace")
+    design = {(folder, int(index)): (int(cause), int(sco))
+              for folder, index, cause, sco in RECORD.findall(log)}
+    errors = {}
+    for index, entry in enumerate(entries):
+        folder = f"case{index:02d}"
+        settings = dict(item.split("=") for item in entry["settings"])
+        truth = float(settings["sco"]) * SCO_PPM
+        model = expected_records(case_dir / folder)
+        got = design.get((folder, 0))
+        if len(model) != 1 or model[0][0] != 0 or got is None or got[0] != 0:
+            continue
+        rows = errors.setdefault(int(settings["nss"]), ([], [], []))
+        rows[0].append(truth / SCO_PPM)
+        rows[1].append(model[0][1] / SCO_PPM)
+        rows[2].append(got[1] / SCO_PPM)
+
+    # Error against the truth, its mean and spread, the part of the truth that
+    # the record recovers (least-squares slope), and design against model
+    lines = [f"{name}: record SCO against the true offset in ppm, packets with cause 0 in both",
+             f"{'streams':>7} {'packets':>7} {'model mean':>10} {'sd':>6} {'slope':>6} "
+             f"{'design mean':>11} {'sd':>6} {'slope':>6} {'d-m mean':>8} {'sd':>6}"]
+    for nss in sorted(errors):
+        truth, model, got = (np.array(values) for values in errors[nss])
+        figures = []
+        for record in (model, got):
+            error = record - truth
+            figures += [error.mean(), error.std(ddof=1), truth @ record / (truth @ truth)]
+        difference = got - model
+        lines.append(f"{nss:>7} {truth.size:>7} {figures[0]:>10.2f} {figures[1]:>6.2f} "
+                     f"{figures[2]:>6.2f} {figures[3]:>11.2f} {figures[4]:>6.2f} "
+                     f"{figures[5]:>6.2f} {difference.mean():>8.2f} {difference.std(ddof=1):>6.2f}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "extra"))
@@ -70,18 +127,25 @@ def main():
         for scenario in args.scenario:
             for b, (compile_args, run_args) in BUILDS.items():
                 name = f"{TB.name}.{scenario}_{b}"
+                records = ["+records"] if scenario == "sco_study" else []
                 futures.append(case_pool.submit(
                     run_tests.run_case, TB, name, compile_args,
-                    [f"+scenario={scenario}"] + run_args, build, args.seed, builds[b]))
+                    [f"+scenario={scenario}"] + run_args + records, build, args.seed, builds[b]))
         results = [f.result() for f in futures]
 
     failed = 0
     table = []
+    studies = []
     for name, ok, why, took in results:
         print(f"{'PASS' if ok else 'FAIL':5} {name} ({took:.0f} s) {why}".rstrip())
         failed += not ok
         if "latency" in name:
             table += latency_table(name, build / name)
+        if "sco_study" in name:
+            chains = 4 if name.endswith("_large") else 2
+            studies += sco_table(name, build / name, chains, chains) + [""]
+    if studies:
+        print("\n" + "\n".join(studies).rstrip())
     if table:
         print(f"\n{'case':30} {'streams':>7} {'guard':>6} {'mode':>7} {'bytes':>6} {'mcs':>4} "
               f"{'cycles':>7} {'us':>8} {'limit':>5}")

@@ -345,6 +345,22 @@ def mcs_streams(chains, streams):
     return entries
 
 
+def sco_study(chains, streams, draws=50):
+    # Short packets as in mcs_streams at 30 to 40 dB with the clock offset spread
+    # over +-40 ppm, for the record SCO against the true offset (outside CI)
+    entries = []
+    for nss in range(1, streams + 1):
+        for draw in range(draws):
+            mcs = draw % 8
+            sco = -40 + 80 * draw / (draws - 1)
+            entry = single(1300 + 100 * nss + draw, mcs, 100 + mcs % 4, sgi=(mcs + nss) % 2,
+                           narrow=int(mcs % 4 == nss), nss=nss,
+                           extra=[f"snr={30 + draw % 11}", f"sco={sco:.4f}"])
+            entry["causes"] = "model"
+            entries.append(entry)
+    return entries
+
+
 def preempt_phases(chains, streams):
     # A packet 10 dB stronger arrives 20 samples into the long training, the
     # header and the stream training of a two-stream packet. The preempt case
@@ -410,6 +426,7 @@ SCENARIOS = {
     "header_rules": header_rules,
     "mcs_streams": mcs_streams,
     "preempt_phases": preempt_phases,
+    "sco_study": sco_study,
     "one_chain": one_chain,
     "chain_mask": chain_mask,
     "preempt_estimate": preempt_estimate,
