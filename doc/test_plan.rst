@@ -46,8 +46,12 @@ rules on every packet:
 - the cycle watchdog of the testbench never fires.
 
 The coarse estimate of a timeout record is the angle of the delay-16 products summed from
-the settled gain after the detection to the falling edge, in the model and in the design.
-On 300 short trainings at 8 dB in 50 ns multipath (the weak packets of ``order`` and
+the settled gain, 0.8 us after the last gain change, to the falling edge, in the model and in
+the design. The detection's gain change reaches the converter 10 sets after the detection
+set (7 in narrow mode), from the 16 cycles of the detector up to ``rf_gain``, the front end's
+11 cycles (20 in narrow mode) and the transceiver's one. The model therefore sums from 42
+sets after the detection, and it takes the falling edge on the correlation refilled from the
+settled gain, at its first ready set below half the detection's level. On 300 short trainings at 8 dB in 50 ns multipath (the weak packets of ``order`` and
 ``false_trigger_drain``), that span holds about 76 products and the estimate has a standard
 deviation of 3.7 kHz with four chains and 6.6 kHz with two. The model and the design sum
 the same products except for up to 2 at each end, because the falling edge and the restart
@@ -220,7 +224,7 @@ the row says otherwise.
      - a false trigger and a weak packet that time out, each detected while the previous
        packet drains, records in detection order, normal and narrow mode
      - review 1
-     - exists
+     - exists; fails in the large build, see below
    * - ``back_to_back``
      - packets 2 us apart, with 35% and 50% random ``tready`` and without backpressure
      - re-arm time, host
@@ -333,7 +337,7 @@ the row says otherwise.
        in the small build) still decoding when a false trigger, detected as soon as detection
        re-arms, closes early, then a weak packet that times out and a third packet
      - review 1
-     - exists; fails in the small build, see below
+     - exists
    * - ``saturation``
      - a packet 30 dB over the AGC target (+10 dBFS per chain at the search gain) and then a
        packet at the usual level, normal and narrow mode, both decoded as the model, and
@@ -417,6 +421,10 @@ The top-level cases that fail on the design fail for these reasons:
   stream 0 alone, where the model has all four, and with the latest arrival the preempted
   packet closes with cause 8 (internal) without its header. The packet that follows closes
   with cause 8 after two of the five arrivals and fails its payload CRC after another.
+- ``order`` (large build): the weak packet's timeout record in normal mode has a coarse CFO
+  of 3,248 where the model gives 630, 3.1 kHz apart. The model's value moves by up to 1,300
+  units with one product more or less at the start of its sum, so the two sums need not be
+  far apart.
 - ``stray``: at 3 dB the SCO of one 100-byte packet per build differs from the model's by 52
   units (3.1 ppm). With two chains the design also times out on seed 2, whose plateau in
   progress ends just before the stray burst's timeout, where the model decodes the packet.

@@ -383,7 +383,7 @@ def receive(samples, cfg=None):
 
         # acquisition timeout, unless a stronger plateau comes first
         if acq is None:
-            coarse = sync.coarse_estimate(metric, products, detection, scfg)
+            coarse = sync.coarse_estimate(raw, metric, products, detection, scfg, cfg.narrow)
             record = _timeout_record(raw, chains, detection, scfg, scale)
             results.append(record)
             if preempt is not None and preempt.index <= timeout:

@@ -14,6 +14,12 @@ DELAY = phy.STF_PERIOD
 SETTLE = 16
 READY = 8
 
+# Sets from a detection to the first set at its new gain on the converter: 16
+# cycles in the detector up to rf_gain, 11 in the front end (20 in narrow mode)
+# and 1 in the transceiver, at 3 cycles per set (6 in narrow mode)
+GAIN_DELAY = 10
+GAIN_DELAY_NARROW = 7
+
 
 @dataclass
 class SyncConfig:
@@ -280,16 +286,30 @@ def falling_edge(metric, detection, cfg):
     return fall - cfg.corr_length // 2 + 1
 
 
-def coarse_estimate(metric, products, detection, cfg):
+def coarse_estimate(samples, metric, products, detection, cfg, narrow=False):
     """(falling-edge sample, coarse CFO) of a detection, or None without a falling edge.
 
-    The record of a packet that closes during acquisition carries this
-    estimate from the falling edge on.
+    The record of a packet that closes during acquisition carries this estimate
+    from the falling edge on. The detection's gain settles SETTLE sets after it
+    reaches the converter, and the correlator refills from there. The falling
+    edge is the first ready set of the refilled correlation below half the
+    detection's level, and the estimate is the angle of the sum of the products
+    from the settled gain to the falling edge, 0 when there are none.
     """
-    stf_end = falling_edge(metric, detection, cfg)
-    if stf_end is None:
+    change = detection.index + (GAIN_DELAY_NARROW if narrow else GAIN_DELAY)
+    refilled = restart_metric(samples, metric, change, cfg)
+    first = change + SETTLE + DELAY
+    ready = first + READY - 1
+    limit = min(metric.size, detection.index + cfg.fall_timeout)
+    below = np.flatnonzero(refilled[ready:limit] < metric[detection.index] / 2)
+    if below.size == 0:
         return None
-    return stf_end + cfg.corr_length // 2 - 1, coarse_cfo(products, stf_end, detection)
+    fall = ready + int(below[0])
+    if fall - detection.plateau_start > cfg.max_plateau:
+        return None
+    last = fall - cfg.corr_length // 2 + 1
+    total = np.sum(products[first:last]) if last > first else 0.0
+    return fall, float(np.angle(total) / (2 * np.pi * DELAY))
 
 
 def coarse_cfo(products, stf_end, detection):

@@ -230,6 +230,27 @@ def test_timeout_record_carries_coarse_cfo():
         assert record.sco == 0 and record.slips == 0
 
 
+@pytest.mark.parametrize("chains", [2, 4])
+def test_timeout_cfo_sums_from_the_settled_gain(chains):
+    # The detection's gain reaches the converter 10 sets after it and settles 16
+    # sets later, where the correlator refills. The estimate sums the delay-16
+    # products from there to the falling edge of the refilled correlation.
+    case = cases.build("order", 2, ["cfo=-80e3", f"n_rx={chains}"])
+    records = receive(case)
+    assert [r.cause for r in records] == [0, 1, 0, 1, 0]
+    level = sync.delay_correlation(case.samples, 32)[0]
+    for record in records[1::2]:
+        settled = record.detected + 10 + 16
+        late = case.samples[:, settled + 16:]
+        products = np.sum(late * np.conj(case.samples[:, settled:settled + late.shape[1]]), axis=0)
+        power = np.sum(np.abs(late) ** 2, axis=0)
+        ratio = [abs(products[max(0, n - 31):n + 1].sum()) / power[max(0, n - 31):n + 1].sum()
+                 for n in range(200)]
+        fall = next(n for n in range(7, 200) if ratio[n] < level[record.detected] / 2)
+        total = products[:fall - 15].sum()
+        assert record.cfo == round(np.angle(total) / (2 * np.pi * 16) * 2**24)
+
+
 def test_timeout_without_falling_edge_has_no_cfo():
     # A tone never falls, so its record has no estimate
     case = cases.build("tone", 5, ["cfo=50e3"])

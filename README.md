@@ -213,7 +213,7 @@ fail the run.
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted 4-stream packets report an SINR for stream 0 only (134 to 143 where the model gives 97 to 119 on every stream), the last arrival's preempted packet closes with cause 8 (internal) with no header, the following packet closes with cause 8 in two of the five arrivals and fails its payload CRC in one, and one preempted record has an SCO of 1,648 where the model gives -10.
 - `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
-- `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
+- `top_e2e.order_large`: with the model's timeout estimate summed from the settled gain (42 sets after the detection), the weak packet's timeout record in normal mode carries a coarse CFO of 3,248 where the model gives 630, 3.1 kHz apart against the 2.6 kHz allowed. At 8 dB one product more or less at the start of the sum moves the model's value by up to 1,300 units, so a sum that starts or ends a few sets from the model's would explain it; the cause has not been found.
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
 - `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
 - `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
