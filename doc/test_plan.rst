@@ -346,6 +346,15 @@ the row says otherwise.
        part only
      - corner case
      - exists
+   * - ``interferer_dc``
+     - a continuous OFDM interferer 1 MHz off the carrier, 6 dB under full scale at the search
+       gain and 14 dB over the noise, so it clips at the search gain and the AGC steps down
+       between packets, with a DC offset of 30 to 60 LSB on every rail of every chain added in
+       the transceiver model (``+dc_offset=60``). Three MCS 3 packets 16 dB above the
+       interferer at 30 dB SNR, 200 us apart, in normal and in narrow mode, each decoded as
+       the model, which sees neither the clipping nor the DC offset
+     - DC removal, AGC
+     - exists; fails, see below
    * - ``singular``
      - a channel whose second column nearly equals the first on subcarriers 9 to 15, so the
        matrix is near-singular there, 2 and NUM_STREAMS streams at MCS 1, record and CRC
@@ -425,6 +434,10 @@ The top-level cases that fail on the design fail for these reasons:
   of 3,248 where the model gives 630, 3.1 kHz apart. The model's value moves by up to 1,300
   units with one product more or less at the start of its sum, so the two sums need not be
   far apart.
+- ``interferer_dc``: in normal mode the design takes 3 or 4 detections on the interferer
+  alone while the AGC steps up and down, each closing with cause 1, where the model has none.
+  The packets decode, the same capture without the DC offset gives as many such records, and
+  narrow mode passes.
 - ``stray``: at 3 dB the SCO of one 100-byte packet per build differs from the model's by 52
   units (3.1 ppm). With two chains the design also times out on seed 2, whose plateau in
   progress ends just before the stray burst's timeout, where the model decodes the packet.

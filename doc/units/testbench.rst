@@ -294,6 +294,10 @@ set, linear in dB over 16 sets, so the first set after the change has moved 1/16
 and the 16th is at the new gain. A change during a ramp starts a new ramp from where the gain
 is.
 
+A bench can set a DC offset per chain and rail in LSB (``dc_i``, ``dc_q``, 0 by default),
+which is added to 2048 x 10^((g - 64) / 20) x before rounding and clipping, so it does not
+scale with the gain, as the offset of a real converter path would not.
+
 .. list-table::
    :header-rows: 1
    :widths: 36 64
@@ -489,6 +493,9 @@ Run-time options
    * - ``+long_plateaus=N``
      - the counter check also requires ``CNT_LONG_PLATEAU`` at N, the plateaus rejected for
        their length (``tone`` passes 1)
+   * - ``+dc_offset=N``
+     - DC offset of the transceiver model, N LSB scaled on each chain and rail by a fixed
+       pattern of 0.5 to 1 with mixed signs (``interferer_dc`` passes 60)
    * - ``+records``
      - every record is printed with its fields, for scripts that gather figures over many
        packets (``sco_study`` in ``extra.py``)

@@ -52,6 +52,13 @@ module dvr_xcvr_model
   // Idle air between playbacks
   real idle_sigma = 0.0;
 
+  // DC offset per chain in LSB, added after the gain and before quantization.
+  // +dc_offset=N sets up to N LSB on every rail, with its own sign and size.
+  localparam real DC_PATTERN_I[4] = '{1.0, -0.75, 0.5, -1.0};
+  localparam real DC_PATTERN_Q[4] = '{-0.5, 1.0, -1.0, 0.75};
+  real dc_i[NUM_CHAINS];
+  real dc_q[NUM_CHAINS];
+
   // Cycles between sets. A bench that feeds the narrow-mode rate directly sets
   // 6 before playing, and the gain ramp then keeps its 0.8 us in 8 sets.
   int set_cycles = CYCLES_PER_SAMPLE;
@@ -83,7 +90,13 @@ module dvr_xcvr_model
   logic [SAMPLE_W-1:0] pending_q[NUM_CHAINS];
 
   initial begin
+    int dc_offset;
     foreach (skew[c]) skew[c] = 0;
+    dc_offset = 0;
+    void'($value$plusargs("dc_offset=%d", dc_offset));
+    foreach (dc_i[c]) dc_i[c] = real'(dc_offset) * DC_PATTERN_I[c%4];
+    foreach (dc_q[c]) dc_q[c] = real'(dc_offset) * DC_PATTERN_Q[c%4];
+    if (dc_offset != 0) $display("xcvr: DC offset of up to %0d LSB on every rail", dc_offset);
     foreach (offset[c]) offset[c] = 0;
     clear_statistics();
     adc_valid = '0;
@@ -176,9 +189,9 @@ module dvr_xcvr_model
     end
   endfunction
 
-  function automatic logic [SAMPLE_W-1:0] quantize(real value, real scale, inout bit clip);
+  function automatic logic [SAMPLE_W-1:0] quantize(real value, real scale, real dc, inout bit clip);
     real scaled;
-    scaled = value * scale;
+    scaled = value * scale + dc;
     if (scaled >= real'(CODE_MAX) + 0.5) begin
       clip = 1;
       return SAMPLE_W'(CODE_MAX);
@@ -274,8 +287,8 @@ module dvr_xcvr_model
           bit  clip;
           clip = 0;
           source_sample(c, re, im);
-          pending_i[c] = quantize(re, scale, clip);
-          pending_q[c] = quantize(im, scale, clip);
+          pending_i[c] = quantize(re, scale, dc_i[c], clip);
+          pending_q[c] = quantize(im, scale, dc_q[c], clip);
           if (clip) clipped[c]++;
           if (at_rail(pending_i[c]) || at_rail(pending_q[c])) railed[c]++;
           offset[c] = strobe_offset(c);

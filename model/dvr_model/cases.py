@@ -43,7 +43,7 @@ COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, s
 
 EXTRA = {
     "single": dict(tone_inr=None, tone_freq=1e6, interferer_inr=None, interferer_freq=0.0),
-    "burst": dict(count=4),
+    "burst": dict(count=4, interferer_inr=None, interferer_freq=0.0),
     "noise": dict(duration=200000),
     "tone": dict(tone_len=20000, tone_freq=1e6, tone_inr=10.0),
     "hdr_crc_fail": dict(follow=1),
@@ -266,6 +266,12 @@ def case_burst(opts, rng):
         parts.append((received, sent, start))
         start += received.shape[1] + gap
     capture = _assemble(opts, rng, parts, start)
+
+    # A continuous interferer from the first sample to the last
+    if opts["interferer_inr"] is not None:
+        power = _noise_power(opts) * channel.db_to_power(opts["interferer_inr"])
+        capture += channel.ofdm_interferer(rng, opts["n_rx"], capture.shape[1], power,
+                                           opts["interferer_freq"])
     return _finish(opts, capture, [p[1] for p in parts])
 
 

@@ -279,6 +279,16 @@ def saturation(chains, streams):
             single(1103, 5, 100, narrow=1, extra=strong), single(1104, 5, 300, narrow=1)]
 
 
+def interferer_dc(chains, streams):
+    # A continuous OFDM interferer 6 dB under full scale at the search gain, which
+    # clips there and keeps the gain stepped down between packets, with packets
+    # 16 dB above it at 30 dB SNR. The runs add a DC offset in the transceiver.
+    settings = ["count=3", "gap=4000", "level=10", "snr=30", "interferer_inr=14",
+                "interferer_freq=1e6", "mcs=3", "length=300"]
+    return [dict(name="burst", seed=1150, redraw=3, settings=settings),
+            dict(name="burst", seed=1151, redraw=3, settings=settings + ["narrow=1"])]
+
+
 def singular(chains, streams):
     # Column 1 of the channel nearly equals column 0 on subcarriers 9 to 15
     counts = sorted({2, streams})
@@ -420,6 +430,7 @@ SCENARIOS = {
     "false_trigger_drain": false_trigger_drain,
     "saturation": saturation,
     "singular": singular,
+    "interferer_dc": interferer_dc,
     "signal_loss": signal_loss,
     "early_loss": early_loss,
     "slip": slip,

@@ -214,6 +214,8 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted 4-stream packets report an SINR for stream 0 only (134 to 143 where the model gives 97 to 119 on every stream), the last arrival's preempted packet closes with cause 8 (internal) with no header, the following packet closes with cause 8 in two of the five arrivals and fails its payload CRC in one, and one preempted record has an SCO of 1,648 where the model gives -10.
 - `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
 - `top_e2e.order_large`: with the model's timeout estimate summed from the settled gain (42 sets after the detection), the weak packet's timeout record in normal mode carries a coarse CFO of 3,248 where the model gives 630, 3.1 kHz apart against the 2.6 kHz allowed. At 8 dB one product more or less at the start of the sum moves the model's value by up to 1,300 units, so a sum that starts or ends a few sets from the model's would explain it; the cause has not been found.
+- `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
+- `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
 - `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
 - `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
@@ -274,8 +276,9 @@ a test):
   target's channel (model test), where it decoded 15 before.
 - `make pnr` does not exist yet.
 - The DC estimates learn only while the gain sits at the search gain, so a continuous strong
-  interferer that keeps the gain stepped down would freeze them. The model and the
-  transceiver model add no DC offset, so no top-level case can show it yet.
+  interferer that keeps the gain stepped down would freeze them. `top_e2e.interferer_dc` runs
+  such an interferer with a DC offset of up to 60 LSB in the transceiver model. Its packets
+  decode, and its false detections come with and without the offset (see Known issues).
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
