@@ -459,10 +459,10 @@ The top-level cases that fail on the design fail for these reasons:
 - ``mcs_streams`` (large build): three of the 24 packets (MCS 0 with 3 streams, MCS 3 and 4
   with 4 streams) report an SCO of 50 to 63 where the model gives -9 to 3, beyond 2 ppm. The
   payloads are exact.
-- ``preempt_phases`` (large build): with the arrival in the long training the second packet's
-  SCO is -254 where the model gives -159. With the arrival in the stream training the
-  preempted packet's record has no header (HDR_CRC_OK 0, word 2 zero) where the model has
-  it, and the deinterleaver checker's ``a_last_position`` assertion fails.
+- ``preempt_phases``: with the arrival in the stream training the preempted packet's record
+  has no header (HDR_CRC_OK 0, word 2 zero) where the model has it, and in the small build the
+  deinterleaver checker's ``a_last_position`` assertion fails. The arrivals in the long
+  training and the header match in both builds.
 - ``one_chain`` (large build): the 1-stream packet on chain 0 closes with cause 8 (internal)
   after 2 data symbols where the model decodes it.
 - ``chain_mask``: every mask whose chains are all even (1, 4 and 5 in the large build, 1 in

@@ -224,8 +224,8 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 119 where the model gives 122, as in `top_e2e.slip_large`.
 - `top_e2e.mcs_streams_large`: three short 3- and 4-stream packets report an SCO of 49 to 67 where the model gives -6 to 9. Payloads are exact.
 - `top_e2e.mcs_streams_small`: one 2-stream packet reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact.
-- `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one. With the arrival in the long training, the second packet's SCO is -254 where the model gives -159.
-- `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
+- `top_e2e.preempt_phases_large`: with a preemption in the stream training the record has no header (HDR_CRC_OK 0, word 2 zero) where the model's has one. The arrivals in the long training and the header match.
+- `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`, and the deinterleaver checker's `a_last_position` assertion fires.
 - `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
 - `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
 - `top_e2e.chain_mask1_large`: with `CHAIN_MASK` 1 the one-stream MCS 4 packet closes with cause 8 (internal) after 2 data symbols and 4 bytes, with an SCO of 106 where the model gives -12, while the model decodes it. Masks 2 and 8 pass.
