@@ -73,11 +73,11 @@ def bound_level(capture, start):
     power = sync.moving_power(capture, cfg.corr_length)
     found = sync.plateaus(metric, power, cfg)
     detection = sync.next_detection(found, start, cfg)
-    estimate = None if detection is None else sync.coarse_estimate(metric, products, detection, cfg)
-    if estimate is None:
+    stf_end = None if detection is None else sync.falling_edge(metric, detection, cfg)
+    if stf_end is None:
         return None
-    stf_end = estimate[0] - cfg.corr_length // 2 + 1
-    segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], estimate[1], stf_end - 64)
+    coarse = sync.coarse_cfo(products, stf_end, detection)
+    segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], coarse, stf_end - 64)
     mf = sync.matched_filter(segment, 64 + phy.LTF_GI + phy.FFT_SIZE - cfg.search_half_width,
                              2 * cfg.search_half_width + cfg.energy_window)
     span = np.convolve(mf ** 2, np.ones(cfg.bound_span), mode="valid")
