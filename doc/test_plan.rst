@@ -46,8 +46,12 @@ rules on every packet:
 - the cycle watchdog of the testbench never fires.
 
 The coarse estimate of a timeout record is the angle of the delay-16 products summed from
-the settled gain after the detection to the falling edge, in the model and in the design.
-On 300 short trainings at 8 dB in 50 ns multipath (the weak packets of ``order`` and
+the settled gain, 0.8 us after the last gain change, to the falling edge, in the model and in
+the design. The detection's gain change reaches the converter 10 sets after the detection
+set (7 in narrow mode), from the 16 cycles of the detector up to ``rf_gain``, the front end's
+11 cycles (20 in narrow mode) and the transceiver's one. The model therefore sums from 42
+sets after the detection, and it takes the falling edge on the correlation refilled from the
+settled gain, at its first ready set below half the detection's level. On 300 short trainings at 8 dB in 50 ns multipath (the weak packets of ``order`` and
 ``false_trigger_drain``), that span holds about 76 products and the estimate has a standard
 deviation of 3.7 kHz with four chains and 6.6 kHz with two. The model and the design sum
 the same products except for up to 2 at each end, because the falling edge and the restart
@@ -226,7 +230,7 @@ the row says otherwise.
      - a false trigger and a weak packet that time out, each detected while the previous
        packet drains, records in detection order, normal and narrow mode
      - review 1
-     - exists
+     - exists; fails in the large build, see below
    * - ``back_to_back``
      - packets 2 us apart, with 35% and 50% random ``tready`` and without backpressure
      - re-arm time, host
@@ -266,10 +270,23 @@ the row says otherwise.
        first with no payload
      - review 3
      - exists; fails, see below
+   * - ``preempt_estimate``
+     - a NUM_STREAMS-stream MCS 3 packet preempted by one 10 dB stronger 50 to 150 samples
+       after its first data symbol (90 and 110 in the small build), so the flush lands while
+       the chest's estimate pass runs, then the stronger packet decodes. Each arrival keeps
+       its offset and up to 12 redraws are searched for a draw the model decodes
+     - review C3
+     - exists; fails, see below
    * - ``one_chain``
      - ``CHAIN_MASK`` 1 with a 2-stream header (cause 3), then a 1-stream packet that decodes
        on chain 0 alone
      - header rules, chain mask
+     - exists; fails, see below
+   * - ``chain_mask``
+     - one 300-byte packet with ``CHAIN_MASK`` 1, 2, 4 and 8 (one stream, MCS 4) and 5 and 10
+       (two streams, MCS 3) in the large build, and 1 and 2 in the small build, one case per
+       mask (``chain_mask<mask>_<build>``), bit-exact with the record as the model's
+     - chain mask
      - exists; fails, see below
    * - ``max_packet``
      - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
@@ -307,9 +324,10 @@ the row says otherwise.
      - 2- and NUM_STREAMS-stream 16-QAM packets on a channel with one path per antenna pair,
        delayed to undo the stream shifts and signed by the cover rows, so S1 cancels on every
        chain whose cover row differs from the first while the later training symbols and the
-       data add up there, bit-exact at 30 dB, ``CNT_FFT_OVF`` 0
+       data add up there, bit-exact at 30 dB, ``CNT_FFT_OVF`` 0. The model decodes about one
+       4-stream MCS 4 draw in four there, so up to 12 redraws are searched for one it decodes
      - S1
-     - exists; fails, see below
+     - exists
    * - ``stray``
      - stray-trigger seeds 1 to 6 at 3 dB (two chains in the small build, four in the large):
        an acquisition-timeout record for the burst, then the packet as the model receives it
@@ -325,7 +343,7 @@ the row says otherwise.
        in the small build) still decoding when a false trigger, detected as soon as detection
        re-arms, closes early, then a weak packet that times out and a third packet
      - review 1
-     - exists; fails in the small build, see below
+     - exists
    * - ``saturation``
      - a packet 30 dB over the AGC target (+10 dBFS per chain at the search gain) and then a
        packet at the usual level, normal and narrow mode, both decoded as the model, and
@@ -334,6 +352,15 @@ the row says otherwise.
        part only
      - corner case
      - exists
+   * - ``interferer_dc``
+     - a continuous OFDM interferer 1 MHz off the carrier, 6 dB under full scale at the search
+       gain and 14 dB over the noise, so it clips at the search gain and the AGC steps down
+       between packets, with a DC offset of 30 to 60 LSB on every rail of every chain added in
+       the transceiver model (``+dc_offset=60``). Three MCS 3 packets 16 dB above the
+       interferer at 30 dB SNR, 200 us apart, in normal and in narrow mode, each decoded as
+       the model, which sees neither the clipping nor the DC offset
+     - DC removal, AGC
+     - exists; fails, see below
    * - ``singular``
      - a channel whose second column nearly equals the first on subcarriers 9 to 15, so the
        matrix is near-singular there, 2 and NUM_STREAMS streams at MCS 1, record and CRC
@@ -345,6 +372,12 @@ the row says otherwise.
        narrow mode), cause 5 with the bytes written, and a packet 2 us after the close decodes
      - corner case
      - exists; fails, see below
+   * - ``early_loss``
+     - the signal vanishes after the detection and before the fine boundary, 120 samples into
+       the short training and 40 samples into T1 (normal and narrow mode), giving the
+       acquisition-timeout record with the coarse CFO, and the next packet decodes
+     - corner case
+     - exists
    * - ``slip``
      - BPSK packets with SCO of +40 and -40 ppm and CFO of +200 and -200 kHz (all four
        pairs), slips land in guard intervals, bit-exact at 30 dB, SLIPS as the model within 1.
@@ -399,9 +432,18 @@ of a table entry is therefore covered by ``pkt_ctrl`` alone.
 
 The top-level cases that fail on the design fail for these reasons:
 
-- ``cover_cancel`` in the large build: the design fails the payload CRC of the 4-stream MCS 4
-  packet (byte 94 wrong), whose SINR and SCO match the model's, while the model decodes it.
-  The T1 windows of the two follow the same rule, so the cause lies after acquisition.
+- ``preempt_estimate`` (large build): the preempted 4-stream packets report an SINR for
+  stream 0 alone, where the model has all four, and with the latest arrival the preempted
+  packet closes with cause 8 (internal) without its header. The packet that follows closes
+  with cause 8 after two of the five arrivals and fails its payload CRC after another.
+- ``order`` (large build): the weak packet's timeout record in normal mode has a coarse CFO
+  of 3,248 where the model gives 630, 3.1 kHz apart. The model's value moves by up to 1,300
+  units with one product more or less at the start of its sum, so the two sums need not be
+  far apart.
+- ``interferer_dc``: in normal mode the design takes 3 or 4 detections on the interferer
+  alone while the AGC steps up and down, each closing with cause 1, where the model has none.
+  The packets decode, the same capture without the DC offset gives as many such records, and
+  narrow mode passes.
 - ``stray``: at 3 dB the SCO of one 100-byte packet per build differs from the model's by 52
   units (3.1 ppm). With two chains the design also times out on seed 2, whose plateau in
   progress ends just before the stray burst's timeout, where the model decodes the packet.
@@ -442,6 +484,95 @@ The top-level cases that fail on the design fail for these reasons:
   -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the
   coarse CFO alone, and with one chain the SCO after the two header symbols is that
   sensitive. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
+- ``chain_mask``: every mask whose chains are all even (1, 4 and 5 in the large build, 1 in
+  the small one) closes the packet with cause 8 (internal), after 2 data symbols with one
+  stream and before the first with two, while masks 2, 8 and 10 decode bit-exact.
+
+Record SCO against the true offset
+----------------------------------
+
+``python3 dv/tb/top_e2e/extra.py sco_study`` (outside CI) plays 50 short packets per stream
+count in each build, as in ``mcs_streams`` (100 to 103 bytes, every MCS, guard and mode
+alternating), at 30 to 40 dB with the true clock offset spread evenly over -40 to +40 ppm. It
+prints the record SCO of the model and of the design against the truth for every packet that
+both give cause 0. The slope is the least-squares fit of the record on the truth, and the last
+two columns compare the design with the model. All figures are in ppm.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build, streams
+     - Model mean
+     - Model spread
+     - Model slope
+     - Design mean
+     - Design spread
+     - Design slope
+     - Design minus model, mean
+     - Design minus model, spread
+   * - large, 1
+     - -0.11
+     - 15.18
+     - 0.39
+     - 0.02
+     - 15.22
+     - 0.39
+     - 0.13
+     - 0.44
+   * - large, 2
+     - -0.09
+     - 17.90
+     - 0.26
+     - 0.14
+     - 17.93
+     - 0.26
+     - 0.23
+     - 0.66
+   * - large, 3
+     - 0.15
+     - 18.78
+     - 0.22
+     - 0.97
+     - 18.86
+     - 0.22
+     - 0.82
+     - 1.38
+   * - large, 4
+     - -0.26
+     - 19.66
+     - 0.18
+     - 0.42
+     - 19.95
+     - 0.17
+     - 0.68
+     - 1.43
+   * - small, 1
+     - -0.09
+     - 15.06
+     - 0.39
+     - 0.10
+     - 15.06
+     - 0.39
+     - 0.19
+     - 0.49
+   * - small, 2
+     - -0.33
+     - 17.76
+     - 0.27
+     - -0.17
+     - 17.80
+     - 0.27
+     - 0.16
+     - 0.65
+
+Both depart from the truth in the same way. A short packet gives the loop 2 header symbols
+and a few data symbols, and with a gain of 1/32 on the drift error the rate has moved only
+part of the way from 0 when the record is written, so the record holds 17% to 39% of the
+true offset and the error grows with it (a spread of 15 to 20 ppm over the +-40 ppm range,
+with the mean near 0 because the range is symmetric). The model follows the loop of the
+tracker page, and the design follows the model to within about 0.2 ppm on average with one or
+two streams, with one 2-stream packet per build just past 2 ppm. With three and four streams the design lies more than 2 ppm from the model in 9 of
+50 packets each (up to 100 units, 6 ppm), which is the fault listed for ``mcs_streams``.
 
 Target runs
 -----------

@@ -98,6 +98,22 @@ def test_signal_loss_alone():
     check_closed_early(records[0], case.sent[0], rx.CAUSE_SIGNAL_LOST)
 
 
+@pytest.mark.parametrize("lost_at", [120, 232])
+def test_signal_loss_before_the_fine_boundary_times_out(lost_at):
+    # In the short training and in T1 the loss monitor has not started, so the
+    # record is an acquisition timeout with the coarse estimate alone
+    case = cases.build("signal_loss", 1125, ["mcs=3", "length=300", f"lost_at={lost_at}"])
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE]
+    lost, packet = records
+    assert lost.detected < case.sent[0].start + lost_at
+    assert lost.end - lost.detected == SUPERVISION.window
+    assert lost.hdr is None and lost.payload == b"" and lost.n_sym == 0
+    assert lost.sinr == [0, 0, 0, 0] and lost.sco == 0 and lost.slips == 0
+    assert abs(lost.cfo) <= cases.record_cfo(2.6e3, False)
+    check_decoded(packet, case.sent[1])
+
+
 def test_signal_loss_holds_the_bits_tied_to_noise():
     # The MCS 3 packet vanishes right after its 44th data symbol (396 bytes). The
     # last 6 bits depend on the noise symbol after it, so 392 bytes are payload,
@@ -212,6 +228,27 @@ def test_timeout_record_carries_coarse_cfo():
     for record, tolerance in zip(records[1::2], (4e3, 12e3)):
         assert abs(record.cfo - want) <= cases.record_cfo(tolerance, False)
         assert record.sco == 0 and record.slips == 0
+
+
+@pytest.mark.parametrize("chains", [2, 4])
+def test_timeout_cfo_sums_from_the_settled_gain(chains):
+    # The detection's gain reaches the converter 10 sets after it and settles 16
+    # sets later, where the correlator refills. The estimate sums the delay-16
+    # products from there to the falling edge of the refilled correlation.
+    case = cases.build("order", 2, ["cfo=-80e3", f"n_rx={chains}"])
+    records = receive(case)
+    assert [r.cause for r in records] == [0, 1, 0, 1, 0]
+    level = sync.delay_correlation(case.samples, 32)[0]
+    for record in records[1::2]:
+        settled = record.detected + 10 + 16
+        late = case.samples[:, settled + 16:]
+        products = np.sum(late * np.conj(case.samples[:, settled:settled + late.shape[1]]), axis=0)
+        power = np.sum(np.abs(late) ** 2, axis=0)
+        ratio = [abs(products[max(0, n - 31):n + 1].sum()) / power[max(0, n - 31):n + 1].sum()
+                 for n in range(200)]
+        fall = next(n for n in range(7, 200) if ratio[n] < level[record.detected] / 2)
+        total = products[:fall - 15].sum()
+        assert record.cfo == round(np.angle(total) / (2 * np.pi * 16) * 2**24)
 
 
 def test_timeout_without_falling_edge_has_no_cfo():

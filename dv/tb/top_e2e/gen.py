@@ -228,12 +228,13 @@ def cover_cancel(chains, streams):
     # up there. The paths of this channel lie up to 12 samples apart, and the
     # model's T1 window, taken from the last legacy copy, then lets 1 to 3 samples
     # of the next symbol into stream 0's windows, so the model decodes 16-QAM but
-    # not 64-QAM.
+    # not 64-QAM. With four streams at MCS 4 that leak spoils about three draws in
+    # four, at any SNR, so the search for a decodable draw runs longer.
     counts = sorted({2, streams})
     entries = [single(1040 + i, mcs, 400, nss=nss, extra=["channel=cover"])
                for i, (nss, mcs) in enumerate((n, m) for n in counts for m in (3, 4))]
     for entry in entries:
-        entry["redraw"] = 3
+        entry["redraw"] = 12
     return entries
 
 
@@ -278,6 +279,16 @@ def saturation(chains, streams):
             single(1103, 5, 100, narrow=1, extra=strong), single(1104, 5, 300, narrow=1)]
 
 
+def interferer_dc(chains, streams):
+    # A continuous OFDM interferer 6 dB under full scale at the search gain, which
+    # clips there and keeps the gain stepped down between packets, with packets
+    # 16 dB above it at 30 dB SNR. The runs add a DC offset in the transceiver.
+    settings = ["count=3", "gap=4000", "level=10", "snr=30", "interferer_inr=14",
+                "interferer_freq=1e6", "mcs=3", "length=300"]
+    return [dict(name="burst", seed=1150, redraw=3, settings=settings),
+            dict(name="burst", seed=1151, redraw=3, settings=settings + ["narrow=1"])]
+
+
 def singular(chains, streams):
     # Column 1 of the channel nearly equals column 0 on subcarriers 9 to 15
     counts = sorted({2, streams})
@@ -291,6 +302,16 @@ def signal_loss(chains, streams):
     return [dict(name="signal_loss", seed=1121, causes=[5, 0], settings=["mcs=3", "length=800"]),
             dict(name="signal_loss", seed=1122, causes=[5, 0],
                  settings=["mcs=6", "length=1500", "at=0.3", "narrow=1", "rest=20"])]
+
+
+def early_loss(chains, streams):
+    # The signal vanishes after the detection and before the fine boundary, 120
+    # samples into the short training and 40 samples into T1 (narrow mode as
+    # well), which closes on the acquisition timeout, and the next packet decodes
+    rows = [(1125, 120, 0), (1126, 232, 0), (1127, 232, 1)]
+    return [dict(name="signal_loss", seed=seed, causes=[1, 0], redraw=3,
+                 settings=["mcs=3", "length=300", f"lost_at={lost_at}", f"narrow={narrow}"])
+            for seed, lost_at, narrow in rows]
 
 
 def slip(chains, streams):
@@ -312,6 +333,14 @@ def one_chain(chains, streams):
                  causes=[3, 0])]
 
 
+def chain_mask(chains, streams, mask=0x1):
+    # One packet on the chains of CHAIN_MASK, with as many streams as chains
+    nss = bin(mask).count("1")
+    entry = single(1210 + mask, 4 if nss == 1 else 3, 300, nss=nss, extra=[f"mask={mask:#x}"])
+    entry["redraw"] = 5
+    return [entry]
+
+
 def mcs_streams(chains, streams):
     # Every MCS with 2 to NUM_STREAMS streams, guards and modes alternating, and
     # lengths of 100 to 103 bytes for every tkeep of the last beat. At 40 dB, as
@@ -322,6 +351,22 @@ def mcs_streams(chains, streams):
             entry = single(1160 + len(entries), mcs, 100 + mcs % 4, sgi=(mcs + nss) % 2,
                            narrow=int(mcs % 4 == nss), nss=nss, extra=["snr=40"])
             entry["redraw"] = 5
+            entries.append(entry)
+    return entries
+
+
+def sco_study(chains, streams, draws=50):
+    # Short packets as in mcs_streams at 30 to 40 dB with the clock offset spread
+    # over +-40 ppm, for the record SCO against the true offset (outside CI)
+    entries = []
+    for nss in range(1, streams + 1):
+        for draw in range(draws):
+            mcs = draw % 8
+            sco = -40 + 80 * draw / (draws - 1)
+            entry = single(1300 + 100 * nss + draw, mcs, 100 + mcs % 4, sgi=(mcs + nss) % 2,
+                           narrow=int(mcs % 4 == nss), nss=nss,
+                           extra=[f"snr={30 + draw % 11}", f"sco={sco:.4f}"])
+            entry["causes"] = "model"
             entries.append(entry)
     return entries
 
@@ -347,15 +392,16 @@ def reset(chains, streams):
 def preempt_estimate(chains, streams):
     # A packet 10 dB stronger arriving 50 to 150 samples after the first data
     # symbol, so that the flush lands while the chest's estimate pass is still
-    # sending subcarriers to prep. Arrivals and seeds are those for which the
-    # model decodes the second packet, and the seed goes with the arrival.
+    # sending subcarriers to prep. The first packet's tail lies only 10 dB under
+    # the second, so with four streams the model decodes the second packet on
+    # few draws, and the search keeps the arrival while it redraws.
     settings = ["rise=10", "mcs=3", "length=400", f"nss={streams}"]
     probe = cases.build("preempt", 1200, settings + ["at=0", f"n_rx={chains}",
                                                      f"streams={streams}"])
     info = probe.sent[0].info
     payload = info.n_samples - info.offsets["data"]
     offsets = (90, 110) if streams == 2 else (50, 70, 90, 110, 150)
-    return [dict(name="preempt", seed=1200 + (offset + 30) // 20, causes=[4, 0],
+    return [dict(name="preempt", seed=1200 + (offset + 30) // 20, causes=[4, 0], redraw=12,
                  settings=settings + [f"at={(offset + 0.5) / payload:.6f}"])
             for offset in offsets]
 
@@ -384,12 +430,16 @@ SCENARIOS = {
     "false_trigger_drain": false_trigger_drain,
     "saturation": saturation,
     "singular": singular,
+    "interferer_dc": interferer_dc,
     "signal_loss": signal_loss,
+    "early_loss": early_loss,
     "slip": slip,
     "header_rules": header_rules,
     "mcs_streams": mcs_streams,
     "preempt_phases": preempt_phases,
+    "sco_study": sco_study,
     "one_chain": one_chain,
+    "chain_mask": chain_mask,
     "preempt_estimate": preempt_estimate,
 }
 
@@ -401,7 +451,8 @@ def main():
     name = opts.get("scenario")
     if name not in SCENARIOS:
         raise SystemExit(f"unknown scenario {name}; scenarios: {', '.join(SCENARIOS)}")
-    cases.write_sequence(out, SCENARIOS[name](chains, streams), chains, streams)
+    options = {"mask": int(opts["mask"], 0)} if "mask" in opts else {}
+    cases.write_sequence(out, SCENARIOS[name](chains, streams, **options), chains, streams)
     if name == "reset":
         traffic = [dict(name="burst", seed=902, settings=["count=3", "gap=200", "length=600",
                                                           "mcs=3"])]

@@ -211,10 +211,11 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 fail the run.
 
 Failing top-level tests (`top_e2e`, both builds where named):
-- `top_e2e.cover_cancel_large`: stimulus generation fails. With its LLRs saturated at the 5-bit limit, as the design's are, the model no longer decodes the 4-stream MCS 4 packet on the cover channel on any of its redraws, and the design failed that packet's payload CRC (byte 94) before, with SINR and SCO matching.
-- `top_e2e.preempt_estimate_large`: stimulus generation fails, because the model no longer decodes one of the packets chosen for it since the falling edge was taken from the detection level. The case preempts a packet while its estimate pass runs.
+- `top_e2e.preempt_estimate_large`: the preempted 4-stream packets report an SINR for stream 0 only (134 to 143 where the model gives 97 to 119 on every stream), the last arrival's preempted packet closes with cause 8 (internal) with no header, the following packet closes with cause 8 in two of the five arrivals and fails its payload CRC in one, and one preempted record has an SCO of 1,648 where the model gives -10.
 - `top_e2e.preempt_estimate_small`: the preempted packet reports SINR 0 where the model gives its estimate's SINR, because the design has no stream SINR before the detector finishes a data symbol and the model takes it at the end of the training (review F8). Its SCO (-10 against -49) lacks the first data symbol, whose tracker result the flush drops. One payload byte of the next packet is wrong. That packet comes out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
-- `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
+- `top_e2e.order_large`: with the model's timeout estimate summed from the settled gain (42 sets after the detection), the weak packet's timeout record in normal mode carries a coarse CFO of 3,248 where the model gives 630, 3.1 kHz apart against the 2.6 kHz allowed. At 8 dB one product more or less at the start of the sum moves the model's value by up to 1,300 units, so a sum that starts or ends a few sets from the model's would explain it; the cause has not been found.
+- `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
+- `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
 - `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
 - `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
@@ -226,6 +227,10 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_phases_large`: with the arrival in the stream training the preempted packet's record has no header where the model's has one. The design's header result comes about 620 cycles after the last header sample, after the preempting detection, and the Interface page then gives no header, while the model gives it once both header windows ended before the detection (review F8).
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_small`: the one-stream packet decodes, but the unsupported 2-stream record before it has an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the coarse CFO alone, because the fine estimate is made from T1 and T2. With one chain the SCO after the two header symbols then moves by 3 ppm. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
+- `top_e2e.chain_mask1_large`: with `CHAIN_MASK` 1 the one-stream MCS 4 packet closes with cause 8 (internal) after 2 data symbols and 4 bytes, with an SCO of 106 where the model gives -12, while the model decodes it. Masks 2 and 8 pass.
+- `top_e2e.chain_mask4_large`: as `top_e2e.chain_mask1_large` with `CHAIN_MASK` 4 (cause 8 after 2 data symbols).
+- `top_e2e.chain_mask5_large`: with `CHAIN_MASK` 5 the two-stream MCS 3 packet closes with cause 8 before its first data symbol, with stream 0's SINR 135 against the model's 118 and stream 1's 0 against 113. Mask 10 passes, so the fault follows chains 0 and 2, the first chain of each pair.
+- `top_e2e.chain_mask1_small`: as `top_e2e.chain_mask1_large` (cause 8 after 2 data symbols, SCO 122 against 5). Mask 2 passes.
 
 Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of the subcarrier
 just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
@@ -285,8 +290,9 @@ a test):
   target's channel (model test), where it decoded 15 before.
 - `make pnr` does not exist yet.
 - The DC estimates learn only while the gain sits at the search gain, so a continuous strong
-  interferer that keeps the gain stepped down would freeze them. The model and the
-  transceiver model add no DC offset, so no top-level case can show it yet.
+  interferer that keeps the gain stepped down would freeze them. `top_e2e.interferer_dc` runs
+  such an interferer with a DC offset of up to 60 LSB in the transceiver model. Its packets
+  decode, and its false detections come with and without the offset (see Known issues).
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
@@ -332,8 +338,6 @@ Other weaknesses:
 - After a slip insert the front end emits the repeated sample set one cycle after the
   original. The window unit takes it, and the sync unit counts it but keeps it out of its
   correlators, which need three cycles per set.
-- No test exercises a signal loss between the detection and the fine boundary, where the
-  loss monitor now starts.
 - At a detection the NCO keeps the previous packet's frequency until the coarse update, which
   lands inside T1 when the coarse boundary is late, so part of the fine CFO sum is derotated
   with the old frequency. This is the likely cause of the slip cases' SINR loss.
