@@ -26,6 +26,8 @@ module dvr_fe
     input  logic                     dc_hold,
     input  logic                     dc_rewind,
     input  logic signed [FREQ_W-1:0] nco_freq,
+    input  logic                     nco_jump_valid,
+    input  logic signed [FREQ_W-1:0] nco_jump,
     input  logic                     nco_reset,
     input  logic                     slip_valid,
     input  logic                     slip_insert,
@@ -191,6 +193,8 @@ module dvr_fe
       .step       (raw_valid),
       .phase_reset(nco_reset),
       .freq       (nco_freq),
+      .jump_valid (nco_jump_valid),
+      .jump       (nco_jump),
       .cosine     (cosine),
       .sine       (sine)
   );

@@ -1,7 +1,8 @@
 // Shared NCO. A 24-bit phase accumulator steps by the frequency once per set,
 // and the cosine and sine of its phase, rounded to 1/1024 of a turn, come two
 // cycles after the set. The table holds the first octant only, so a position
-// past the octant reads the mirrored one with sine and cosine swapped.
+// past the octant reads the mirrored one with sine and cosine swapped. A jump
+// adds to the phase once, between two sets.
 module dvr_fe_nco
   import dvr_pkg::*;
 (
@@ -11,6 +12,8 @@ module dvr_fe_nco
     input  logic                     step,
     input  logic                     phase_reset,
     input  logic signed [FREQ_W-1:0] freq,
+    input  logic                     jump_valid,
+    input  logic signed [FREQ_W-1:0] jump,
     output logic signed [      15:0] cosine,
     output logic signed [      15:0] sine
 );
@@ -34,15 +37,18 @@ module dvr_fe_nco
   logic signed [15:0] table_down;
 
   // Phase accumulator
-  assign phase_now = phase_reset ? '0 : phase;
+  logic [FREQ_W-1:0] phase_step;
+  logic [FREQ_W-1:0] phase_jump;
+
+  assign phase_now  = phase_reset ? '0 : phase;
+  assign phase_step = step ? freq : '0;
+  assign phase_jump = jump_valid ? jump : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       phase <= '0;
-    end else if (step) begin
-      phase <= phase_now + freq;
     end else begin
-      phase <= phase_now;
+      phase <= phase_now + phase_step + phase_jump;
     end
   end
 

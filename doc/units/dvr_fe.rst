@@ -45,6 +45,10 @@ Ports
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
+   * - ``nco_jump_valid``, ``nco_jump``
+     - in
+     - One-cycle pulse and a signed 24-bit amount, in 2^-24 of a turn, added once to the NCO
+       phase
    * - ``nco_reset``
      - in
      - One-cycle pulse at packet start, sets the NCO phase to 0
@@ -188,7 +192,9 @@ The NCO holds a 24-bit phase P. Set k on ``raw_out`` is derotated with P_k, and 
 steps by the ``nco_freq`` value present in that cycle, modulo 2^24. The first set on
 ``raw_out`` in or after a cycle with ``nco_reset`` high uses phase 0, and so does the first set
 after a restart. Because the phase steps once per raw set, the frequency unit is fs / 2^24 with
-fs = 20 MHz, or 10 MHz in narrow mode, as in the record's CFO field.
+fs = 20 MHz, or 10 MHz in narrow mode, as in the record's CFO field. In a cycle with
+``nco_jump_valid`` high the phase also moves by ``nco_jump``, once, whether or not a set steps
+it in that cycle. Acquisition uses the jump with its fine correction (see ``dvr_sync``).
 
 The phase is rounded to 1/1024 of a turn, i = floor((P + 2^13) / 2^14) mod 1024, and a
 257-entry quarter-wave table gives C = round(32767 cos(2 pi i / 1024)) and

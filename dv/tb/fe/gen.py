@@ -142,6 +142,9 @@ def nco_phases(count, events):
                 freq = value
             if at == k and kind in ("reset", "restart"):
                 phase = 0
+        for kind, at, value in events:
+            if at == k and kind == "jump":
+                phase = (phase + value) % (1 << FREQ_W)
         phases[k] = phase
         phase = (phase + freq) % (1 << FREQ_W)
     return phases
@@ -383,8 +386,17 @@ def case_restart(rng, chains, narrow):
         [f"mask_change {change} {((1 << chains) - 1) & ~1}"]
 
 
+def case_jump(rng, chains, narrow):
+    # The rotation case with phase jumps, one with a frequency change on the same set
+    valid, data_i, data_q, hold_sets, nco, slips, measure = case_rot(rng, chains, narrow)
+    step = nco[1][1]
+    nco += [("jump", step // 2, 3456789), ("jump", step, -1234567),
+            ("jump", 3 * step + 7, (1 << FREQ_W) - 5)]
+    return valid, data_i, data_q, hold_sets, nco, slips, measure
+
+
 CASES = dict(dc=case_dc, rewind=case_rewind, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
-             slip=case_slip, rate=case_rate, restart=case_restart)
+             slip=case_slip, rate=case_rate, restart=case_restart, jump=case_jump)
 
 
 def main():

@@ -27,6 +27,8 @@ module tb_fe;
   logic dc_rewind = 1'b0;
   logic signed [FREQ_W-1:0] nco_freq = '0;
   logic nco_reset = 1'b0;
+  logic nco_jump_valid = 1'b0;
+  logic signed [FREQ_W-1:0] nco_jump = '0;
   logic slip_valid = 1'b0;
   logic slip_insert = 1'b0;
   logic slip_ack;
@@ -50,6 +52,8 @@ module tb_fe;
       .dc_hold       (dc_hold),
       .dc_rewind     (dc_rewind),
       .nco_freq      (nco_freq),
+      .nco_jump_valid(nco_jump_valid),
+      .nco_jump      (nco_jump),
       .nco_reset     (nco_reset),
       .slip_valid    (slip_valid),
       .slip_insert   (slip_insert),
@@ -221,6 +225,7 @@ module tb_fe;
   longint phase_acc = 0;
   longint freq_now = 0;
   bit reset_pending = 0;
+  longint jump_pending = 0;
   int nco_next = 0;
   int slip_next = 0;
   int source_done = 0;
@@ -242,6 +247,10 @@ module tb_fe;
         end else if (event_kind[nco_next] == "reset") begin
           nco_reset <= 1'b1;
           reset_pending = 1;
+        end else if (event_kind[nco_next] == "jump") begin
+          nco_jump_valid <= 1'b1;
+          nco_jump <= FREQ_W'(event_value[nco_next]);
+          jump_pending = event_value[nco_next];
         end else begin
           reset_pending = 1;
         end
@@ -292,6 +301,7 @@ module tb_fe;
     if (!running) cfg_chain_mask <= NUM_CHAINS'(header_mask);
     if (running) begin
       nco_reset <= 1'b0;
+      nco_jump_valid <= 1'b0;
       if (current < 0) apply_nco_events(0);
 
       // Counter increments
@@ -317,8 +327,10 @@ module tb_fe;
         end
         raw_last_cycle = current;
 
-        phase_of[raw_index] = reset_pending ? 0 : phase_acc;
+        phase_of[raw_index] = ((reset_pending ? 0 : phase_acc) + jump_pending) &
+            ((64'd1 << FREQ_W) - 1);
         reset_pending = 0;
+        jump_pending = 0;
         if (phase_of[raw_index] != raw_phase[raw_index]) fail("NCO phase bookkeeping disagrees");
         phase_acc = (phase_of[raw_index] + freq_now) & ((64'd1 << FREQ_W) - 1);
         raw_index++;
