@@ -38,10 +38,13 @@ module dvr_agc_det
     output logic        [      31:0] coarse_index,
     output logic signed [CORR_W-1:0] coarse_corr_re,
     output logic signed [CORR_W-1:0] coarse_corr_im,
+    output logic signed [CORR_W-1:0] early_corr_re,
+    output logic signed [CORR_W-1:0] early_corr_im,
 
     output logic lost_det,
     output logic long_plateau,
     output logic signal_loss,
+    output logic loss_pending,
 
     output logic tail_active
 );
@@ -296,6 +299,9 @@ module dvr_agc_det
 
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
+  // The power has been below the loss level since the last tick or longer
+  assign loss_pending = loss_count != '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n || !searching || mode_change) begin
       run <= '0;
@@ -438,6 +444,10 @@ module dvr_agc_det
           det_age < AGE_W'(FALL_LIMIT);
     end
   end
+
+  // The coarse sum so far, for the early estimates of acquisition
+  assign early_corr_re = history_re;
+  assign early_corr_im = history_im;
 
   always_ff @(posedge clk) begin
     if (falling_edge) begin

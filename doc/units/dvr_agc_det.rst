@@ -57,9 +57,17 @@ Ports
    * - ``coarse_corr_re``, ``coarse_corr_im``
      - out
      - With ``coarse_valid``, the coarse CFO correlation (32-bit signed)
+   * - ``early_corr_re``, ``early_corr_im``
+     - out
+     - The coarse CFO correlation as it stands in every cycle, the sum that ``coarse_corr``
+       would take at a falling edge now, for the early NCO estimates of ``dvr_sync``
    * - ``lost_det``, ``long_plateau``, ``signal_loss``
      - out
      - Event strobes for ``CNT_LOST_DET``, ``CNT_LONG_PLATEAU`` and cause 5
+   * - ``loss_pending``
+     - out
+     - The loss monitor is counting a run of power below the loss level, which holds the
+       tracker's record figures
    * - ``tail_active``
      - out
      - A packet closed by ``acq_timeout`` or ``air_done`` may still be on air (register),
