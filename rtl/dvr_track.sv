@@ -12,11 +12,13 @@ module dvr_track
     input logic clk,
     input logic rst_n,
 
-          dvr_event_if.dst   slot_done,
-          dvr_fdrd_if.reader fd_rd,
-          dvr_chmat_if.dst   pilot_chan,
-          dvr_pkt_if.unit    pkt,
-    input logic              nco_clear,
+          dvr_event_if.dst                slot_done,
+          dvr_fdrd_if.reader              fd_rd,
+          dvr_chmat_if.dst                pilot_chan,
+          dvr_pkt_if.unit                 pkt,
+    input logic                           nco_clear,
+    input logic                           figure_hold,
+    input logic signed       [FREQ_W-1:0] acq_fine,
 
     // Phase and ramp of one symbol
     output logic                    corr_valid,
@@ -390,6 +392,25 @@ module dvr_track
 
   assign new_packet = !loop_valid || loop_tag != head.tag || (head.kind == SYM_HDR && head.index == '0);
 
+  // Header symbol 0 still runs at the coarse frequency, 112 samples after the
+  // middle of T1 and T2, while the NCO's phase jump with the fine correction
+  // keeps every later symbol at the legacy estimate's phase. Its phase is
+  // therefore predicted as 112 x the fine correction, which stays out of the
+  // loop's phase.
+  localparam int TURN_FRAC = FREQ_W - PHASE_W;
+
+  logic signed [FREQ_W+7:0] fine_sweep;
+  logic [PHASE_W-1:0] header_turn;
+
+  assign fine_sweep = ((FREQ_W + 8)'(acq_fine) <<< 7) - ((FREQ_W + 8)'(acq_fine) <<< 4);
+
+  always_ff @(posedge clk) begin
+    if (predict_step == 3'd2) begin
+      header_turn <= (job.kind == SYM_HDR && job.index == '0) ?
+          PHASE_W'((fine_sweep + (FREQ_W + 8)'(1 <<< (TURN_FRAC - 1))) >>> TURN_FRAC) : '0;
+    end
+  end
+
   // Prediction, one step per cycle after the job starts
   logic [POS_W-1:0] position;
   logic [POS_W-1:0] epoch_position;
@@ -433,7 +454,7 @@ module dvr_track
       3'd3: begin
         rate_epoch <= (RATE_W + STEP_W + 1)'(mult_product);
         drift_predicted <= drift + DRIFT_W'(rate_step >>> (RATE_FRAC - DRIFT_FRAC));
-        phase_predicted <= switching ? '0 : phase;
+        phase_predicted <= switching ? '0 : phase + header_turn;
       end
       3'd4: begin
         epoch_predicted <= switching ?
@@ -654,7 +675,7 @@ module dvr_track
       end
 
       if (update_commit) begin
-        phase <= phase_new;
+        phase <= phase_new - header_turn;
         drift <= drift_new;
         freq <= freq + freq_increment(freq_product, gain_exp);
         rate <= rate + rate_increment(rate_product, gain_exp);
@@ -738,12 +759,14 @@ module dvr_track
       figure_valid   <= 1'b0;
     end else begin
       nco_correction <= nco_enable ? freq_out(freq) : '0;
-      figure_valid   <= update_finish;
+      figure_valid   <= update_finish && !figure_hold;
     end
   end
 
+  // While the power may be vanishing the record keeps the figures from before,
+  // because the symbols tracked meanwhile can be noise
   always_ff @(posedge clk) begin
-    if (update_finish) begin
+    if (update_finish && !figure_hold) begin
       figure_tag   <= job.tag;
       figure_cfo   <= freq_out(freq);
       figure_sco   <= sco_out(rate);

@@ -49,6 +49,12 @@ Ports
    * - ``nco_clear``
      - in
      - Pulse at packet start (the NCO reset), forces ``nco_correction`` to 0
+   * - ``figure_hold``
+     - in
+     - High while the loss monitor counts a run of low power, holds the record figures
+   * - ``acq_fine``
+     - in
+     - Signed fine correction of the packet's acquisition, fs / 2^24, for header symbol 0
    * - ``corr_valid``, ``corr_tag``, ``corr_kind``, ``corr_index``
      - out
      - One-cycle strobe per tracked symbol and the symbol it belongs to
@@ -176,8 +182,10 @@ For a symbol at window start x with tag slip count s, after a symbol at x0:
 #. ``drift_pred = drift + floor(rate x (x - x0) / 2^16)`` and the residual
    ``r_pred = drift_pred + s x 2^20 - epoch``.
 #. The predicted phase is ``phase``. The NCO already removes ``freq``, so the phase does not
-   advance between symbols.
-#. ``phase += e``, ``drift = drift_pred + d``.
+   advance between symbols. Header symbol 0 adds ``h = round(112 x acq_fine / 2^8)`` (see
+   below).
+#. ``phase += e``, ``drift = drift_pred + d``. The detector gets the predicted phase plus
+   ``e``, so ``h`` reaches it for header symbol 0 but stays out of ``phase``.
 #. ``freq += e x 2^21 / T`` (gain 1/8 on the phase error per sample) and
    ``rate += d x 2^11 / T`` (gain 1/32), with T the distance to the previous symbol in
    samples. ``1/T`` comes from the same ``dvr_recip``, and both increments are rounded half up.
@@ -195,6 +203,31 @@ several ppm away from the converged loop's.
 
 A header symbol with index 0, or a symbol of a tag other than the loop's, starts a new packet
 with every register at 0 and the origin x0 at 32.
+
+Header symbol 0 is the only symbol that runs at the coarse frequency alone. The acquisition
+unit holds its fine correction f until the guard of header symbol 1 and jumps the NCO phase so
+that every later symbol keeps the phase of the legacy estimate. Header symbol 0 lies 112
+samples after the legacy estimate, so it arrives turned by 112 f, which we predict as ``h``.
+Without it the loop would take the residual of the coarse estimate for a frequency error and
+move ``freq`` by 1/8 of it, which the NCO then adds to the acquisition's own correction. In
+the top-level tests at 40 dB that put 180 to 440 units of false frequency into the loop,
+turned the stream-training symbols of 3- and 4-stream packets against each other, and moved
+the record SCO of short packets by up to 4 ppm.
+
+Record SCO
+----------
+
+The record's SCO is ``rate`` after the last tracked symbol, rounded to 2^-24, as the Interface
+page gives it: the loop above with the window starts of the Loop section, updated by every
+header and data symbol in order, starting from 0 at header symbol 0, with T from the legacy
+estimate (112) for header symbol 0 and from the MIMO epoch for data symbol 0. The reference
+model runs the same loop in floating point, so the two differ only by measurement noise and the
+design's rounding. Both depart from it only where a symbol's pilots see something the other
+does not. That was the case for header symbol 0 and the stream training, which the design
+derotated at frequencies the model never applied (see ``dvr_sync``), and for a signal-loss
+record, which now stops at the loss (below). A slip changes neither the rate nor the rule,
+because the ramp uses the slip count of the symbol's own tag and the MIMO epoch takes the
+slips of the last training symbol.
 
 Slips
 -----
@@ -219,6 +252,14 @@ coarse and fine estimate. A flush of the loop's tag does the same. The record's 
 acquisition frequency plus ``figure_cfo``, in fs / 2^24 as the Interface page gives it.
 ``figure_slips`` counts +1 per insert, which is the record's sign, while the tags count -1
 per insert. Note that the reference model counts slips with the sign of the tags.
+
+While ``figure_hold`` is high the tracker keeps tracking and steering the NCO, but sends no
+figures, so the record keeps those of the last symbol before the power fell below the loss
+level. The hold comes from the loss monitor, which counts while the power stays below that
+level and clears when it recovers. A signal-loss record is declared after PKT.LOSS_TIME x 16
+samples of such a run, so its figures are those of the last symbol reported before the run,
+as the Interface page requires. Symbols tracked during a short fade that recovers give no
+figures, and the next symbol after it does.
 
 A new frequency reaches the NCO a few cycles after the update, about 280 cycles after the
 symbol's last sample entered the window buffer (220 for the window and FFT, about 60 in the
@@ -452,3 +493,10 @@ cases.
      - 2 chains, 480 symbols at +40 and -40 ppm
    * - ``large_4ss_flush_reads``, ``small_2ss_flush_measure``
      - Flush 5 cycles after data symbol 4 lands, and 30 cycles after data symbol 7 lands
+   * - ``large_4ss_hold``
+     - 60 symbols with ``figure_hold`` high over symbols 30 to 35: no figures come out and the
+       outputs keep those of symbol 29, later figures match the reference
+   * - ``large_1ss_fine``, ``small_2ss_fine``
+     - Header symbol 0 turned by a fine correction of 3,000 and -2,500 units, which the
+       tracker must predict. Without the prediction the frequency after header symbol 0 is 411
+       and -356 where the reference gives 35 and -44, and both cases fail

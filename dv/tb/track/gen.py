@@ -22,12 +22,12 @@ LAG = 2
 
 def args():
     opts = {"chains": 4, "streams": 4, "seed": 1, "symbols": 60, "cfo": 0.0, "sco": 0.0,
-            "snr": 100.0, "sgi": 0, "phase": 0.0, "level": 3000.0}
+            "snr": 100.0, "sgi": 0, "phase": 0.0, "level": 3000.0, "fine": 0}
     for word in sys.argv[2:]:
         if "=" in word:
             key, value = word.split("=", 1)
             opts[key] = value
-    for key in ("chains", "streams", "seed", "symbols", "sgi"):
+    for key in ("chains", "streams", "seed", "symbols", "sgi", "fine"):
         opts[key] = int(opts[key])
     for key in ("cfo", "sco", "snr", "phase", "level"):
         opts[key] = float(opts[key])
@@ -57,6 +57,9 @@ def main():
     epoch = TRAIN_START + 16 + 80 * (n_ltf - 1) / 2
 
     cfo = opts["cfo"] / FS          # turns per sample
+    # Header symbol 0 still runs at the coarse frequency, so it carries the fine
+    # correction (fs / 2^24) times its distance from the legacy estimate
+    header_turn = 2 * np.pi * opts["fine"] / 2**24 * (HDR_FIRST - LEGACY_EPOCH)
     sco = opts["sco"] * 1e-6        # samples per sample, positive when the window runs late
     theta0 = opts["phase"]
 
@@ -96,6 +99,9 @@ def main():
         slips_at.append(slips)
 
         theta = 2 * np.pi * (cfo * (x - LEGACY_EPOCH) - nco_phase) + theta0
+        first = kind == "hdr" and index == 0
+        if first:
+            theta += header_turn
         tau_true = sco * (x - LEGACY_EPOCH)
         n = index if kind == "hdr" else index + phy.HDR_SYMS
 
@@ -132,7 +138,7 @@ def main():
         step_phase = x - (epoch if switching else phase_origin)
         drift_pred = drift + rate * step_drift
         tau_use = drift + rate * (epoch - drift_origin) if switching else tau
-        phase_pred = 0.0 if switching else phase
+        phase_pred = 0.0 if switching else phase + (header_turn if first else 0.0)
         residual = drift_pred + slips - tau_use
 
         tracker = Tracker()
@@ -141,6 +147,9 @@ def main():
         tracker.update(received, expect)
         drift_error = tracker.drift - residual
         phase = tracker.phase
+        output_phase = phase
+        if first:
+            phase -= header_turn
         freq = tracker.freq
         drift = drift_pred + drift_error
         rate += tracker.drift_gain * drift_error / step_phase
@@ -163,7 +172,7 @@ def main():
         if request:
             requests.append((m, -request))
 
-        expected.append((int(np.round(phase / (2 * np.pi) * 65536)) % 65536,
+        expected.append((int(np.round(output_phase / (2 * np.pi) * 65536)) % 65536,
                          (drift + slips - tau) * 1024, freq / (2 * np.pi) * 2**24,
                          rate * 2**24, slips, request))
 

@@ -189,6 +189,14 @@ module tb_track;
   logic signed [FREQ_W-1:0] figure_cfo;
   logic signed [15:0] figure_sco;
   logic signed [SLIP_W-1:0] figure_slips;
+  logic figure_hold;
+  logic signed [FREQ_W-1:0] acq_fine;
+  int fine_plusarg;
+
+  initial begin
+    if (!$value$plusargs("fine=%d", fine_plusarg)) fine_plusarg = 0;
+    acq_fine = FREQ_W'(fine_plusarg);
+  end
 
   dvr_track #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -201,6 +209,8 @@ module tb_track;
       .pilot_chan    (pilot_chan),
       .pkt           (pkt),
       .nco_clear     (nco_clear),
+      .figure_hold   (figure_hold),
+      .acq_fine      (acq_fine),
       .corr_valid    (corr_valid),
       .corr_tag      (corr_tag),
       .corr_kind     (corr_kind),
@@ -422,6 +432,7 @@ module tb_track;
       if (nco_correction != '0) fail("NCO correction left on after the flush");
       $display("flush during symbol %0d, %0d cycles after it landed", flush_at, flush_delay);
       corrections = 0;
+      figures = 0;
       for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
       pulse_nco_clear();
       repeat (100) @(posedge clk);
@@ -657,6 +668,41 @@ module tb_track;
     end
   end
 
+  // Figure hold over symbols hold_from to hold_from + hold_count - 1. A symbol's
+  // figures come out in the cycle after its correction is counted, and while
+  // the hold lasts the outputs keep the figures of the symbol before it.
+  int hold_from;
+  int hold_count;
+  int figures;
+  int held_cfo;
+  int held_sco;
+  int held_slips;
+
+  initial begin
+    if (!$value$plusargs("hold_from=%d", hold_from)) hold_from = -1;
+    if (!$value$plusargs("hold_count=%d", hold_count)) hold_count = 0;
+    figures = 0;
+  end
+
+  assign figure_hold = hold_from >= 0 && corrections > hold_from &&
+      corrections <= hold_from + hold_count;
+
+  always @(negedge clk) begin
+    if (rst_n && figure_valid) begin
+      figures++;
+      held_cfo = int'(figure_cfo);
+      held_sco = int'(figure_sco);
+      held_slips = int'(figure_slips);
+    end
+    if (rst_n && figure_hold && figures > 0) begin
+      if (figure_valid) fail($sformatf("figures of symbol %0d during the hold", corrections - 1));
+      if (int'(figure_cfo) != held_cfo || int'(figure_sco) != held_sco ||
+          int'(figure_slips) != held_slips) begin
+        fail($sformatf("figures changed during the hold, at symbol %0d", corrections - 1));
+      end
+    end
+  end
+
   // The NCO carries the same frequency as the figure
   always @(negedge clk) begin
     if (rst_n && figure_valid && nco_correction != figure_cfo) begin
@@ -671,6 +717,8 @@ module tb_track;
     for (int m = 0; m < num_symbols; m++) if (exp_request[m] != 0) expected_requests++;
     if (corrections != num_symbols)
       fail($sformatf("%0d corrections for %0d symbols", corrections, num_symbols));
+    if (figures != num_symbols - hold_count)
+      fail($sformatf("%0d figures for %0d symbols and %0d held", figures, num_symbols, hold_count));
     if (slip_requests != expected_requests) begin
       fail($sformatf("%0d slip requests, reference %0d", slip_requests, expected_requests));
     end
