@@ -22,8 +22,10 @@ module dvr_sync
 
     dvr_sample_if.dst rot_in,
 
-    input logic        det_valid,
-    input logic [31:0] det_index,
+    input logic                     det_valid,
+    input logic        [      31:0] det_index,
+    input logic signed [CORR_W-1:0] early_corr_re,
+    input logic signed [CORR_W-1:0] early_corr_im,
 
     input logic                     coarse_valid,
     input logic        [      31:0] coarse_index,
@@ -35,6 +37,8 @@ module dvr_sync
     output logic signed [FREQ_W-1:0] nco_freq,
     output logic                     nco_update,
     output logic                     fine_valid,
+    output logic signed [FREQ_W-1:0] nco_fine,
+    output logic signed [FREQ_W-1:0] nco_jump,
 
     output logic        boundary_valid,
     output logic [31:0] boundary_index,
@@ -90,8 +94,23 @@ module dvr_sync
   localparam int LEAD_W = 5;
   localparam int FILL_W = 7;
 
+  // Our set count trails the NCO by about this many sets
+  localparam int NCO_LEAD = 3;
+
   logic enable;
   logic accept;
+  typedef enum logic [1:0] {
+    ANGLE_EARLY,
+    ANGLE_COARSE,
+    ANGLE_FINE
+  } angle_e;
+
+  logic cordic_valid;
+  angle_e cordic_kind;
+  logic [1:0] cordic_user;
+  logic cordic_fine;
+  logic cordic_coarse;
+  logic cordic_early;
   logic [31:0] index;
 
   assign enable = cfg.enable;
@@ -160,11 +179,25 @@ module dvr_sync
     end
   end
 
+  // A product whose older set the NCO turned before the coarse estimate took
+  // effect would mix two frequencies into the fine sum, so it is left out.
+  logic [FILL_W-1:0] since_coarse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      since_coarse <= '1;
+    end else if (det_valid || (cordic_valid && cordic_coarse)) begin
+      since_coarse <= '0;
+    end else if (accept && since_coarse != '1) begin
+      since_coarse <= since_coarse + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       sample1 <= rot_in.data[NUM_CHAINS-1:0];
       index1 <= index[5:0];
-      product_on1 <= fill >= FILL_W'(FINE_DELAY);
+      product_on1 <= fill >= FILL_W'(FINE_DELAY) && since_coarse >= FILL_W'(FINE_DELAY + NCO_LEAD);
       subtract_on1 <= fill >= FILL_W'(FINE_LEN);
     end
   end
@@ -326,16 +359,46 @@ module dvr_sync
   logic [31:0] search_first;
   logic decide;
 
-  // CORDIC input, coarse ahead of fine
+  // CORDIC input. From the detection until the coarse estimate every set takes
+  // the running coarse sum, which keeps an early estimate in the NCO that the
+  // coarse one replaces. The fine correction comes last.
   logic norm_valid;
-  logic norm_fine;
+  angle_e norm_kind;
+  logic early_on;
+  logic early_take;
+  logic coarse_take;
+  logic coarse_wait;
+
+  // The CORDIC takes an input at most every other cycle, so a coarse estimate
+  // right after an early one waits a cycle. Its correlation holds until the
+  // next falling edge.
+  assign coarse_take = ((coarse_valid && acquiring) || coarse_wait) && !norm_valid;
+  assign early_take  = early_on && accept && !coarse_valid && !coarse_wait && !norm_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || det_valid) begin
+      coarse_wait <= 1'b0;
+    end else begin
+      coarse_wait <= ((coarse_valid && acquiring) || coarse_wait) && norm_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      early_on <= 1'b0;
+    end else if (det_valid) begin
+      early_on <= 1'b1;
+    end else if (coarse_valid || acq_abort || acq_timeout || !acquiring) begin
+      early_on <= 1'b0;
+    end
+  end
   logic signed [CORR_W-1:0] norm_re;
   logic signed [CORR_W-1:0] norm_im;
   logic [LEAD_W-1:0] lead;
   logic [LEAD_W-1:0] shift;
   logic [CORR_W-1:0] spread;
   logic cordic_in_valid;
-  logic cordic_in_fine;
+  angle_e cordic_in_kind;
   logic signed [NORM_W-1:0] cordic_x;
   logic signed [NORM_W-1:0] cordic_y;
 
@@ -344,20 +407,24 @@ module dvr_sync
       norm_valid <= 1'b0;
       cordic_in_valid <= 1'b0;
     end else begin
-      norm_valid <= (coarse_valid && acquiring) || fine_take;
+      norm_valid <= early_take || coarse_take || fine_take;
       cordic_in_valid <= norm_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (coarse_valid && acquiring) begin
+    if (early_take) begin
+      norm_re   <= early_corr_re;
+      norm_im   <= early_corr_im;
+      norm_kind <= ANGLE_EARLY;
+    end else if (coarse_take) begin
       norm_re   <= coarse_corr_re;
       norm_im   <= coarse_corr_im;
-      norm_fine <= 1'b0;
+      norm_kind <= ANGLE_COARSE;
     end else if (fine_take) begin
       norm_re   <= fine_history[2*CORR_W-1:CORR_W];
       norm_im   <= fine_history[CORR_W-1:0];
-      norm_fine <= 1'b1;
+      norm_kind <= ANGLE_FINE;
     end
   end
 
@@ -375,19 +442,22 @@ module dvr_sync
     if (norm_valid) begin
       cordic_x <= NORM_W'(norm_re >>> shift);
       cordic_y <= NORM_W'(norm_im >>> shift);
-      cordic_in_fine <= norm_fine;
+      cordic_in_kind <= norm_kind;
     end
   end
 
-  logic cordic_valid;
-  logic cordic_fine;
   logic [PHASE_W-1:0] cordic_phase;
+
+  assign cordic_kind   = angle_e'(cordic_user);
+  assign cordic_fine   = cordic_kind == ANGLE_FINE;
+  assign cordic_coarse = cordic_kind == ANGLE_COARSE;
+  assign cordic_early  = cordic_kind == ANGLE_EARLY;
 
   /* verilator lint_off PINCONNECTEMPTY */  // only the angle is used
   dvr_cordic #(
       .DATA_W(NORM_W),
       .ITER  (16),
-      .USER_W(1)
+      .USER_W(2)
   ) cordic (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -396,17 +466,61 @@ module dvr_sync
       .in_x      (cordic_x),
       .in_y      (cordic_y),
       .in_phase  ('0),
-      .in_user   (cordic_in_fine),
+      .in_user   (cordic_in_kind),
       .out_valid (cordic_valid),
       .out_vector(),
       .out_x     (),
       .out_y     (),
       .out_phase (cordic_phase),
-      .out_user  (cordic_fine)
+      .out_user  (cordic_user)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Angle of the delay-16 correlation is 16 x 2 pi x CFO, of the delay-64 one 64 x 2 pi x CFO
+  // Angle of the delay-16 correlation is 16 x 2 pi x CFO, of the delay-64 one 64 x 2 pi x CFO.
+  // A detection returns the NCO to 0, and about 8 sets later it follows the
+  // early estimates from the detector's running coarse sum until the coarse
+  // estimate replaces them. The previous packet's frequency never reaches the
+  // new packet's sets, and the coarse update, which can land at the start of T1,
+  // changes the frequency only by the last few products of the sum. Records take
+  // no early estimate, because it comes without nco_update.
+  //
+  // The fine correction is held until the guard of header symbol 1 (FINE_AT
+  // sets from the start of T1), so that no window sees the NCO change. With it
+  // the NCO phase jumps by the correction times the sets since the middle of
+  // T1 and T2, so header symbol 1 and everything after it keep the phase of the
+  // legacy estimate, as if coarse and fine had run from there. Header symbol 0
+  // still runs at the coarse frequency, and the tracker predicts its phase.
+  localparam int FINE_AT = 216;
+  localparam int LEGACY_MIDDLE = FFT_SIZE;
+  localparam int JUMP_SPAN_W = 10;
+  localparam int JUMP_W = FREQ_W + JUMP_SPAN_W + 1;
+
+  logic fine_held;
+  logic signed [FREQ_W-1:0] fine_step;
+  logic [31:0] since_t1;
+  logic [31:0] since_middle;
+  logic [JUMP_SPAN_W-1:0] jump_span;
+  logic fine_due;
+
+  assign since_t1 = index + 32'(NCO_LEAD) - boundary_index;
+  assign since_middle = since_t1 - 32'(LEGACY_MIDDLE);
+  assign jump_span = (since_middle >= 32'(1 << JUMP_SPAN_W)) ? '1 : JUMP_SPAN_W'(since_middle);
+  assign fine_due = fine_held && !since_t1[31] && since_t1 >= 32'(FINE_AT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      fine_held <= 1'b0;
+    end else if (det_valid || fine_due) begin
+      fine_held <= 1'b0;
+    end else if (cordic_valid && cordic_fine) begin
+      fine_held <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cordic_valid && cordic_fine) fine_step <= FREQ_W'($signed(cordic_phase)) <<< 2;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nco_freq   <= '0;
@@ -415,14 +529,25 @@ module dvr_sync
     end else begin
       nco_update <= 1'b0;
       fine_valid <= 1'b0;
-      if (cordic_valid && !cordic_fine) begin
+      if (det_valid) begin
+        nco_freq <= '0;
+      end else if (cordic_valid && cordic_early) begin
+        nco_freq <= FREQ_W'($signed(cordic_phase)) <<< 4;
+      end else if (cordic_valid && cordic_coarse) begin
         nco_freq   <= FREQ_W'($signed(cordic_phase)) <<< 4;
         nco_update <= 1'b1;
-      end else if (cordic_valid && cordic_fine) begin
-        nco_freq   <= nco_freq + (FREQ_W'($signed(cordic_phase)) <<< 2);
+      end else if (fine_due) begin
+        nco_freq   <= nco_freq + fine_step;
         nco_update <= 1'b1;
         fine_valid <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fine_due) begin
+      nco_fine <= fine_step;
+      nco_jump <= FREQ_W'(JUMP_W'(fine_step) * JUMP_W'(jump_span));
     end
   end
 

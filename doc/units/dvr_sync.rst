@@ -41,6 +41,10 @@ Ports
    * - ``nco_update``, ``fine_valid``
      - out
      - ``nco_freq`` changed, and the change was the fine correction
+   * - ``nco_fine``, ``nco_jump``
+     - out
+     - With ``fine_valid``: the fine correction in units of fs / 2^24, and the NCO phase jump
+       that goes with it in units of 2^-24 of a turn
    * - ``boundary_valid``, ``boundary_index``
      - out
      - Symbol boundary strobe and the index of the first set of the T1 window
@@ -61,6 +65,18 @@ delay-16 correlation is 2 pi x 16 x CFO, so ``nco_freq`` is set to 16 a, which i
 units of fs / 2^24 (range +-625 kHz in normal mode). The coarse estimate replaces the previous
 NCO frequency, because it is measured on raw sets. It reaches the front end about 25 cycles
 after the coarse boundary, which is some 20 sets after the end of the short training.
+
+Every detection sets ``nco_freq`` to 0, and the tracker's part of the NCO frequency is cleared
+at the same time, so that a packet never sees the previous packet's frequency. The NCO phase is
+reset by the same pulse. From the first set after the detection until the coarse estimate,
+every set also sends the detector's running coarse sum (``early_corr_re``, ``early_corr_im``)
+through the CORDIC, and its angle sets ``nco_freq`` as an early estimate, about 8 sets later.
+The running sum is the one the coarse estimate will take at the falling edge, so the last
+early estimate differs from the coarse one only by the products of its last few sets, and the
+sets of T1 that the coarse update can miss are turned at nearly the right frequency. Early
+estimates come without ``nco_update``, so no record carries one. The CORDIC takes an input at
+most every other cycle, and a coarse correlation that arrives right after an early input waits
+one cycle.
 
 Fine timing
 -----------
@@ -185,8 +201,29 @@ For every set m the unit keeps the moving sum over 64 sets of
 sum over enabled chains of r(m) conj(r(m - 64)), and stores it for 64 sets. Once the boundary
 t is found, the sum ending at t + 127 (T2 against T1, 2 sets shifted into the guard) is read
 back, and its angle a gives the fine correction 4 a, which is added to ``nco_freq``. Its range
-is +-156 kHz in normal mode. Both halves of that window lie after the coarse frequency reached
-the front end, with about 10 sets of margin.
+is +-156 kHz in normal mode.
+
+In the top-level tests the coarse frequency reaches the front end within about 3 sets of the
+T1 start, before or after it, so the first sets of T1 can still be turned at the last early
+estimate. A product whose older set came before the coarse frequency took effect would mix the
+two frequencies into the sum, so the unit leaves out every product until 64 sets after the
+coarse update (plus the 3 sets by which the NCO runs ahead of the unit's count). The sum then
+has a few products fewer than 64, all at one frequency. The T1 window of the legacy estimate
+still holds those first sets.
+
+The fine correction is not applied as soon as its angle is known, which is in the middle of
+header symbol 0, because a frequency change inside a window spreads energy across the
+subcarriers. The unit holds it until the guard of header symbol 1, 216 sets after the T1
+start. T1, T2 and header symbol 0 therefore all run at the coarse frequency. With the fine
+correction the NCO phase also jumps by the correction times the sets since the middle of T1
+and T2 (sample 64 from the T1 start), which is where the legacy estimate takes its phase. From
+header symbol 1 on the sets then carry the phase they would have had if coarse and fine had run
+from the legacy estimate on, as in the reference model, which derotates the whole packet with
+both. Header symbol 0 still lies 112 samples after the legacy estimate at the coarse frequency,
+so its phase is off by 112 times the fine correction, and the tracker predicts that phase from
+``nco_fine``. For example, a coarse estimate 3 kHz off in normal mode (a fine correction of 2,517)
+turns header symbol 0 by 0.017 of a turn, for which the tracker would otherwise move its
+frequency by 375 Hz.
 
 Multipliers
 -----------
@@ -242,7 +279,7 @@ Verification
 The testbench ``dv/tb/sync`` runs ``dvr_agc_det`` and ``dvr_sync`` together on model bursts
 of packets in 50 ns multipath. The waves go through the library's ``dvr_wave`` and
 ``dvr_xcvr_model``, and a front-end stand-in derotates each set with ``nco_freq`` 10 sets
-after the raw set. In narrow mode the wave is the capture after the model's half-band
+after the raw set and adds ``nco_jump`` to its phase with ``fine_valid``. In narrow mode the wave is the capture after the model's half-band
 decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, the model's
 matched-filter rule (the NumPy rule below) on the ideally derotated capture, and the model's
 own acquisition on the same capture. The tolerances are:
@@ -262,6 +299,11 @@ own acquisition on the same capture. The tolerances are:
      - 0.5 kHz from the model's estimate, times sqrt(4 / chains)
    * - Fine CFO at 10 dB
      - 4 kHz from the applied offset, times sqrt(4 / chains)
+   * - NCO frequency after a detection
+     - exactly 0 in the cycle after every detection
+   * - Early estimate in force at the coarse update
+     - twice the coarse tolerance from the applied offset, where the boundary is checked
+       against the NumPy rule
 
 In the ``late`` cases a packet detected up to 148 sets into the short training must decode,
 and a later one may instead close with a timeout, after which the next packet must be

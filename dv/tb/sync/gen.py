@@ -84,8 +84,8 @@ def bound_level(capture, start):
     return float(np.sqrt(span.max() / cfg.bound_span)) / cfg.bound_rms[capture.shape[0] - 1]
 
 
-def model_cfo(capture, starts):
-    """The model's coarse plus fine CFO in cycles per sample for the packet at each start."""
+def model_acquisition(capture, starts):
+    """The model's acquisition of the packet at each start, or None."""
     cfg = sync.SyncConfig()
     metric, products = sync.delay_correlation(capture, cfg.corr_length)
     power = sync.moving_power(capture, cfg.corr_length)
@@ -94,7 +94,7 @@ def model_cfo(capture, starts):
     for start in starts:
         detection = sync.next_detection(found, start - 50, cfg)
         acq = None if detection is None else sync.acquire(capture, detection, metric, products, cfg)
-        out.append(None if acq is None else acq.cfo)
+        out.append(acq)
     return out
 
 
@@ -228,7 +228,7 @@ def main(argv):
                                                                            FINE_TOLERANCE[snr])
     coarse_tolerance = int(round(widen * coarse_hz / fs * 2 ** 24))
     fine_tolerance = int(round(widen * fine_hz / fs * 2 ** 24))
-    estimates = model_cfo(capture, [start // scale for start, _, _ in packets])
+    acquisitions = model_acquisition(capture, [start // scale for start, _, _ in packets])
 
     lines = [f"chains {chains}", f"narrow {int(narrow)}",
              f"timeout {TIMEOUT}", f"checks {int(snr >= 10 and not late)} {timeout_after}", f"cfo {cfo}",
@@ -237,16 +237,21 @@ def main(argv):
     for start, length, has_ltf in packets:
         first = start // scale
         stf_end = first + phy.STF_LEN
+        # The unit derotates the sets it searches with its own running coarse estimate,
+        # so the rule is the model's acquisition, which searches at the coarse estimate.
+        # Without one it is the rule on the ideally derotated capture.
+        acq = acquisitions.pop(0)
         segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], cfo_hz / fs, stf_end - 64)
         rule = fine_rule(segment, 64)
-        if rule is not None:
+        if acq is not None:
+            rule = acq.t1_start
+        elif rule is not None:
             rule += stf_end - 64
         elif has_ltf:
             rule = stf_end + phy.LTF_GI
         else:
             rule = -1
-        estimate = estimates.pop(0)
-        estimate = cfo if estimate is None or snr < 30 else int(round(estimate * 2 ** 24))
+        estimate = cfo if acq is None or snr < 30 else int(round(acq.cfo * 2 ** 24))
         lines.append(f"packet {first} {first + length // scale} {stf_end + phy.LTF_GI} {rule} {estimate}")
 
     lines += [f"stray {start} {end}" for start, end in strays]

@@ -34,6 +34,10 @@ module tb_sync;
   logic [31:0] coarse_index;
   logic signed [31:0] coarse_corr_re;
   logic signed [31:0] coarse_corr_im;
+  logic signed [31:0] early_corr_re;
+  logic signed [31:0] early_corr_im;
+  logic signed [FREQ_W-1:0] nco_fine;
+  logic signed [FREQ_W-1:0] nco_jump;
   logic lost_det;
   logic long_plateau;
   logic signal_loss;
@@ -90,6 +94,8 @@ module tb_sync;
       .coarse_index  (coarse_index),
       .coarse_corr_re(coarse_corr_re),
       .coarse_corr_im(coarse_corr_im),
+      .early_corr_re (early_corr_re),
+      .early_corr_im (early_corr_im),
       .lost_det      (lost_det),
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss)
@@ -104,6 +110,8 @@ module tb_sync;
       .rot_in        (rot),
       .det_valid     (det_valid),
       .det_index     (det_index),
+      .early_corr_re (early_corr_re),
+      .early_corr_im (early_corr_im),
       .coarse_valid  (coarse_valid),
       .coarse_index  (coarse_index),
       .coarse_corr_re(coarse_corr_re),
@@ -112,6 +120,8 @@ module tb_sync;
       .nco_freq      (nco_freq),
       .nco_update    (nco_update),
       .fine_valid    (fine_valid),
+      .nco_fine      (nco_fine),
+      .nco_jump      (nco_jump),
       .boundary_valid(boundary_valid),
       .boundary_index(boundary_index),
       .acq_timeout   (acq_timeout)
@@ -229,11 +239,29 @@ module tb_sync;
     return -1;
   endfunction
 
+  bit det_pulse = 1'b0;
+  logic signed [FREQ_W-1:0] nco_before = '0;
+
+  always @(posedge clk) begin
+    det_pulse  <= det_valid;
+    nco_before <= nco_freq;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (det_valid) begin
         det_at.push_back(wave_sample(int'(det_index)));
         $display("detection at %0d", wave_sample(int'(det_index)));
+      end
+      // A new packet starts from NCO 0, never from the previous packet's frequency
+      if (det_pulse && nco_freq != '0) begin
+        error($sformatf("NCO frequency %0d after the detection at %0d", nco_freq, det_at[$]));
+      end
+      // The early estimate from the detection's correlation is in force when the coarse one
+      // replaces it, and it lies within twice the coarse tolerance of the applied offset
+      if (nco_update && !fine_valid && rule_check != 0 &&
+          distance(int'(nco_before), cfo) > 2 * coarse_tolerance) begin
+        error($sformatf("early NCO frequency %0d, applied %0d", nco_before, cfo));
       end
       if (nco_update && !fine_valid) begin
         coarse_freq[det_at.size()-1] = int'(nco_freq);
@@ -279,6 +307,7 @@ module tb_sync;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_im;
 
   always @(posedge clk) begin
+    if (rst_n && fine_valid) nco_phase = (nco_phase + longint'(nco_jump)) & ((64'd1 << 24) - 1);
     if (rst_n && raw.valid) begin
       int n;
       n = sets_seen;
