@@ -143,6 +143,12 @@ module dvr_rx
   logic signed [FREQ_W-1:0] acq_freq;
   logic signed [FREQ_W-1:0] track_freq;
   logic signed [FREQ_W-1:0] nco_freq;
+  logic                     fine_valid;
+  logic signed [FREQ_W-1:0] fine_step;
+  logic signed [FREQ_W-1:0] acq_fine;
+  logic signed [FREQ_W-1:0] acq_jump;
+  logic                     nco_jump_valid;
+  logic signed [FREQ_W-1:0] nco_jump;
   logic                     slip_valid;
   logic                     slip_insert;
   logic                     slip_ack;
@@ -184,10 +190,26 @@ module dvr_rx
     end
   end
 
-  // The NCO runs at the acquisition estimate plus the tracking loop's residual
+  // The NCO runs at the acquisition estimate plus the tracking loop's residual,
+  // and its phase jump comes with the fine correction
   always_ff @(posedge clk) begin
-    if (!rst_n) nco_freq <= '0;
-    else nco_freq <= acq_freq + track_freq;
+    if (!rst_n) begin
+      nco_freq <= '0;
+      nco_jump_valid <= 1'b0;
+    end else begin
+      nco_freq <= acq_freq + track_freq;
+      nco_jump_valid <= fine_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fine_valid) nco_jump <= acq_jump;
+  end
+
+  // The fine correction of the packet, for the tracker's first header symbol
+  always_ff @(posedge clk) begin
+    if (!rst_n || det_valid) acq_fine <= '0;
+    else if (fine_valid) acq_fine <= fine_step;
   end
 
   dvr_fe #(
@@ -204,6 +226,8 @@ module dvr_rx
       .dc_hold       (dc_hold),
       .dc_rewind     (det_valid || lost_det),
       .nco_freq      (nco_freq),
+      .nco_jump_valid(nco_jump_valid),
+      .nco_jump      (nco_jump),
       .nco_reset     (det_valid),
       .slip_valid    (slip_valid),
       .slip_insert   (slip_insert),
@@ -226,8 +250,11 @@ module dvr_rx
   logic        [              31:0]  coarse_index;
   logic signed [        CORR_W-1:0]  coarse_corr_re;
   logic signed [        CORR_W-1:0]  coarse_corr_im;
+  logic signed [        CORR_W-1:0]  early_corr_re;
+  logic signed [        CORR_W-1:0]  early_corr_im;
   logic                              long_plateau;
   logic                              signal_loss;
+  logic                              loss_pending;
   logic                              boundary_valid;
 
   dvr_agc_det #(
@@ -251,9 +278,12 @@ module dvr_rx
       .coarse_index  (coarse_index),
       .coarse_corr_re(coarse_corr_re),
       .coarse_corr_im(coarse_corr_im),
+      .early_corr_re (early_corr_re),
+      .early_corr_im (early_corr_im),
       .lost_det      (lost_det),
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
+      .loss_pending  (loss_pending),
       .tail_active   (tail_active)
   );
 
@@ -278,7 +308,6 @@ module dvr_rx
   logic        nco_update;
   logic [31:0] boundary_index;
 
-  /* verilator lint_off PINCONNECTEMPTY */  // the fine-correction flag is for the unit bench
   dvr_sync #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_sync (
@@ -288,6 +317,8 @@ module dvr_rx
       .rot_in        (rotated),
       .det_valid     (det_valid),
       .det_index     (det_index_rot),
+      .early_corr_re (early_corr_re),
+      .early_corr_im (early_corr_im),
       .coarse_valid  (coarse_valid),
       .coarse_index  (coarse_index_rot),
       .coarse_corr_re(coarse_corr_re),
@@ -295,12 +326,13 @@ module dvr_rx
       .acq_abort     (acq_abort),
       .nco_freq      (acq_freq),
       .nco_update    (nco_update),
-      .fine_valid    (),
+      .fine_valid    (fine_valid),
+      .nco_fine      (fine_step),
+      .nco_jump      (acq_jump),
       .boundary_valid(boundary_valid),
       .boundary_index(boundary_index),
       .acq_timeout   (acq_timeout)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Window buffer and FFT pipelines
   logic                 fd_slot_free;
@@ -451,6 +483,8 @@ module dvr_rx
       .pilot_chan    (pilot_chan),
       .pkt           (pkt),
       .nco_clear     (det_valid),
+      .figure_hold   (loss_pending),
+      .acq_fine      (acq_fine),
       .corr_valid    (corr_valid),
       .corr_tag      (corr_tag),
       .corr_kind     (corr_kind),
