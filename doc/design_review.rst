@@ -5,8 +5,8 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave three
-more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
+the landed units found three more (C1 to C3), and the failing top-level cases gave six
+more (F1 to F6), where the model and the design had not followed one rule. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
@@ -184,8 +184,8 @@ All of them are part of the test suite.
        vanished, less the 6 bits the code ties to the next symbol. The record may carry
        more, up to the windows taken, and the model and the scoreboard follow that rule.
      - top_e2e.signal_loss (both builds); model test_events
-     - the payloads of signal_loss pass in both builds; the CFO and SCO of the cause-5
-       records, taken from noise symbols, still differ from the model's
+     - the payloads of signal_loss pass in both builds; for the CFO and SCO of the cause-5
+       records see F6
    * - F3
      - A weak false trigger times out, and its record carries the coarse CFO alone. The
        design summed about 55 products after the gain change, the model 128 before its
@@ -197,6 +197,56 @@ All of them are part of the test suite.
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
      - order and false_trigger_drain pass in both builds. The weak record of
        false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+   * - F4
+     - BPSK packets at +-40 ppm and +-200 kHz follow each other. At a detection the NCO kept
+       the previous packet's frequency until the coarse update, which lands within about 3
+       sets of the T1 start, so the first sets of T1 and the fine sum were turned 400 kHz
+       off. The packets after a change of sign reported a record SINR 1.5 to 2.5 dB under
+       the model's and a fine estimate 600 units off.
+     - high
+     - A detection returns the NCO to 0, and from about 8 sets later the NCO follows early
+       estimates from the detector's running coarse sum until the coarse estimate replaces
+       them. The fine sum leaves out the products whose older set came before the coarse
+       update.
+     - top_e2e.slip (both builds); sync (every case checks that the NCO is 0 after each
+       detection and that the early estimate in force at the coarse update lies within
+       twice the coarse tolerance of the applied offset)
+     - slip passes in both builds. The sync checks fail on the earlier NCO behaviour (mp30
+       and tx2_30, run by hand) and pass on the fixed one, with sync.small_tx4_30 still
+       failing on a boundary (see the README's Known issues)
+   * - F5
+     - Short 3- and 4-stream packets at 40 dB report an SCO of 49 to 67 where the model gives
+       -6 to 9. The fine correction reached the NCO in the middle of header symbol 0, after
+       the legacy estimate had been taken at the coarse frequency, so header symbol 0 came 3
+       to 8 degrees off. The tracker took that for a frequency error of 180 to 440 units,
+       which then turned the four stream-training symbols against each other, and the
+       measured timing of the data symbols followed the cover's four-symbol pattern.
+     - high
+     - The record SCO is the tracking loop's rate after the last tracked symbol, for model and
+       design alike, with the window starts and steps given on the Interface page. The fine
+       correction is held until the guard of header symbol 1 and comes with an NCO phase
+       jump that keeps every later symbol at the legacy estimate's phase. The tracker
+       predicts the phase of header symbol 0, which still runs at the coarse frequency, as
+       112 samples of the fine correction.
+     - top_e2e.mcs_streams, stray and make latency; track (large_1ss_fine, small_2ss_fine);
+       fe (jump_large, jump_narrow, jump_small)
+     - mcs_streams passes in both builds, and so does make latency in the large build with
+       its 3-stream SCO. With the arrival in the long training the second packet of
+       preempt_phases now matches the model's SCO (large build, run by hand). stray keeps
+       one 3 dB SCO per build about 50 units from the model's, where both lie more than 30
+       ppm from the true offset
+   * - F6
+     - A packet loses its signal mid-payload. The record's CFO and SCO came from the noise
+       symbols tracked between the loss and its declaration and differed from the model's
+       by up to 12,000 units of CFO and 13,000 of SCO.
+     - medium
+     - The Interface page takes a signal-loss record's SCO, SLIPS and tracked CFO from the
+       last symbol reported before the power fell below the loss level for the run that
+       closed the packet. The tracker holds its figures while the loss monitor counts.
+     - top_e2e.signal_loss (both builds); track (large_4ss_hold)
+     - the design follows the rule. signal_loss passed by hand in both builds against the
+       model with its figures taken by the same rule, and fails against the model as it
+       stands, which takes them at the close
    * - C3
      - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
        The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep

@@ -421,13 +421,35 @@ For a packet that decodes to its end the fields hold the following.
   (36.1 dB) before the mean, so the code never exceeds 144.
 - CFO is the acquisition frequency plus the tracked frequency after the last tracked symbol,
   in units of fs / 2^24 with fs = 20 MHz, or 10 MHz in narrow mode. The acquisition frequency
-  is the last coarse or fine estimate before the header result. CFO is positive when the
-  transmitter's carrier is above ours. For example, +200 kHz in normal mode reads 167,772.
-- SCO is the tracked relative clock offset in units of 2^-24, positive when the transmitter's
-  sample clock is faster than ours (+40 ppm reads 671). SLIPS counts +1 for every sample
-  inserted (repeated, which moves later windows one sample earlier) and -1 for every sample
-  dropped, so a positive SCO gives a positive count. Both come from the last tracked symbol.
+  is the last coarse or fine estimate before the header result. The coarse estimate joins it
+  at the falling edge and the fine one 213 samples after the start of T1, in the guard of
+  header symbol 1, so a record that closes between the two carries the coarse estimate
+  alone. CFO is positive when the transmitter's carrier is above ours. For example, +200 kHz
+  in normal mode reads 167,772.
+- SCO is the rate of the pilot tracker's timing loop after the last tracked symbol, in units
+  of 2^-24, positive when the transmitter's sample clock is faster than ours (+40 ppm reads
+  671). SLIPS counts +1 for every sample inserted (repeated, which moves later windows one
+  sample earlier) and -1 for every sample dropped, so a positive SCO gives a positive count.
+  Both come from the last tracked symbol.
 - GAIN is the gain index that was locked for the packet.
+
+The rate is estimated the same way in the reference model and in the design, so that the two
+agree for short packets too. Every header and data symbol of the packet is tracked in order.
+A symbol whose window starts at sample x, counted from the start of T1, is measured on its
+four pilots, which gives a timing error d in samples against the prediction (how late the
+window sits, after slips). The prediction is the loop's timing moved on by its rate times T,
+where T is the distance from the previous tracked symbol's window start. The loop's timing
+then moves by d and its rate by d / (32 T). The windows start at
+
+- 32 for the legacy estimate (the mean of the T1 and T2 windows), the origin of header symbol 0,
+- 144 + 80 i for header symbol i,
+- 264 + 40 N_LTF for the MIMO estimate (the mean of the stream-training windows), the origin
+  of data symbol 0, against which that symbol is measured,
+- 288 + 80 N_LTF + GI + i (64 + GI) for data symbol i, with GI 16 or 8.
+
+For example, with two streams (N_LTF 2) and the long guard, the header symbols take steps of
+112 and 80 samples and data symbol 0, at 464, a step of 464 - 344 = 120 samples from the MIMO
+estimate. The rate starts at 0 for every packet, and no other estimate enters the record.
 
 A packet that closes early keeps what it had collected by the cycle of its close, and the
 table below gives every field for every cause. In the table, "with a header" means that the
@@ -534,13 +556,14 @@ packet's number of streams.
      - acquisition frequency, 0 without an estimate
      - acquisition plus tracked
      - acquisition plus tracked
-     - acquisition frequency (0 without an estimate) plus tracked (0 if not tracked)
+     - acquisition frequency (0 without an estimate) plus tracked (0 if not tracked), tracked
+       part before the loss for cause 5
    * - SCO, SLIPS
      - last tracked symbol
      - 0
      - last tracked symbol, 0 if not tracked
      - last tracked symbol, 0 if not tracked
-     - last tracked symbol, 0 if not tracked
+     - last tracked symbol, 0 if not tracked, before the loss for cause 5
    * - GAIN
      - locked gain
      - locked gain
@@ -573,7 +596,15 @@ payload:
 The bytes after them were decoded from noise. For example, an MCS 3 packet whose signal
 vanishes right after its 44th data symbol delivers 396 clean bytes less 6 bits, so 392
 bytes of payload, and the decoder, running on into the noise of the 45th symbol, may already
-get byte 395 wrong. CFO, SCO and SLIPS of such a record come from the last tracked symbol,
-which can be one of the noise symbols.
+get byte 395 wrong.
+
+The symbols tracked after the signal vanished are noise too, so the record does not take its
+figures from the last tracked symbol. SCO, SLIPS and the tracked part of CFO come from the
+last symbol that the tracker reported before the power fell below the loss level for the run
+that closed the packet, that is before the sample PKT.LOSS_TIME x 16 samples ahead of the
+close. A symbol is reported 284 cycles after the end of its window (the window and FFT
+budget and the tracker budget), which is about 95 samples, or 47 in narrow mode. The acquisition part of CFO is the one in
+force at the close. A packet with no symbol reported before that sample reports SCO 0,
+SLIPS 0 and the acquisition frequency alone.
 
 TRUNCATED can be set with any cause that sends payload.

@@ -292,7 +292,8 @@ own acquisition on the same capture. The tolerances are:
      - Tolerance
    * - Boundary
      - 6 sets early to 0 late against the true T1 start (the guard is 16), and within 1 of
-       the NumPy rule
+       the model's own acquisition, which searches at its coarse estimate (the NumPy rule on
+       the ideally derotated capture where the model finds no boundary)
    * - Coarse CFO
      - 12 kHz at 10 dB and 4 kHz at 30 dB with four chains, times sqrt(4 / chains)
    * - Fine CFO at 30 dB

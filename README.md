@@ -71,14 +71,14 @@ build is still above its area budget (see Synthesis and Known issues).
 | `dvr_rx` | every unit wired, header route, per-stream LLR split, NCO sum, slip index offset | `top_e2e`, `top_reset` |
 | common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*`, `make formal` (tag queue) |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e`, `make formal` |
-| `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO from octant tables, derotation shared by two chains per multiplier, slip | `fe` |
+| `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO from octant tables with a one-time phase jump, derotation shared by two chains per multiplier, slip | `fe` |
 | `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, restart at every packet end, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det` |
-| `dvr_sync` | coarse and fine CFO through one CORDIC, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
+| `dvr_sync` | NCO at 0 from each detection, then early estimates from the running coarse sum, coarse and fine CFO through one CORDIC, fine sum at one frequency, fine correction held to header symbol 1's guard with a phase jump, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
 | `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
-| `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, NCO correction, slips | `track` |
+| `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, header symbol 0 predicted at the coarse frequency, NCO correction, slips, record figures held while the power may be lost | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
 | `dvr_mimo_det` | FD-buffer reader, phase and ramp per symbol, ordered cancellation, SINR, shared cancellation scalers | `mimo` |
 | `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
@@ -93,9 +93,9 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 831 cycles (9.4 to 13.9 us), every point within 20 us; one record field off (see Known issues). Run with the reworked prep before the other units' folds were merged, and not rerun on the merged tree | `make latency` |
+| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 566 to 831 cycles (9.4 to 13.9 us), every point within 20 us. The large build passes every record field; the small build fails one payload (see Known issues) | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
-| payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; four record fields off (see Known issues) | `top_e2e.mcs_streams` |
+| payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run, and every record field within its tolerance | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 819 cycles (13.7 us) | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
@@ -210,20 +210,19 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 `make test`, `make mutants` and `make coverage`, and their failure is reported but does not
 fail the run.
 
+Failing unit tests:
+- `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
+
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.cover_cancel_large`: stimulus generation fails. With its LLRs saturated at the 5-bit limit, as the design's are, the model no longer decodes the 4-stream MCS 4 packet on the cover channel on any of its redraws, and the design failed that packet's payload CRC (byte 94) before, with SINR and SCO matching.
 - `top_e2e.preempt_estimate_large`: stimulus generation fails, because the model no longer decodes one of the packets chosen for it since the falling edge was taken from the detection level. The case preempts a packet while its estimate pass runs.
 - `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
 - `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
-- `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
-- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
-- `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
+- `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -549 (-599 before the NCO handover was fixed). Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate after 36 symbols is dominated by noise, and the two implementations' rounding and NCO steps give different walks. Shifting the model's window by a sample gives -660 or -469.
+- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of -460 where the model gives -512, as in `top_e2e.stray_large`.
+- `top_e2e.signal_loss_large`: the design now takes a signal-loss record's SCO, SLIPS and tracked CFO from before the power fell below the loss level, as the Interface page gives it, but the reference model still takes them at the close, from the noise symbols. With the model's figures taken by that rule (and the fine correction joining its records at the T1 start plus 213 samples) the case passed by hand in both builds.
 - `top_e2e.signal_loss_small`: as `top_e2e.signal_loss_large`.
-- `top_e2e.slip_large`: at -40 ppm the record SINR is 1.5 to 2.75 dB under the model's. The loss follows the previous packet's CFO, which the NCO keeps until the coarse update (see Other weaknesses).
-- `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 119 where the model gives 122, as in `top_e2e.slip_large`.
-- `top_e2e.mcs_streams_large`: three short 3- and 4-stream packets report an SCO of 49 to 67 where the model gives -6 to 9. Payloads are exact.
-- `top_e2e.mcs_streams_small`: one 2-stream packet reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact.
-- `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one. With the arrival in the long training, the second packet's SCO is -254 where the model gives -159.
+- `top_e2e.preempt_phases_large`: a preemption in the stream training fires the deinterleaver checker's `a_last_position` assertion and the record has no header where the model's has one.
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
 - `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
@@ -306,12 +305,15 @@ Other weaknesses:
   correlators, which need three cycles per set.
 - No test exercises a signal loss between the detection and the fine boundary, where the
   loss monitor now starts.
-- At a detection the NCO keeps the previous packet's frequency until the coarse update, which
-  lands inside T1 when the coarse boundary is late, so part of the fine CFO sum is derotated
-  with the old frequency. This is the likely cause of the slip cases' SINR loss.
-- `make latency` fails in the large build on one record field: the 3-stream, long-guard,
-  narrow-mode packet of 4,095 bytes reports an SCO of 37 where the model gives -3, 4 units
-  past the 2 ppm allowed. Its payload and latency are right.
+- The coarse update reaches the NCO within about 3 sets of the T1 start, so the first sets of
+  the T1 window can still run at the last early estimate rather than the coarse one. The fine
+  sum leaves those products out, but the legacy estimate keeps them. Bringing the update
+  earlier needs the coarse angle before the falling edge is known.
+- `make latency` fails in the small build on one packet: the 2-stream, short-guard,
+  narrow-mode MCS 7 packet of 4,095 bytes fails its payload CRC at byte 291 (0xCA where the
+  model gives 0x8A). The tree before this round's NCO and tracking changes gives the same byte,
+  so the cause lies elsewhere and has not been found. The large build passes, including the
+  3-stream SCO that was 37 against the model's -3.
 - The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
   because the `agc_det` bench never withholds record space.
 - `make sweep` has not been run since the acquisition and tracking fixes.
