@@ -437,14 +437,15 @@ The rate is estimated the same way in the reference model and in the design, so 
 agree for short packets too. Every header and data symbol of the packet is tracked in order.
 A symbol whose window starts at sample x, counted from the start of T1, is measured on its
 four pilots, which gives a timing error d in samples against the prediction (how late the
-window sits, after slips). The prediction is the loop's timing moved on by its rate times T,
-where T is the distance from the previous tracked symbol's window start. The loop's timing
-then moves by d and its rate by d / (32 T). The windows start at
+window sits, after slips). The prediction moves the loop's timing on by its rate times the
+distance from the previous window start, which for header symbol 0 is the legacy estimate's.
+The timing then moves by d and the rate by d / (32 T), where T is that same distance, except
+for data symbol 0. That symbol is measured against the MIMO estimate, so its T runs from the
+MIMO estimate's epoch. The window starts are
 
-- 32 for the legacy estimate (the mean of the T1 and T2 windows), the origin of header symbol 0,
+- 32 for the legacy estimate (the mean of the T1 and T2 windows),
 - 144 + 80 i for header symbol i,
-- 264 + 40 N_LTF for the MIMO estimate (the mean of the stream-training windows), the origin
-  of data symbol 0, against which that symbol is measured,
+- 264 + 40 N_LTF for the MIMO estimate (the mean of the stream-training windows),
 - 288 + 80 N_LTF + GI + i (64 + GI) for data symbol i, with GI 16 or 8.
 
 For example, with two streams (N_LTF 2) and the long guard, the header symbols take steps of
