@@ -344,6 +344,10 @@ schedule. Run it with
      - Tone at 1.3 MHz and amplitude 1500, six frequency changes and resets. Phase error of
        every sample against the exact phase within the bound above.
      - Largest error 0.195 degrees, rms 0.083 degrees
+   * - ``jump_large``, ``jump_narrow``, ``jump_small``
+     - The ``rot`` stimulus with three phase jumps, one on the set of a frequency change, and
+       the bench's phase bookkeeping adding each jump once
+     - Largest error 0.195 degrees, rms 0.099 degrees
    * - ``decim_large``, ``decim_small``
      - Tones of amplitude 1600 from 0 to 4.0625 MHz and from 5.9375 to 9.9 MHz. Passband gain
        within 0.01 dB of the filter, ripple within the filter's plus 0.01 dB, rejection at
