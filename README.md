@@ -227,10 +227,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_phases_large`: with the arrival in the stream training the preempted packet's record has no header where the model's has one. The design's header result comes about 620 cycles after the last header sample, after the preempting detection, and the Interface page then gives no header, while the model gives it once both header windows ended before the detection (review F8).
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_small`: the one-stream packet decodes, but the unsupported 2-stream record before it has an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the coarse CFO alone, because the fine estimate is made from T1 and T2. With one chain the SCO after the two header symbols then moves by 3 ppm. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
-- `top_e2e.chain_mask1_large`: with `CHAIN_MASK` 1 the one-stream MCS 4 packet closes with cause 8 (internal) after 2 data symbols and 4 bytes, with an SCO of 106 where the model gives -12, while the model decodes it. Masks 2 and 8 pass.
-- `top_e2e.chain_mask4_large`: as `top_e2e.chain_mask1_large` with `CHAIN_MASK` 4 (cause 8 after 2 data symbols).
-- `top_e2e.chain_mask5_large`: with `CHAIN_MASK` 5 the two-stream MCS 3 packet closes with cause 8 before its first data symbol, with stream 0's SINR 135 against the model's 118 and stream 1's 0 against 113. Mask 10 passes, so the fault follows chains 0 and 2, the first chain of each pair.
-- `top_e2e.chain_mask1_small`: as `top_e2e.chain_mask1_large` (cause 8 after 2 data symbols, SCO 122 against 5). Mask 2 passes.
+- `top_e2e.chain_mask5_large`: with `CHAIN_MASK` 5 the two-stream MCS 3 packet decodes since disabled chains no longer take FD-buffer slots, but its record reports an SCO of 60 where the model gives 16, past the 2 ppm allowed. Masks 1, 2, 4, 8 and 10 pass.
 
 Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of the subcarrier
 just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
