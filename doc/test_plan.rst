@@ -484,9 +484,9 @@ The top-level cases that fail on the design fail for these reasons:
   -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the
   coarse CFO alone, and with one chain the SCO after the two header symbols is that
   sensitive. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
-- ``chain_mask``: every mask whose chains are all even (1, 4 and 5 in the large build, 1 in
-  the small one) closes the packet with cause 8 (internal), after 2 data symbols with one
-  stream and before the first with two, while masks 2, 8 and 10 decode bit-exact.
+- ``chain_mask`` (large build, mask 5): the two-stream packet decodes, but its record SCO is
+  60 where the model gives 16. Masks 1, 2, 4, 8 and 10 pass in the large build and 1 and 2 in
+  the small one, since disabled chains no longer take FD-buffer slots (review F4).
 
 Record SCO against the true offset
 ----------------------------------
