@@ -127,6 +127,12 @@ module dvr_agc_det
 
   assign mode_change = rst_n && (mask_seen != cfg.chain_mask || narrow_seen != cfg.narrow);
 
+  logic searching;
+  logic search_on;
+
+  assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0];
+  assign search_on = searching && !mode_change;
+
   // Per-set conditions
   logic signed [LEVEL_W-1:0] level_now;
   logic signed [LEVEL_W-1:0] level_det;
@@ -172,17 +178,15 @@ module dvr_agc_det
   logic latch;
   logic wait_rearm;
   logic pending_take;
-  logic searching;
   logic take_new;
   logic take_progress;
   logic take_preempt;
   logic held;
 
-  assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0];
   assign take_new = qualify_now && !on_air && !wait_rearm;
   assign take_progress = pending_take && above && qualified && !plateau_restart && !long_done;
   assign take_preempt = qualify_now && on_air && rise_locked;
-  assign held = tick && ready && searching && (take_new || take_progress || take_preempt);
+  assign held = tick && ready && search_on && (take_new || take_progress || take_preempt);
 
   // Gain law and RSSI, two cycles after the deciding set
   logic decide1;
@@ -252,16 +256,27 @@ module dvr_agc_det
     return level[7:0];
   endfunction
 
-  // Output of the detection, with RSSI at the gain the powers were measured with
+  // Output of the detection, with RSSI at the gain the powers were measured with.
+  // A restart of the search drops a detection in flight, even in the cycle it
+  // is issued, because packet control would put it on air after the restart.
+  logic issue;
+  logic issue_preempt;
+  logic det_after;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      det_valid   <= 1'b0;
-      det_preempt <= 1'b0;
+      issue <= 1'b0;
+      issue_preempt <= 1'b0;
+      det_after <= 1'b0;
     end else begin
-      det_valid   <= decide1;
-      det_preempt <= decide1 && preempt1;
+      issue <= decide1 && search_on;
+      issue_preempt <= decide1 && preempt1;
+      det_after <= det_valid;
     end
   end
+
+  assign det_valid   = issue && search_on;
+  assign det_preempt = det_valid && issue_preempt;
 
   always_ff @(posedge clk) begin
     if (decide1) begin
@@ -289,6 +304,18 @@ module dvr_agc_det
   logic [TAIL_W-1:0] tail_age;
   logic tail_end;
   logic tail_lost;
+
+  // Closes of the packet on air. A taken detection stays on air whatever
+  // closes in flight, because packet control puts it on air at det_valid. Up
+  // to det_valid a timeout or air_done is the previous packet's, and so is
+  // air_done in the next cycle, which packet control registers.
+  logic in_flight;
+  logic timeout_close;
+  logic done_close;
+
+  assign in_flight = (held && room) || decide1 || det_valid;
+  assign timeout_close = acq_timeout && on_air && !in_flight;
+  assign done_close = air_done && on_air && !in_flight && !det_after;
 
   // The tail ends when the power falls, or after 2^TAIL_W sets unless it
   // follows a lost packet
@@ -388,7 +415,7 @@ module dvr_agc_det
         if (full && !tail_below) tail_seen <= 1'b1;
       end
       if (tail_end) tail_active <= 1'b0;
-      if ((acq_timeout || air_done) && on_air) begin
+      if (timeout_close || done_close) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
         tail_age <= '0;
@@ -407,13 +434,13 @@ module dvr_agc_det
       end
       if (held && room) tail_active <= 1'b0;
 
-      if (acq_timeout && on_air) begin
+      if (timeout_close) begin
         on_air <= 1'b0;
         coarse_active <= 1'b0;
         pending_take <= latch;
         wait_rearm <= !latch;
       end
-      if (air_done && on_air) begin
+      if (done_close) begin
         on_air <= 1'b0;
         coarse_active <= 1'b0;
         wait_rearm <= 1'b0;
@@ -450,7 +477,7 @@ module dvr_agc_det
   // Gain control
   always_comb begin
     gain_next = rf_gain;
-    if (!cfg.enable || mode_change || (air_done && on_air)) begin
+    if (!cfg.enable || mode_change || done_close) begin
       gain_next = cfg.agc_search_gain;
     end else if (det_valid) begin
       gain_next = det_gain;
@@ -468,7 +495,7 @@ module dvr_agc_det
   // the search gain, because products of noise against the packet's last sets,
   // normalized by the noise power alone, would qualify a plateau. For the same
   // reason the end of a tail that still carried the packet restarts.
-  assign restart = rst_n && (((gain_change || (air_done && on_air) || (tail_end && tail_seen)) &&
+  assign restart = rst_n && (((gain_change || done_close || (tail_end && tail_seen)) &&
       cfg.enable) || mode_change);
 
   always_ff @(posedge clk) begin
