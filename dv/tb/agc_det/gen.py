@@ -27,6 +27,7 @@ CASES = {
     "stray": ("stray_trigger", [], 41),
     "stray_late": ("stray_trigger", ["snr=10", "left=60"], 42),
     "tone": ("tone", [], 51),
+    "preempt": ("preempt", [], 61),
     "tail": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
     "tail_early": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
 }

@@ -19,7 +19,10 @@ module tb_agc_det;
   cfg_t cfg;
   logic room = 1'b1;
   logic acq_timeout = 1'b0;
-  logic air_done = 1'b0;
+  logic close_air = 1'b0;
+  logic end_air = 1'b0;
+  logic close_done;
+  logic air_done;
   logic [GAIN_W-1:0] rf_gain;
   logic det_valid;
   logic [31:0] det_index;
@@ -218,9 +221,55 @@ module tb_agc_det;
     end
   end
 
-  // Packet control stand-in: a timeout or an end strobe in the cycle after the set
-  bit timeout_now = 1'b0;
-  bit done_now = 1'b0;
+  // Packet control stand-in: a timeout or the end of the packet in the cycle
+  // after the set. Like packet control, it puts every detection on air, and the
+  // closes of the race runs and the restart of the search raise air_done one
+  // cycle after they close the packet on air.
+  bit   timeout_now = 1'b0;
+  bit   done_now = 1'b0;
+  bit   restart_now = 1'b0;
+  logic control_on_air;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      control_on_air <= 1'b0;
+      close_done <= 1'b0;
+    end else begin
+      close_done <= control_on_air && (close_air || restart_now);
+      if (det_valid) control_on_air <= 1'b1;
+      else if (acq_timeout || end_air || close_air || restart_now) control_on_air <= 1'b0;
+    end
+  end
+
+  assign air_done = end_air || close_done;
+
+  // A detection while a packet is on air must preempt it, and the gain stays
+  // where the detection set it until the packet closes
+  logic [GAIN_W-1:0] locked_gain;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (det_valid && control_on_air && !det_preempt)
+        test_fail("detection without preempt while a packet is on air");
+      if (control_on_air && !det_last && rf_gain != locked_gain)
+        test_fail($sformatf(
+                  "gain %0d while the packet on air is locked at %0d", rf_gain, locked_gain));
+      if (det_valid) locked_gain <= det_gain;
+    end
+  end
+
+  // Race runs: the packet on air closes, or the search restarts, a given
+  // number of cycles after the decision on a preempting plateau. A close by
+  // air_done is placed by the cycle of its strobe.
+  string race_kind = "";
+  int race_delay = 0;
+  int race_count = -1;
+  bit race_done = 1'b0;
+
+  initial begin
+    void'($value$plusargs("race=%s", race_kind));
+    race_delay = plusarg_int("race_delay", 0);
+  end
 
   always @(posedge clk) begin
     if (rst_n && raw.valid && wave_first >= 0) begin
@@ -237,9 +286,34 @@ module tb_agc_det;
 
   always @(negedge clk) begin
     acq_timeout = timeout_now;
-    air_done = done_now;
+    end_air = done_now;
+    close_air = 1'b0;
+    restart_now = 1'b0;
     timeout_now = 1'b0;
     done_now = 1'b0;
+
+    if (race_kind != "" && !race_done && race_count < 0 && dut.held && room && dut.on_air) begin
+      race_count = 0;
+      $display("preempting decision at set %0d, %s %0d cycles later", sent, race_kind, race_delay);
+    end
+    if (race_count >= 0) begin
+      case (race_kind)
+        "timeout": if (race_count == race_delay) acq_timeout = 1'b1;
+        "done": if (race_count == race_delay - 1) close_air = 1'b1;
+        "mode":
+        if (race_count == race_delay) begin
+          cfg.narrow  = !cfg.narrow;
+          restart_now = 1'b1;
+        end
+        default: test_fail({"unknown race ", race_kind});
+      endcase
+      if (race_count == race_delay) begin
+        race_count = -1;
+        race_done  = 1'b1;
+      end else begin
+        race_count++;
+      end
+    end
   end
 
   // Per-set trace with +trace
@@ -262,13 +336,13 @@ module tb_agc_det;
     if (long_count != want_long)
       test_fail($sformatf("%0d long plateaus, expected %0d", long_count, want_long));
     if (lost_count != 0) test_fail($sformatf("%0d lost detections with room", lost_count));
+    if (race_kind != "" && !race_done) test_fail("no preempting decision for the race");
 
     // The tail must cover the rest of the packet and end within 64 sets of it
     if (close_at >= 0) begin
       $display("early close at %0d, tail from %0d to %0d, packet ends at %0d", close_at,
                tail_first, tail_last, packet_end[0]);
-      if (tail_first < 0 || tail_first > close_at + 2)
-        test_fail("no tail after the early close");
+      if (tail_first < 0 || tail_first > close_at + 2) test_fail("no tail after the early close");
       if (tail_last < packet_end[0] || tail_last > packet_end[0] + 64)
         test_fail($sformatf("tail ended at %0d, packet ends at %0d", tail_last, packet_end[0]));
     end
@@ -309,15 +383,19 @@ module tb_agc_det;
         end
       end
 
+      // In the mode runs the restart drops the preempting detection, and the
+      // packet is taken again late in its short training, where the coarse
+      // boundary comes late by design. Only its early bound is checked.
       begin
         int found = 0;
+        bit restarted = race_kind == "mode" && p == num_packets - 1;
         for (int i = 0; i < coarse_at.size(); i++) begin
           if (coarse_after[i] == d) begin
             int error = coarse_at[i] - (packet_start[p] + STF_LEN);
             found++;
             $display("packet %0d: detection %0d gain %0d coarse error %0d", p,
                      det_at[d] - packet_start[p], det_gains[d], error);
-            if (error < -COARSE_EARLY || error > COARSE_LATE) begin
+            if (error < -COARSE_EARLY || error > COARSE_LATE && !restarted) begin
               test_fail($sformatf("packet %0d coarse boundary off by %0d", p, error));
             end
           end
