@@ -83,7 +83,9 @@ module dvr_agc_det_chk
   // as it is. After air_done the detector is armed again within 2 us. After
   // acq_timeout it is armed at once if the correlation fell or the power rose
   // during the detection, and otherwise only after a set shows either, with no
-  // detection and no lost one while it waits.
+  // detection and no lost one while it waits. A close from a taken decision up
+  // to its det_valid, and air_done in the cycle after it, belong to the packet
+  // that the detection replaces.
   localparam int REARM_CYCLES = 120;
 
   logic rearm_searching;
@@ -95,11 +97,29 @@ module dvr_agc_det_chk
   logic waiting;
   logic armed_model;
   int   rearm_wait;
+  logic taken_1;
+  logic det_valid_1;
+  logic replaced;
+  logic timeout_counts;
+  logic done_counts;
 
   assign rearm_searching = dvr_agc_det.searching && !mode_change;
   assign rearm_taking = held && room;
   assign fall_or_rise = tick && ((dvr_agc_det.ready && !dvr_agc_det.above) || dvr_agc_det.rise_locked);
   assign rearm_armed = !on_air && !dvr_agc_det.wait_rearm;
+  assign replaced = rearm_taking || taken_1 || det_valid;
+  assign timeout_counts = dvr_agc_det.acq_timeout && pkt_on_air && !replaced;
+  assign done_counts = air_done && pkt_on_air && !replaced && !det_valid_1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_1 <= 1'b0;
+      det_valid_1 <= 1'b0;
+    end else begin
+      taken_1 <= rearm_taking;
+      det_valid_1 <= det_valid;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || !rearm_searching) begin
@@ -110,18 +130,18 @@ module dvr_agc_det_chk
       rearm_wait <= 0;
     end else begin
       if (det_valid) pkt_on_air <= 1'b1;
-      else if (dvr_agc_det.acq_timeout || air_done) pkt_on_air <= 1'b0;
+      else if (dvr_agc_det.acq_timeout || (air_done && !det_valid_1)) pkt_on_air <= 1'b0;
 
       if (pkt_on_air && fall_or_rise) latched <= 1'b1;
       if (waiting && fall_or_rise) begin
         waiting <= 1'b0;
         armed_model <= 1'b1;
       end
-      if (dvr_agc_det.acq_timeout && pkt_on_air) begin
+      if (timeout_counts) begin
         waiting <= !latched && !fall_or_rise;
         armed_model <= latched;
       end
-      if (air_done && pkt_on_air) begin
+      if (done_counts) begin
         armed_model <= 1'b1;
         rearm_wait  <= 1;
       end else if (rearm_wait != 0 && !rearm_armed) begin
@@ -152,6 +172,24 @@ module dvr_agc_det_chk
   a_no_lost_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) lost_det |-> !$past(waiting))
   else $error("lost detection while waiting to re-arm after a timeout");
+
+  // The detector is on air while packet control is, and otherwise only with a
+  // detection in flight, so a detection while a packet is on air preempts it
+  a_on_air_with_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) pkt_on_air |-> on_air)
+  else $error("detector off the air while packet control has a packet on air");
+
+  a_on_air_own :
+  assert property (@(posedge clk) disable iff (!rst_n) on_air |-> pkt_on_air || $past(
+      rearm_taking
+  ) || $past(
+      rearm_taking, 2
+  ))
+  else $error("detector on air without a packet on air or a detection in flight");
+
+  a_preempt_on_air :
+  assert property (@(posedge clk) disable iff (!rst_n) det_valid && pkt_on_air |-> det_preempt)
+  else $error("detection without preempt while a packet is on air");
 
 endmodule
 

@@ -1,6 +1,8 @@
-// Re-arm rules of the detector with the correlator cut out, so its set strobe,
-// flags and logarithms are free inputs. Packet control is played by its
-// contract: a detection is on air until acq_timeout or air_done.
+// Re-arm rules of the detector and its agreement with packet control on the
+// packet on air, with the correlator cut out, so its set strobe, flags and
+// logarithms are free inputs. Packet control is played by its contract: a
+// detection goes on air at det_valid and stays until acq_timeout or a close,
+// which air_done follows one cycle later.
 module dvr_agc_det_formal
   import dvr_pkg::*;
 #(
@@ -14,7 +16,7 @@ module dvr_agc_det_formal
     input sample_t [1:0] raw_data,
     input logic          room,
     input logic          acq_timeout,
-    input logic          air_done,
+    input logic          air_close,
     input logic          boundary_valid
 );
 
@@ -40,6 +42,7 @@ module dvr_agc_det_formal
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
+  logic air_done;
 
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -81,38 +84,62 @@ module dvr_agc_det_formal
     tick_2 <= tick_1;
   end
 
-  // Packet control: a detection is on air until its timeout or air_done, and a
-  // restart of the search closes it
+  // Packet control. It takes every detection, also in the cycle of a restart
+  // or a close, and a restart of the search closes the packet on air. A close
+  // other than the timeout raises air_done in the next cycle.
   logic searching;
   logic pkt_on_air;
 
   assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0] && !dut.mode_change;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !searching) pkt_on_air <= 1'b0;
-    else if (det_valid) pkt_on_air <= 1'b1;
-    else if (acq_timeout || air_done) pkt_on_air <= 1'b0;
+    if (!rst_n) begin
+      pkt_on_air <= 1'b0;
+      air_done   <= 1'b0;
+    end else begin
+      air_done <= pkt_on_air && !acq_timeout && (air_close || !searching);
+      if (det_valid) pkt_on_air <= 1'b1;
+      else if (acq_timeout || air_close || !searching) pkt_on_air <= 1'b0;
+    end
   end
 
-  // Two races are left out, see the unit page. Neither a close of the packet
-  // on air nor a restart of the search may come between a decision and its
-  // detection, because either way the detection comes out after the detector
-  // has left the air.
   always_comb begin
     if (!started) assume (!rst_n);
     if (started && rst_n) begin
       if (dut.tick) assume (!tick_1 && !tick_2);
       if (dut.full) assume (dut.ready);
-      if (acq_timeout || air_done) assume (pkt_on_air && !(acq_timeout && air_done));
-      if (acq_timeout || air_done) assume (!dut.held && !dut.decide1 && !det_valid);
-      if (!searching) assume (!dut.held && !dut.decide1 && !det_valid);
+      if (acq_timeout) assume (pkt_on_air);
     end
   end
 
-  // A plateau taken as a detection
+  // A plateau taken as a detection, and the cycles until its det_valid. A
+  // close in those cycles, or air_done in the cycle after det_valid, is the
+  // previous packet's and leaves the new one on air.
   logic taking;
+  logic taken_1;
+  logic taken_2;
+  logic det_valid_1;
+  logic replaced;
+  logic timeout_counts;
+  logic done_counts;
 
   assign taking = dut.held && room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_1 <= 1'b0;
+      taken_2 <= 1'b0;
+      det_valid_1 <= 1'b0;
+    end else begin
+      taken_1 <= taking;
+      taken_2 <= taken_1;
+      det_valid_1 <= det_valid;
+    end
+  end
+
+  assign replaced = taking || taken_1 || det_valid;
+  assign timeout_counts = acq_timeout && !replaced;
+  assign done_counts = air_done && !replaced && !det_valid_1;
 
   // Fall of the correlation below its threshold, or rise of the power above
   // the locked level, at a set
@@ -144,11 +171,11 @@ module dvr_agc_det_formal
         waiting <= 1'b0;
         armed_model <= 1'b1;
       end
-      if (acq_timeout) begin
+      if (timeout_counts) begin
         waiting <= !latched && !fall_or_rise;
         armed_model <= latched;
       end
-      if (air_done) begin
+      if (done_counts) begin
         armed_model <= 1'b1;
         rearm_wait  <= 8'd1;
       end else if (rearm_wait != '0 && !armed) begin
@@ -186,12 +213,22 @@ module dvr_agc_det_formal
       if (det_valid) assert (!waiting_2);
       if (lost_det) assert (!waiting_1);
 
+      // The detector is on air exactly while packet control is, apart from a
+      // detection in flight and the cycle of air_done, and a detection while
+      // a packet is on air preempts it
+      if (pkt_on_air) assert (dut.on_air);
+      if (dut.on_air) assert (pkt_on_air || taken_1 || taken_2 || air_done);
+      if (det_valid && pkt_on_air) assert (det_preempt);
+
       if (STRENGTHEN) begin
         if (rearm_wait != '0) assert (rearm_wait == 8'd1 && armed);
         if (waiting) begin
           assert (!armed_model && dut.wait_rearm && !dut.on_air && !pkt_on_air && !dut.pending_take);
         end
         if (pkt_on_air) assert (dut.on_air && !armed_model && !waiting && latched == dut.latch);
+        if (dut.on_air) assert (!dut.pending_take && !dut.wait_rearm);
+        assert (dut.decide1 == taken_1);
+        if (dut.issue) assert (taken_2);
       end
     end
   end
@@ -202,6 +239,9 @@ module dvr_agc_det_formal
       cover (waiting && fall_or_rise);
       cover (dut.pending_take && armed_model && !pkt_on_air);
       cover (rearm_wait == 8'd1 && armed);
+      cover (acq_timeout && pkt_on_air && (taken_1 || det_valid));
+      cover (air_done && det_valid_1 && pkt_on_air);
+      cover (dut.issue && !det_valid);
     end
   end
 
