@@ -187,6 +187,13 @@ module dvr_agc_det_chk
   ))
   else $error("detector on air without a packet on air or a detection in flight");
 
+  // A plateau pending after a timeout is decided at the next set, which is
+  // ready because the latch needs a ready set and nothing restarts the
+  // correlator on air
+  a_take_at_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tick && dvr_agc_det.pending_take |-> dvr_agc_det.ready)
+  else $error("plateau pending after a timeout at a set that is not ready");
+
   a_preempt_on_air :
   assert property (@(posedge clk) disable iff (!rst_n) det_valid && pkt_on_air |-> det_preempt)
   else $error("detection without preempt while a packet is on air");

@@ -75,13 +75,20 @@ module dvr_agc_det_formal
 
   always_ff @(posedge clk) started <= 1'b1;
 
-  // Correlator contract: one set per 3 cycles, a full set is ready
+  // Correlator contract: one set per 3 cycles, a full set is ready, and once a
+  // set is ready every later one is until the correlator restarts
   logic tick_1;
   logic tick_2;
+  logic ready_seen;
 
   always_ff @(posedge clk) begin
     tick_1 <= dut.tick;
     tick_2 <= tick_1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cfg.enable || dut.restart) ready_seen <= 1'b0;
+    else if (dut.tick && dut.ready) ready_seen <= 1'b1;
   end
 
   // Packet control. It takes every detection, also in the cycle of a restart
@@ -108,6 +115,7 @@ module dvr_agc_det_formal
     if (started && rst_n) begin
       if (dut.tick) assume (!tick_1 && !tick_2);
       if (dut.full) assume (dut.ready);
+      if (dut.tick && ready_seen) assume (dut.ready);
       if (acq_timeout) assume (pkt_on_air);
     end
   end
@@ -220,14 +228,19 @@ module dvr_agc_det_formal
       if (dut.on_air) assert (pkt_on_air || taken_1 || taken_2 || air_done);
       if (det_valid && pkt_on_air) assert (det_preempt);
 
+      // A plateau pending after a timeout is decided at the next set, which
+      // is ready
+      if (dut.pending_take && dut.tick) assert (dut.ready);
+
       if (STRENGTHEN) begin
         if (rearm_wait != '0) assert (rearm_wait == 8'd1 && armed);
         if (waiting) begin
           assert (!armed_model && dut.wait_rearm && !dut.on_air && !pkt_on_air && !dut.pending_take);
         end
         if (pkt_on_air) assert (dut.on_air && !armed_model && !waiting && latched == dut.latch);
-        if (dut.on_air) assert (!dut.pending_take && !dut.wait_rearm);
+        if (dut.on_air) assert (!dut.pending_take && !dut.wait_rearm && !dut.tail_active);
         assert (dut.decide1 == taken_1);
+        if (dut.pending_take || dut.on_air && dut.latch) assert (ready_seen);
         if (dut.issue) assert (taken_2);
       end
     end
@@ -242,6 +255,7 @@ module dvr_agc_det_formal
       cover (acq_timeout && pkt_on_air && (taken_1 || det_valid));
       cover (air_done && det_valid_1 && pkt_on_air);
       cover (dut.issue && !det_valid);
+      cover (dut.pending_take && dut.tick && dut.saturated && dut.above);
     end
   end
 
