@@ -341,6 +341,10 @@ by hardware, so a register write cannot race the receiver except in the cases be
      - as above, and detection stays disarmed
    * - ``ENABLE`` cleared in the cycle of a detection
      - the detection is taken and its packet closes with cause 7
+   * - ``ENABLE`` cleared, or ``NARROW`` or ``CHAIN_MASK`` changed,
+     - the detection is dropped, takes no entry and is not counted,
+   * - in one of the 2 cycles before a detection
+     - and the search restarts
    * - Two close causes for one packet in the same cycle
      - the lower cause number is recorded
    * - Detection while no table entry or record space is free

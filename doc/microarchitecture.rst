@@ -163,7 +163,9 @@ closes with cause 4 (preempted) and keeps the bytes already written. The preempt
 the new packet's detection, so the new packet takes its own table entry at once, and the AGC
 steps down from its current gain by the measured rise instead of going back to the search gain.
 If no table entry or record space is free, the plateau is a lost detection and the old packet
-goes on.
+goes on. When the old packet closes for another cause while the preempting detection is being
+issued, for example by its acquisition timeout, the new packet still goes on air, and the
+detector stays on air with it.
 
 Acquisition
 -----------

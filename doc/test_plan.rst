@@ -144,7 +144,9 @@ Unit tests
    * - agc_det
      - ``dvr_agc_det``
      - gain sequence from weak, strong and saturating starts, detection in multipath at 10 and
-       30 dB, none on noise, coarse boundary, stray trigger and tone re-arm rules, both builds
+       30 dB, none on noise, coarse boundary, stray trigger and tone re-arm rules, both builds,
+       and with four chains preemption and a close of the old packet or a restart of the
+       search between a decision and its ``det_valid``
      - exists
    * - sync
      - ``dvr_sync``
@@ -557,7 +559,10 @@ four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, u
      - after ``air_done`` the detector is armed again within 120 cycles (in fact the next
        cycle). After ``acq_timeout`` it is armed at once if the correlation fell or the power
        rose during the detection, and otherwise only at the first set that shows either, with
-       no detection and no lost detection before that
+       no detection and no lost detection before that. The detector is on air while packet
+       control is, and otherwise only with a detection in flight or in the cycle of
+       ``air_done``, a detection while a packet is on air preempts it, and a plateau pending
+       after a timeout is decided at a ready set
      - 8
      - 30
    * - ``dvr_outbuf``
@@ -621,13 +626,14 @@ strengthening assertions, which is why depth 12 is enough for a bound of thousan
 The cover and fault tasks use an 8-cycle timeout instead, to stay short.
 
 The detector proof keeps the control part of ``dvr_agc_det`` whole and cuts the outputs of
-``dvr_agc_det_corr``. The correlator must keep sets 3 cycles apart and report a full set as
-ready, and packet control keeps a detection on air until ``acq_timeout`` or ``air_done``. The
-proof does not cover the correlator's refill after the restart at ``air_done`` (about 24 sets),
-which the 2 us also has to hold, nor the power-rise compare against the locked level, whose
-result it takes as given. It also leaves out two races, described with the unit, in which the
-packet on air closes or the search restarts between a decision and its ``det_valid``. With
-either race the detector leaves the air while packet control puts the new packet on air.
+``dvr_agc_det_corr``. The correlator must keep sets 3 cycles apart, report a full set as
+ready, and keep reporting ready sets after a ready one until it restarts. Packet control takes
+every ``det_valid``, ends the packet on air at ``acq_timeout`` and raises ``air_done`` one
+cycle after any other close or a restart of the search, and closes and restarts may come in
+any cycle, also between a decision and its ``det_valid``. The proof does not cover the
+correlator's refill after the restart at ``air_done`` (about 24 sets), which the 2 us also
+has to hold, nor the power-rise compare against the locked level, whose result it takes as
+given.
 
 Every proof has been seen to fail. ``make formal_faults`` plants the one-line fault of
 ``dv/formal/faults.tsv`` in a copy of ``rtl`` and runs the proof's ``fault`` task, a bounded
@@ -674,8 +680,9 @@ them in simulation: ``a_flush_once`` and ``a_armed_after_abort`` in ``dvr_pkt_ct
 ``a_beat_order``, ``a_drop_reason`` and ``a_written_truncated`` in ``dvr_outbuf_chk``,
 ``a_model_head`` and ``a_model_empty`` in ``dvr_tag_queue_chk`` (against a reference queue),
 ``a_write_not_held``, ``a_last_release_frees`` and ``a_free_unowned`` in ``dvr_fdbuf_chk``,
-``a_no_overwrite`` in ``dvr_deint_chk``, and ``a_cfg_by_write``, ``a_snapshot_hold`` and
-``a_snapshot_load`` in ``dvr_regs_chk``. One record per detection, written order and re-arm
+``a_no_overwrite`` in ``dvr_deint_chk``, ``a_cfg_by_write``, ``a_snapshot_hold`` and
+``a_snapshot_load`` in ``dvr_regs_chk``, and ``a_rearm_rule``, ``a_on_air_with_packet``,
+``a_on_air_own``, ``a_preempt_on_air`` and ``a_take_at_ready`` in ``dvr_agc_det_chk``. One record per detection, written order and re-arm
 time were already there (``a_record_once``, ``a_written_order``, ``a_rearm``).
 
 Not proved:

@@ -43,7 +43,8 @@ Ports
      - Gain index, a register, 64 after reset
    * - ``det_valid``, ``det_index``
      - out
-     - Detection strobe and the index of the set that qualified it
+     - Detection strobe and the index of the set that qualified it. The strobe is gated
+       with the search state, see Detection in flight
    * - ``det_preempt``
      - out
      - With ``det_valid``, the detection preempts the packet on air
@@ -132,6 +133,39 @@ For example, a false trigger on noise is followed by a packet whose short traini
 the acquisition still runs. The noise burst ends first, so the latch is set, and at the timeout
 the packet's running plateau becomes the next detection. A continuous tone never falls, so it
 gives one detection, one ``long_plateau`` and then nothing until it ends.
+
+The set after the timeout is always ready when the latch is set. The latch needs a ready set,
+and while a packet is on air the correlator restarts only at a detection, which clears the
+latch, or at ``air_done`` or a restart of the search, which leave nothing pending. A
+saturation step at that set therefore comes with the decision on the plateau and cannot drop
+it.
+
+Detection in flight
+-------------------
+
+A decision is made 2 cycles before its ``det_valid``, and packet control puts the new packet
+on air at ``det_valid`` whatever else arrives in that cycle. The unit's on-air flag follows
+packet control through two rules:
+
+* A taken detection is on air from the cycle after its decision. An ``acq_timeout`` or
+  ``air_done`` from the decision up to ``det_valid``, and an ``air_done`` in the cycle after
+  ``det_valid``, belong to the packet that the detection replaces (packet control registers
+  ``air_done``, so a close in the cycle of ``det_valid`` shows one cycle later). They leave
+  the flag, the gain, the correlator, the coarse search and the tail alone.
+* A restart of the search drops a detection in flight. The search stops when
+  ``CTRL.ENABLE`` is cleared or no chain is enabled, and restarts when ``CTRL.CHAIN_MASK`` or
+  ``CTRL.NARROW`` changes. No decision is made in such a cycle, and ``det_valid`` and
+  ``det_preempt`` are gated with the search state of their own cycle, so they are not
+  registers.
+
+The unit is then on air exactly when packet control is, apart from the 2 cycles of a detection
+in flight and the cycle of ``air_done``, and a detection while packet control has a packet on
+air always carries ``det_preempt``. For example, a preempting plateau qualifies one cycle
+before the old packet's acquisition times out. Packet control closes the old packet with
+cause 1 and takes the new one as a plain detection, and the unit stays on air for it. At the
+top level the search is stopped in the cycle of the register block's restart pulse and in the
+cycle after it, so packet control never takes a detection in a cycle in which it closes the
+packet on air for a restart.
 
 Gain control
 ------------
@@ -301,7 +335,10 @@ Verification
 The testbench ``dv/tb/agc_det`` plays model waveforms through the library's ``dvr_wave`` and
 ``dvr_xcvr_model``, the same path as the top-level tests, and stands in for packet control. It
 ends a real packet with ``air_done`` at its last sample and times any other detection out 384
-sets after it. Expected values come from ``gen.py``:
+sets after it. Like packet control it puts every ``det_valid`` on air, and it fails a run when
+a detection comes without ``det_preempt`` while its packet is on air, or when the gain moves
+away from the detection's gain before the packet closes. Expected values come from
+``gen.py``:
 
 * the number of detections from the model receiver, or one per packet sent,
 * the saturation steps from the clipping of the short training at each gain,
@@ -349,6 +386,21 @@ and the design's estimate between 2 early and 4 late in the runs below.
        noise followed 48 sets after the packet.
    * - ``small_*``
      - ``mp10``, ``tone``, ``stray`` and ``stray_late`` with two chains
+   * - ``preempt``
+     - The model's ``preempt`` case: a packet 10 dB stronger arrives in the middle of the
+       first one's payload and is taken with ``det_preempt``
+   * - ``race_timeout``, ``race_timeout_issue``
+     - ``preempt`` with ``acq_timeout`` for the first packet 1 and 2 cycles after the
+       preempting decision
+   * - ``race_done``, ``race_done_after``
+     - ``preempt`` with ``air_done`` for the first packet 1 and 3 cycles after the decision,
+       the latter from a close in the cycle of ``det_valid``
+   * - ``race_mode``, ``race_mode_decision``
+     - ``preempt`` with ``CTRL.NARROW`` changed in the cycle of ``det_valid`` and of the
+       decision. The detection is dropped, and the packet is taken again after the restart,
+       about 140 sets into its short training and without ``det_preempt``. Its gain step
+       restarts the correlator, whose refill ends past the falling edge, so the coarse
+       boundary comes 9 to 10 sets late and only its early bound is checked
 
 ``dvr_agc_det_chk`` checks the re-arm rules against its own model of them. After
 ``air_done`` the detector must be armed (off the air and not waiting to re-arm) within 120
@@ -357,22 +409,26 @@ or a full set showed the power rise during the detection, and otherwise only aft
 with no detection and no lost detection in between. In the bench, ``stray`` and
 ``stray_late`` reach the armed-at-once case, but no case has a plateau that would qualify while
 the detector waits, so a detector that never waited would still pass ``tone`` and ``stray``.
+The checker also follows packet control's packet on air from ``det_valid``, ``acq_timeout``
+and ``air_done``. It asserts that the unit is on air while packet control is and otherwise
+only with a detection in flight (``a_on_air_with_packet``, ``a_on_air_own``), that a detection
+while a packet is on air carries ``det_preempt`` (``a_preempt_on_air``), and that a plateau
+pending after a timeout is decided at a ready set (``a_take_at_ready``). The ``race_*`` runs
+fire the first of these, or ``no_decision_in_restart`` and the bench's gain check, when the
+rules of Detection in flight are taken out.
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``
 proof). The outputs of ``dvr_agc_det_corr`` are cut, so the correlator's flags and logarithms
-are free apart from one set per 3 cycles. The proof does not cover the correlator's refill after
-the restart at ``air_done``, which also has to fit in the 2 us, nor the power-rise compare,
-which it takes as given.
-
-Two races are left out of the proof because the design does not handle them. A decision is
-made 2 cycles before ``det_valid``, and the unit sets its on-air flag at the decision. If
-``acq_timeout`` or ``air_done`` for the old packet on air arrives in the decision cycle or in
-either of the two cycles after it, for example when a preempting plateau qualifies just as
-the old packet times out, the unit clears its on-air flag while packet control takes the
-detection and puts the new packet on air. The same happens when ``CTRL.ENABLE``,
-``CTRL.CHAIN_MASK`` or ``CTRL.NARROW`` changes in those cycles. The unit then takes the next
-plateau as a new detection without ``det_preempt``. Packet control makes that packet the one on
-air and leaves the previous one open without a boundary, where neither the timeout nor the
-watchdog closes it, so its entry and every record behind it wait until a restart. A bounded
-check of the proof's wrapper without these two assumptions reaches such a detection 9 cycles
-after reset.
+are free apart from one set per 3 cycles, a full set being ready, and every set being ready
+after a ready one until the correlator restarts (its fill only grows between restarts).
+Packet control is played as it is built. It takes every ``det_valid``, also in a cycle with a
+close or a restart, a timeout ends the packet on air at once, and any other close, a restart
+included, raises ``air_done`` one cycle later. Closes and restarts may come in any cycle, so
+the races of Detection in flight are part of the proof. Besides the re-arm rules it proves
+the agreement of that section (on air while packet control is, and otherwise only with a
+detection in flight or in the cycle of ``air_done``), that a detection while a packet is on
+air carries ``det_preempt``, and that a plateau pending after a timeout is decided at a ready
+set. The unit without the rules of Detection in flight fails the proof at step 4. The cover
+task reaches a timeout with a detection in flight, ``air_done`` in the cycle after
+``det_valid``, a detection dropped by a restart, and a saturated set with a plateau pending. The proof does not cover the correlator's refill after the restart at ``air_done``,
+which also has to fit in the 2 us, nor the power-rise compare, which it takes as given.
