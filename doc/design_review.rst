@@ -8,7 +8,8 @@ second review of the revised plan found two more cases (S1 and S2 below), a code
 the landed units found three more (C1 to C3), and the failing top-level cases gave three
 more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
-not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
+not written them, which gave P1 to P3. Lifting the exclusions of the detector's re-arm proof
+gave R1, and the same work raised R2. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -248,6 +249,38 @@ All of them are part of the test suite.
        pass runs is the test.
      - top_e2e.preempt_estimate (both builds)
      - see C3
+   * - R1
+     - A preempting plateau qualifies, and the old packet's ``acq_timeout`` or ``air_done``
+       comes in one of the cycles up to the detection's ``det_valid``, or ``CTRL.ENABLE``,
+       ``CHAIN_MASK`` or ``NARROW`` changes there. The detector leaves the air while packet
+       control takes the detection, so the next plateau comes as a detection without
+       ``det_preempt``. Packet control leaves the earlier packet open without a boundary,
+       where neither the timeout nor the watchdog closes it, and its entry and every record
+       behind it wait until a restart. ``air_done`` in the cycle after ``det_valid``, from a
+       close in that cycle, has the same effect.
+     - high
+     - A taken detection is on air from its decision, and closes from the decision up to
+       ``det_valid``, and ``air_done`` one cycle later, belong to the replaced packet. A
+       restart of the search drops a detection in flight, with ``det_valid`` and
+       ``det_preempt`` gated by the search state of their own cycle. Packet control is
+       unchanged.
+     - dv/tb/agc_det (race_timeout, race_timeout_issue, race_done, race_done_after,
+       race_mode, race_mode_decision), the ``dvr_agc_det`` proof without exclusions,
+       ``a_on_air_with_packet`` and ``a_preempt_on_air`` in every top_e2e case
+     - fixed. All six runs failed before the fix, on ``a_on_air_with_packet``,
+       ``no_decision_in_restart`` or the bench's gain check, and pass after it
+   * - R2
+     - After a timeout with the latch set, the plateau in progress is taken only at the next
+       set, and the pending take is cleared at that set even when it is not ready. A
+       saturation step after the timeout would then lose the plateau.
+     - low
+     - None needed. The latch needs a ready set, and on air the correlator restarts only at a
+       detection, which clears the latch, or at ``air_done`` or a restart of the search,
+       which leave nothing pending. The set after the timeout is therefore ready, and a
+       saturation step at it comes with the decision.
+     - the ``dvr_agc_det`` proof, with the correlator's refill as its contract, and
+       ``a_take_at_ready`` in dv/tb/agc_det and every top_e2e case
+     - closed by the proof, the assertion has not fired
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -72,7 +72,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*`, `make formal` (tag queue) |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e`, `make formal` |
 | `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO from octant tables, derotation shared by two chains per multiplier, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, restart at every packet end, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `make formal` |
 | `dvr_sync` | coarse and fine CFO through one CORDIC, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
@@ -318,12 +318,6 @@ Other weaknesses:
   `air_done` and the power-rise compare are not proved. The packet table is proved at its
   design size of 4 entries and the output buffer with a 32-word ring. The counter saturation
   proof has no planted fault, because saturation lies beyond any bounded run from reset.
-- The detector (`dvr_agc_det`) leaves the air when `acq_timeout` or `air_done` of the old
-  packet, or a change of `CTRL.ENABLE`, `CTRL.CHAIN_MASK` or `CTRL.NARROW`, comes in any of
-  the three cycles from a decision to its `det_valid`. Packet control still takes the
-  detection, so the next detection comes without `det_preempt` while a packet is on air,
-  and the earlier packet stays open without a boundary until a restart. The re-arm proof
-  leaves these races out, no test is known to reach them, and they are not fixed yet.
 - After a slip insert the front end emits the repeated sample set one cycle after the
   original. The window unit takes it, and the sync unit counts it but keeps it out of its
   correlators, which need three cycles per set.
