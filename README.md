@@ -323,6 +323,11 @@ Other weaknesses:
   correlators, which need three cycles per set.
 - No test exercises a signal loss between the detection and the fine boundary, where the
   loss monitor now starts.
+- A fine boundary of the old packet that arrives while a preempting detection is in flight
+  (from its decision to its `det_valid`) starts the new packet's loss monitor before the new
+  packet's own boundary. Packet control ignores `signal_loss` before the boundary, and the
+  monitor pulses once per packet, so a loss seen that early would hide a later one. No test
+  reaches this.
 - At a detection the NCO keeps the previous packet's frequency until the coarse update, which
   lands inside T1 when the coarse boundary is late, so part of the fine CFO sum is derotated
   with the old frequency. This is the likely cause of the slip cases' SINR loss.
