@@ -5,8 +5,8 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave three
-more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
+the landed units found three more (C1 to C3), and the failing top-level cases gave four
+more (F1 to F4), where the model and the design had not followed one rule. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
@@ -197,6 +197,24 @@ All of them are part of the test suite.
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
      - order and false_trigger_drain pass in both builds. The weak record of
        false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+   * - F4
+     - Stray trigger at 3 dB with two chains, seed 2. The packet's plateau qualifies on the
+       last set of its short training, and its falling edge lies inside the 45 sets in which
+       the correlator refills after the detection's gain change. The detector took the edge
+       at its first ready set, the coarse boundary came 30 sets late, out of the fine
+       search's reach, and the packet closed with an acquisition timeout where the model
+       decodes it.
+     - medium
+     - When the first ready set after the detection's gain change is already past the
+       falling edge, the coarse boundary is placed 11 sets after the detection, which keeps
+       the T2 search over short trainings that ended from 46 sets after the detection to 9
+       sets before it.
+     - top_e2e.stray (small build); sync (small_stray_end, which failed before the fix, and
+       the late cases)
+     - small_stray_end and the sync and agc_det benches pass, and top_e2e.stray_small now
+       decodes seed 2 with every field but the SCO (1,483 against 1,258, a 3 dB tracker
+       figure). small_stray now acquires seed 2 one set late, where the NumPy rule puts it
+       too, and fails its boundary window (listed in the README)
    * - C3
      - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
        The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep

@@ -58,6 +58,10 @@ module dvr_agc_det
   localparam int WINDOW_HALF = 15;
   localparam int TAIL_W = 12;
 
+  // A falling edge hidden by the refill after the detection's gain change puts
+  // the coarse boundary this many sets after the detection
+  localparam int HIDDEN_OFFSET = 11;
+
   // A 3 dB drop, exactly one octave in log units
   localparam int TAIL_DROP_LOG = 32;
 
@@ -81,6 +85,7 @@ module dvr_agc_det
   logic signed [CORR_W-1:0] history_im;
   logic restart;
   logic coarse_active;
+  logic refill_wait;
 
   dvr_agc_det_corr #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -306,6 +311,7 @@ module dvr_agc_det
       wait_rearm <= 1'b0;
       pending_take <= 1'b0;
       coarse_active <= 1'b0;
+      refill_wait <= 1'b0;
       det_age <= '0;
       run_at_det <= '0;
       level_det <= '0;
@@ -345,6 +351,7 @@ module dvr_agc_det
           det_age <= det_age + 1'b1;
           if (falling_edge || det_age == AGE_W'(FALL_LIMIT)) coarse_active <= 1'b0;
         end
+        if (ready) refill_wait <= 1'b0;
 
         // Signal loss, counted from the fine boundary
         if (on_air && loss_armed && below_loss) begin
@@ -357,6 +364,9 @@ module dvr_agc_det
       end
 
       if (boundary_valid && on_air) loss_armed <= 1'b1;
+
+      // The detection's gain change blinds the correlator for about 45 sets
+      if (restart && coarse_active) refill_wait <= 1'b1;
 
       // A taken plateau
       if (held && room) begin
@@ -441,7 +451,7 @@ module dvr_agc_det
 
   always_ff @(posedge clk) begin
     if (falling_edge) begin
-      coarse_index   <= index - WINDOW_HALF;
+      coarse_index   <= refill_wait ? det_index + HIDDEN_OFFSET : index - WINDOW_HALF;
       coarse_corr_re <= history_re;
       coarse_corr_im <= history_im;
     end

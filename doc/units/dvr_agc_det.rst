@@ -181,11 +181,23 @@ still 2 pi x 16 x CFO, with the products after the gain change weighted by the g
 held sum is cleared when the search ends and replaced at every restart during the search, so
 a preempting detection does not inherit the old packet's products.
 
-When the detection comes later than about 150 sets into the short training, the first ready
-set after the refill already lies past the falling edge. The edge is then found at that set,
-and the coarse boundary comes out more than 20 sets late, beyond the reach of the fine
-search, so ``dvr_sync`` times out and the packet closes with cause 1. In the ``late`` runs of
-the ``dvr_sync`` bench, detections up to 150 sets into the short training decoded.
+A detection late in the short training can hide the falling edge. The first ready set after
+the detection's gain change is set ``det_index`` + 45 (normal mode), and when that set is
+already below the edge level, the short training ended somewhere between about 42 sets after
+the detection and 17 sets before it. Taking the edge at that set would put the coarse
+boundary at ``det_index`` + 30, which only suits the earliest of these ends. The unit
+therefore places the coarse boundary of a hidden edge at ``det_index`` + 11. The fine search
+reaches from 20 positions before its expected T2 to 35 after it, so it then finds a short
+training that ended between 46 sets after the detection and 9 sets before it. A detection
+taken more than 9 sets after the end of its short training (an in-progress take at the
+acquisition timeout) can still time out.
+
+For example, in the ``stray`` case with two chains on seed 2 the plateau in progress ends
+just before the stray burst's timeout, and the next one qualifies on the last set of the
+short training. The model's edge follows 24 sets later, inside the blind span. With the edge
+taken at the first ready set, the boundary came 30 sets late and the acquisition timed out.
+With the boundary at ``det_index`` + 11 the ``small_stray_end`` case of the ``dvr_sync``
+bench places the T1 window on the true T1 start.
 
 Packet tail
 -----------

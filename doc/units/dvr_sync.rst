@@ -282,7 +282,9 @@ With two chains seeds 10 (1.038 of the bound), 12 (1.034), 19 (1.070) and 24 (1.
 either way, and with four chains none. The runs acquire 22 of 23 packets with four chains and 19 of 22 with two,
 against 22 and 20 for the model. The stray burst's timeout and the in-progress take worked on
 every seed, and every loss comes from the 3 dB statistics of the packet itself, so it would
-happen without the stray burst as well.
+happen without the stray burst as well. The ``small_stray_end`` case runs seed 2 alone with a
+stricter rule, under which a packet counts as lost only when the model does not acquire it,
+so the packet must be acquired although the model fails its payload CRC.
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +299,12 @@ happen without the stray burst as well.
        0.50), model and design
    * - 2
      - 2
-     - Model and design. The plateau in progress ends just before the timeout, and the next
-       one qualifies at the end of the short training.
+     - The plateau in progress ends just before the timeout, and the next one qualifies on
+       the last set of the short training, which hides the falling edge (see the
+       ``dvr_agc_det`` page). The model acquires the packet but fails its payload CRC. The
+       design now acquires it too, with its boundary 1 set after the true T1 start where the
+       NumPy rule also puts it, so ``small_stray`` fails its boundary window. Alone, in
+       ``small_stray_end``, the boundary is on the T1 start.
    * - 2
      - 9
      - No plateau qualifies in the packet's short training, model and design
@@ -352,6 +358,9 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
    * - ``stray``, ``small_stray``
      - The model's ``stray_trigger`` case at 3 dB on seeds 1 to 24, one after the other, with
        four and two chains
+   * - ``small_stray_end``
+     - Seed 2 of ``small_stray`` alone, whose plateau qualifies on the last set of the short
+       training, held to acquisition whenever the model acquires
 
 Against the true T1 start, the one-antenna boundaries of every case were 2 sets ahead (16
 of 119 were 1 ahead, 2 were 3 ahead, and one at 3 dB was on the start). With two transmit

@@ -140,12 +140,13 @@ def late_case(chains, seed, qualify, snr):
     return np.concatenate(parts + [tail], axis=1), packets
 
 
-def stray_case(chains, seeds):
+def stray_case(chains, seeds, acquired=False):
     """The model's stray_trigger case at 3 dB on each seed, one after the other.
 
     Returns the capture, the real packets, the stray bursts and the packets that the
     model receiver loses as well. A seed whose burst gives the model no detection is
-    left out.
+    left out. With acquired set, a packet counts as lost only when the model does
+    not acquire it, so one whose payload CRC fails at 3 dB must be acquired too.
     """
     parts = []
     packets = []
@@ -161,7 +162,9 @@ def stray_case(chains, seeds):
         trigger, sent = case.sent
         results = rx.receive(case.samples, rx.RxConfig(n_chains=chains, chain_mask=case.chain_mask))
         level = bound_level(case.samples, sent.start)
-        if not any(r.cause == 0 and r.pay_crc_ok and abs(r.start - sent.start) < 40 for r in results):
+        kept = [r for r in results if abs(r.start - sent.start) < 40 and
+                (r.cause != rx.CAUSE_ACQ_TIMEOUT if acquired else r.cause == 0 and r.pay_crc_ok)]
+        if not kept:
             print(f"stray seed {seed}: the model loses the packet")
             lost.append(len(packets))
         elif level is not None and abs(level - 1) < BOUND_MARGIN:
@@ -191,7 +194,8 @@ def main(argv):
         snr = 30
     elif name == "stray":
         first, last = (int(v) for v in options["seeds"].split(":"))
-        capture, packets, strays, lost = stray_case(chains, range(first, last + 1))
+        capture, packets, strays, lost = stray_case(chains, range(first, last + 1),
+                                                    options.get("acquired") == "1")
         narrow = False
         cfo_hz = 0.0
         snr = 3

@@ -216,7 +216,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
 - `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
-- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
+- `top_e2e.stray_small`: the SCO of two 3 dB packets differs from the model's, 1,483 against 1,258 on seed 2 (whose plateau qualifies on the last set of its short training, acquired since the hidden-edge rule of `dvr_agc_det`) and 407 against 457 on seed 4. Every other field and the payloads match.
 - `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
 - `top_e2e.signal_loss_small`: as `top_e2e.signal_loss_large`.
 - `top_e2e.slip_large`: at -40 ppm the record SINR is 1.5 to 2.75 dB under the model's. The loss follows the previous packet's CFO, which the NCO keeps until the coarse update (see Other weaknesses).
@@ -227,6 +227,9 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
 - `top_e2e.one_chain_large`: with `CHAIN_MASK` 1 the one-stream packet closes with cause 8 (internal) after 2 data symbols, where the model decodes it.
 - `top_e2e.one_chain_small`: as `top_e2e.one_chain_large`.
+
+Failing unit tests:
+- `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. Alone (`sync.small_stray_end`) the boundary is on the T1 start; in the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet.
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 87.0% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
