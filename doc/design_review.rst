@@ -187,16 +187,24 @@ All of them are part of the test suite.
      - the payloads of signal_loss pass in both builds; the CFO and SCO of the cause-5
        records, taken from noise symbols, still differ from the model's
    * - F3
-     - A weak false trigger times out, and its record carries the coarse CFO alone. The
-       design summed about 55 products after the gain change, the model 128 before its
-       falling edge, so the records differed by 2.5 to 4 kHz.
+     - A weak false trigger times out, and its record carries the coarse CFO alone. In the
+       large false_trigger_drain the design summed 76 products after the gain change and
+       the model 84, from 32 sets after its own detection, so the records differed by
+       4.7 kHz (32 against -3,888).
      - medium
-     - The model sums the products from the settled gain to the falling edge, as the
-       design does. A coarse-only record is held to a tolerance derived in the test plan
-       from the span's standard deviation at 8 dB.
+     - One rule, on the ``dvr_agc_det`` page and for the record on the Interface page: the
+       products from the settled gain to the falling edge, from set ``det_index`` + 38 to
+       n_f - 16, at most 128 of them, plus the sum from before the detection's restart
+       weighted by the gain step, as the design computes it. The model started its sum at
+       ``det_index`` + 32 and restarted 3 sets earlier after a packet end, which put its
+       detection of the weak packet 3 sets early. The test plan derives the coarse-only
+       tolerance again for this span (2.7 kHz with four chains, 4.9 kHz with two).
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
-     - order and false_trigger_drain pass in both builds. The weak record of
-       false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+     - Open until the model follows the rule. Over the design's span, 4,373 to 4,448, the
+       model's own samples give 43 for the weak record of the large false_trigger_drain,
+       against the design's 32, where the model's span gives -3,888. Summing without the
+       earlier part, or ending 8 sets before the boundary, was tried in the design and
+       broke passing sync cases (see the ``dvr_agc_det`` page)
    * - F4
      - Stray trigger at 3 dB with two chains, seed 2. The packet's plateau qualifies on the
        last set of its short training, and its falling edge lies inside the 45 sets in which

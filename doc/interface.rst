@@ -423,6 +423,11 @@ For a packet that decodes to its end the fields hold the following.
   in units of fs / 2^24 with fs = 20 MHz, or 10 MHz in narrow mode. The acquisition frequency
   is the last coarse or fine estimate before the header result. CFO is positive when the
   transmitter's carrier is above ours. For example, +200 kHz in normal mode reads 167,772.
+  A record that closes after the falling edge but before the fine estimate (an acquisition
+  timeout, for example) carries the coarse estimate alone. It is the angle of the delay-16
+  products summed from the settled gain after the detection to the falling edge, over
+  2 pi x 16, with the span and the sum kept for late detections as the ``dvr_agc_det`` page
+  defines them.
 - SCO is the tracked relative clock offset in units of 2^-24, positive when the transmitter's
   sample clock is faster than ours (+40 ppm reads 671). SLIPS counts +1 for every sample
   inserted (repeated, which moves later windows one sample earlier) and -1 for every sample

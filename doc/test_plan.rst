@@ -32,7 +32,7 @@ rules on every packet:
   causes 4 to 8,
 - RSSI within 2 dB, SINR within 0.5 dB (2 units) on well-conditioned channels, CFO within
   2 kHz (for an acquisition-timeout record, which carries the coarse estimate alone, within
-  2.6 kHz with four chains and 4.6 kHz with two, as derived below), SCO within 2 ppm and
+  2.7 kHz with four chains and 4.9 kHz with two, as derived below), SCO within 2 ppm and
   SLIPS within 1 of the model,
 - GAIN within 2 of the gain that puts the model's strongest chain at ``AGC.TARGET``, within 1
   of the same rule applied to the record's own RSSI, and seen on ``rf_gain`` between the
@@ -45,18 +45,22 @@ rules on every packet:
   case's buffer rule loses (none unless the row says so),
 - the cycle watchdog of the testbench never fires.
 
-The coarse estimate of a timeout record is the angle of the delay-16 products summed from
-the settled gain after the detection to the falling edge, in the model and in the design.
-On 300 short trainings at 8 dB in 50 ns multipath (the weak packets of ``order`` and
-``false_trigger_drain``), that span holds about 76 products and the estimate has a standard
-deviation of 3.7 kHz with four chains and 6.6 kHz with two. The model and the design sum
-the same products except for up to 2 at each end, because the falling edge and the restart
-after the gain change can each fall one or two sets apart. Their difference therefore has a
-standard deviation of about sqrt(4 / 76) = 0.23 of the estimate's, and 3 of those give the
-tolerance: 0.7 x 3.7 = 2.6 kHz with four chains and 0.7 x 6.6 = 4.6 kHz with two. The
-design also adds the 128 products from before the gain change, scaled by the gain step.
-For these weak packets the gain rises by about 30 dB at the detection, so that part carries
-about a thousandth of the weight. The 2 kHz tolerance stays in force where it is larger.
+The coarse estimate of a timeout record follows the rule of the ``dvr_agc_det`` page in the
+model and in the design: the angle of the delay-16 products summed from the settled gain
+after the detection (set ``det_index`` + 38) to the falling edge (set n_f - 16). We drew 300
+short trainings at 8 dB in 50 ns multipath per chain count, sent from as many antennas as
+there are chains, as the weak packets of ``order`` and ``false_trigger_drain`` are, and
+found each one's detection and falling edge with the model's rules. The span then holds 69
+products on average (58 to 88) and the estimate has a standard deviation of 3.7 kHz with four
+chains and 6.8 kHz with two. Once the model restarts and starts its sum where the design
+does, the two sums differ only by the products at the two ends, where the detection and the
+falling edge can each fall a set or two apart, up to 4 products in all. Their difference
+therefore has a standard deviation of about sqrt(4 / 69) = 0.24 of the estimate's, and 3 of
+those give the tolerance: 0.72 x 3.7 = 2.7 kHz with four chains and 0.72 x 6.8 = 4.9 kHz with
+two. The design also adds the 128 products from before the gain change, weighted by
+10^(-s / 10) for a gain step of s dB. The weak packets' gain rises by 30 to 41 dB at the
+detection, so that part carries a thousandth of the weight or less. The 2 kHz tolerance stays
+in force where it is larger.
 
 Unit tests
 ----------

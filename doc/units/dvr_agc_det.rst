@@ -167,19 +167,36 @@ At detection the unit stores the level |C|^2 / E^2 of the qualifying set. From t
 first ready set n_f whose level is below a quarter of it (the correlation average below half
 its plateau value) is the falling edge, and the coarse boundary is n_f - 15. The search gives
 up after 320 sets, and no boundary is given if the plateau had lasted more than 200 sets when
-it fell. ``coarse_corr`` is the 128-set correlation ending at n_f - 16, plus the 128-set
-correlation held from the moment of the detection's gain change. Its angle is
-2 pi x 16 x CFO.
+it fell.
 
-The held sum matters for a late detection. After the gain change the correlator needs about
-45 sets before its first ready set (5 for the decision and the gain step, 16 of settling and 24
-of refill). A detection 115 sets into the short training therefore leaves almost no products
-of the short training between the refill and n_f - 16, and the angle of the refilled sum alone
-is noise. We keep the long sum as it stood at the restart and add it to the refilled one until
-the falling-edge search ends. A real gain does not turn a product, so the angle of the sum is
-still 2 pi x 16 x CFO, with the products after the gain change weighted by the gain step. The
-held sum is cleared when the search ends and replaced at every restart during the search, so
-a preempting detection does not inherit the old packet's products.
+The coarse CFO is the angle of the sum of the delay-16 products p(n) from the settled gain to
+the falling edge, over 2 pi x 16. The same rule gives the model's coarse estimate and the CFO
+of a record that carries the coarse estimate alone. The sum starts with the first product
+whose two sets both came after the correlator's last restart and the 16 sets (0.8 us) of
+settling that follow it. When the detection changed the gain, that is the product of set
+``det_index`` + 38 (``det_index`` + 35 in narrow mode). After the restart at the end of a
+packet the first set taken was set e + 19 in the top-level ``false_trigger_drain`` case, where
+e is the first set after the packet, so the first product there is that of set e + 35. The sum
+ends with the product of set n_f - 16, the last one before the coarse boundary, and holds at
+most the last 128 products.
+
+A detection late in the short training leaves few products of it in that span, or none. So
+the unit also keeps the 128-set sum as it stood at the detection's restart (the products of
+sets ``det_index`` - 124 to ``det_index`` + 3, or ``det_index`` - 126 to ``det_index`` + 1 in
+narrow mode) and adds it to the span's sum until the falling-edge search ends. Those products
+were measured at the gain before the change, and a real gain does not turn a product, so the
+angle of the total is still 2 pi x 16 x CFO. Relative to the span they carry the weight
+10^(-s / 10) for a gain step of s dB. For a weak packet, whose gain rises by 30 to 40 dB at
+the detection, that is below a thousandth, while after a step down or with an empty span the
+earlier sum dominates. This sum is cleared when the search ends and replaced at every restart
+during the search, so a preempting detection does not inherit the old packet's products.
+
+We tried the span without the earlier sum. At 30 dB with four transmit antennas and two
+chains the falling edge came 3 or 4 sets late, and the products up to n_f - 16 that pair the
+end of the short training with the guard of the long training moved the estimate by about
+5 kHz. Ending the span 8 sets before the boundary removed that error (0.2 kHz), but both
+versions moved 1-bit boundaries that sit on a step of the path rules by 2 sets in the
+``dvr_sync`` bench, so the earlier sum stays.
 
 A detection late in the short training can hide the falling edge. The first ready set after
 the detection's gain change is set ``det_index`` + 45 (normal mode), and when that set is

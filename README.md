@@ -214,7 +214,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.cover_cancel_large`: stimulus generation fails. With its LLRs saturated at the 5-bit limit, as the design's are, the model no longer decodes the 4-stream MCS 4 packet on the cover channel on any of its redraws, and the design failed that packet's payload CRC (byte 94) before, with SINR and SCO matching.
 - `top_e2e.preempt_estimate_large`: stimulus generation fails, because the model no longer decodes one of the packets chosen for it since the falling edge was taken from the detection level. The case preempts a packet while its estimate pass runs.
 - `top_e2e.preempt_estimate_small`: after the fix of a pass cut by a flush (review C3), the preempted packet's record SINR still differs from the model's and a few payload bytes of the next packet are wrong. The cause has not been found.
-- `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888.
+- `top_e2e.false_trigger_drain_large`: the weak packet's timeout record carries a coarse CFO of 32 where the model gives -3,888. The model sums the products from 32 sets after its detection and restarts 3 sets earlier after a packet end than the design, against the rule of the `dvr_agc_det` page. Over the design's span the model's samples give 43.
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
 - `top_e2e.stray_small`: the SCO of two 3 dB packets differs from the model's, 1,483 against 1,258 on seed 2 (whose plateau qualifies on the last set of its short training, acquired since the hidden-edge rule of `dvr_agc_det`) and 407 against 457 on seed 4. Every other field and the payloads match.
 - `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
