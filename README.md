@@ -72,7 +72,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*`, `make formal` (tag queue) |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e`, `make formal` |
 | `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO from octant tables, derotation shared by two chains per multiplier, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, restart at every packet end, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, restart at every packet end, coarse boundary of a falling edge hidden by the refill, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `sync` |
 | `dvr_sync` | coarse and fine CFO through one CORDIC, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
