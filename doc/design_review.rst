@@ -5,10 +5,10 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F11.
-In F1 to F3 and F8 the model and the design had not followed one rule, F4, F6, F7, F9 and
-F10 were faults of the design, F11 was both, and F5 is the precision of the noise variance
-between the chest and prep. The reworked prep
+the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F12.
+In F1 to F3 and F8 the model and the design had not followed one rule, F4, F6, F7, F9, F10
+and F12 were faults of the design, F11 was both, and F5 is the precision of the noise
+variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. Lifting the exclusions of the detector's re-arm proof
 gave R1, and the same work raised R2. The table keeps the result. Top-level cases are
@@ -190,16 +190,24 @@ All of them are part of the test suite.
      - the payloads of signal_loss pass in both builds; for the CFO and SCO of the cause-5
        records see F6
    * - F3
-     - A weak false trigger times out, and its record carries the coarse CFO alone. The
-       design summed about 55 products after the gain change, the model 128 before its
-       falling edge, so the records differed by 2.5 to 4 kHz.
+     - A weak false trigger times out, and its record carries the coarse CFO alone. In the
+       large false_trigger_drain the design summed 76 products after the gain change and
+       the model 84, from 32 sets after its own detection, so the records differed by
+       4.7 kHz (32 against -3,888).
      - medium
-     - The model sums the products from the settled gain to the falling edge, as the
-       design does. A coarse-only record is held to a tolerance derived in the test plan
-       from the span's standard deviation at 8 dB.
+     - One rule, on the ``dvr_agc_det`` page and for the record on the Interface page: the
+       products from the settled gain to the falling edge, from set ``det_index`` + 38 to
+       n_f - 16, at most 128 of them, plus the sum from before the detection's restart
+       weighted by the gain step, as the design computes it. The model started its sum at
+       ``det_index`` + 32 and restarted 3 sets earlier after a packet end, which put its
+       detection of the weak packet 3 sets early. The test plan derives the coarse-only
+       tolerance again for this span (2.7 kHz with four chains, 4.9 kHz with two).
      - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
-     - order and false_trigger_drain pass in both builds. The weak record of
-       false_trigger_drain lies 2.4 kHz (large) and 2.9 kHz (small) from the model's
+     - Open until the model follows the rule. Over the design's span, 4,373 to 4,448, the
+       model's own samples give 43 for the weak record of the large false_trigger_drain,
+       against the design's 32, where the model's span gives -3,888. Summing without the
+       earlier part, or ending 8 sets before the boundary, was tried in the design and
+       broke passing sync cases (see the ``dvr_agc_det`` page)
    * - F4
      - ``CTRL.CHAIN_MASK`` 1: a one-stream packet closed with cause 8 (internal) after two
        data symbols. The window unit sends a burst for every chain, and chain 1's burst
@@ -286,6 +294,24 @@ All of them are part of the test suite.
      - the design follows the rule. signal_loss passed by hand in both builds against the
        model with its figures taken by the same rule, and fails against the model as it
        stands, which takes them at the close
+   * - F12
+     - Stray trigger at 3 dB with two chains, seed 2. The packet's plateau qualifies on the
+       last set of its short training, and its falling edge lies inside the 45 sets in which
+       the correlator refills after the detection's gain change. The detector took the edge
+       at its first ready set, the coarse boundary came 30 sets late, out of the fine
+       search's reach, and the packet closed with an acquisition timeout where the model
+       decodes it.
+     - medium
+     - When the first ready set after the detection's gain change is already past the
+       falling edge, the coarse boundary is placed 11 sets after the detection, which keeps
+       the T2 search over short trainings that ended from 46 sets after the detection to 9
+       sets before it.
+     - top_e2e.stray (small build); sync (small_stray_end, which failed before the fix, and
+       the late cases)
+     - small_stray_end and the sync and agc_det benches pass, and top_e2e.stray_small now
+       decodes seed 2 with every field but the SCO (1,483 against 1,258, a 3 dB tracker
+       figure). small_stray now acquires seed 2 one set late, where the NumPy rule puts it
+       too, and fails its boundary window (listed in the README)
    * - C3
      - A stronger packet preempts a packet while the chest sends its estimate pass to prep.
        The chest drops the rest of the pass, so prep never sees its last subcarrier. Prep

@@ -430,6 +430,9 @@ For a packet that decodes to its end the fields hold the following.
   header symbol 1, so a record that closes between the two carries the coarse estimate
   alone. CFO is positive when the transmitter's carrier is above ours. For example, +200 kHz
   in normal mode reads 167,772.
+  It is the angle of the delay-16 products summed from the settled gain after the detection
+  to the falling edge, over 2 pi x 16, with the span and the sum kept for late detections as
+  the ``dvr_agc_det`` page defines them.
 - SCO is the rate of the pilot tracker's timing loop after the last tracked symbol, in units
   of 2^-24, positive when the transmitter's sample clock is faster than ours (+40 ppm reads
   671). SLIPS counts +1 for every sample inserted (repeated, which moves later windows one

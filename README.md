@@ -72,7 +72,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*`, `make formal` (tag queue) |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e`, `make formal` |
 | `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO from octant tables with a one-time phase jump, derotation shared by two chains per multiplier, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `make formal` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, coarse boundary of a falling edge hidden by the refill, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `make formal` |
 | `dvr_sync` | NCO at 0 from each detection, then early estimates from the running coarse sum, coarse and fine CFO through one CORDIC, fine sum at one frequency, fine correction held to header symbol 1's guard with a phase jump, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
@@ -211,6 +211,7 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 fail the run.
 
 Failing unit tests:
+- `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. Alone (`sync.small_stray_end`) the boundary is on the T1 start; in the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet.
 - `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
 
 Failing top-level tests (`top_e2e`, both builds where named):
@@ -220,7 +221,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
 - `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -549 (-599 before the NCO handover was fixed). Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate after 36 symbols is dominated by noise, and the two implementations' rounding and NCO steps give different walks. Shifting the model's window by a sample gives -660 or -469.
-- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of -460 where the model gives -512, as in `top_e2e.stray_large`.
+- `top_e2e.stray_small`: the SCO of two 3 dB packets differs from the model's, 1,483 against 1,258 on seed 2 (whose plateau qualifies on the last set of its short training, acquired since the hidden-edge rule of `dvr_agc_det`) and 407 against 457 on seed 4. Every other field and the payloads match.
 - `top_e2e.signal_loss_large`: the design now takes a signal-loss record's SCO, SLIPS and tracked CFO from before the power fell below the loss level, as the Interface page gives it, but the reference model still takes them at the close, from the noise symbols. With the model's figures taken by that rule (and the fine correction joining its records at the T1 start plus 213 samples) the case passed by hand in both builds.
 - `top_e2e.signal_loss_small`: as `top_e2e.signal_loss_large`.
 - `top_e2e.mcs_streams_small`: one 2-stream packet (MCS 2, narrow mode, 40 dB) reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact. The SINR rule of the record is followed, and the noise variance makes the difference. The chest sends the estimate pass a noise variance of 3 in its format (16 squared `chan_t` LSBs), where the model's is 1.75 in the same units, and the model's prep given 3 returns 139.1. The legacy noise variance is 10 against the model's 7.0, about 40% above it, from the design's own rounding noise at 40 dB (the ADC alone adds 10% in the model), and it is 9 when the packet is played alone. Divided by 4 for the training exponent, 2.5 is rounded up to 3. Unrounded, the model's prep gives 140.4. A finer noise format between the chest and prep would remove the rounding step (see the design review, F5).
