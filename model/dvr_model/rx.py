@@ -373,9 +373,17 @@ def receive(samples, cfg=None):
     rearm = int(round(scfg.rearm_time * phy.FS / scale))
 
     results = []
+    gain, restart = sync.SEARCH_GAIN, None
     detection = sync.next_detection(found, 0, scfg)
     while detection is not None:
         preempt = sync.preemption(found, detection, scfg)
+
+        # a gain step at the detection restarts the correlator
+        before = gain, restart
+        gain = sync.detection_gain(raw, detection, scfg)
+        if gain != before[0]:
+            restart = sync.detection_restart(detection, cfg.narrow)
+
         acq = sync.acquire(raw, detection, metric, products, scfg)
         timeout = detection.index + scfg.window
         if acq is not None and acq.t1_start > timeout:
@@ -383,7 +391,8 @@ def receive(samples, cfg=None):
 
         # acquisition timeout, unless a stronger plateau comes first
         if acq is None:
-            coarse = sync.coarse_estimate(raw, metric, products, detection, scfg, cfg.narrow)
+            coarse = sync.coarse_estimate(raw, metric, products, detection, scfg, cfg.narrow,
+                                          *before)
             record = _timeout_record(raw, chains, detection, scfg, scale)
             results.append(record)
             if preempt is not None and preempt.index <= timeout:
@@ -417,8 +426,9 @@ def receive(samples, cfg=None):
             continue
         # the gain return restarts the detector's sums
         closed = result.end // scale
-        if closed < metric.size:
-            metric = sync.restart_metric(raw, metric, closed, scfg)
+        gain, restart = sync.SEARCH_GAIN, closed + sync.END_RESTART_DELAY
+        if restart < metric.size:
+            metric = sync.restart_metric(raw, metric, restart, scfg)
             found = sync.plateaus(metric, power, scfg)
         armed = max(closed + rearm, detection.index + 1)
         detection = sync.next_detection(found, armed, scfg)

@@ -14,11 +14,20 @@ DELAY = phy.STF_PERIOD
 SETTLE = 16
 READY = 8
 
-# Sets from a detection to the first set at its new gain on the converter: 16
-# cycles in the detector up to rf_gain, 11 in the front end (20 in narrow mode)
-# and 1 in the transceiver, at 3 cycles per set (6 in narrow mode)
-GAIN_DELAY = 10
-GAIN_DELAY_NARROW = 7
+# Correlator restarts, in sets after the detection that steps the gain and after
+# the first set past a packet's end. A restart drops the IN_FLIGHT sets before it.
+RESTART_DELAY = 6
+RESTART_DELAY_NARROW = 3
+END_RESTART_DELAY = 3
+IN_FLIGHT = 2
+
+# products in the coarse CFO sums
+COARSE_SPAN = 128
+
+# AGC register defaults, with the model's samples at the search gain
+SEARCH_GAIN = 64
+AGC_TARGET = 20
+GAIN_MAX = 127
 
 
 @dataclass
@@ -286,29 +295,53 @@ def falling_edge(metric, detection, cfg):
     return fall - cfg.corr_length // 2 + 1
 
 
-def coarse_estimate(samples, metric, products, detection, cfg, narrow=False):
+def detection_gain(samples, detection, cfg):
+    """Gain index set at a detection, from the strongest chain's power over the plateau."""
+    lo = max(detection.index + 1 - cfg.corr_length, 0)
+    power = np.max(np.mean(np.abs(samples[:, lo:detection.index + 1]) ** 2, axis=1))
+    level = 10 * np.log10(max(power, 1e-30))
+    return int(np.clip(SEARCH_GAIN + np.round(-AGC_TARGET - level), 0, GAIN_MAX))
+
+
+def detection_restart(detection, narrow=False):
+    return detection.index + (RESTART_DELAY_NARROW if narrow else RESTART_DELAY)
+
+
+def coarse_estimate(samples, metric, products, detection, cfg, narrow=False, gain=SEARCH_GAIN,
+                    restart=None):
     """(falling-edge sample, coarse CFO) of a detection, or None without a falling edge.
 
     The record of a packet that closes during acquisition carries this estimate
-    from the falling edge on. The detection's gain settles SETTLE sets after it
-    reaches the converter, and the correlator refills from there. The falling
+    from the falling edge on. gain is the gain index in force at the detection
+    and restart the correlator's last restart before it, None for none.
+
+    A detection that steps the gain restarts the correlator, and the falling
     edge is the first ready set of the refilled correlation below half the
-    detection's level, and the estimate is the angle of the sum of the products
-    from the settled gain to the falling edge, 0 when there are none.
+    detection's level. The estimate sums the products from the settled gain up
+    to 16 sets before the edge, at most COARSE_SPAN of them, and adds the sum
+    the correlator held at the restart, scaled back by the gain step.
     """
-    change = detection.index + (GAIN_DELAY_NARROW if narrow else GAIN_DELAY)
-    refilled = restart_metric(samples, metric, change, cfg)
-    first = change + SETTLE + DELAY
-    ready = first + READY - 1
+    step = detection_gain(samples, detection, cfg) - gain
+    earlier = 0.0
+    ready = detection.index + 1
+    first = DELAY if restart is None else restart + SETTLE + DELAY
+    if step:
+        change = detection_restart(detection, narrow)
+        held = change - IN_FLIGHT
+        earlier = np.sum(products[max(held - COARSE_SPAN, first):held]) * 10.0 ** (-step / 10)
+        metric = restart_metric(samples, metric, change, cfg)
+        first = change + SETTLE + DELAY
+        ready = first + READY - 1
+
     limit = min(metric.size, detection.index + cfg.fall_timeout)
-    below = np.flatnonzero(refilled[ready:limit] < metric[detection.index] / 2)
+    below = np.flatnonzero(metric[ready:limit] < metric[detection.index] / 2)
     if below.size == 0:
         return None
     fall = ready + int(below[0])
     if fall - detection.plateau_start > cfg.max_plateau:
         return None
     last = fall - cfg.corr_length // 2 + 1
-    total = np.sum(products[first:last]) if last > first else 0.0
+    total = np.sum(products[max(first, last - COARSE_SPAN):last]) + earlier
     return fall, float(np.angle(total) / (2 * np.pi * DELAY))
 
 

@@ -230,25 +230,69 @@ def test_timeout_record_carries_coarse_cfo():
         assert record.sco == 0 and record.slips == 0
 
 
-@pytest.mark.parametrize("chains", [2, 4])
-def test_timeout_cfo_sums_from_the_settled_gain(chains):
-    # The detection's gain reaches the converter 10 sets after it and settles 16
-    # sets later, where the correlator refills. The estimate sums the delay-16
-    # products from there to the falling edge of the refilled correlation.
-    case = cases.build("order", 2, ["cfo=-80e3", f"n_rx={chains}"])
+def detector_coarse(raw, detected, narrow, first_set):
+    """Coarse CFO record value by the detector's rule, for a detection that steps the gain.
+
+    first_set is the first set taken after the correlator's last restart before
+    the detection.
+    """
+    products = np.zeros(raw.shape[1], complex)
+    products[16:] = np.sum(raw[:, 16:] * np.conj(raw[:, :-16]), axis=0)
+    power = np.zeros(raw.shape[1])
+    power[16:] = np.sum(np.abs(raw[:, 16:]) ** 2, axis=0)
+
+    # gain law on the strongest chain, from the search gain
+    strongest = np.max(np.mean(np.abs(raw[:, detected - 31:detected + 1]) ** 2, axis=1))
+    gain = int(np.clip(64 + np.round(-20 - 10 * np.log10(strongest)), 0, 127))
+    step = gain - 64
+    assert step != 0
+
+    # the restart after the gain step, and the sum it held
+    restart = detected + (3 if narrow else 6)
+    held = products[max(restart - 2 - 128, first_set + 16):restart - 2].sum()
+
+    # falling edge on the refilled sums, ready after 8 products
+    first = restart + 16 + 16
+    level = sync.delay_correlation(raw, 32)[0][detected]
+    fall = None
+    for n in range(first + 7, detected + 320):
+        lo = max(first, n - 31)
+        if abs(products[lo:n + 1].sum()) / power[lo:n + 1].sum() < level / 2:
+            fall = n
+            break
+    assert fall is not None
+    span = products[max(first, fall - 16 - 127):fall - 15].sum()
+    total = span + held * 10 ** (-step / 10)
+    return round(np.angle(total) / (2 * np.pi * 16) * 2**24), span, held
+
+
+@pytest.mark.parametrize("chains, narrow", [(2, 0), (4, 0), (4, 1)])
+def test_timeout_cfo_follows_the_detector_span(chains, narrow):
+    # The timeout records of the false trigger and the weak packet each follow a
+    # packet's end, whose restart takes its first set 19 sets after the end.
+    case = cases.build("order", 2, ["cfo=-80e3", f"n_rx={chains}", f"narrow={narrow}"])
     records = receive(case)
     assert [r.cause for r in records] == [0, 1, 0, 1, 0]
-    level = sync.delay_correlation(case.samples, 32)[0]
-    for record in records[1::2]:
-        settled = record.detected + 10 + 16
-        late = case.samples[:, settled + 16:]
-        products = np.sum(late * np.conj(case.samples[:, settled:settled + late.shape[1]]), axis=0)
-        power = np.sum(np.abs(late) ** 2, axis=0)
-        ratio = [abs(products[max(0, n - 31):n + 1].sum()) / power[max(0, n - 31):n + 1].sum()
-                 for n in range(200)]
-        fall = next(n for n in range(7, 200) if ratio[n] < level[record.detected] / 2)
-        total = products[:fall - 15].sum()
-        assert record.cfo == round(np.angle(total) / (2 * np.pi * 16) * 2**24)
+    scale = 2 if narrow else 1
+    raw = sync.decimate(case.samples) if narrow else case.samples
+    for packet, record in zip(records[0::2], records[1::2]):
+        detected = record.detected // scale
+        first_set = packet.end // scale + 19
+        want, _, held = detector_coarse(raw, detected, narrow, first_set)
+        assert held != 0
+        assert record.cfo == want
+
+
+def test_early_loss_cfo_keeps_the_sum_before_the_detection():
+    # The signal vanishes 120 samples into the short training, so only a few
+    # products follow the settled gain. The gain steps up by about 10 dB, and the
+    # sum before the detection carries a tenth of their weight.
+    case = cases.build("signal_loss", 1125, ["mcs=3", "length=300", "lost_at=120"])
+    record = receive(case)[0]
+    assert record.cause == rx.CAUSE_ACQ_TIMEOUT
+    want, span, held = detector_coarse(case.samples, record.detected, False, 0)
+    assert abs(held) > 0.1 * abs(span)
+    assert record.cfo == want
 
 
 def test_timeout_without_falling_edge_has_no_cfo():
