@@ -202,12 +202,14 @@ All of them are part of the test suite.
        ``det_index`` + 32 and restarted 3 sets earlier after a packet end, which put its
        detection of the weak packet 3 sets early. The test plan derives the coarse-only
        tolerance again for this span (2.7 kHz with four chains, 4.9 kHz with two).
-     - top_e2e.order and false_trigger_drain (both builds); model test_acquisition
-     - Open until the model follows the rule. Over the design's span, 4,373 to 4,448, the
-       model's own samples give 43 for the weak record of the large false_trigger_drain,
-       against the design's 32, where the model's span gives -3,888. Summing without the
-       earlier part, or ending 8 sets before the boundary, was tried in the design and
-       broke passing sync cases (see the ``dvr_agc_det`` page)
+     - top_e2e.order and false_trigger_drain (both builds); model test_events (the timeout
+       CFO cases)
+     - Closed. The model now follows the rule and restarts 19 sets after a packet's end, and
+       order and false_trigger_drain pass in both builds. The large order's weak record
+       gives 3,271 against the design's 3,248 (630 before). The other timeout records differ
+       by up to 1,900 units, within tolerance. In the large false_trigger_drain the model's
+       falling edge comes 1 set before the design's, so its span ends at 4,447 and gives -479
+       against 32, where 4,448 gives 43
    * - F4
      - ``CTRL.CHAIN_MASK`` 1: a one-stream packet closed with cause 8 (internal) after two
        data symbols. The window unit sends a burst for every chain, and chain 1's burst

@@ -57,7 +57,7 @@ does, the two sums differ only by the products at the two ends, where the detect
 falling edge can each fall a set or two apart, up to 4 products in all. Their difference
 therefore has a standard deviation of about sqrt(4 / 69) = 0.24 of the estimate's, and 3 of
 those give the tolerance: 0.72 x 3.7 = 2.7 kHz with four chains and 0.72 x 6.8 = 4.9 kHz with
-two. The design also adds the 128 products from before the gain change, weighted by
+two. Both also add the 128 products from before the gain change, weighted by
 10^(-s / 10) for a gain step of s dB. The weak packets' gain rises by 30 to 41 dB at the
 detection, so that part carries a thousandth of the weight or less. The 2 kHz tolerance stays
 in force where it is larger.
@@ -232,7 +232,7 @@ the row says otherwise.
      - a false trigger and a weak packet that time out, each detected while the previous
        packet drains, records in detection order, normal and narrow mode
      - review 1
-     - exists; fails in the large build, see below
+     - exists
    * - ``back_to_back``
      - packets 2 us apart, with 35% and 50% random ``tready`` and without backpressure
      - re-arm time, host
@@ -438,10 +438,6 @@ The top-level cases that fail on the design fail for these reasons:
   stream 0 alone, where the model has all four, and with the latest arrival the preempted
   packet closes with cause 8 (internal) without its header. The packet that follows closes
   with cause 8 after two of the five arrivals and fails its payload CRC after another.
-- ``order`` (large build): the weak packet's timeout record in normal mode has a coarse CFO
-  of 3,248 where the model gives 630, 3.1 kHz apart. The model's value moves by up to 1,300
-  units with one product more or less at the start of its sum, so the two sums need not be
-  far apart.
 - ``interferer_dc``: in normal mode the design takes 3 or 4 detections on the interferer
   alone while the AGC steps up and down, each closing with cause 1, where the model has none.
   The packets decode, the same capture without the DC offset gives as many such records, and

@@ -232,6 +232,9 @@ angle of the total is still 2 pi x 16 x CFO. Relative to the span they carry the
 the detection, that is below a thousandth, while after a step down or with an empty span the
 earlier sum dominates. This sum is cleared when the search ends and replaced at every restart
 during the search, so a preempting detection does not inherit the old packet's products.
+The reference model takes the first set after every packet's end at e + 19, and reads a
+detection that leaves the gain unchanged as no restart, so its span reaches back to the last
+restart and no earlier sum is added.
 
 We tried the span without the earlier sum. At 30 dB with four transmit antennas and two
 chains the falling edge came 3 or 4 sets late, and the products up to n_f - 16 that pair the

@@ -217,7 +217,6 @@ Failing unit tests:
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted 4-stream packets report an SINR for stream 0 only (134 to 143 where the model gives 97 to 119 on every stream), the last arrival's preempted packet closes with cause 8 (internal) with no header, the following packet closes with cause 8 in two of the five arrivals and fails its payload CRC in one, and one preempted record has an SCO of 1,648 where the model gives -10.
 - `top_e2e.preempt_estimate_small`: the preempted packet reports SINR 0 where the model gives its estimate's SINR, because the design has no stream SINR before the detector finishes a data symbol and the model takes it at the end of the training (review F8). Its SCO (-10 against -49) lacks the first data symbol, whose tracker result the flush drops. One payload byte of the next packet is wrong. That packet comes out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
-- `top_e2e.order_large`: with the model's timeout estimate summed from the settled gain (42 sets after the detection), the weak packet's timeout record in normal mode carries a coarse CFO of 3,248 where the model gives 630, 3.1 kHz apart against the 2.6 kHz allowed. At 8 dB one product more or less at the start of the sum moves the model's value by up to 1,300 units, so a sum that starts or ends a few sets from the model's would explain it; the cause has not been found.
 - `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
 - `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -549 (-599 before the NCO handover was fixed). Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate after 36 symbols is dominated by noise, and the two implementations' rounding and NCO steps give different walks. Shifting the model's window by a sample gives -660 or -469.
@@ -303,6 +302,10 @@ Model:
   one-chain header record where the design gives -10 (it gave -61), and 30, 42 and 38 for
   the three `top_e2e.mcs_streams_large` packets where it gave 9, 0 and -6. The model has
   not been changed, so those cases are still listed.
+- For the earlier sum of a timeout record's coarse estimate the model takes the gain before
+  a detection as the search gain, or, after an acquisition timeout, as the gain of the
+  detection that timed out. It does not model the return to the search gain 160 sets after
+  a timeout, nor the restart that comes with it.
 - The model's post-detection SINR is about 2 to 4 dB optimistic at every SNR against the
   true channel, from channel-estimation error. The design computes it the same way, so the
   record comparison is not affected.
