@@ -211,7 +211,8 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 fail the run.
 
 Failing unit tests:
-- `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. Alone (`sync.small_stray_end`) the boundary is on the T1 start; in the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet.
+- `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. In the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet. Alone (`sync.small_stray_end`) the boundary used to be on the T1 start.
+- `sync.small_stray_end`: seed 2 alone now gives its boundary 1 set after the true T1 start (boundary error 1, the bench's rule 1, reference 0, coarse error 5,264), as in the sequence of `sync.small_stray`. The bench takes from the model only which packets it acquires, and the case fails the same way with the model's earlier coarse estimate of timeout records. The cause has not been looked into.
 - `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
 
 Failing top-level tests (`top_e2e`, both builds where named):
