@@ -92,12 +92,19 @@ def _sinr_record(sinr):
 class _Packet:
     """Demodulation state of one packet after acquisition."""
 
-    def __init__(self, samples, acq, scale=1):
+    def __init__(self, samples, acq, scfg, scale=1):
         self.acq = acq
         self.report_delay = int(round(TRACK_DELAY_CYCLES / (CYCLES_PER_SAMPLE * scale)))
         lo = max(acq.stf_end - phy.STF_LEN, 0)
         self.origin = lo
-        self.samples = sync.rotate(samples[:, lo:], acq.cfo, lo)
+
+        # The NCO runs on the coarse estimate until the fine one joins it during
+        # the header, with its phase carried over, so T1 and T2 see the coarse
+        # estimate only.
+        self.fine_join = sync.fine_join(acq, scfg)
+        self.samples = sync.rotate(samples[:, lo:], acq.coarse_cfo, lo)
+        ahead = np.maximum(np.arange(self.samples.shape[1]) + lo - self.fine_join, 0)
+        self.samples = self.samples * np.exp(-2j * np.pi * acq.fine_cfo * ahead)
         self.tracker = Tracker()
         self.reports = []
         self.position = acq.t1_start + phy.FFT_SIZE // 2
@@ -128,9 +135,8 @@ class _Packet:
 
     def figures_at(self, sample, cfg):
         """CFO, SCO and SLIPS of a record closed at sample, from what was known by then."""
-        fall = self.acq.stf_end + cfg.corr_length // 2 - 1
         cycles = self.acq.coarse_cfo
-        if sample >= fall + cfg.fine_delay:
+        if sample >= self.fine_join:
             cycles += self.acq.fine_cfo
         known = [report for report in self.reports if report[0] <= sample]
         if not known:
@@ -207,7 +213,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     start = acq.t1_start - phy.STF_LEN - phy.LTF_GI
     result = PacketResult(start=int(start) * scale, cause=CAUSE_NONE)
     result.rssi = _rssi(raw, chains, acq.stf_end)
-    packet = _Packet(raw, acq, scale)
+    packet = _Packet(raw, acq, cfg.acquisition, scale)
     stop, stop_cause, onset = close or (raw.shape[1], CAUSE_SIGNAL_LOST, raw.shape[1])
 
     def closed(window_start):

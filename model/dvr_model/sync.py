@@ -328,6 +328,11 @@ def coarse_cfo(products, stf_end, detection):
     return float(np.angle(acc) / (2 * np.pi * DELAY))
 
 
+def fine_join(acq, cfg):
+    """First sample derotated with the fine estimate as well as the coarse one."""
+    return acq.stf_end + cfg.corr_length // 2 - 1 + cfg.fine_delay
+
+
 def rotate(samples, cycles_per_sample, origin=0):
     n = np.arange(samples.shape[1]) + origin
     return samples * np.exp(-2j * np.pi * cycles_per_sample * n)

@@ -105,3 +105,46 @@ def test_falling_edge_from_the_detection_level():
     detection = sync.Detection(131, 100, float(np.mean(metric[100:132])))
     fall = 200 + int(np.flatnonzero(metric[200:210] < 0.5)[0])
     assert sync.falling_edge(metric, detection, cfg) == fall - cfg.corr_length // 2 + 1
+
+
+@pytest.mark.parametrize("narrow", [0, 1])
+def test_long_training_sees_the_coarse_estimate_only(narrow, monkeypatch):
+    # T1 and T2 are in the window buffer before the fine estimate joins the NCO
+    # during the header, and the NCO's phase runs on through the change
+    seen = {}
+
+    def legacy(t1_bins, t2_bins):
+        seen["bins"] = (t1_bins, t2_bins)
+        return legacy_estimate(t1_bins, t2_bins)
+
+    def acquire(*args):
+        seen["acq"] = found = sync_acquire(*args)
+        return found
+
+    legacy_estimate, sync_acquire = rx.chest.legacy_estimate, rx.sync.acquire
+    monkeypatch.setattr(rx.chest, "legacy_estimate", legacy)
+    monkeypatch.setattr(rx.sync, "acquire", acquire)
+    case = cases.build("single", 3, ["mcs=2", "length=100", "nss=1", "cfo=-150e3",
+                                     f"narrow={narrow}", "n_rx=2"])
+    cfg = rx.RxConfig(n_chains=2, n_streams=2, chain_mask=3, narrow=bool(narrow))
+    result = rx.receive(case.samples, cfg)[0]
+    assert result.cause == rx.CAUSE_NONE
+
+    acq = seen["acq"]
+    raw = sync.decimate(case.samples) if narrow else case.samples
+    coarse = sync.rotate(raw, acq.coarse_cfo)
+    t1 = phy.ofdm_demod(coarse[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE])
+    t2 = phy.ofdm_demod(coarse[:, acq.t1_start + phy.FFT_SIZE:acq.t1_start + 2 * phy.FFT_SIZE])
+    both = sync.rotate(raw, acq.cfo)
+    assert np.abs(phy.ofdm_demod(both[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE]) - t1).max() > 1e-3
+    np.testing.assert_allclose(seen["bins"][0], t1, atol=1e-9)
+    np.testing.assert_allclose(seen["bins"][1], t2, atol=1e-9)
+    assert sync.fine_join(acq, cfg.acquisition) >= acq.t1_start + 2 * phy.FFT_SIZE
+
+    # the header windows after the join carry both estimates, phase continuous
+    packet = rx._Packet(raw, acq, cfg.acquisition)
+    join = sync.fine_join(acq, cfg.acquisition)
+    n = np.arange(join, join + 200)
+    turn = acq.coarse_cfo * n + acq.fine_cfo * (n - join)
+    np.testing.assert_allclose(packet.samples[:, n - packet.origin],
+                               raw[:, n] * np.exp(-2j * np.pi * turn), atol=1e-9)
