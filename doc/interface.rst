@@ -555,6 +555,14 @@ gets no SINR. For example, a packet preempted after a good header and two data w
 reports its header fields, HDR_CRC_OK 1, DATA_SYMS 2, the bytes of the whole words it sent,
 and the SINR codes if the detector had reported them.
 
+The header result comes 620 cycles after the last header sample (Microarchitecture, Symbol
+timing and the window buffer), which is 207 samples in normal mode and 103 in narrow mode. A
+record therefore carries its header when its close comes at least that many samples after
+the last header sample, and none when it comes earlier. For example, a two-stream packet
+preempted by a detection 65 samples after its last header sample closes without a header,
+even though both header windows were taken. The figure is typical, not exact, so the
+testbenches keep every close at least 10 samples away from it.
+
 A signal-loss record (cause 5) needs care, because the loss is declared some time after the
 signal vanished. The monitor starts at the fine boundary and declares the loss once the power
 has stayed below its level for ``PKT.LOSS_TIME`` x 16 samples, and the 32-sample power

@@ -79,6 +79,14 @@ ROW_SINR_MAX = 4095.9375
 TRACK_DELAY_CYCLES = 220 + 64
 CYCLES_PER_SAMPLE = 3
 
+# Cycles from the last header sample to the header result. A record closed
+# earlier carries no header.
+HEADER_DELAY_CYCLES = 620
+
+
+def _samples_after(cycles, scale):
+    return int(round(cycles / (CYCLES_PER_SAMPLE * scale)))
+
 
 def _sinr_record(sinr):
     out = [0] * 4
@@ -94,7 +102,7 @@ class _Packet:
 
     def __init__(self, samples, acq, scfg, scale=1):
         self.acq = acq
-        self.report_delay = int(round(TRACK_DELAY_CYCLES / (CYCLES_PER_SAMPLE * scale)))
+        self.report_delay = _samples_after(TRACK_DELAY_CYCLES, scale)
         lo = max(acq.stf_end - phy.STF_LEN, 0)
         self.origin = lo
 
@@ -234,6 +242,9 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     training_start = header_start + phy.HDR_LEN
     decoded = _decode_header(packet, legacy, header_start, closed)
     if decoded is CLOSED:
+        return close_early()
+    header_ready = training_start - 1 + _samples_after(HEADER_DELAY_CYCLES, scale)
+    if close is not None and stop < header_ready:
         return close_early()
     result.end = int(training_start) * scale
     if decoded is None:

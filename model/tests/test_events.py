@@ -53,25 +53,44 @@ def test_preempt_in_payload(rise):
     assert abs(first.sco) <= cases.record_sco(2.0)
 
 
-@pytest.mark.parametrize("field", ["header", "training"])
-def test_preempt_before_payload(field):
+def preempted_pair(field, delay, nss=1):
+    """Records of a packet preempted delay samples into field by one 10 dB stronger."""
     rng = np.random.default_rng(41)
-    link = channel.multipath(rng, 4, 1)
-    waves = [transmit(TxParams(length=100, mcs=2, nss=1, seed=0x21 + n), rng=rng) for n in range(2)]
+    link = channel.multipath(rng, 4, nss)
+    params = [TxParams(length=100, mcs=2, nss=nss, seed=0x21 + n) for n in range(2)]
+    waves = [transmit(p, rng=rng) for p in params]
     first = channel.propagate(waves[0][0], link, -30.0, rng=rng)
     second = channel.propagate(waves[1][0], link, -20.0, rng=rng)
     lead = 400
-    arrival = lead + waves[0][1].offsets[field] + 20
+    arrival = lead + waves[0][1].offsets[field] + delay
     capture = np.zeros((4, arrival + second.shape[1] + lead), complex)
     channel.place(capture, first, lead)
     channel.place(capture, second, arrival)
     capture += channel.awgn(rng, 4, capture.shape[1], 1e-6)
-
     records = rx.receive(capture, rx.RxConfig())
     assert [r.cause for r in records] == [rx.CAUSE_PREEMPTED, rx.CAUSE_NONE]
-    assert records[0].payload == b"" and records[0].n_sym == 0
-    assert (records[0].hdr is None) == (field == "header")
     assert records[1].payload == waves[1][1].payload
+    return records, {key: lead + value for key, value in waves[0][1].offsets.items()}
+
+
+@pytest.mark.parametrize("field", ["header", "training"])
+def test_preempt_before_payload(field):
+    # 20 samples into the training the close still comes before the header result
+    records, _ = preempted_pair(field, 20)
+    assert records[0].payload == b"" and records[0].n_sym == 0
+    assert records[0].hdr is None and not records[0].hdr_crc_ok
+
+
+@pytest.mark.parametrize("delay, header", [(20, False), (120, False), (200, True), (280, True)])
+def test_preempted_record_has_header_after_its_result(delay, header):
+    # The header result comes 620 cycles (207 samples) after the last header sample
+    records, offsets = preempted_pair("training", delay, nss=4)
+    first = records[0]
+    assert first.n_sym == 0
+    assert (first.end - (offsets["training"] - 1) >= 207) == header
+    assert (first.hdr is not None) == header == first.hdr_crc_ok
+    if header:
+        assert first.hdr["nss"] == 4 and first.hdr["length"] == 100
 
 
 def test_signal_loss_closes_and_rearms():
@@ -280,3 +299,4 @@ def test_preempted_before_payload_keeps_acquisition_cfo(field):
     assert first_record.cause == rx.CAUSE_PREEMPTED
     assert abs(first_record.cfo - cases.record_cfo(offset, False)) <= cases.record_cfo(2e3, False)
     assert (first_record.sco == 0) == (field == "header")
+
