@@ -83,6 +83,11 @@ CYCLES_PER_SAMPLE = 3
 # earlier carries no header.
 HEADER_DELAY_CYCLES = 620
 
+# Cycles from a data window's last sample to the detector's mean SINR for it,
+# the tracker's delay plus the detector's latency and N_ss cycles per subcarrier.
+# A record closed before the first data symbol's report has SINR 0.
+DETECT_DELAY_CYCLES = TRACK_DELAY_CYCLES + 24
+
 
 def _samples_after(cycles, scale):
     return int(round(cycles / (CYCLES_PER_SAMPLE * scale)))
@@ -293,6 +298,8 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     # data symbols
     data_start = training_start + n_ltf * phy.SYM_LONG
     symbol_len = phy.FFT_SIZE + gi
+    sinr_ready = (data_start + symbol_len
+                  + _samples_after(DETECT_DELAY_CYCLES + phy.NUM_DATA * nss, scale))
     llrs = [[] for _ in range(nss)]
     for i in range(n_sym):
         window = data_start + i * symbol_len + gi
@@ -307,6 +314,8 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
             else:
                 result.payload = _partial_payload(llrs, fields, clean)
             result.n_sym = i
+            if stop < sinr_ready:
+                result.sinr = [0] * 4
             return close_early()
         bins = packet.bins(window)
         if bins is None:

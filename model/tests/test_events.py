@@ -300,3 +300,15 @@ def test_preempted_before_payload_keeps_acquisition_cfo(field):
     assert abs(first_record.cfo - cases.record_cfo(offset, False)) <= cases.record_cfo(2e3, False)
     assert (first_record.sco == 0) == (field == "header")
 
+
+@pytest.mark.parametrize("nss, delay, reported", [(1, 100, False), (1, 250, True),
+                                                   (2, 60, False), (2, 300, True)])
+def test_preempted_record_sinr_waits_for_the_detector(nss, delay, reported):
+    # The first data symbol's mean SINR leaves the detector 308 + 48 N_ss cycles
+    # after its window, 119 samples with one stream and 135 with two
+    records, offsets = preempted_pair("data", delay, nss)
+    first = records[0]
+    assert first.hdr_crc_ok
+    assert (first.end - (offsets["data"] + phy.SYM_LONG) >= (119, 135)[nss - 1]) == reported
+    assert (min(first.sinr[:nss]) > 0) == reported
+    assert first.sinr[nss:] == [0] * (4 - nss)
