@@ -5,8 +5,8 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F8.
-In F1 to F3 and F8 the model and the design had not followed one rule, F4, F6 and F7 were
+the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F9.
+In F1 to F3, F8 and F9 the model and the design had not followed one rule, F4, F6 and F7 were
 faults of the design, and F5 is the precision of the noise variance between the chest and
 prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
@@ -213,13 +213,9 @@ All of them are part of the test suite.
        proof lets disabled chains send bursts.
      - top_e2e.one_chain (both builds); fdbuf (traffic_mask_one, traffic_mask_pair,
        traffic_mask_small, flush_mask, overrun_mask, all of which failed before the fix)
-     - fdbuf and the proof pass, and one_chain passes in the large build. In the small
-       build the one-stream packet now decodes, but the unsupported record before it has
-       an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the
-       coarse and fine CFO, the design with the coarse CFO alone, because the fine
-       estimate is made from T1 and T2. With one chain the two header symbols then give
-       SCOs 3 ppm apart. Run with T1 and T2 derotated by the coarse CFO only, the model
-       gives -18
+     - fdbuf and the proof pass, and one_chain and every chain_mask case pass in both
+       builds. The SCO of the small build's unsupported record in one_chain matched only
+       after F9
    * - F5
      - Two streams, MCS 2, narrow mode at 40 dB (``top_e2e.mcs_streams``, small build):
        stream 1 reports an SINR code of 139 where the model gives 142. The record follows
@@ -250,8 +246,9 @@ All of them are part of the test suite.
      - Open. Before the fix the second packet's header failed with cause 8 (internal) in 6
        of 7 arrivals, after it in 2 of 7 (large build, 110 and 150 samples into the data, run
        one after the other in one simulation), and mimo passes unchanged. preempt_estimate
-       still fails in both builds on the SINR of the preempted packet and on a few payload
-       bytes of the second packet as well. The SINR follows from F8. The second packet's
+       still fails in both builds on a few payload bytes of the second packet, and in the
+       large build on closes with cause 8 and one preempted record's SCO (see the README's
+       Known issues). The preempted packets' SINR matches since F8. The second packet's
        channel matrices, rows and soft symbols are the same when the chest's abort is held
        off and the pass runs to its end, so the cut pass leaves nothing behind, and the
        model itself decodes that packet on 3 of 16 seeds at this arrival (small build).
@@ -314,20 +311,41 @@ All of them are part of the test suite.
      - top_e2e.preempt_estimate (small build); at unit level dv/tb/pkt_ctrl (preemption in the
        training)
      - the pkt_ctrl case failed before the fix and passes in both builds. preempt_estimate
-       now reports SINR 0 and fails on F8
+       reports SINR 0, which the model gives as well since F8
    * - F8
      - A packet is preempted after its header windows or its training windows were taken but
-       before the results came. The model gives the record the header once both header
+       before the results came. The model gave the record the header once both header
        windows ended before the preempting detection, and the estimate's SINR once every
        training window did. The design gives the header only when its result, about 620
        cycles after the last header sample, came no later than the close, and a SINR only
        once the detector finished a data symbol, as the Interface page asks.
      - medium
-     - Open. Either the model follows the Interface page, which needs the design's latencies,
-       or packet control holds the flush of such a packet until its header and estimate are
-       through, which needs the window unit and the tracker to stop the old tag at the close.
-     - top_e2e.preempt_phases and preempt_estimate
-     - open, both fail on it
+     - The model follows the Interface page. The page now gives the header's limit exactly:
+       a close at least 620 cycles (207 samples, 103 in narrow mode) after the last header
+       sample keeps the header. The stream SINR stays 0 until the first data symbol's mean
+       has left the detector, 308 + 48 x N_ss cycles after that symbol's window.
+     - model tests (test_preempt_before_payload, test_preempted_record_has_header_after_its_result,
+       test_preempted_record_sinr_waits_for_the_detector, which failed on the model before);
+       top_e2e.preempt_phases and preempt_estimate
+     - preempt_phases passes in both builds. The preempted records of preempt_estimate match
+       on their header and SINR, and the case still fails on C3's remaining faults
+   * - F9
+     - A one-chain unsupported record (one_chain, small build) had an SCO of -10 where the
+       model gave -61, and three short 3- and 4-stream packets of mcs_streams (large build)
+       and the mask-5 packet of chain_mask were about 3 ppm from the model. The model
+       derotated T1 and T2 with the coarse and fine CFO. The chest's unit page has them
+       enter the window buffer with the coarse estimate only, because the fine estimate
+       joins the NCO during the header, about 194 sets after the coarse boundary, and the
+       legacy estimate, which the tracker measures the header symbols against, is made from
+       them like that.
+     - low
+     - The model runs its NCO on the coarse estimate until 194 samples after its falling
+       edge and adds the fine estimate from there, with the phase carried on, as the front
+       end's NCO does.
+     - model test (test_long_training_sees_the_coarse_estimate_only, which failed on the
+       model before); top_e2e.one_chain, mcs_streams and chain_mask
+     - one_chain, mcs_streams (large build) and chain_mask5 (large build) pass. The model
+       now gives -11 for the one_chain record
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -269,7 +269,7 @@ the row says otherwise.
        the long training, the header and the stream training, exactly two records each, the
        first with no payload
      - review 3
-     - exists; fails, see below
+     - exists
    * - ``preempt_estimate``
      - a NUM_STREAMS-stream MCS 3 packet preempted by one 10 dB stronger 50 to 150 samples
        after its first data symbol (90 and 110 in the small build), so the flush lands while
@@ -281,13 +281,13 @@ the row says otherwise.
      - ``CHAIN_MASK`` 1 with a 2-stream header (cause 3), then a 1-stream packet that decodes
        on chain 0 alone
      - header rules, chain mask
-     - exists; fails, see below
+     - exists
    * - ``chain_mask``
      - one 300-byte packet with ``CHAIN_MASK`` 1, 2, 4 and 8 (one stream, MCS 4) and 5 and 10
        (two streams, MCS 3) in the large build, and 1 and 2 in the small build, one case per
        mask (``chain_mask<mask>_<build>``), bit-exact with the record as the model's
      - chain mask
-     - exists; fails, see below
+     - exists
    * - ``max_packet``
      - 4 streams, MCS 7, short guard, 4,095 bytes at 30 dB, bit-exact, latency at most 20 us,
        large build only. The decoder's idle cycles are not visible at the ports and are
@@ -430,12 +430,25 @@ fills the packet table, because a packet leaves it once its record is in the buf
 host cannot hold off, and four packets are never decoding at once. A lost detection for lack
 of a table entry is therefore covered by ``pkt_ctrl`` alone.
 
+A record that closes early carries what the design knows at the close, and the model times
+that knowledge with the design's budgets. A symbol's tracker figures count from 284 cycles
+after its window's last sample (220 for the window and FFT, 64 for the tracker). The header
+counts from 620 cycles after the last header sample, as the Interface page gives. The stream
+SINR counts once the first data symbol's mean has left the detector, 308 + 48 x N_ss cycles
+after that symbol's window (the tracker's 284, the detector's 24 and N_ss cycles per
+subcarrier), which is 119 samples with one stream and 167 with four in normal mode. These
+are budgets rather than exact figures, so no stimulus closes a packet within 25 samples of
+the header or SINR limit. The nearest is the 150-sample arrival of ``preempt_estimate`` in
+the large build, whose close comes 27 samples before the SINR.
+
 The top-level cases that fail on the design fail for these reasons:
 
-- ``preempt_estimate`` (large build): the preempted 4-stream packets report an SINR for
-  stream 0 alone, where the model has all four, and with the latest arrival the preempted
-  packet closes with cause 8 (internal) without its header. The packet that follows closes
-  with cause 8 after two of the five arrivals and fails its payload CRC after another.
+- ``preempt_estimate`` (large build): the preempted records report SINR 0 on every stream,
+  as the model does, and the arrival 50 samples into the data passes. After the 70-sample
+  arrival the next packet fails its payload CRC. The 90-sample arrival leaves the preempted
+  record with an SCO of 1,648 where the model gives -9. After the 110-sample arrival the next
+  packet closes with cause 8 (internal) without a header, and at 150 samples both packets
+  close with cause 8, the preempted one without its header and data symbols.
 - ``order`` (large build): the weak packet's timeout record in normal mode has a coarse CFO
   of 3,248 where the model gives 630, 3.1 kHz apart. The model's value moves by up to 1,300
   units with one product more or less at the start of its sum, so the two sums need not be
@@ -444,49 +457,23 @@ The top-level cases that fail on the design fail for these reasons:
   alone while the AGC steps up and down, each closing with cause 1, where the model has none.
   The packets decode, the same capture without the DC offset gives as many such records, and
   narrow mode passes.
-- ``stray``: at 3 dB the SCO of one 100-byte packet per build differs from the model's by 52
-  units (3.1 ppm). With two chains the design also times out on seed 2, whose plateau in
-  progress ends just before the stray burst's timeout, where the model decodes the packet.
-- ``mcs`` in the small build: the 64-byte MCS 5 packet in narrow mode with the short guard
-  has 4 data symbols, and its SCO is 143 where the model gives 107, 3 units past the
-  tolerance. The model's first path sits at 0.55 of the peak against the fraction of 0.5,
-  and its window lies 1 sample ahead of the design's. Put on the design's window, the model
-  gives 142.
+- ``stray``: at 3 dB the SCO of one 100-byte packet in the large build is -599 where the
+  model gives -555, 2.6 ppm apart. With two chains the design times out on seed 2, whose
+  plateau in progress ends just before the stray burst's timeout, where the model decodes the
+  packet.
 - ``signal_loss``: the payload follows the rule of the Interface page in both builds, but the
   CFO and SCO of the cause-5 records differ from the model's (in narrow mode CFO -392
   against 11,471 in the large build and 913 against 5,035 in the small one, and the SCO of
   the normal-mode record of the small build by 79 units). They come from the last tracked
   symbol, which is one of the noise symbols between the loss and its detection, and the test
   plan gives no tolerance that fits them.
-- ``slip``: the record SINR of the -40 ppm packets is 0.75 to 2.75 dB below the model's.
+- ``slip``: the record SINR of the -40 ppm packets is 0.75 to 2.5 dB below the model's.
   Each of them follows a +40 ppm packet whose inserts the design still carries. Played alone,
-  the first -40 ppm packet of the large build matches, and the second is 1 dB low.
-
-- ``mcs_streams`` (large build): three of the 24 packets (MCS 0 with 3 streams, MCS 3 and 4
-  with 4 streams) report an SCO of 50 to 63 where the model gives -9 to 3, beyond 2 ppm. The
-  payloads are exact.
-- ``preempt_phases`` (both builds): with the arrival in the stream training the preempted
-  packet's record has no header (HDR_CRC_OK 0, word 2 zero) where the model has it. The
-  preempting detection comes about 65 samples after the last header sample, and the design's
-  header result about 620 cycles (207 samples) after it, so by the rule of the Interface page
-  the record has no header. The model gives the header once both header windows ended before
-  the detection. The arrival in the long training now matches in both builds (SCO -254
-  against the model's -260 in the large build).
-- ``preempt_estimate`` (small build): the packet preempted in its estimate pass reports SINR
-  0 where the model gives the estimate's SINR. The design has no stream SINR until the
-  detector has finished a data symbol, which the preemption comes before, and the model takes
-  it from the estimate at the end of the training. The SCO of that record (-10 against -49)
-  lacks the first data symbol, whose tracker result the flush drops. The second packet has
-  one wrong payload byte. It is the same with the chest's abort held off (same channel
-  matrices, rows and soft symbols), and the model itself decodes that packet on 3 of 16
-  seeds at this arrival.
-- ``one_chain`` (small build): the unsupported record's SCO is -10 where the model gives
-  -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the
-  coarse CFO alone, and with one chain the SCO after the two header symbols is that
-  sensitive. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
-- ``chain_mask``: every mask whose chains are all even (1, 4 and 5 in the large build, 1 in
-  the small one) closes the packet with cause 8 (internal), after 2 data symbols with one
-  stream and before the first with two, while masks 2, 8 and 10 decode bit-exact.
+  the first -40 ppm packet of the large build matched, and the second was 1 dB low.
+- ``preempt_estimate`` (small build): the preempted record matches the model. The second
+  packet of the 90-sample arrival has one wrong payload byte. It was the same with the chest's
+  abort held off (same channel matrices, rows and soft symbols), and the model itself decodes
+  that packet on 3 of 16 seeds at this arrival.
 
 Record SCO against the true offset
 ----------------------------------

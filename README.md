@@ -95,7 +95,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 |---|---|---|---|
 | last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 831 cycles (9.4 to 13.9 us), every point within 20 us; one record field off (see Known issues). Run with the reworked prep before the other units' folds were merged, and not rerun on the merged tree | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
-| payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; four record fields off (see Known issues) | `top_e2e.mcs_streams` |
+| payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; one record field off in the small build (see Known issues) | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 819 cycles (13.7 us) | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
@@ -211,26 +211,18 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 fail the run.
 
 Failing top-level tests (`top_e2e`, both builds where named):
-- `top_e2e.preempt_estimate_large`: the preempted 4-stream packets report an SINR for stream 0 only (134 to 143 where the model gives 97 to 119 on every stream), the last arrival's preempted packet closes with cause 8 (internal) with no header, the following packet closes with cause 8 in two of the five arrivals and fails its payload CRC in one, and one preempted record has an SCO of 1,648 where the model gives -10.
-- `top_e2e.preempt_estimate_small`: the preempted packet reports SINR 0 where the model gives its estimate's SINR, because the design has no stream SINR before the detector finishes a data symbol and the model takes it at the end of the training (review F8). Its SCO (-10 against -49) lacks the first data symbol, whose tracker result the flush drops. One payload byte of the next packet is wrong. That packet comes out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
+- `top_e2e.preempt_estimate_large`: the preempted records report SINR 0 on every stream, as the model does, and the arrival 50 samples into the data passes. At 70 samples the next packet fails its payload CRC (byte 2 is 0xb6 where the model gives 0x94). At 90 samples the preempted record has an SCO of 1,648 where the model gives -9. At 110 samples the next packet closes with cause 8 (internal) with no header. At 150 samples the preempted packet closes with cause 8 with no header and no data symbols, where the model gives cause 4 with its header and 2 data symbols, and the next packet closes with cause 8 as well.
+- `top_e2e.preempt_estimate_small`: the preempted record matches the model (SINR 0, the header, CFO and SCO). The next packet fails its payload CRC at the 90-sample arrival (byte 11 is 0x63 where the model gives 0x23). That packet came out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
 - `top_e2e.order_large`: with the model's timeout estimate summed from the settled gain (42 sets after the detection), the weak packet's timeout record in normal mode carries a coarse CFO of 3,248 where the model gives 630, 3.1 kHz apart against the 2.6 kHz allowed. At 8 dB one product more or less at the start of the sum moves the model's value by up to 1,300 units, so a sum that starts or ends a few sets from the model's would explain it; the cause has not been found.
 - `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
 - `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
-- `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -549. Shifting the model's window by a sample gives -660 or -469, so the window is not the cause, which has not been found.
-- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet, and one 3 dB packet has an SCO of 405 where the model gives 457.
+- `top_e2e.stray_large`: the SCO of one 3 dB packet is -599 where the model gives -555. The cause has not been found.
+- `top_e2e.stray_small`: seed 2 closes with an acquisition timeout where the model decodes the packet.
 - `top_e2e.signal_loss_large`: the payload follows the Interface page's rule for a signal-loss record, but the record's CFO and SCO come from the noise symbols after the loss and differ from the model's.
 - `top_e2e.signal_loss_small`: as `top_e2e.signal_loss_large`.
-- `top_e2e.slip_large`: at -40 ppm the record SINR is 1.5 to 2.75 dB under the model's. The loss follows the previous packet's CFO, which the NCO keeps until the coarse update (see Other weaknesses).
+- `top_e2e.slip_large`: at -40 ppm the record SINR is 1.5 and 2.5 dB under the model's (133 against 139, 128 against 138). The loss follows the previous packet's CFO, which the NCO keeps until the coarse update (see Other weaknesses).
 - `top_e2e.slip_small`: at -40 ppm and -200 kHz the record SINR is 119 where the model gives 122, as in `top_e2e.slip_large`.
-- `top_e2e.mcs_streams_large`: three short 3- and 4-stream packets report an SCO of 49 to 67 where the model gives -6 to 9. Payloads are exact.
 - `top_e2e.mcs_streams_small`: one 2-stream packet (MCS 2, narrow mode, 40 dB) reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact. The SINR rule of the record is followed, and the noise variance makes the difference. The chest sends the estimate pass a noise variance of 3 in its format (16 squared `chan_t` LSBs), where the model's is 1.75 in the same units, and the model's prep given 3 returns 139.1. The legacy noise variance is 10 against the model's 7.0, about 40% above it, from the design's own rounding noise at 40 dB (the ADC alone adds 10% in the model), and it is 9 when the packet is played alone. Divided by 4 for the training exponent, 2.5 is rounded up to 3. Unrounded, the model's prep gives 140.4. A finer noise format between the chest and prep would remove the rounding step (see the design review, F5).
-- `top_e2e.preempt_phases_large`: with the arrival in the stream training the preempted packet's record has no header where the model's has one. The design's header result comes about 620 cycles after the last header sample, after the preempting detection, and the Interface page then gives no header, while the model gives it once both header windows ended before the detection (review F8).
-- `top_e2e.preempt_phases_small`: as `top_e2e.preempt_phases_large`.
-- `top_e2e.one_chain_small`: the one-stream packet decodes, but the unsupported 2-stream record before it has an SCO of -10 where the model gives -61. The model derotates T1 and T2 with the coarse and fine CFO, the design with the coarse CFO alone, because the fine estimate is made from T1 and T2. With one chain the SCO after the two header symbols then moves by 3 ppm. With T1 and T2 derotated by the coarse CFO alone the model gives -18.
-- `top_e2e.chain_mask1_large`: with `CHAIN_MASK` 1 the one-stream MCS 4 packet closes with cause 8 (internal) after 2 data symbols and 4 bytes, with an SCO of 106 where the model gives -12, while the model decodes it. Masks 2 and 8 pass.
-- `top_e2e.chain_mask4_large`: as `top_e2e.chain_mask1_large` with `CHAIN_MASK` 4 (cause 8 after 2 data symbols).
-- `top_e2e.chain_mask5_large`: with `CHAIN_MASK` 5 the two-stream MCS 3 packet closes with cause 8 before its first data symbol, with stream 0's SINR 135 against the model's 118 and stream 1's 0 against 113. Mask 10 passes, so the fault follows chains 0 and 2, the first chain of each pair.
-- `top_e2e.chain_mask1_small`: as `top_e2e.chain_mask1_large` (cause 8 after 2 data symbols, SCO 122 against 5). Mask 2 passes.
 
 Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of the subcarrier
 just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
@@ -253,7 +245,7 @@ Coverage shortfalls (`make coverage`):
 - `coverage.small.dvr_mimo_det`: branches 88.0% in the small build; not looked into.
 - `cover.records.cause.packet_timeout`: the top-level scenarios never hold a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.disabled`: the top-level scenarios never clear `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
-- `cover.flushes.point.training`: the only abort in the stream training is the failing `top_e2e.preempt_phases` case, whose record loses its header.
+- `cover.flushes.point.training`: the only abort in the stream training is in `top_e2e.preempt_phases`, which passes since the model gives the header by the Interface page's rule. `make coverage` has not been run since.
 - `cover.staging.in_flight.packets[2]`: no top-level sequence keeps more than two packets in flight, because a record enters the buffer at most 1,200 cycles after its packet leaves the air. The `pkt_ctrl` and `outbuf` benches cover three and four.
 - `cover.staging.in_flight.packets[3]`: as `cover.staging.in_flight.packets[2]`.
 - `cover.staging.waiting.records[1]`: for the same reason no more than one record waits in staging at the top level.
