@@ -498,68 +498,73 @@ two columns compare the design with the model. All figures are in ppm.
      - Design minus model, mean
      - Design minus model, spread
    * - large, 1
-     - -0.11
-     - 15.18
+     - 0.00
+     - 15.23
      - 0.39
      - 0.02
      - 15.22
      - 0.39
-     - 0.13
-     - 0.44
+     - 0.02
+     - 0.31
    * - large, 2
-     - -0.09
-     - 17.90
+     - 0.18
+     - 17.96
      - 0.26
      - 0.14
      - 17.93
      - 0.26
-     - 0.23
-     - 0.66
+     - -0.04
+     - 0.44
    * - large, 3
-     - 0.15
+     - 0.98
      - 18.78
      - 0.22
      - 0.97
      - 18.86
      - 0.22
-     - 0.82
-     - 1.38
+     - -0.01
+     - 0.66
    * - large, 4
-     - -0.26
-     - 19.66
-     - 0.18
+     - 0.46
+     - 19.95
+     - 0.17
      - 0.42
      - 19.95
      - 0.17
-     - 0.68
-     - 1.43
+     - -0.04
+     - 0.51
    * - small, 1
-     - -0.09
-     - 15.06
+     - 0.05
+     - 15.15
      - 0.39
      - 0.10
      - 15.06
      - 0.39
-     - 0.19
-     - 0.49
+     - 0.05
+     - 0.39
    * - small, 2
-     - -0.33
-     - 17.76
+     - -0.13
+     - 17.77
      - 0.27
      - -0.17
      - 17.80
      - 0.27
-     - 0.16
-     - 0.65
+     - -0.04
+     - 0.72
 
 Both depart from the truth in the same way. A short packet gives the loop 2 header symbols
 and a few data symbols, and with a gain of 1/32 on the drift error the rate has moved only
 part of the way from 0 when the record is written, so the record holds 17% to 39% of the
 true offset and the error grows with it (a spread of 15 to 20 ppm over the +-40 ppm range,
 with the mean near 0 because the range is symmetric). The model follows the loop of the
-tracker page, and the design follows the model to within about 0.2 ppm on average with one or
-two streams, with one 2-stream packet per build just past 2 ppm. With three and four streams the design lies more than 2 ppm from the model in 9 of
-50 packets each (up to 100 units, 6 ppm), which is the fault listed for ``mcs_streams``.
+tracker page, and the design follows the model to within 0.05 ppm on average, with a
+spread of 0.3 to 0.7 ppm. One packet per build lies more than 2 ppm from the model, a
+3-stream MCS 4 packet in the large build (87 against 35) and a 2-stream MCS 5 packet in the
+small build (-51 against 3), both about 3 ppm. Before the model derotated T1 and T2 with the
+coarse estimate alone, 9 of 50 packets with three and with four streams were more than 2 ppm
+apart. The run also shows one 4-stream MCS 6 packet at 36 dB whose SINR codes are 3 below the
+model's on three streams, and one 4-stream MCS 7 packet at 31 dB that fails its CRC-32 in
+the model and in the design, with different wrong bytes.
 
 Target runs
 -----------
