@@ -79,6 +79,19 @@ ROW_SINR_MAX = 4095.9375
 TRACK_DELAY_CYCLES = 220 + 64
 CYCLES_PER_SAMPLE = 3
 
+# Cycles from the last header sample to the header result. A record closed
+# earlier carries no header.
+HEADER_DELAY_CYCLES = 620
+
+# Cycles from a data window's last sample to the detector's mean SINR for it,
+# the tracker's delay plus the detector's latency and N_ss cycles per subcarrier.
+# A record closed before the first data symbol's report has SINR 0.
+DETECT_DELAY_CYCLES = TRACK_DELAY_CYCLES + 24
+
+
+def _samples_after(cycles, scale):
+    return int(round(cycles / (CYCLES_PER_SAMPLE * scale)))
+
 
 def _sinr_record(sinr):
     out = [0] * 4
@@ -92,12 +105,19 @@ def _sinr_record(sinr):
 class _Packet:
     """Demodulation state of one packet after acquisition."""
 
-    def __init__(self, samples, acq, scale=1):
+    def __init__(self, samples, acq, scfg, scale=1):
         self.acq = acq
-        self.report_delay = int(round(TRACK_DELAY_CYCLES / (CYCLES_PER_SAMPLE * scale)))
+        self.report_delay = _samples_after(TRACK_DELAY_CYCLES, scale)
         lo = max(acq.stf_end - phy.STF_LEN, 0)
         self.origin = lo
-        self.samples = sync.rotate(samples[:, lo:], acq.cfo, lo)
+
+        # The NCO runs on the coarse estimate until the fine one joins it during
+        # the header, with its phase carried over, so T1 and T2 see the coarse
+        # estimate only.
+        self.fine_join = sync.fine_join(acq, scfg)
+        self.samples = sync.rotate(samples[:, lo:], acq.coarse_cfo, lo)
+        ahead = np.maximum(np.arange(self.samples.shape[1]) + lo - self.fine_join, 0)
+        self.samples = self.samples * np.exp(-2j * np.pi * acq.fine_cfo * ahead)
         self.tracker = Tracker()
         self.reports = []
         self.position = acq.t1_start + phy.FFT_SIZE // 2
@@ -128,9 +148,8 @@ class _Packet:
 
     def figures_at(self, sample, cfg):
         """CFO, SCO and SLIPS of a record closed at sample, from what was known by then."""
-        fall = self.acq.stf_end + cfg.corr_length // 2 - 1
         cycles = self.acq.coarse_cfo
-        if sample >= fall + cfg.fine_delay:
+        if sample >= self.fine_join:
             cycles += self.acq.fine_cfo
         known = [report for report in self.reports if report[0] <= sample]
         if not known:
@@ -207,7 +226,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     start = acq.t1_start - phy.STF_LEN - phy.LTF_GI
     result = PacketResult(start=int(start) * scale, cause=CAUSE_NONE)
     result.rssi = _rssi(raw, chains, acq.stf_end)
-    packet = _Packet(raw, acq, scale)
+    packet = _Packet(raw, acq, cfg.acquisition, scale)
     stop, stop_cause, onset = close or (raw.shape[1], CAUSE_SIGNAL_LOST, raw.shape[1])
 
     def closed(window_start):
@@ -228,6 +247,9 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     training_start = header_start + phy.HDR_LEN
     decoded = _decode_header(packet, legacy, header_start, closed)
     if decoded is CLOSED:
+        return close_early()
+    header_ready = training_start - 1 + _samples_after(HEADER_DELAY_CYCLES, scale)
+    if close is not None and stop < header_ready:
         return close_early()
     result.end = int(training_start) * scale
     if decoded is None:
@@ -276,6 +298,8 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     # data symbols
     data_start = training_start + n_ltf * phy.SYM_LONG
     symbol_len = phy.FFT_SIZE + gi
+    sinr_ready = (data_start + symbol_len
+                  + _samples_after(DETECT_DELAY_CYCLES + phy.NUM_DATA * nss, scale))
     llrs = [[] for _ in range(nss)]
     for i in range(n_sym):
         window = data_start + i * symbol_len + gi
@@ -290,6 +314,8 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
             else:
                 result.payload = _partial_payload(llrs, fields, clean)
             result.n_sym = i
+            if stop < sinr_ready:
+                result.sinr = [0] * 4
             return close_early()
         bins = packet.bins(window)
         if bins is None:
