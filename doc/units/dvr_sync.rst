@@ -218,8 +218,8 @@ start. T1, T2 and header symbol 0 therefore all run at the coarse frequency. Wit
 correction the NCO phase also jumps by the correction times the sets since the middle of T1
 and T2 (sample 64 from the T1 start), which is where the legacy estimate takes its phase. From
 header symbol 1 on the sets then carry the phase they would have had if coarse and fine had run
-from the legacy estimate on, as in the reference model, which derotates the whole packet with
-both. Header symbol 0 still lies 112 samples after the legacy estimate at the coarse frequency,
+from the legacy estimate on. The reference model derotates T1 and T2 with the coarse estimate
+alone and every later sample with both, the fine part's phase counted from sample 64 of T1. Header symbol 0 still lies 112 samples after the legacy estimate at the coarse frequency,
 so its phase is off by 112 times the fine correction, and the tracker predicts that phase from
 ``nco_fine``. For example, a coarse estimate 3 kHz off in normal mode (a fine correction of 2,517)
 turns header symbol 0 by 0.017 of a turn, for which the tracker would otherwise move its

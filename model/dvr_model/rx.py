@@ -111,12 +111,14 @@ class _Packet:
         lo = max(acq.stf_end - phy.STF_LEN, 0)
         self.origin = lo
 
-        # The NCO runs on the coarse estimate until the fine one joins it during
-        # the header, with its phase carried over, so T1 and T2 see the coarse
-        # estimate only.
-        self.fine_join = sync.fine_join(acq, scfg)
+        # T1 and T2 see the coarse estimate only. Every later sample also carries
+        # the fine one, with its phase taken from the middle of T1 and T2 where the
+        # legacy estimate has its phase, which is what the design's NCO phase jump
+        # and its prediction of header symbol 0 amount to.
+        self.fine_join = sync.fine_join(acq)
         self.samples = sync.rotate(samples[:, lo:], acq.coarse_cfo, lo)
-        ahead = np.maximum(np.arange(self.samples.shape[1]) + lo - self.fine_join, 0)
+        n = np.arange(self.samples.shape[1]) + lo
+        ahead = np.where(n >= acq.t1_start + 2 * phy.FFT_SIZE, n - sync.fine_phase_origin(acq), 0)
         self.samples = self.samples * np.exp(-2j * np.pi * acq.fine_cfo * ahead)
         self.tracker = Tracker()
         self.reports = []
@@ -146,12 +148,17 @@ class _Packet:
         ready = window + phy.FFT_SIZE + self.report_delay
         self.reports.append((ready, self.tracker.freq, self.tracker.rate, self.tracker.slips))
 
-    def figures_at(self, sample, cfg):
-        """CFO, SCO and SLIPS of a record closed at sample, from what was known by then."""
+    def figures_at(self, sample, cfg, tracked_until=None):
+        """CFO, SCO and SLIPS of a record closed at sample, from what was known by then.
+
+        The tracker's part comes from its reports up to tracked_until, the
+        acquisition part from what was known at the close.
+        """
         cycles = self.acq.coarse_cfo
         if sample >= self.fine_join:
             cycles += self.acq.fine_cfo
-        known = [report for report in self.reports if report[0] <= sample]
+        limit = sample if tracked_until is None else tracked_until
+        known = [report for report in self.reports if report[0] <= limit]
         if not known:
             return int(np.round(cycles * 2**24)), 0, 0
         _, freq, rate, slips = known[-1]
@@ -235,7 +242,9 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     def close_early():
         result.cause = stop_cause
         result.end = int(stop) * scale
-        result.cfo, result.sco, result.slips = packet.figures_at(stop, cfg.acquisition)
+        # A signal-loss record keeps the tracker's figures from before the power fell
+        tracked_until = stop - cfg.acquisition.loss_time if stop_cause == CAUSE_SIGNAL_LOST else None
+        result.cfo, result.sco, result.slips = packet.figures_at(stop, cfg.acquisition, tracked_until)
         return result
 
     # legacy estimate

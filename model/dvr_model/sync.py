@@ -51,7 +51,6 @@ class SyncConfig:
 
     # the fine estimate joins the acquisition frequency this many samples after
     # the falling edge, once the matched-filter search has ended
-    fine_delay: int = 194
 
     # matched-filter search on the 1-bit filter, fractions in 1/16 of the peak
     # (first_fraction is ACQ.FINE_FRACTION)
@@ -361,9 +360,19 @@ def coarse_cfo(products, stf_end, detection):
     return float(np.angle(acc) / (2 * np.pi * DELAY))
 
 
-def fine_join(acq, cfg):
-    """First sample derotated with the fine estimate as well as the coarse one."""
-    return acq.stf_end + cfg.corr_length // 2 - 1 + cfg.fine_delay
+# The fine correction reaches the NCO in the guard of header symbol 1, and a
+# record closed from then on carries it
+FINE_JOIN = 213
+
+
+def fine_join(acq):
+    """First sample whose record CFO includes the fine estimate."""
+    return acq.t1_start + FINE_JOIN
+
+
+def fine_phase_origin(acq):
+    """Sample at which the fine correction's phase is 0, the middle of T1 and T2."""
+    return acq.t1_start + phy.FFT_SIZE
 
 
 def rotate(samples, cycles_per_sample, origin=0):

@@ -139,12 +139,13 @@ def test_long_training_sees_the_coarse_estimate_only(narrow, monkeypatch):
     assert np.abs(phy.ofdm_demod(both[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE]) - t1).max() > 1e-3
     np.testing.assert_allclose(seen["bins"][0], t1, atol=1e-9)
     np.testing.assert_allclose(seen["bins"][1], t2, atol=1e-9)
-    assert sync.fine_join(acq, cfg.acquisition) >= acq.t1_start + 2 * phy.FFT_SIZE
+    assert sync.fine_join(acq) == acq.t1_start + 213
 
-    # the header windows after the join carry both estimates, phase continuous
+    # the header after T2 carries both estimates, the fine one's phase taken from
+    # the middle of T1 and T2
     packet = rx._Packet(raw, acq, cfg.acquisition)
-    join = sync.fine_join(acq, cfg.acquisition)
-    n = np.arange(join, join + 200)
-    turn = acq.coarse_cfo * n + acq.fine_cfo * (n - join)
+    start = acq.t1_start + 2 * phy.FFT_SIZE
+    n = np.arange(start, start + 200)
+    turn = acq.coarse_cfo * n + acq.fine_cfo * (n - acq.t1_start - phy.FFT_SIZE)
     np.testing.assert_allclose(packet.samples[:, n - packet.origin],
                                raw[:, n] * np.exp(-2j * np.pi * turn), atol=1e-9)

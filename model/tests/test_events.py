@@ -356,3 +356,27 @@ def test_preempted_record_sinr_waits_for_the_detector(nss, delay, reported):
     assert (first.end - (offsets["data"] + phy.SYM_LONG) >= (119, 135)[nss - 1]) == reported
     assert (min(first.sinr[:nss]) > 0) == reported
     assert first.sinr[nss:] == [0] * (4 - nss)
+
+
+def test_signal_loss_record_keeps_the_figures_from_before_the_loss(monkeypatch):
+    # The tracker's part of CFO, SCO and SLIPS comes from its last report before
+    # the power fell below the loss level, not from the noise symbols after it
+    reports = []
+    track = rx._Packet.track
+
+    def noting(self, window, pilot_bins, expected):
+        track(self, window, pilot_bins, expected)
+        reports.append(self.reports[-1])
+
+    monkeypatch.setattr(rx._Packet, "track", noting)
+    case = cases.build("signal_loss", SEED, ["follow=0", "at=0.3"])
+    record = receive(case)[0]
+    assert record.cause == rx.CAUSE_SIGNAL_LOST
+    cut = record.end - SUPERVISION.loss_time
+    before = [report for report in reports if report[0] <= cut]
+    after = [report for report in reports if cut < report[0] <= record.end]
+    assert before and after
+    _, _, rate, slips = before[-1]
+    assert record.sco == int(np.clip(np.round(rate * 2**24), -32768, 32767))
+    assert record.slips == -slips
+    assert record.sco != int(np.round(after[-1][2] * 2**24))
