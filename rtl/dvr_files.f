@@ -1,5 +1,6 @@
 dvr_pkg.sv
 dvr_mimo_prep_pkg.sv
+dvr_mimo_prep_plan_pkg.sv
 dvr_sync_ltf_pkg.sv
 dvr_sample_if.sv
 dvr_burst_if.sv
@@ -57,7 +58,8 @@ dvr_recip_rom.sv
 dvr_recip.sv
 dvr_rsqrt_rom.sv
 dvr_rsqrt.sv
-dvr_mimo_prep_step.sv
+dvr_mimo_prep_lane.sv
+dvr_mimo_prep_qr.sv
 dvr_mimo_prep_row.sv
 dvr_mimo_prep.sv
 dvr_coef_store.sv

@@ -1,10 +1,10 @@
 // Detector preparation for one data subcarrier every 2 x N_ss cycles. In
-// basic mode we run a sorted modified Gram-Schmidt QR on [H; sigma I], one
-// pipeline stage per QR step, weakest column first. In beamformed mode the
-// same stages order the streams by power and project without updating, which
-// gives D^-2 M^H and the terms of M^H M. A row stage turns every step into a
-// coefficient row of the store. The legacy flag travels with every
-// subcarrier, so a pass the chest cuts short leaves nothing behind.
+// basic mode we run a sorted modified Gram-Schmidt QR on [H; sigma I],
+// weakest column first. In beamformed mode the same datapath orders the
+// streams by power and projects without updating, which gives D^-2 M^H and
+// the terms of M^H M. The QR steps of successive subcarriers share one
+// datapath on a fixed schedule within the 2 x N_ss cycle frame, and a row
+// stage turns every step into a coefficient row of the store.
 module dvr_mimo_prep
   import dvr_pkg::*;
   import dvr_mimo_prep_pkg::*;
@@ -19,8 +19,9 @@ module dvr_mimo_prep
 );
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
-  localparam int PACE_W = $clog2(2 * NUM_STREAMS);
+  localparam int PHASE_W = $clog2(2 * NUM_STREAMS);
   localparam int FIFO_DEPTH = 8;
+  localparam int INFLIGHT_W = 7;
 
   typedef chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] matrix_t;
 
@@ -29,18 +30,39 @@ module dvr_mimo_prep
     side_t   side;
   } input_t;
 
-  // Input pacing, pilots are taken and dropped
-  logic [PACE_W-1:0] pace;
+  // Input pacing. A subcarrier is taken only at the start of a frame of
+  // 2 x N_ss cycles, so that its steps fall into the planned phases. A
+  // change of stream count or mode waits until the last subcarrier has
+  // left, because the plans of two configurations do not interleave.
+  logic [PHASE_W-1:0] phase;
+  logic [INFLIGHT_W-1:0] inflight;
+  logic [STREAM_W-1:0] cfg_nss_m1;
+  logic cfg_beamformed;
+  logic same_cfg;
   logic take;
+  logic qr_done;
   input_t in_entry;
 
-  assign chmat.ready = rst_n && pace == '0;
+  assign same_cfg = chmat.nss_m1 == cfg_nss_m1 && chmat.beamformed == cfg_beamformed;
+  assign chmat.ready = rst_n && (inflight == '0 || (phase == '0 && same_cfg));
   assign take = chmat.valid && chmat.ready && !chmat.pilot;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) pace <= '0;
-    else if (take) pace <= PACE_W'(2 * (int'(chmat.nss_m1) + 1) - 1);
-    else if (pace != '0) pace <= pace - 1'b1;
+    if (!rst_n) begin
+      phase <= '0;
+      inflight <= '0;
+      cfg_nss_m1 <= '0;
+      cfg_beamformed <= 1'b0;
+    end else begin
+      if (take) begin
+        cfg_nss_m1 <= chmat.nss_m1;
+        cfg_beamformed <= chmat.beamformed;
+      end
+      if (take && inflight == '0) phase <= PHASE_W'(1);
+      else if (int'(phase) == 2 * int'(cfg_nss_m1) + 1) phase <= '0;
+      else phase <= phase + 1'b1;
+      inflight <= inflight + INFLIGHT_W'(take) - INFLIGHT_W'(qr_done);
+    end
   end
 
   always_comb begin
@@ -159,7 +181,7 @@ module dvr_mimo_prep
   dvr_mimo_prep_link_if #(
       .NUM_CHAINS (NUM_CHAINS),
       .NUM_STREAMS(NUM_STREAMS)
-  ) link[NUM_STREAMS+1] ();
+  ) link[2] ();
 
   logic [NORM_W-1:0] square[NUM_ROWS];
 
@@ -209,18 +231,16 @@ module dvr_mimo_prep
   end
 
   // QR steps
-  for (genvar i = 0; i < NUM_STREAMS; i++) begin : g_step
-    dvr_mimo_prep_step #(
-        .NUM_CHAINS (NUM_CHAINS),
-        .NUM_STREAMS(NUM_STREAMS),
-        .STEP       (i)
-    ) u_step (
-        .clk(clk),
-        .rst_n(rst_n),
-        .in_link(link[i]),
-        .out_link(link[i+1])
-    );
-  end
+  dvr_mimo_prep_qr #(
+      .NUM_CHAINS (NUM_CHAINS),
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_qr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_link(link[0]),
+      .out_link(link[1]),
+      .done(qr_done)
+  );
 
   // Coefficient rows
   logic [SHIFT_W-1:0] wr_shift;
@@ -232,7 +252,7 @@ module dvr_mimo_prep
   ) u_row (
       .clk(clk),
       .rst_n(rst_n),
-      .in_link(link[NUM_STREAMS]),
+      .in_link(link[1]),
       .wr_valid(coef.wr_valid),
       .wr_addr(coef.wr_addr),
       .wr_stream(coef.wr_row.stream),

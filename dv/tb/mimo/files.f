@@ -1,5 +1,6 @@
 rtl/dvr_pkg.sv
 rtl/dvr_mimo_prep_pkg.sv
+rtl/dvr_mimo_prep_plan_pkg.sv
 rtl/dvr_chmat_if.sv
 rtl/dvr_mimo_prep_link_if.sv
 rtl/dvr_coef_if.sv
@@ -16,7 +17,8 @@ rtl/dvr_recip_rom.sv
 rtl/dvr_recip.sv
 rtl/dvr_rsqrt_rom.sv
 rtl/dvr_rsqrt.sv
-rtl/dvr_mimo_prep_step.sv
+rtl/dvr_mimo_prep_lane.sv
+rtl/dvr_mimo_prep_qr.sv
 rtl/dvr_mimo_prep_row.sv
 rtl/dvr_mimo_prep.sv
 rtl/dvr_coef_store.sv
@@ -29,6 +31,6 @@ dv/chk/dvr_tag_queue_chk.sv
 dv/chk/dvr_ram_2p_chk.sv
 dv/chk/dvr_fdbuf_chk.sv
 dv/chk/dvr_mimo_prep_chk.sv
-dv/chk/dvr_mimo_prep_step_chk.sv
+dv/chk/dvr_mimo_prep_qr_chk.sv
 dv/chk/dvr_mimo_det_chk.sv
 dv/tb/mimo/tb_mimo.sv

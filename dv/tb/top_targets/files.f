@@ -12,7 +12,7 @@ dv/chk/dvr_fifo_chk.sv
 dv/chk/dvr_hdr_chk.sv
 dv/chk/dvr_mimo_det_chk.sv
 dv/chk/dvr_mimo_prep_chk.sv
-dv/chk/dvr_mimo_prep_step_chk.sv
+dv/chk/dvr_mimo_prep_qr_chk.sv
 dv/chk/dvr_outbuf_chk.sv
 dv/chk/dvr_payload_chk.sv
 dv/chk/dvr_pkt_ctrl_chk.sv

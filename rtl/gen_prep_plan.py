@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Search the fixed schedule of the folded prep and write dvr_mimo_prep_plan_pkg.sv.
+
+For every stream count and mode we look for the offsets that let the steps of
+successive subcarriers share the reciprocal square root, the pivot scaler, the
+two store banks, the product lanes and the row store without a collision in
+any phase of the 2 x N_ss cycle frame. The timing constants must match
+dvr_mimo_prep_qr.sv.
+"""
+import itertools
+import sys
+
+RSQRT = 9          # rsqrt latency, step start to 1/sqrt
+INPUT = 13         # accept to the first column word with its norm
+PIVOT_LEAD = 2     # pivot read ahead of the scaling
+READ_BASE = 1      # first projection read after the 1/sqrt
+X_DOT = 2          # read to projection product
+X_UPD = 4          # read to update product
+X_WRITE = 6        # read to write-back of the updated column
+X_NORM = 9         # read to the new norm in the next step's list
+ROW_WRITE = 3      # row written T + 3 after the 1/sqrt
+MAX_STREAMS = 4
+
+
+def plan_uses(nss, beamformed, lanes, gap, offsets, bank, pivot_bank):
+    """Return the finishing cycle of a subcarrier accepted at 0, or None."""
+    frame = 2 * nss
+    use = set()
+
+    def put(resource, cycle):
+        key = (resource, cycle % frame)
+        if key in use:
+            return False
+        use.add(key)
+        return True
+
+    ok = True
+    for j in range(nss):
+        ok &= put("write0", INPUT + j)
+        if beamformed:
+            ok &= put("write1", INPUT + j)
+    start = INPUT + nss
+    for k in range(nss):
+        inv = start + RSQRT
+        ok &= put("rsqrt", start)
+        ok &= put("scale", inv)
+        ok &= put("scale", inv + 1)
+        ok &= put("read%d" % pivot_bank[k], inv - PIVOT_LEAD)
+        count = nss - 1 if beamformed else nss - 1 - k
+        reads = [inv + READ_BASE + offsets[j] for j in range(count)]
+        for t in reads:
+            ok &= put("read%d" % bank[k], t)
+            if beamformed:
+                ok &= put("lane%d" % (0 if lanes == 1 else bank[k]), t + X_DOT)
+            else:
+                ok &= put("lane0", t + X_DOT)
+                ok &= put("lane%d" % (0 if lanes == 1 else 1), t + X_UPD)
+                ok &= put("write%d" % bank[k + 1], t + X_WRITE)
+                ok &= put("norm", t + X_NORM)
+        if not ok:
+            return None
+        if k < nss - 1:
+            if beamformed:
+                if not 1 <= gap <= frame:
+                    return None
+            else:
+                if not reads:
+                    return None
+                # the next list is complete, and not yet overwritten
+                if not max(reads) + X_NORM <= inv + gap <= min(reads) + X_NORM - 1 + frame:
+                    return None
+        ok &= put("row_write", inv + frame + ROW_WRITE)
+        start = inv + gap
+    row_read = inv + frame + ROW_WRITE + 1
+    for k in range(nss):
+        ok &= put("row_read", row_read + k)
+    return row_read + nss - 1 if ok else None
+
+
+def search(nss, beamformed, lanes):
+    frame = 2 * nss
+    best = None
+    for bank in itertools.product((0, 1), repeat=nss):
+        if bank[0] != 0:
+            continue
+        pivot_banks = itertools.product((0, 1), repeat=nss) if beamformed else [bank]
+        for pivot_bank in pivot_banks:
+            for gap in range(1, 4 * frame + 12):
+                for offsets in itertools.permutations(range(frame - 2), max(nss - 1, 0)):
+                    end = plan_uses(nss, beamformed, lanes, gap, offsets, bank, pivot_bank)
+                    if end is not None and (best is None or end < best[0]):
+                        best = (end, gap, offsets, bank, pivot_bank)
+    if best is None:
+        sys.exit("no schedule for %d streams, beamformed %d" % (nss, beamformed))
+    return best
+
+
+def main():
+    plans = {}
+    for nss in range(1, MAX_STREAMS + 1):
+        for beamformed in (0, 1):
+            # two or fewer streams must also fit the one-lane build
+            plans[nss, beamformed] = search(nss, beamformed, 1 if nss <= 2 else 2)
+
+    def table(name, width, values):
+        return "  localparam logic [%d:0] %s[2][MAX_STREAMS][MAX_STREAMS] = '{\n%s\n  };\n" % (
+            width - 1, name, ",\n".join(
+                "      '{%s}" % ", ".join(
+                    "'{%s}" % ", ".join(str(v) for v in row) for row in mode)
+                for mode in values))
+
+    def pad(values):
+        return list(values) + [0] * (MAX_STREAMS - len(values))
+
+    gap = [[plans[n, b][1] for n in range(1, MAX_STREAMS + 1)] for b in (0, 1)]
+    offset = [[pad(plans[n, b][2]) for n in range(1, MAX_STREAMS + 1)] for b in (0, 1)]
+    bank = [[pad(plans[n, b][3]) for n in range(1, MAX_STREAMS + 1)] for b in (0, 1)]
+    pivot = [[pad(plans[n, b][4]) for n in range(1, MAX_STREAMS + 1)] for b in (0, 1)]
+    done = [[plans[n, b][0] for n in range(1, MAX_STREAMS + 1)] for b in (0, 1)]
+
+    with open(sys.argv[1] if len(sys.argv) > 1 else "dvr_mimo_prep_plan_pkg.sv", "w") as out:
+        out.write("// Generated by rtl/gen_prep_plan.py, do not edit\n")
+        out.write("// Fixed schedule of the folded prep, indexed [beamformed][nss_m1]\n")
+        out.write("package dvr_mimo_prep_plan_pkg;\n")
+        out.write("  import dvr_pkg::*;\n\n")
+        out.write("  localparam int PLAN_RSQRT = %d;\n" % RSQRT)
+        out.write("  localparam int PLAN_INPUT = %d;\n" % INPUT)
+        out.write("  localparam int PLAN_PIVOT_LEAD = %d;\n" % PIVOT_LEAD)
+        out.write("  localparam int PLAN_ROW_WRITE = %d;\n\n" % ROW_WRITE)
+        out.write("  // Cycles from a step's 1/sqrt to the next step's start\n")
+        out.write("  localparam logic [5:0] PLAN_GAP[2][MAX_STREAMS] = '{%s};\n\n" % ", ".join(
+            "'{%s}" % ", ".join(str(v) for v in mode) for mode in gap))
+        out.write("  // Last row read after the accept\n")
+        out.write("  localparam int PLAN_DONE[2][MAX_STREAMS] = '{%s};\n\n" % ", ".join(
+            "'{%s}" % ", ".join(str(v) for v in mode) for mode in done))
+        out.write("  // Projection read j of a step at 1/sqrt + 1 + offset\n")
+        out.write(table("PLAN_OFFSET", 3, offset))
+        out.write("\n  // Store bank read by step k\n")
+        out.write(table("PLAN_BANK", 1, bank))
+        out.write("\n  // Store bank of the pivot read of step k\n")
+        out.write(table("PLAN_PIVOT_BANK", 1, pivot))
+        out.write("\nendpackage\n")
+    for key, value in sorted(plans.items()):
+        print("streams %d beamformed %d: done %d gap %d offsets %s banks %s pivot banks %s" % (
+            key + value))
+
+
+if __name__ == "__main__":
+    main()
