@@ -19,7 +19,7 @@ module dvr_mimo_prep
 );
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
-  localparam int PHASE_W = $clog2(2 * NUM_STREAMS);
+  localparam int FRAME_POS_W = $clog2(2 * NUM_STREAMS);
   localparam int FIFO_DEPTH = 8;
   localparam int INFLIGHT_W = 7;
 
@@ -34,7 +34,7 @@ module dvr_mimo_prep
   // 2 x N_ss cycles, so that its steps fall into the planned phases. A
   // change of stream count or mode waits until the last subcarrier has
   // left, because the plans of two configurations do not interleave.
-  logic [PHASE_W-1:0] phase;
+  logic [FRAME_POS_W-1:0] phase;
   logic [INFLIGHT_W-1:0] inflight;
   logic [STREAM_W-1:0] cfg_nss_m1;
   logic cfg_beamformed;
@@ -58,7 +58,7 @@ module dvr_mimo_prep
         cfg_nss_m1 <= chmat.nss_m1;
         cfg_beamformed <= chmat.beamformed;
       end
-      if (take && inflight == '0) phase <= PHASE_W'(1);
+      if (take && inflight == '0) phase <= FRAME_POS_W'(1);
       else if (int'(phase) == 2 * int'(cfg_nss_m1) + 1) phase <= '0;
       else phase <= phase + 1'b1;
       inflight <= inflight + INFLIGHT_W'(take) - INFLIGHT_W'(qr_done);

@@ -9,14 +9,14 @@ module dvr_mimo_prep_lane
     parameter int NUM_ROWS = 8,
     parameter int OUT_W    = ENTRY_W + MANT_W + 4
 ) (
-    input  logic                                        clk,
-    input  logic                                        update,
-    input  entry_t             [NUM_ROWS-1:0]           operand,
-    input  chan_t              [NUM_ROWS-1:0]           q,
-    input  logic signed        [NUM_ROWS-1:0][  CH_W:0] q_sum,
-    input  logic signed        [NUM_ROWS-1:0][  CH_W:0] q_diff,
-    output logic signed        [NUM_ROWS-1:0][OUT_W-1:0] out_re,
-    output logic signed        [NUM_ROWS-1:0][OUT_W-1:0] out_im
+    input  logic                                  clk,
+    input  logic                                  update,
+    input  entry_t      [NUM_ROWS-1:0]            operand,
+    input  chan_t       [NUM_ROWS-1:0]            q,
+    input  logic signed [NUM_ROWS-1:0][   CH_W:0] q_sum,
+    input  logic signed [NUM_ROWS-1:0][   CH_W:0] q_diff,
+    output logic signed [NUM_ROWS-1:0][OUT_W-1:0] out_re,
+    output logic signed [NUM_ROWS-1:0][OUT_W-1:0] out_im
 );
 
   always_ff @(posedge clk) begin

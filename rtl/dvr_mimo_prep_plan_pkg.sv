@@ -3,6 +3,7 @@
 package dvr_mimo_prep_plan_pkg;
   import dvr_pkg::*;
 
+  /* verilator lint_off UNUSEDPARAM */  // some figures are for the checker
   localparam int PLAN_RSQRT = 9;
   localparam int PLAN_INPUT = 13;
   localparam int PLAN_PIVOT_LEAD = 2;
@@ -31,5 +32,7 @@ package dvr_mimo_prep_plan_pkg;
       '{'{0, 0, 0, 0}, '{0, 0, 0, 0}, '{0, 1, 1, 0}, '{0, 0, 1, 1}},
       '{'{0, 0, 0, 0}, '{0, 0, 0, 0}, '{1, 1, 1, 0}, '{0, 0, 1, 1}}
   };
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

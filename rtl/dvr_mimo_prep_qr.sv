@@ -12,11 +12,11 @@ module dvr_mimo_prep_qr
     parameter int NUM_CHAINS  = MAX_CHAINS,
     parameter int NUM_STREAMS = MAX_STREAMS
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-          dvr_mimo_prep_link_if.dst in_link,
-          dvr_mimo_prep_link_if.src out_link,
-    output logic                    done
+    input  logic                     clk,
+    input  logic                     rst_n,
+           dvr_mimo_prep_link_if.dst in_link,
+           dvr_mimo_prep_link_if.src out_link,
+    output logic                     done
 );
 
   typedef in_link.word_t word_t;
@@ -40,26 +40,26 @@ module dvr_mimo_prep_qr
   typedef logic [NUM_STREAMS-1:0][NORM_W-1:0] norms_t;
 
   typedef struct packed {
-    side_t                     side;
-    logic [ADDR_W-1:0]         base;
-    logic [SEQ_W-1:0]          seq;
-    logic [STREAM_W-1:0]       step;
-    id_t [NUM_STREAMS-1:0]     order;
-    norms_t                    norms;
-    id_t [NUM_STREAMS-1:0]     rank;
-    id_t                       pivot_pos;
-    id_t                       pivot;
-    logic [NORM_W-1:0]         norm;
+    side_t                 side;
+    logic [ADDR_W-1:0]     base;
+    logic [SEQ_W-1:0]      seq;
+    logic [STREAM_W-1:0]   step;
+    id_t [NUM_STREAMS-1:0] order;
+    norms_t                norms;
+    id_t [NUM_STREAMS-1:0] rank;
+    id_t                   pivot_pos;
+    id_t                   pivot;
+    logic [NORM_W-1:0]     norm;
   } job_t;
 
   typedef struct packed {
-    side_t               side;
-    logic [ADDR_W-1:0]   base;
-    logic [SEQ_W-1:0]    seq;
-    logic [STREAM_W-1:0] step;
-    id_t                 pivot;
-    logic [NORM_W-1:0]   norm;
-    logic [MANT_W-1:0]   inv_mant;
+    side_t                    side;
+    logic [ADDR_W-1:0]        base;
+    logic [SEQ_W-1:0]         seq;
+    logic [STREAM_W-1:0]      step;
+    id_t                      pivot;
+    logic [NORM_W-1:0]        norm;
+    logic [MANT_W-1:0]        inv_mant;
     logic signed [EXPO_W-1:0] inv_exp;
   } info_t;
 
@@ -97,7 +97,9 @@ module dvr_mimo_prep_qr
   logic [SEQ_W-1:0] in_seq;
   logic [SEQ_W-1:0] cur_seq;
   logic in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // row fields and flags of a column word
   word_t in_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   list_t list[NUM_STREAMS];
   logic start_first;
 
@@ -130,7 +132,9 @@ module dvr_mimo_prep_qr
   end
 
   // Step lists, filled by the input words (step 0) and the updated columns
+  /* verilator lint_off UNUSEDSIGNAL */  // picked is for the lanes only
   tag_t norm_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NORM_W-1:0] norm_value;
 
   always_ff @(posedge clk) begin
@@ -180,25 +184,29 @@ module dvr_mimo_prep_qr
     list_t chosen;
     int count;
     int step;
+    int rank;
+    int best;
     job_in = '0;
-    step = 0;
+    step   = 0;
+    rank   = 0;
+    best   = 0;
     for (int k = 0; k < NUM_STREAMS; k++) if (start[k]) step = k;
     chosen = list[step];
-    count = int'(nss_m1) + 1 - step;
+    count  = int'(nss_m1) + 1 - step;
     if (beamformed && step != 0) begin
       job_in = held_job[step-1];
       job_in.step = STREAM_W'(step);
       job_in.pivot = held_job[step-1].order[step];
       job_in.norm = held_job[step-1].norms[step];
     end else begin
-      job_in.side = chosen.side;
-      job_in.base = chosen.base;
-      job_in.seq = chosen.seq;
-      job_in.step = STREAM_W'(step);
+      job_in.side  = chosen.side;
+      job_in.base  = chosen.base;
+      job_in.seq   = chosen.seq;
+      job_in.step  = STREAM_W'(step);
       job_in.order = chosen.order;
       if (beamformed) begin
+        // Rank by power, the first of equal norms ahead
         for (int i = 0; i < NUM_STREAMS; i++) begin
-          int rank;
           rank = 0;
           for (int j = 0; j < NUM_STREAMS; j++) begin
             if (i < count && j < count && j != i &&
@@ -214,10 +222,8 @@ module dvr_mimo_prep_qr
           end
         end
         job_in.pivot = job_in.order[0];
-        job_in.norm = job_in.norms[0];
+        job_in.norm  = job_in.norms[0];
       end else begin
-        int best;
-        best = 0;
         for (int i = 1; i < NUM_STREAMS; i++) begin
           if (i < count && chosen.norms[i] < chosen.norms[best]) best = i;
         end
@@ -290,10 +296,20 @@ module dvr_mimo_prep_qr
   logic [ADDR_W-1:0] rd_addr[BANKS];
   logic [BANKS-1:0] rd_pivot;
   tag_t rd_tag[BANKS];
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic [NUM_STREAMS-1:0][NUM_STREAMS-1:0] proj_fire;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */  // the reads need only part of the job
+    job_t job;
+    /* verilator lint_on UNUSEDSIGNAL */
+    id_t  id;
+    int   count;
+    int   bank;
     proj_fire = '0;
+    job = '0;
+    id = '0;
     for (int b = 0; b < BANKS; b++) begin
       rd_en[b] = 1'b0;
       rd_addr[b] = '0;
@@ -306,31 +322,29 @@ module dvr_mimo_prep_qr
       end
     end
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      int count;
-      int b;
       count = beamformed ? int'(nss_m1) : int'(nss_m1) - k;
-      b = int'(PLAN_BANK[beamformed][nss_m1][k]);
+      bank  = int'(PLAN_BANK[beamformed][nss_m1][k]);
+      job   = held_job[k];
       for (int j = 0; j < NUM_STREAMS - 1; j++) begin
         if (k <= int'(nss_m1) && j < count &&
             age[k][int'(PLAN_OFFSET[beamformed][nss_m1][j])]) begin
-          job_t job;
-          id_t id;
-          job = held_job[k];
+          // Basic mode mirrors the column swap of the reference QR, so the
+          // first column takes the place the pivot leaves
           if (beamformed) id = j < int'(job.pivot) ? id_t'(j) : id_t'(j + 1);
           else if (j + 1 == int'(job.pivot_pos)) id = job.order[0];
           else id = job.order[j+1];
           proj_fire[k][j] = 1'b1;
-          if (b < BANKS) begin
-            rd_en[b] = 1'b1;
-            rd_addr[b] = job.base + ADDR_W'(id);
-            rd_tag[b].valid = 1'b1;
-            rd_tag[b].side = job.side;
-            rd_tag[b].base = job.base;
-            rd_tag[b].seq = job.seq;
-            rd_tag[b].step = STREAM_W'(k);
-            rd_tag[b].index = id_t'(j);
-            rd_tag[b].id = id;
-            rd_tag[b].picked = beamformed && int'(job.rank[id[ID_W-1:0]]) < k;
+          if (bank < BANKS) begin
+            rd_en[bank] = 1'b1;
+            rd_addr[bank] = job.base + ADDR_W'(id);
+            rd_tag[bank].valid = 1'b1;
+            rd_tag[bank].side = job.side;
+            rd_tag[bank].base = job.base;
+            rd_tag[bank].seq = job.seq;
+            rd_tag[bank].step = STREAM_W'(k);
+            rd_tag[bank].index = id_t'(j);
+            rd_tag[bank].id = id;
+            rd_tag[bank].picked = beamformed && int'(job.rank[id[ID_W-1:0]]) < k;
           end
         end
       end
@@ -477,10 +491,10 @@ module dvr_mimo_prep_qr
     for (int k = 0; k < HALF; k++) begin
       logic signed [CH_W-1:0] q_re;
       logic signed [CH_W-1:0] q_im;
-      q_re = CH_W'(saturate(
-          shift_round(64'(scale_prod_re[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
-      q_im = CH_W'(saturate(
-          shift_round(64'(scale_prod_im[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
+      q_re =
+          CH_W'(saturate(shift_round(64'(scale_prod_re[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
+      q_im =
+          CH_W'(saturate(shift_round(64'(scale_prod_im[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
       scale_round[k].value.re = q_re;
       scale_round[k].value.im = q_im;
       scale_round[k].sum = (CH_W + 1)'(q_re) + (CH_W + 1)'(q_im);
@@ -628,14 +642,14 @@ module dvr_mimo_prep_qr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      x3_tag.valid <= 1'b0;
-      x4_tag.valid <= 1'b0;
-      x5_tag.valid <= 1'b0;
+      x3_tag.valid   <= 1'b0;
+      x4_tag.valid   <= 1'b0;
+      x5_tag.valid   <= 1'b0;
       norm_tag.valid <= 1'b0;
     end else begin
-      x3_tag <= upd_start ? x2_tag[0] : '0;
-      x4_tag <= x3_tag;
-      x5_tag <= x4_tag;
+      x3_tag   <= upd_start ? x2_tag[0] : '0;
+      x4_tag   <= x3_tag;
+      x5_tag   <= x4_tag;
       norm_tag <= x5_tag;
     end
   end
@@ -646,7 +660,7 @@ module dvr_mimo_prep_qr
       logic signed [PROD_W-1:0] upd_re;
       logic signed [PROD_W-1:0] upd_im;
       entry_t entry;
-      entry = x3_column[k];
+      entry  = x3_column[k];
       upd_re = PROD_W'(lane_re[LANES-1][k]);
       upd_im = PROD_W'(lane_im[LANES-1][k]);
       x4_column[k].re <= ENTRY_W'(saturate(
@@ -658,9 +672,9 @@ module dvr_mimo_prep_qr
     end
   end
 
-  assign upd_write = x4_tag.valid;
-  assign upd_bank = PLAN_BANK[beamformed][nss_m1][x4_tag.step+1'b1];
-  assign upd_addr = x4_tag.base + ADDR_W'(x4_tag.id);
+  assign upd_write  = x4_tag.valid;
+  assign upd_bank   = PLAN_BANK[beamformed][nss_m1][x4_tag.step+1'b1];
+  assign upd_addr   = x4_tag.base + ADDR_W'(x4_tag.id);
   assign upd_column = x4_column;
 
   always_ff @(posedge clk) begin
@@ -704,8 +718,8 @@ module dvr_mimo_prep_qr
               row_word[s].body.row.cancel[x2_tag[l].id[ID_W-1:0]] <= r;
               row_word[s].body.row.cancel_valid[x2_tag[l].id[ID_W-1:0]] <= 1'b1;
             end else begin
-              row_word[s].body.row.resid <= row_word[s].body.row.resid +
-                  NORM_W'(square_of(r.re)) + NORM_W'(square_of(r.im));
+              row_word[s].body.row.resid <= row_word[s].body.row.resid + NORM_W'(square_of(r.re)) +
+                  NORM_W'(square_of(r.im));
             end
           end
         end
@@ -714,12 +728,12 @@ module dvr_mimo_prep_qr
   end
 
   always_comb begin
-    row_write = 1'b0;
+    row_write   = 1'b0;
     row_wr_addr = '0;
     row_wr_data = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (s <= int'(nss_m1) && age[s][frame+5'd2]) begin
-        row_write = 1'b1;
+        row_write   = 1'b1;
         row_wr_addr = row_base[s] + ADDR_W'(s);
         row_wr_data = row_word[s];
       end
@@ -744,7 +758,7 @@ module dvr_mimo_prep_qr
       row_pos  <= '0;
     end else if (age[nss_m1][frame+5'd2]) begin
       row_busy <= 1'b1;
-      row_pos  <= '0;
+      row_pos <= '0;
       row_rd_base <= row_base[nss_m1];
     end else if (row_busy) begin
       row_pos <= row_pos + 1'b1;

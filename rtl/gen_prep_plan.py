@@ -123,6 +123,7 @@ def main():
         out.write("// Fixed schedule of the folded prep, indexed [beamformed][nss_m1]\n")
         out.write("package dvr_mimo_prep_plan_pkg;\n")
         out.write("  import dvr_pkg::*;\n\n")
+        out.write("  /* verilator lint_off UNUSEDPARAM */  // some figures are for the checker\n")
         out.write("  localparam int PLAN_RSQRT = %d;\n" % RSQRT)
         out.write("  localparam int PLAN_INPUT = %d;\n" % INPUT)
         out.write("  localparam int PLAN_PIVOT_LEAD = %d;\n" % PIVOT_LEAD)
@@ -139,7 +140,7 @@ def main():
         out.write(table("PLAN_BANK", 1, bank))
         out.write("\n  // Store bank of the pivot read of step k\n")
         out.write(table("PLAN_PIVOT_BANK", 1, pivot))
-        out.write("\nendpackage\n")
+        out.write("\n  /* verilator lint_on UNUSEDPARAM */\n\nendpackage\n")
     for key, value in sorted(plans.items()):
         print("streams %d beamformed %d: done %d gap %d offsets %s banks %s pivot banks %s" % (
             key + value))
