@@ -797,4 +797,27 @@ module dvr_mimo_prep_qr
     if (row_rd_q) out_link.word <= row_rd_data;
   end
 
+  // Packed views for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_STREAMS-1:0][SEQ_W-1:0] chk_q_seq;
+  logic [NUM_STREAMS-1:0][AGE_LEN-1:0] chk_age;
+  logic [BANKS-1:0][ADDR_W-1:0] chk_rd_addr;
+  logic [BANKS-1:0] chk_x0_valid;
+  logic [BANKS-1:0][STREAM_W-1:0] chk_x0_step;
+  logic [BANKS-1:0][SEQ_W-1:0] chk_x0_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int k = 0; k < NUM_STREAMS; k++) begin
+      chk_q_seq[k] = q_info[k].seq;
+      chk_age[k]   = age[k];
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      chk_rd_addr[b]  = rd_addr[b];
+      chk_x0_valid[b] = x0_tag[b].valid;
+      chk_x0_step[b]  = x0_tag[b].step;
+      chk_x0_seq[b]   = x0_tag[b].seq;
+    end
+  end
+
 endmodule

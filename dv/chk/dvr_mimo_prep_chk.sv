@@ -1,4 +1,5 @@
-// Prep checks: input spacing, wait FIFO room, pass order, coefficient writes
+// Prep checks: input spacing and frames, wait FIFO room, pass order,
+// coefficient writes
 module dvr_mimo_prep_chk
   import dvr_pkg::*;
 #(
@@ -8,10 +9,16 @@ module dvr_mimo_prep_chk
     input logic                  clk,
     input logic                  rst_n,
     input logic                  take,
+    input logic                  chmat_valid_data,
     input logic [  STREAM_W-1:0] nss_m1,
     input logic [  SC_IDX_W-1:0] subcarrier,
     input logic [     TAG_W-1:0] tag,
     input logic                  last,
+    input logic                  beamformed,
+    input logic                  frame_start,
+    input logic                  idle,
+    input logic                  same_cfg,
+    input logic                  qr_done,
     input logic                  fifo_full,
     input logic                  wr_valid,
     input logic [ROW_ADDR_W-1:0] wr_addr,
@@ -41,6 +48,17 @@ module dvr_mimo_prep_chk
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !fifo_full);
   a_nss :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> int'(nss_m1) < NUM_STREAMS);
+
+  // Subcarriers are taken on frame starts, and a new stream count or mode
+  // only once the last subcarrier of the old one has left
+  a_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> idle || frame_start);
+  a_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !same_cfg |-> idle);
+  a_done_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_done |-> !idle);
+  c_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) chmat_valid_data && !same_cfg && !idle);
 
   // Coefficient writes
   a_addr_range :
@@ -94,10 +112,16 @@ bind dvr_mimo_prep dvr_mimo_prep_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .take(take),
+    .chmat_valid_data(chmat.valid && !chmat.pilot),
     .nss_m1(chmat.nss_m1),
     .subcarrier(chmat.subcarrier),
     .tag(chmat.tag),
     .last(chmat.last),
+    .beamformed(chmat.beamformed),
+    .frame_start(phase == '0),
+    .idle(inflight == '0),
+    .same_cfg(same_cfg),
+    .qr_done(qr_done),
     .fifo_full(fifo_full),
     .wr_valid(coef.wr_valid),
     .wr_addr(coef.wr_addr),
