@@ -233,10 +233,11 @@ All of them are part of the test suite.
      - low
      - None needed. A one-stream pass after a four-stream pass is the next packet's header
        pass, which starts only after that packet's long training is in the FD buffer, at
-       least 960 cycles after its detection, and only one packet is on air at a time. The
-       step checker asserts the spacing in every run.
-     - dv/chk/dvr_mimo_prep_step_chk.sv in mimo and every top_e2e case
-     - closed by the argument, the assertion has not fired
+       least 960 cycles after its detection, and only one packet is on air at a time. Since
+       the fold, prep takes a new stream count or mode only once it is empty, so passes of
+       different plans never overlap.
+     - dv/chk/dvr_mimo_prep_chk.sv (``a_drain``) in mimo and every top_e2e case
+     - closed, the assertion has not fired
    * - P3
      - The reworked chest smooths one stream row per cycle through a reservation vector of
        rotator cycles, a raw hold register and a five-place output queue. A flush of the

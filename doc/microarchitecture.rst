@@ -380,22 +380,25 @@ Window and FFT               128 cycles per symbol per pipeline        220 from 
 Tracker                      one symbol per symbol period              64                                     60 (``track``)
 Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 92 with the five-tap kernel
                                                                                                               (``chest``)
-Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (482 with
-                                                                                                              smoothing), prep 103 to 127 (``chest``,
+Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 125 of pipeline               last chest beat at 402 (482 with
+                                                                                                              smoothing), prep 45 to 123 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
 Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            69 (``viterbi``)
 Payload and output           one word per cycle                        30                                     not measured on its own
 ===========================  ========================================  =====================================  ======================================
 
-Prep was planned at 40 cycles of pipeline and takes up to 127, because each QR step reads
-its pivot column back through a norm and a reciprocal square root before it can project the
-others. A step takes 18 cycles plus one per word it reads, which is 22 cycles with four basic
-streams, so a four-stream subcarrier accepted in cycle 0 has its last row written in cycle 118
-(127 in beamformed mode, 103 with one stream), as the prep design note details. The budget was
-moved to 130 instead of splitting the stages further, since the chain below keeps more than
-250 cycles of margin. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and
-``NUM_STREAMS``, so the small build has 4-row columns and two steps.
+Prep was planned at 40 cycles of pipeline and takes up to 123, because each QR step waits
+for the norms of the step before it, then for the reciprocal square root of its pivot norm,
+before it can project the others. The steps of successive subcarriers share one datapath on
+a fixed plan within the 2 x N_ss cycle frame. With four basic streams a step starts 22
+cycles after the one before it, so a subcarrier accepted in cycle 0 has its last row written
+in cycle 123 (87 in beamformed mode, 45 with one stream), as the prep design note details.
+The budget was moved to 125 instead of splitting the steps further, since the chain below
+keeps more than 250 cycles of margin. A change of stream count or mode between two passes
+waits until prep is empty, at most 107 cycles, which the hundreds of cycles between passes
+absorb. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and ``NUM_STREAMS``,
+so the small build has 4-row columns and two steps.
 
 A data symbol with the short guard lasts 216 cycles. At MCS 7 each decoder then needs 216
 steps per symbol and is busy on every cycle, so any gap in its input adds to the latency for
@@ -408,11 +411,11 @@ measured unit figures, the chain runs as follows.
    The header result of such a packet came long before, so the estimate pass starts at once.
 #. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 286.
 #. The chest sends its last data beat at 412 (492 with smoothing), and prep writes the last
-   row at 539 (619).
-#. The detector follows prep row by row and ends at 559 (639).
+   row at 535 (615).
+#. The detector follows prep row by row and ends at 555 (635).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 779 (859). The final traceback ends at 848 (928).
-#. The last byte leaves at about 880 cycles (960 with smoothing), against the required 1,200.
+   steps by 775 (855). The final traceback ends at 844 (924).
+#. The last byte leaves at about 876 cycles (956 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead. The
