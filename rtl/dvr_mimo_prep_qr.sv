@@ -756,10 +756,10 @@ module dvr_mimo_prep_qr
     if (!rst_n) begin
       row_busy <= 1'b0;
       row_pos  <= '0;
-    end else if (age[nss_m1][frame+5'd2]) begin
+    end else if (age[nss_m1[ID_W-1:0]][frame+5'd2]) begin
       row_busy <= 1'b1;
       row_pos <= '0;
-      row_rd_base <= row_base[nss_m1];
+      row_rd_base <= row_base[nss_m1[ID_W-1:0]];
     end else if (row_busy) begin
       row_pos <= row_pos + 1'b1;
       if (row_pos == nss_m1) row_busy <= 1'b0;

@@ -283,7 +283,7 @@ bind dvr_mimo_prep_qr dvr_mimo_prep_qr_chk #(
     .row_write(row_write),
     .row_wr_addr(row_wr_addr),
     .row_busy(row_busy),
-    .row_trigger(age[nss_m1][frame+5'd2]),
+    .row_trigger(age[nss_m1[ID_W-1:0]][frame+5'd2]),
     .done(done),
     .done_base(row_rd_base),
     .out_valid(out_link.valid),
