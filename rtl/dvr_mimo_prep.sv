@@ -20,7 +20,8 @@ module dvr_mimo_prep
 
   localparam int ROW_ADDR_W = $clog2(NUM_DATA_SC * NUM_STREAMS);
   localparam int FRAME_POS_W = $clog2(2 * NUM_STREAMS);
-  localparam int FIFO_DEPTH = 8;
+  // A matrix waits 9 cycles for sigma, so at most 5 are queued
+  localparam int FIFO_DEPTH = 6;
   localparam int INFLIGHT_W = 7;
 
   typedef chan_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] matrix_t;
@@ -111,8 +112,9 @@ module dvr_mimo_prep
   );
 
   dvr_fifo #(
-      .WIDTH($bits(input_t)),
-      .DEPTH(FIFO_DEPTH)
+      .WIDTH  ($bits(input_t)),
+      .DEPTH  (FIFO_DEPTH),
+      .USE_RAM(1'b0)
   ) u_wait (
       .clk(clk),
       .rst_n(rst_n),

@@ -60,8 +60,9 @@ the model.
 The datapaths are being sized to the rates they serve. The front end, the AGC and detection,
 acquisition, the channel estimator, the tracker and the detector now share their multipliers
 across chains, phases or cycles, with bit-exact results, and the prep is sized from
-`NUM_CHAINS` and `NUM_STREAMS`. The prep's QR step arrays are not folded yet, so the large
-build is still above its area budget (see Synthesis and Known issues).
+`NUM_CHAINS` and `NUM_STREAMS`. The prep runs the QR steps of successive subcarriers on one
+shared datapath (one reciprocal square root, one pivot scaler, two product lanes) on a fixed
+plan within the 2 x N_ss cycle frame, bit-exact with the earlier step stages.
 
 | part | state | checked by |
 |---|---|---|
@@ -79,7 +80,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, NCO correction, slips | `track` |
-| `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
+| `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, QR steps of successive subcarriers on one shared datapath by a generated frame plan, drain on a stream-count or mode change, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
 | `dvr_mimo_det` | FD-buffer reader, phase and ramp per symbol, ordered cancellation, SINR, shared cancellation scalers | `mimo` |
 | `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
 | `dvr_deint` | three-buffer deinterleaver and depuncturer | `deint`, `make formal` |
@@ -96,7 +97,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 565 to 831 cycles (9.4 to 13.9 us), every point within 20 us; one record field off (see Known issues). Run with the reworked prep before the other units' folds were merged, and not rerun on the merged tree | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; four record fields off (see Known issues) | `top_e2e.mcs_streams` |
-| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 819 cycles (13.7 us) | `top_e2e.max_packet` |
+| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 824 cycles (13.7 us) with the folded prep | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | not run since the SNR was defined per chain and packet | `make detect` |
@@ -209,6 +210,9 @@ Each line names a failing test, a surviving mutant, a coverage shortfall, a miss
 missing feature, and why. Tests, mutants and coverage items listed by name still run in
 `make test`, `make mutants` and `make coverage`, and their failure is reported but does not
 fail the run.
+
+Failing unit tests:
+- `mimo.large_contend`: the bench's tracker stand-in keeps a pilot read pending across the flush of its packet, and the FD buffer grants it after the flush has freed the slot, which fires the FD buffer checker's `a_read_owned`. The flush follows the detector's reads, and with the folded prep's timing it lands in such a wait. The stand-in must drop its request when its packet is flushed. The prep's rows up to the failure are identical to those of the earlier step stages.
 
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.cover_cancel_large`: stimulus generation fails. With its LLRs saturated at the 5-bit limit, as the design's are, the model no longer decodes the 4-stream MCS 4 packet on the cover channel on any of its redraws, and the design failed that packet's payload CRC (byte 94) before, with SINR and SCO matching.
