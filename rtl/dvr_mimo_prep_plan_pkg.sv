@@ -3,7 +3,7 @@
 package dvr_mimo_prep_plan_pkg;
   import dvr_pkg::*;
 
-  /* verilator lint_off UNUSEDPARAM */  // some figures are for the checker
+  /* verilator lint_off UNUSEDPARAM */  // some figures are for the checkers
   localparam int PLAN_RSQRT = 9;
   localparam int PLAN_INPUT = 13;
   localparam int PLAN_PIVOT_LEAD = 2;

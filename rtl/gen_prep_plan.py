@@ -123,7 +123,7 @@ def main():
         out.write("// Fixed schedule of the folded prep, indexed [beamformed][nss_m1]\n")
         out.write("package dvr_mimo_prep_plan_pkg;\n")
         out.write("  import dvr_pkg::*;\n\n")
-        out.write("  /* verilator lint_off UNUSEDPARAM */  // some figures are for the checker\n")
+        out.write("  /* verilator lint_off UNUSEDPARAM */  // some figures are for the checkers\n")
         out.write("  localparam int PLAN_RSQRT = %d;\n" % RSQRT)
         out.write("  localparam int PLAN_INPUT = %d;\n" % INPUT)
         out.write("  localparam int PLAN_PIVOT_LEAD = %d;\n" % PIVOT_LEAD)

@@ -2,6 +2,7 @@
 // coefficient writes
 module dvr_mimo_prep_chk
   import dvr_pkg::*;
+  import dvr_mimo_prep_plan_pkg::*;
 #(
     parameter int NUM_STREAMS = MAX_STREAMS,
     parameter int ROW_ADDR_W  = 8
@@ -19,6 +20,7 @@ module dvr_mimo_prep_chk
     input logic                  idle,
     input logic                  same_cfg,
     input logic                  qr_done,
+    input logic                  qr_first_word,
     input logic                  fifo_full,
     input logic                  wr_valid,
     input logic [ROW_ADDR_W-1:0] wr_addr,
@@ -57,6 +59,39 @@ module dvr_mimo_prep_chk
   assert property (@(posedge clk) disable iff (!rst_n) take && !same_cfg |-> idle);
   a_done_counted :
   assert property (@(posedge clk) disable iff (!rst_n) qr_done |-> !idle);
+  // Every subcarrier reaches the QR datapath and leaves it at the cycles of
+  // its plan
+  longint cycle;
+  longint taken[$];
+  longint arrivals[$];
+  int plan_done[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      taken.delete();
+      arrivals.delete();
+      plan_done.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (take) begin
+        taken.push_back(cycle);
+        arrivals.push_back(cycle);
+        plan_done.push_back(PLAN_DONE[beamformed][nss_m1]);
+      end
+      if (qr_first_word) begin
+        a_input_time :
+        assert (arrivals.size() > 0 && cycle - arrivals.pop_front() == PLAN_INPUT)
+        else $error("prep: first column word off the plan");
+      end
+      if (qr_done) begin
+        a_done_time :
+        assert (taken.size() > 0 && cycle - taken.pop_front() == longint'(plan_done.pop_front()))
+        else $error("prep: last row read off the plan");
+      end
+    end
+  end
+
   c_drain :
   cover property (@(posedge clk) disable iff (!rst_n) chmat_valid_data && !same_cfg && !idle);
 
@@ -122,6 +157,7 @@ bind dvr_mimo_prep dvr_mimo_prep_chk #(
     .idle(inflight == '0),
     .same_cfg(same_cfg),
     .qr_done(qr_done),
+    .qr_first_word(link[0].valid && link[0].word.first),
     .fifo_full(fifo_full),
     .wr_valid(coef.wr_valid),
     .wr_addr(coef.wr_addr),

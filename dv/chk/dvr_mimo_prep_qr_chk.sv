@@ -107,7 +107,8 @@ module dvr_mimo_prep_qr_chk
   int row_writers;
   always_comb begin
     row_writers = 0;
-    for (int k = 0; k < NUM_STREAMS; k++) if (k < nss && age[k][frame+2]) row_writers++;
+    for (int k = 0; k < NUM_STREAMS; k++)
+    if (k < nss && age[k][frame+PLAN_ROW_WRITE-1]) row_writers++;
   end
 
   a_one_row_write :
@@ -283,7 +284,7 @@ bind dvr_mimo_prep_qr dvr_mimo_prep_qr_chk #(
     .row_write(row_write),
     .row_wr_addr(row_wr_addr),
     .row_busy(row_busy),
-    .row_trigger(age[nss_m1[ID_W-1:0]][frame+5'd2]),
+    .row_trigger(age[nss_m1[ID_W-1:0]][int'(frame)+PLAN_ROW_WRITE-1]),
     .done(done),
     .done_base(row_rd_base),
     .out_valid(out_link.valid),
