@@ -221,10 +221,12 @@ All of them are part of the test suite.
        the update array 3 - k of 8 and never in beamformed mode, and the pivot scaling 1 of
        8, against at least half of the cycles that the area rule asks for.
      - high
-     - The pivot scaling was folded to half a column per cycle. The projection and update
-       arrays are not folded yet, which keeps the prep at about half of the design's cells.
-     - make synth, per unit
-     - open, listed with the synthesis figures
+     - The pivot scaling was folded to half a column per cycle. The QR steps of successive
+       subcarriers then share one datapath on a fixed frame plan: one reciprocal square
+       root, the pivot scaler busy on every cycle and two lanes of eight complex products,
+       each busy on 6 of 8 cycles in both modes.
+     - make synth SYN_TOPS=dvr_mimo_prep, mimo (rows bit-exact)
+     - closed, the prep comes to 391,270 cells and 7.23 mm2
    * - P2
      - A four-stream basic pass followed by a one-stream pass: the shorter jobs of the new
        pass catch up with the old pass in the later steps, and the first subcarrier of the

@@ -491,10 +491,10 @@ Every unit synthesized so far meets 60 MHz at the slow corner, so no pipeline ne
 splitting. The tightest is the channel estimator with 1.1 ns of setup slack, on the path from
 the cover removal's rounding through its shared multipliers into a smoothed row, because the
 rotators take the first raw row of a step straight from the cover removal. Next is
-``dvr_sync`` with 3.2 ns, on a path from the configuration input through a product. All
-others keep at least 6 ns, the least being the gain computation in ``dvr_agc_det`` (6.1 ns),
-the detector's row pipeline (7.4 ns) and the scaling of the pivot column into q in a QR step
-(6.0 ns, with the sum and difference of its parts now formed in the same cycle).
+``dvr_sync`` with 3.2 ns, on a path from the configuration input through a product, and the
+folded ``dvr_mimo_prep`` with 4.9 ns, where the residual of a beamformed step takes the
+square of ``r`` in the cycle it is added. All others keep at least 6 ns, the least being
+the gain computation in ``dvr_agc_det`` (6.1 ns) and the detector's row pipeline (7.4 ns).
 Hold is met at the fast corner except at the SRAM macro inputs, where the
 0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
 paths are fixed by the hold repair after clock tree synthesis.
@@ -532,8 +532,18 @@ its pivot into q half a column per cycle, on 8 multipliers instead of 16, which 
 that fold can go, because a one-stream pass needs a new q every 2 cycles. At the large-build
 parameters the four steps then come to 446,112, 444,852, 431,371 and 242,982 cells with
 buffers and the prep to 22.4 mm2 (``make synth SYN_TOPS=dvr_mimo_prep``, synthesis only).
-The projection and update arrays are still unfolded, so the prep stays well above its share
-of the area budget.
+The projection and update arrays were still unfolded then.
+
+The steps now share one datapath on a fixed plan within the 2 x N_ss cycle frame (see the prep
+design note): one reciprocal square root, one pivot scaler busy on every cycle and two lanes
+of eight complex products, each busy on 6 of 8 cycles at the top rate in both modes. The
+columns between steps and the finished steps live in two column banks and a row store of 64
+words each. At the large-build parameters the prep with its row stage comes to 391,270 cells
+(390,650 without buffers, 421,896 after rebuffering), 7.23 mm2 with 40 macros of 64 x 32,
+33,867 flops and 88 multipliers of 32,057 partial-product bits, with 4.9 ns of setup slack at
+the slow corner (``make synth SYN_TOPS=dvr_mimo_prep``). The QR datapath takes 264,493 cells
+and 5.44 mm2 of that, the row stage 73,162 cells and 1.01 mm2, and the wait FIFO, now in flops,
+24,820 cells and 0.40 mm2. The rows are bit-exact with those of the step stages.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~
@@ -542,8 +552,8 @@ The register-exchange survivors of one decoder are 3,776 flops with a multiplexe
 29,775 cells and 0.43 mm2 (0.38 mm2 without buffers). That is about 55 % of the decoder's
 0.70 mm2 of logic without buffers. The four decoders of the large build take about 2.8 mm2
 without buffers against about 31 mm2 for the rest of the receive path, where the four QR
-step stages of ``dvr_mimo_prep`` alone take 4.8 mm2 each without buffers, 1.5 mm2 of it in
-the slot macros. In cells, the four survivor stores are 119,000 and the four decoders
+step stages of ``dvr_mimo_prep`` took 4.8 mm2 each without buffers before they were folded,
+1.5 mm2 of it in the slot macros. In cells, the four survivor stores are 119,000 and the four decoders
 407,000 of the roughly 4.5 million of the large build, summed over its units. The survivors
 therefore dominate each decoder but not the design. A banked
 traceback would save at most the 1.5 mm2 of the four survivor stores, less its own RAM and

@@ -123,7 +123,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 8 proofs by k-induction and 7 cover tasks pass in `make formal`; `make formal_faults`, last run before the counter proof joined, caught 7 of 7 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`) | `make mutants`, `make equiv` |
-| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the reworked prep not timed | `make synth SYN_TOPS=<unit>` |
+| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the folded prep 4.93 ns | `make synth SYN_TOPS=<unit>` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -174,8 +174,7 @@ left to the hold repair after clock tree synthesis.
 | `dvr_fdbuf` | 1 | 6,247 | 0.69 | 4 x 2P 512x32 | 9.39 | -0.24 | earlier |
 | `dvr_chest` | 1 | 140,115 | 1.77 | none | 1.05 | 0.10 | current |
 | `dvr_track` | 1 | 65,410 | 0.88 | none | 6.06 | 0.10 | current |
-| `dvr_mimo_prep`, one QR step | 4 | 523,132 | 6.73 | 28 x 2P 64x32 | 6.04 | -0.22 | earlier, before the rework |
-| `dvr_mimo_prep`, row stage | 1 | 190,446 | 1.91 | none | 9.35 | 0.10 | earlier, before the rework |
+| `dvr_mimo_prep`, with its row stage | 1 | 391,270 | 7.23 | 40 x 2P 64x32 | 4.93 | -0.22 | current |
 | `dvr_coef_store` | 1 | 3,156 | 0.93 | 9 x 2P 256x32 | 10.90 | -0.24 | earlier |
 | `dvr_mimo_det` | 1 | 112,550 | 1.49 | none | 6.91 | 0.10 | current |
 | `dvr_demap` | 1 | 20,756 | 0.20 | none | 8.72 | 0.10 | earlier |
@@ -247,15 +246,14 @@ Coverage shortfalls (`make coverage`):
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
-- Area. The large build is not yet under 2.0 million cells and 25 mm². The front end, AGC,
+- Area. The large build has not been synthesized as a whole since the units were folded, so
+  whether it is under 2.0 million cells and 25 mm² is not known. The front end, AGC,
   acquisition, chest, tracker and detector were folded (their rows in the Synthesis table),
-  and the prep was sized from the build parameters, with its slot macros cut from 28 to 16
-  per step and its pivot scaling folded. Its projection and update arrays still work on 3 - k
-  of 8 cycles in step k at the top rate, so its four QR steps alone take 446,112, 444,852,
-  431,371 and 242,982 cells and the prep 22.4 mm² (`make synth SYN_TOPS=dvr_mimo_prep`,
-  synthesis only). Folding them needs arrays shared across steps, because in basic mode
-  step k has N_ss - 1 - k columns to update while in beamformed mode every step projects
-  N_ss - 1.
+  and the prep now runs its QR steps on one shared datapath. With its row stage it comes to
+  391,270 cells (of the 600,000 it may take) and 7.23 mm² with 40 macros of 64 x 32, against
+  22.4 mm² before (`make synth SYN_TOPS=dvr_mimo_prep`). Summed over the Synthesis table with
+  the instance counts, the units come to about 1.45 million cells and 24.4 mm², several of
+  them from earlier flows with ABC's own buffering and without the wiring of the top level.
 - Synthesis of the whole builds (`make synth`). The small build finished synthesis once (42
   minutes on a shared machine, before this round of rework) but its timing step was stopped,
   and the large build was stopped after 4 of its 121 unique modules. ABC needs about 4.7 GB
