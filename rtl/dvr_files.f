@@ -59,6 +59,7 @@ dvr_recip.sv
 dvr_rsqrt_rom.sv
 dvr_rsqrt.sv
 dvr_mimo_prep_lane.sv
+dvr_mimo_prep_scale.sv
 dvr_mimo_prep_qr.sv
 dvr_mimo_prep_row.sv
 dvr_mimo_prep.sv

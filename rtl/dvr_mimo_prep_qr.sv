@@ -22,7 +22,6 @@ module dvr_mimo_prep_qr
   typedef in_link.word_t word_t;
 
   localparam int NUM_ROWS = NUM_CHAINS + NUM_STREAMS;
-  localparam int HALF = (NUM_ROWS + 1) / 2;
   localparam int LANES = NUM_STREAMS > 2 ? 2 : 1;
   localparam int BANKS = NUM_STREAMS > 2 ? 2 : 1;
   localparam int DEPTH = 16 * NUM_STREAMS;
@@ -35,7 +34,6 @@ module dvr_mimo_prep_qr
   localparam int PROD_W = ENTRY_W + MANT_W + 1;
 
   typedef logic [STREAM_W-1:0] id_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
   typedef entry_t [NUM_ROWS-1:0] column_t;
   typedef logic [NUM_STREAMS-1:0][NORM_W-1:0] norms_t;
 
@@ -421,108 +419,53 @@ module dvr_mimo_prep_qr
     end
   end
 
-  // Pivot scaling into q, half a column per cycle. The first half is
-  // multiplied in the cycle of the 1/sqrt, the second half one cycle later,
-  // and q of the step changes in the cycle after that.
-  typedef struct packed {
-    chan_t                value;
-    logic signed [CH_W:0] sum;
-    logic signed [CH_W:0] diff;
-  } q_entry_t;
-
-  logic scale_second;
+  // Pivot scaling into q, which changes two cycles after the 1/sqrt
+  info_t scale_in;
+  info_t scale_out;
   logic scale_done;
-  info_t scale_info[2];
-  entry_t [HALF-1:0] pivot_rest;
-  logic [MANT_W-1:0] scale_mant;
-  logic signed [EXPO_W-1:0] scale_exp;
-  prod_t [HALF-1:0] scale_prod_re;
-  prod_t [HALF-1:0] scale_prod_im;
-  q_entry_t [HALF-1:0] scale_round;
-  q_entry_t [HALF-1:0] q_first_half;
+  chan_t [NUM_ROWS-1:0] scale_q;
+  logic signed [NUM_ROWS-1:0][CH_W:0] scale_sum;
+  logic signed [NUM_ROWS-1:0][CH_W:0] scale_diff;
   chan_t [NUM_ROWS-1:0] q[NUM_STREAMS];
   logic signed [NUM_ROWS-1:0][CH_W:0] q_sum[NUM_STREAMS];
   logic signed [NUM_ROWS-1:0][CH_W:0] q_diff[NUM_STREAMS];
   info_t q_info[NUM_STREAMS];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scale_second <= 1'b0;
-      scale_done   <= 1'b0;
-    end else begin
-      scale_second <= inv_valid;
-      scale_done   <= scale_second;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (inv_valid) begin
-      scale_mant <= inv_mant;
-      scale_exp <= inv_exp;
-      scale_info[0].side <= job_out.side;
-      scale_info[0].base <= job_out.base;
-      scale_info[0].seq <= job_out.seq;
-      scale_info[0].step <= job_out.step;
-      scale_info[0].pivot <= job_out.pivot;
-      scale_info[0].norm <= job_out.norm;
-      scale_info[0].inv_mant <= inv_mant;
-      scale_info[0].inv_exp <= inv_exp;
-      for (int k = 0; k < HALF; k++) begin
-        pivot_rest[k] <= HALF + k < NUM_ROWS ? pivot_column[HALF+k] : '0;
-      end
-    end
-    scale_info[1] <= scale_info[0];
-  end
-
-  always_ff @(posedge clk) begin
-    if (inv_valid || scale_second) begin
-      for (int k = 0; k < HALF; k++) begin
-        entry_t entry;
-        logic [MANT_W-1:0] mant;
-        entry = inv_valid ? pivot_column[k] : pivot_rest[k];
-        mant  = inv_valid ? inv_mant : scale_mant;
-        scale_prod_re[k] <= entry.re * $signed({1'b0, mant});
-        scale_prod_im[k] <= entry.im * $signed({1'b0, mant});
-      end
-    end
-  end
-
   always_comb begin
-    for (int k = 0; k < HALF; k++) begin
-      logic signed [CH_W-1:0] q_re;
-      logic signed [CH_W-1:0] q_im;
-      q_re =
-          CH_W'(saturate(shift_round(64'(scale_prod_re[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
-      q_im =
-          CH_W'(saturate(shift_round(64'(scale_prod_im[k]), ENTRY_FRAC - int'(scale_exp)), CH_W));
-      scale_round[k].value.re = q_re;
-      scale_round[k].value.im = q_im;
-      scale_round[k].sum = (CH_W + 1)'(q_re) + (CH_W + 1)'(q_im);
-      scale_round[k].diff = (CH_W + 1)'(q_re) - (CH_W + 1)'(q_im);
-    end
+    scale_in.side = job_out.side;
+    scale_in.base = job_out.base;
+    scale_in.seq = job_out.seq;
+    scale_in.step = job_out.step;
+    scale_in.pivot = job_out.pivot;
+    scale_in.norm = job_out.norm;
+    scale_in.inv_mant = inv_mant;
+    scale_in.inv_exp = inv_exp;
   end
 
-  always_ff @(posedge clk) begin
-    if (scale_second) q_first_half <= scale_round;
-  end
+  dvr_mimo_prep_scale #(
+      .NUM_ROWS(NUM_ROWS),
+      .USER_W  ($bits(info_t))
+  ) u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(inv_valid),
+      .in_mant(inv_mant),
+      .in_exp(inv_exp),
+      .in_column(pivot_column),
+      .in_user(scale_in),
+      .out_valid(scale_done),
+      .out_q(scale_q),
+      .out_sum(scale_sum),
+      .out_diff(scale_diff),
+      .out_user(scale_out)
+  );
 
   always_ff @(posedge clk) begin
     if (scale_done) begin
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (int'(scale_info[1].step) == s) begin
-          q_info[s] <= scale_info[1];
-          for (int k = 0; k < HALF; k++) begin
-            q[s][k] <= q_first_half[k].value;
-            q_sum[s][k] <= q_first_half[k].sum;
-            q_diff[s][k] <= q_first_half[k].diff;
-            if (HALF + k < NUM_ROWS) begin
-              q[s][HALF+k] <= scale_round[k].value;
-              q_sum[s][HALF+k] <= scale_round[k].sum;
-              q_diff[s][HALF+k] <= scale_round[k].diff;
-            end
-          end
-        end
-      end
+      q[scale_out.step[ID_W-1:0]] <= scale_q;
+      q_sum[scale_out.step[ID_W-1:0]] <= scale_sum;
+      q_diff[scale_out.step[ID_W-1:0]] <= scale_diff;
+      q_info[scale_out.step[ID_W-1:0]] <= scale_out;
     end
   end
 

@@ -22,7 +22,6 @@ module dvr_mimo_prep_qr_chk
     input logic                                    inv_valid,
     input logic [   STREAM_W-1:0]                  inv_step,
     input logic [      SEQ_W-1:0]                  inv_seq,
-    input logic                                    scale_second,
     input logic                                    pivot_read,
     input logic                                    pivot_bank,
     input logic [     ADDR_W-1:0]                  pivot_addr,
@@ -75,8 +74,9 @@ module dvr_mimo_prep_qr_chk
   // One user per resource and cycle
   a_one_rsqrt :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(start));
+  // The scaler takes the second half of a pivot in the cycle after the first
   a_one_pivot :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |-> !scale_second);
+  assert property (@(posedge clk) disable iff (!rst_n) inv_valid |=> !inv_valid);
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     int readers;
@@ -257,7 +257,6 @@ bind dvr_mimo_prep_qr dvr_mimo_prep_qr_chk #(
     .inv_valid(inv_valid),
     .inv_step(job_out.step),
     .inv_seq(job_out.seq),
-    .scale_second(scale_second),
     .pivot_read(pivot_pipe_valid[PIVOT_DELAY-1]),
     .pivot_bank(pivot_pipe_bank[PIVOT_DELAY-1]),
     .pivot_addr(pivot_pipe_addr[PIVOT_DELAY-1]),

@@ -18,6 +18,7 @@ rtl/dvr_recip.sv
 rtl/dvr_rsqrt_rom.sv
 rtl/dvr_rsqrt.sv
 rtl/dvr_mimo_prep_lane.sv
+rtl/dvr_mimo_prep_scale.sv
 rtl/dvr_mimo_prep_qr.sv
 rtl/dvr_mimo_prep_row.sv
 rtl/dvr_mimo_prep.sv
