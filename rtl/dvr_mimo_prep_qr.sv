@@ -102,9 +102,14 @@ module dvr_mimo_prep_qr
   logic start_first;
 
   assign in_valid = in_link.valid;
-  assign in_word  = in_link.word;
-  assign in_base  = in_word.first ? alloc_base : cur_base;
-  assign in_seq   = in_word.first ? cur_seq + 1'b1 : cur_seq;
+  assign in_word = in_link.word;
+
+  // A subcarrier's words must not run past the top of the stores, also when
+  // the stream count has just grown, because the wrapped addresses would
+  // meet the words of the next subcarrier
+  assign in_base = !in_word.first ? cur_base :
+      int'(alloc_base) + int'(in_word.side.nss_m1) + 1 > DEPTH ? '0 : alloc_base;
+  assign in_seq = in_word.first ? cur_seq + 1'b1 : cur_seq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -117,14 +122,11 @@ module dvr_mimo_prep_qr
     end else begin
       start_first <= in_valid && in_word.final_word;
       if (in_valid && in_word.first) begin
-        int words;
-        words = int'(in_word.side.nss_m1) + 1;
-        cur_base <= alloc_base;
+        cur_base <= in_base;
         cur_seq <= in_seq;
         nss_m1 <= in_word.side.nss_m1;
         beamformed <= in_word.side.beamformed;
-        if (int'(alloc_base) + 2 * words > DEPTH) alloc_base <= '0;
-        else alloc_base <= alloc_base + ADDR_W'(words);
+        alloc_base <= in_base + ADDR_W'(in_word.side.nss_m1) + 1'b1;
       end
     end
   end

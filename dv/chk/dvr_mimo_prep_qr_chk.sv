@@ -205,6 +205,9 @@ module dvr_mimo_prep_qr_chk
     else held <= (held & ~release_mask) | claim;
   end
 
+  a_base_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_valid && in_first |-> int'(alloc_base) + int'(in_nss_m1) < DEPTH);
   a_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) (claim & held & ~release_mask) == '0);
   a_release_held :
@@ -267,7 +270,7 @@ bind dvr_mimo_prep_qr dvr_mimo_prep_qr_chk #(
     .in_first(in_word.first),
     .in_beamformed(in_word.side.beamformed),
     .in_nss_m1(in_word.side.nss_m1),
-    .alloc_base(alloc_base),
+    .alloc_base(in_base),
     .upd_write(upd_write),
     .upd_bank(upd_bank),
     .x0_valid(chk_x0_valid),
