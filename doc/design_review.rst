@@ -8,7 +8,7 @@ second review of the revised plan found two more cases (S1 and S2 below), a code
 the landed units found three more (C1 to C3), and the failing top-level cases gave three
 more (F1 to F3), where the model and the design had not followed one rule. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
-not written them, which gave P1 to P3. The table keeps the result. Top-level cases are
+not written them, which gave P1 to P3. The checkers of the folded prep gave P4. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -251,6 +251,19 @@ All of them are part of the test suite.
        pass runs is the test.
      - top_e2e.preempt_estimate (both builds)
      - see C3
+
+   * - P4
+     - Folded prep, a pass with more streams than the pass before it, which left the next
+       free store address less than N_ss below the top: the first subcarrier's words ran
+       past the top of the column and row stores and wrapped to the lowest addresses, which
+       the next subcarrier then took while they were still live.
+     - high
+     - The base of a subcarrier starts again at 0 when its N_ss words would pass the top of
+       the stores, checked with the subcarrier's own stream count.
+     - top_e2e.mcs_streams (both builds), through ``a_no_overwrite`` and ``a_base_range`` of
+       the prep checker
+     - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
+       on its listed record fields
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
