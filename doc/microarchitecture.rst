@@ -421,7 +421,9 @@ A long packet gives the same figure, because the decoder keeps pace with the air
 first symbol on. With one stream the estimate pass waits for the header result instead. The
 packets that ``make latency`` measures, one to four streams in both builds, take between 565
 and 831 cycles end to end, the longest being a four-stream packet of 105 bytes with the short
-guard.
+guard. That run predates the folded prep, which adds 5 cycles to a four-stream basic
+subcarrier. With it, the ``top_e2e.latency`` cases take 649 to 836 cycles in the large build
+and 650 to 704 in the small build, and ``top_e2e.max_packet`` 824.
 
 The FD buffer holds the four training slots until the estimate pass has read them, about 400
 cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
