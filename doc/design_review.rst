@@ -226,7 +226,7 @@ All of them are part of the test suite.
        root, the pivot scaler busy on every cycle and two lanes of eight complex products,
        each busy on 6 of 8 cycles in both modes.
      - make synth SYN_TOPS=dvr_mimo_prep, mimo (rows bit-exact)
-     - closed, the prep comes to 391,270 cells and 7.23 mm2
+     - closed, the prep comes to 393,458 cells and 7.24 mm2
    * - P2
      - A four-stream basic pass followed by a one-stream pass: the shorter jobs of the new
        pass catch up with the old pass in the later steps, and the first subcarrier of the

@@ -494,7 +494,7 @@ splitting. The tightest is the channel estimator with 1.1 ns of setup slack, on 
 the cover removal's rounding through its shared multipliers into a smoothed row, because the
 rotators take the first raw row of a step straight from the cover removal. Next is
 ``dvr_sync`` with 3.2 ns, on a path from the configuration input through a product, and the
-folded ``dvr_mimo_prep`` with 4.9 ns, where the residual of a beamformed step takes the
+folded ``dvr_mimo_prep`` with 4.6 ns, where the residual of a beamformed step takes the
 square of ``r`` in the cycle it is added. All others keep at least 6 ns, the least being
 the gain computation in ``dvr_agc_det`` (6.1 ns) and the detector's row pipeline (7.4 ns).
 Hold is met at the fast corner except at the SRAM macro inputs, where the
@@ -540,11 +540,11 @@ The steps now share one datapath on a fixed plan within the 2 x N_ss cycle frame
 design note): one reciprocal square root, one pivot scaler busy on every cycle and two lanes
 of eight complex products, each busy on 6 of 8 cycles at the top rate in both modes. The
 columns between steps and the finished steps live in two column banks and a row store of 64
-words each. At the large-build parameters the prep with its row stage comes to 391,270 cells
-(390,650 without buffers, 421,896 after rebuffering), 7.23 mm2 with 40 macros of 64 x 32,
-33,867 flops and 88 multipliers of 32,057 partial-product bits, with 4.9 ns of setup slack at
-the slow corner (``make synth SYN_TOPS=dvr_mimo_prep``). The QR datapath takes 264,493 cells
-and 5.44 mm2 of that, the row stage 73,162 cells and 1.01 mm2, and the wait FIFO, now in flops,
+words each. At the large-build parameters the prep with its row stage comes to 393,458 cells
+(392,714 without buffers, 423,854 after rebuffering), 7.24 mm2 with 40 macros of 64 x 32,
+33,881 flops and 88 multipliers of 32,057 partial-product bits, with 4.6 ns of setup slack at
+the slow corner (``make synth SYN_TOPS=dvr_mimo_prep``). The QR datapath takes 266,681 cells
+and 5.46 mm2 of that, the row stage 73,162 cells and 1.01 mm2, and the wait FIFO, now in flops,
 24,820 cells and 0.40 mm2. The rows are bit-exact with those of the step stages.
 
 Survivor store area

@@ -122,8 +122,8 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.2% and 96.9% (small); every unit at or above 90% but `dvr_rx` lines (87.0%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 8 proofs by k-induction and 7 cover tasks pass in `make formal`; `make formal_faults`, last run before the counter proof joined, caught 7 of 7 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`) | `make mutants`, `make equiv` |
-| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the folded prep 4.93 ns | `make synth SYN_TOPS=<unit>` |
+| mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`), in the last run; the four rows of the removed QR step stage have left the table since, which now has 43 rows | `make mutants`, `make equiv` |
+| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the folded prep 4.61 ns | `make synth SYN_TOPS=<unit>` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -174,7 +174,7 @@ left to the hold repair after clock tree synthesis.
 | `dvr_fdbuf` | 1 | 6,247 | 0.69 | 4 x 2P 512x32 | 9.39 | -0.24 | earlier |
 | `dvr_chest` | 1 | 140,115 | 1.77 | none | 1.05 | 0.10 | current |
 | `dvr_track` | 1 | 65,410 | 0.88 | none | 6.06 | 0.10 | current |
-| `dvr_mimo_prep`, with its row stage | 1 | 391,270 | 7.23 | 40 x 2P 64x32 | 4.93 | -0.22 | current |
+| `dvr_mimo_prep`, with its row stage | 1 | 393,458 | 7.24 | 40 x 2P 64x32 | 4.61 | -0.22 | current |
 | `dvr_coef_store` | 1 | 3,156 | 0.93 | 9 x 2P 256x32 | 10.90 | -0.24 | earlier |
 | `dvr_mimo_det` | 1 | 112,550 | 1.49 | none | 6.91 | 0.10 | current |
 | `dvr_demap` | 1 | 20,756 | 0.20 | none | 8.72 | 0.10 | earlier |
@@ -250,7 +250,7 @@ a test):
   whether it is under 2.0 million cells and 25 mm² is not known. The front end, AGC,
   acquisition, chest, tracker and detector were folded (their rows in the Synthesis table),
   and the prep now runs its QR steps on one shared datapath. With its row stage it comes to
-  391,270 cells (of the 600,000 it may take) and 7.23 mm² with 40 macros of 64 x 32, against
+  393,458 cells (of the 600,000 it may take) and 7.24 mm² with 40 macros of 64 x 32, against
   22.4 mm² before (`make synth SYN_TOPS=dvr_mimo_prep`). Summed over the Synthesis table with
   the instance counts, the units come to about 1.45 million cells and 24.4 mm², several of
   them from earlier flows with ABC's own buffering and without the wiring of the top level.
