@@ -10,8 +10,9 @@ In F1 to F3, F8 and F13 the model and the design had not followed one rule, F4, 
 F10 and F12 were faults of the design, F11 was both, and F5 is the precision of the noise
 variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
-not written them, which gave P1 to P3. Lifting the exclusions of the detector's re-arm proof
-gave R1, and the same work raised R2. The table keeps the result. Top-level cases are
+not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
+exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The table
+keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -338,10 +339,12 @@ All of them are part of the test suite.
        the update array 3 - k of 8 and never in beamformed mode, and the pivot scaling 1 of
        8, against at least half of the cycles that the area rule asks for.
      - high
-     - The pivot scaling was folded to half a column per cycle. The projection and update
-       arrays are not folded yet, which keeps the prep at about half of the design's cells.
-     - make synth, per unit
-     - open, listed with the synthesis figures
+     - The pivot scaling was folded to half a column per cycle. The QR steps of successive
+       subcarriers then share one datapath on a fixed frame plan: one reciprocal square
+       root, the pivot scaler busy on every cycle and two lanes of eight complex products,
+       each busy on 6 of 8 cycles in both modes.
+     - make synth SYN_TOPS=dvr_mimo_prep, mimo (rows bit-exact)
+     - closed, the prep comes to 393,458 cells and 7.24 mm2
    * - P2
      - A four-stream basic pass followed by a one-stream pass: the shorter jobs of the new
        pass catch up with the old pass in the later steps, and the first subcarrier of the
@@ -350,10 +353,11 @@ All of them are part of the test suite.
      - low
      - None needed. A one-stream pass after a four-stream pass is the next packet's header
        pass, which starts only after that packet's long training is in the FD buffer, at
-       least 960 cycles after its detection, and only one packet is on air at a time. The
-       step checker asserts the spacing in every run.
-     - dv/chk/dvr_mimo_prep_step_chk.sv in mimo and every top_e2e case
-     - closed by the argument, the assertion has not fired
+       least 960 cycles after its detection, and only one packet is on air at a time. Since
+       the fold, prep takes a new stream count or mode only once it is empty, so passes of
+       different plans never overlap.
+     - dv/chk/dvr_mimo_prep_chk.sv (``a_drain``) in mimo and every top_e2e case
+     - closed, the assertion has not fired
    * - P3
      - The reworked chest smooths one stream row per cycle through a reservation vector of
        rotator cycles, a raw hold register and a five-place output queue. A flush of the
@@ -457,6 +461,19 @@ All of them are part of the test suite.
        model before); top_e2e.one_chain, mcs_streams and chain_mask
      - one_chain, mcs_streams (large build) and chain_mask5 (large build) pass. The model
        now gives -11 for the one_chain record
+
+   * - P4
+     - Folded prep, a pass with more streams than the pass before it, which left the next
+       free store address less than N_ss below the top: the first subcarrier's words ran
+       past the top of the column and row stores and wrapped to the lowest addresses, which
+       the next subcarrier then took while they were still live.
+     - high
+     - The base of a subcarrier starts again at 0 when its N_ss words would pass the top of
+       the stores, checked with the subcarrier's own stream count.
+     - top_e2e.mcs_streams (both builds), through ``a_no_overwrite`` and ``a_base_range`` of
+       the prep checker
+     - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
+       on its listed record fields
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

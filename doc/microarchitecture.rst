@@ -384,22 +384,25 @@ Window and FFT               128 cycles per symbol per pipeline        220 from 
 Tracker                      one symbol per symbol period              64                                     60 (``track``)
 Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 92 with the five-tap kernel
                                                                                                               (``chest``)
-Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 130 of pipeline               last chest beat at 402 (482 with
-                                                                                                              smoothing), prep 103 to 127 (``chest``,
+Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 125 of pipeline               last chest beat at 402 (482 with
+                                                                                                              smoothing), prep 45 to 123 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
 Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            69 (``viterbi``)
 Payload and output           one word per cycle                        30                                     not measured on its own
 ===========================  ========================================  =====================================  ======================================
 
-Prep was planned at 40 cycles of pipeline and takes up to 127, because each QR step reads
-its pivot column back through a norm and a reciprocal square root before it can project the
-others. A step takes 18 cycles plus one per word it reads, which is 22 cycles with four basic
-streams, so a four-stream subcarrier accepted in cycle 0 has its last row written in cycle 118
-(127 in beamformed mode, 103 with one stream), as the prep design note details. The budget was
-moved to 130 instead of splitting the stages further, since the chain below keeps more than
-250 cycles of margin. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and
-``NUM_STREAMS``, so the small build has 4-row columns and two steps.
+Prep was planned at 40 cycles of pipeline and takes up to 123, because each QR step waits
+for the norms of the step before it, then for the reciprocal square root of its pivot norm,
+before it can project the others. The steps of successive subcarriers share one datapath on
+a fixed plan within the 2 x N_ss cycle frame. With four basic streams a step starts 22
+cycles after the one before it, so a subcarrier accepted in cycle 0 has its last row written
+in cycle 123 (87 in beamformed mode, 45 with one stream), as the prep design note details.
+The budget was moved to 125 instead of splitting the steps further, since the chain below
+keeps more than 250 cycles of margin. A change of stream count or mode between two passes
+waits until prep is empty, at most 107 cycles, which the hundreds of cycles between passes
+absorb. Prep's rows, columns and steps are sized from ``NUM_CHAINS`` and ``NUM_STREAMS``,
+so the small build has 4-row columns and two steps.
 
 A data symbol with the short guard lasts 216 cycles. At MCS 7 each decoder then needs 216
 steps per symbol and is busy on every cycle, so any gap in its input adds to the latency for
@@ -412,17 +415,19 @@ measured unit figures, the chain runs as follows.
    The header result of such a packet came long before, so the estimate pass starts at once.
 #. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 286.
 #. The chest sends its last data beat at 412 (492 with smoothing), and prep writes the last
-   row at 539 (619).
-#. The detector follows prep row by row and ends at 559 (639).
+   row at 535 (615).
+#. The detector follows prep row by row and ends at 555 (635).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 779 (859). The final traceback ends at 848 (928).
-#. The last byte leaves at about 880 cycles (960 with smoothing), against the required 1,200.
+   steps by 775 (855). The final traceback ends at 844 (924).
+#. The last byte leaves at about 876 cycles (956 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead. The
 packets that ``make latency`` measures, one to four streams in both builds, take between 565
 and 831 cycles end to end, the longest being a four-stream packet of 105 bytes with the short
-guard.
+guard. That run predates the folded prep, which adds 5 cycles to a four-stream basic
+subcarrier. With it, the ``top_e2e.latency`` cases take 649 to 836 cycles in the large build
+and 650 to 704 in the small build, and ``top_e2e.max_packet`` 824.
 
 The FD buffer holds the four training slots until the estimate pass has read them, about 400
 cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
@@ -492,10 +497,10 @@ Every unit synthesized so far meets 60 MHz at the slow corner, so no pipeline ne
 splitting. The tightest is the channel estimator with 1.1 ns of setup slack, on the path from
 the cover removal's rounding through its shared multipliers into a smoothed row, because the
 rotators take the first raw row of a step straight from the cover removal. Next is
-``dvr_sync`` with 3.2 ns, on a path from the configuration input through a product. All
-others keep at least 6 ns, the least being the gain computation in ``dvr_agc_det`` (6.1 ns),
-the detector's row pipeline (7.4 ns) and the scaling of the pivot column into q in a QR step
-(6.0 ns, with the sum and difference of its parts now formed in the same cycle).
+``dvr_sync`` with 3.2 ns, on a path from the configuration input through a product, and the
+folded ``dvr_mimo_prep`` with 4.6 ns, where the residual of a beamformed step takes the
+square of ``r`` in the cycle it is added. All others keep at least 6 ns, the least being
+the gain computation in ``dvr_agc_det`` (6.1 ns) and the detector's row pipeline (7.4 ns).
 Hold is met at the fast corner except at the SRAM macro inputs, where the
 0.31 ns hold time of the address and data pins is more than a flop and a buffer give. These
 paths are fixed by the hold repair after clock tree synthesis.
@@ -533,8 +538,18 @@ its pivot into q half a column per cycle, on 8 multipliers instead of 16, which 
 that fold can go, because a one-stream pass needs a new q every 2 cycles. At the large-build
 parameters the four steps then come to 446,112, 444,852, 431,371 and 242,982 cells with
 buffers and the prep to 22.4 mm2 (``make synth SYN_TOPS=dvr_mimo_prep``, synthesis only).
-The projection and update arrays are still unfolded, so the prep stays well above its share
-of the area budget.
+The projection and update arrays were still unfolded then.
+
+The steps now share one datapath on a fixed plan within the 2 x N_ss cycle frame (see the prep
+design note): one reciprocal square root, one pivot scaler busy on every cycle and two lanes
+of eight complex products, each busy on 6 of 8 cycles at the top rate in both modes. The
+columns between steps and the finished steps live in two column banks and a row store of 64
+words each. At the large-build parameters the prep with its row stage comes to 393,458 cells
+(392,714 without buffers, 423,854 after rebuffering), 7.24 mm2 with 40 macros of 64 x 32,
+33,881 flops and 88 multipliers of 32,057 partial-product bits, with 4.6 ns of setup slack at
+the slow corner (``make synth SYN_TOPS=dvr_mimo_prep``). The QR datapath takes 266,681 cells
+and 5.46 mm2 of that, the row stage 73,162 cells and 1.01 mm2, and the wait FIFO, now in flops,
+24,820 cells and 0.40 mm2. The rows are bit-exact with those of the step stages.
 
 Survivor store area
 ~~~~~~~~~~~~~~~~~~~
@@ -543,8 +558,8 @@ The register-exchange survivors of one decoder are 3,776 flops with a multiplexe
 29,775 cells and 0.43 mm2 (0.38 mm2 without buffers). That is about 55 % of the decoder's
 0.70 mm2 of logic without buffers. The four decoders of the large build take about 2.8 mm2
 without buffers against about 31 mm2 for the rest of the receive path, where the four QR
-step stages of ``dvr_mimo_prep`` alone take 4.8 mm2 each without buffers, 1.5 mm2 of it in
-the slot macros. In cells, the four survivor stores are 119,000 and the four decoders
+step stages of ``dvr_mimo_prep`` took 4.8 mm2 each without buffers before they were folded,
+1.5 mm2 of it in the slot macros. In cells, the four survivor stores are 119,000 and the four decoders
 407,000 of the roughly 4.5 million of the large build, summed over its units. The survivors
 therefore dominate each decoder but not the design. A banked
 traceback would save at most the 1.5 mm2 of the four survivor stores, less its own RAM and

@@ -60,8 +60,9 @@ the model.
 The datapaths are being sized to the rates they serve. The front end, the AGC and detection,
 acquisition, the channel estimator, the tracker and the detector now share their multipliers
 across chains, phases or cycles, with bit-exact results, and the prep is sized from
-`NUM_CHAINS` and `NUM_STREAMS`. The prep's QR step arrays are not folded yet, so the large
-build is still above its area budget (see Synthesis and Known issues).
+`NUM_CHAINS` and `NUM_STREAMS`. The prep runs the QR steps of successive subcarriers on one
+shared datapath (one reciprocal square root, one pivot scaler, two product lanes) on a fixed
+plan within the 2 x N_ss cycle frame, bit-exact with the earlier step stages.
 
 | part | state | checked by |
 |---|---|---|
@@ -79,7 +80,7 @@ build is still above its area budget (see Synthesis and Known issues).
 | `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun, bursts of disabled chains dropped | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, header symbol 0 predicted at the coarse frequency, NCO correction, slips, record figures held while the power may be lost | `track` |
-| `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
+| `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, QR steps of successive subcarriers on one shared datapath by a generated frame plan, drain on a stream-count or mode change, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
 | `dvr_mimo_det` | FD-buffer reader, phase and ramp per symbol, ordered cancellation, SINR, shared cancellation scalers | `mimo` |
 | `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
 | `dvr_deint` | three-buffer deinterleaver and depuncturer | `deint`, `make formal` |
@@ -96,7 +97,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 566 to 831 cycles (9.4 to 13.9 us), every point within 20 us. The large build passes every record field; the small build fails one payload (see Known issues) | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; one record field off in the small build (see Known issues) | `top_e2e.mcs_streams` |
-| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 819 cycles (13.7 us) | `top_e2e.max_packet` |
+| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 824 cycles (13.7 us) with the folded prep | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | not run since the SNR was defined per chain and packet | `make detect` |
@@ -121,8 +122,8 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.2% and 96.9% (small); every unit at or above 90% but `dvr_rx` lines (87.0%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`) | `make mutants`, `make equiv` |
-| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the reworked prep not timed | `make synth SYN_TOPS=<unit>` |
+| mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`), in the last run; the four rows of the removed QR step stage have left the table since, which now has 43 rows | `make mutants`, `make equiv` |
+| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the folded prep 4.61 ns | `make synth SYN_TOPS=<unit>` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -173,8 +174,7 @@ left to the hold repair after clock tree synthesis.
 | `dvr_fdbuf` | 1 | 6,247 | 0.69 | 4 x 2P 512x32 | 9.39 | -0.24 | earlier |
 | `dvr_chest` | 1 | 140,115 | 1.77 | none | 1.05 | 0.10 | current |
 | `dvr_track` | 1 | 65,410 | 0.88 | none | 6.06 | 0.10 | current |
-| `dvr_mimo_prep`, one QR step | 4 | 523,132 | 6.73 | 28 x 2P 64x32 | 6.04 | -0.22 | earlier, before the rework |
-| `dvr_mimo_prep`, row stage | 1 | 190,446 | 1.91 | none | 9.35 | 0.10 | earlier, before the rework |
+| `dvr_mimo_prep`, with its row stage | 1 | 393,458 | 7.24 | 40 x 2P 64x32 | 4.61 | -0.22 | current |
 | `dvr_coef_store` | 1 | 3,156 | 0.93 | 9 x 2P 256x32 | 10.90 | -0.24 | earlier |
 | `dvr_mimo_det` | 1 | 112,550 | 1.49 | none | 6.91 | 0.10 | current |
 | `dvr_demap` | 1 | 20,756 | 0.20 | none | 8.72 | 0.10 | earlier |
@@ -214,6 +214,7 @@ Failing unit tests:
 - `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. In the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet. Alone (`sync.small_stray_end`) the boundary used to be on the T1 start.
 - `sync.small_stray_end`: seed 2 alone now gives its boundary 1 set after the true T1 start (boundary error 1, the bench's rule 1, reference 0, coarse error 5,264), as in the sequence of `sync.small_stray`. The bench takes from the model only which packets it acquires, and the case fails the same way with the model's earlier coarse estimate of timeout records. The cause has not been looked into.
 - `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
+- `mimo.large_contend`: the bench's tracker stand-in keeps a pilot read pending across the flush of its packet, and the FD buffer grants it after the flush has freed the slot, which fires the FD buffer checker's `a_read_owned`. The flush follows the detector's reads, and with the folded prep's timing it lands in such a wait. The stand-in must drop its request when its packet is flushed. The prep's rows up to the failure are identical to those of the earlier step stages.
 
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted records report SINR 0 on every stream, as the model does, and the arrival 50 samples into the data passes. At 70 samples the next packet fails its payload CRC (byte 2 is 0xb6 where the model gives 0x94). At 90 samples the preempted record has an SCO of 1,648 where the model gives -9. At 110 samples the next packet closes with cause 8 (internal) with no header. At 150 samples the preempted packet closes with cause 8 with no header and no data symbols, where the model gives cause 4 with its header and 2 data symbols, and the next packet closes with cause 8 as well.
@@ -256,15 +257,14 @@ Coverage shortfalls (`make coverage`):
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
-- Area. The large build is not yet under 2.0 million cells and 25 mm². The front end, AGC,
+- Area. The large build has not been synthesized as a whole since the units were folded, so
+  whether it is under 2.0 million cells and 25 mm² is not known. The front end, AGC,
   acquisition, chest, tracker and detector were folded (their rows in the Synthesis table),
-  and the prep was sized from the build parameters, with its slot macros cut from 28 to 16
-  per step and its pivot scaling folded. Its projection and update arrays still work on 3 - k
-  of 8 cycles in step k at the top rate, so its four QR steps alone take 446,112, 444,852,
-  431,371 and 242,982 cells and the prep 22.4 mm² (`make synth SYN_TOPS=dvr_mimo_prep`,
-  synthesis only). Folding them needs arrays shared across steps, because in basic mode
-  step k has N_ss - 1 - k columns to update while in beamformed mode every step projects
-  N_ss - 1.
+  and the prep now runs its QR steps on one shared datapath. With its row stage it comes to
+  393,458 cells (of the 600,000 it may take) and 7.24 mm² with 40 macros of 64 x 32, against
+  22.4 mm² before (`make synth SYN_TOPS=dvr_mimo_prep`). Summed over the Synthesis table with
+  the instance counts, the units come to about 1.45 million cells and 24.4 mm², several of
+  them from earlier flows with ABC's own buffering and without the wiring of the top level.
 - Synthesis of the whole builds (`make synth`). The small build finished synthesis once (42
   minutes on a shared machine, before this round of rework) but its timing step was stopped,
   and the large build was stopped after 4 of its 121 unique modules. ABC needs about 4.7 GB
