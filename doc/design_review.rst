@@ -290,9 +290,9 @@ All of them are part of the test suite.
        last symbol reported before the power fell below the loss level for the run that
        closed the packet. The tracker holds its figures while the loss monitor counts.
      - top_e2e.signal_loss (both builds); track (large_4ss_hold)
-     - the design follows the rule. signal_loss passed by hand in both builds against the
-       model with its figures taken by the same rule, and fails against the model as it
-       stands, which takes them at the close
+     - fixed in the design and in the model (model test
+       test_signal_loss_record_keeps_the_figures_from_before_the_loss, which fails on the
+       model that took them at the close); signal_loss passes in both builds
    * - F12
      - Stray trigger at 3 dB with two chains, seed 2. The packet's plateau qualifies on the
        last set of its short training, and its falling edge lies inside the 45 sets in which
@@ -454,13 +454,16 @@ All of them are part of the test suite.
        legacy estimate, which the tracker measures the header symbols against, is made from
        them like that.
      - low
-     - The model runs its NCO on the coarse estimate until 194 samples after its falling
-       edge and adds the fine estimate from there, with the phase carried on, as the front
-       end's NCO does.
+     - The model derotates T1 and T2 with the coarse estimate alone and every later sample
+       with both, the fine part's phase counted from the middle of T1 and T2, which is what
+       the design's held fine correction, its NCO phase jump and the tracker's prediction of
+       header symbol 0 amount to. A record's fine CFO counts from 213 samples after the T1
+       start.
      - model test (test_long_training_sees_the_coarse_estimate_only, which failed on the
        model before); top_e2e.one_chain, mcs_streams and chain_mask
-     - one_chain, mcs_streams (large build) and chain_mask5 (large build) pass. The model
-       now gives -11 for the one_chain record
+     - one_chain, mcs_streams and chain_mask pass in both builds. late_detect_large now
+       fails on its record SCO, where the model gives 42 against the truth of 0 and the
+       design 3 (listed in the README)
 
    * - P4
      - Folded prep, a pass with more streams than the pass before it, which left the next

@@ -455,19 +455,13 @@ The top-level cases that fail on the design fail for these reasons:
   alone while the AGC steps up and down, each closing with cause 1, where the model has none.
   The packets decode, the same capture without the DC offset gives as many such records, and
   narrow mode passes.
-- ``stray``: at 3 dB the SCO of one 100-byte packet in the large build is -599 where the
-  model gives -555, 2.6 ppm apart. With two chains the design times out on seed 2, whose
-  plateau in progress ends just before the stray burst's timeout, where the model decodes the
-  packet.
-- ``signal_loss``: the payload follows the rule of the Interface page in both builds, but the
-  CFO and SCO of the cause-5 records differ from the model's (in narrow mode CFO -392
-  against 11,471 in the large build and 913 against 5,035 in the small one, and the SCO of
-  the normal-mode record of the small build by 79 units). They come from the last tracked
-  symbol, which is one of the noise symbols between the loss and its detection, and the test
-  plan gives no tolerance that fits them.
-- ``slip``: the record SINR of the -40 ppm packets is 0.75 to 2.5 dB below the model's.
-  Each of them follows a +40 ppm packet whose inserts the design still carries. Played alone,
-  the first -40 ppm packet of the large build matched, and the second was 1 dB low.
+- ``stray``: at 3 dB the SCO of one 100-byte packet in the large build is -601 where the
+  model gives -555, and two 3 dB packets of the small build (seed 2 among them) differ by 127
+  and 73 units. At 3 dB both lie more than 30 ppm from the true offset, so the loop's rate is
+  a random walk driven by noise, and the two take different ones.
+- ``late_detect`` (large build): the packet detected late in its short training reports an
+  SCO of 3 where the model gives 42 with no clock offset applied, so here the model departs
+  from the truth. Its cause has not been found.
 - ``preempt_estimate`` (small build): the preempted record matches the model. The second
   packet of the 90-sample arrival has one wrong payload byte. It was the same with the chest's
   abort held off (same channel matrices, rows and soft symbols), and the model itself decodes

@@ -588,28 +588,50 @@ module tb_mimo;
     wrote <= rst_n && coef.wr_valid;
   end
 
-  // Ready is low for 2 x N_ss - 1 cycles after every data subcarrier taken
-  int since_take = 1 << 20;
-  int take_nss = 1;
+  // Ready against the frame rule of the unit page. Prep is empty once every
+  // row of the subcarriers taken is written, and ready is then high. A
+  // subcarrier stays in the stores for at least STAY_MIN cycles after it was
+  // taken (the shortest latency to the last row is 45 cycles), and while one
+  // surely is inside, ready is high only in the first cycle of a frame and only
+  // for the stream count and mode of the subcarriers inside. Between the two,
+  // prep may or may not be empty, and ready is not checked.
+  localparam int STAY_MIN = 24;
+  int frame_origin = 0;
+  int frame_nss = 1;
+  bit frame_bf = 1'b0;
+  int prep_take_cycle = -(1 << 20);
+  int rows_pending = 0;
   int ready_checked = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      since_take = 1 << 20;
+      prep_take_cycle = -(1 << 20);
+      rows_pending = 0;
     end else begin
-      if (chmat.ready != (since_take >= 2 * take_nss))
-        fail($sformatf(
-             "prep ready %0d %0d cycles after a subcarrier with %0d streams",
-             chmat.ready,
-             since_take,
-             take_nss
-             ));
-      ready_checked++;
+      bit same;
+      bit frame_start;
+      same = int'(chmat.nss_m1) + 1 == frame_nss && chmat.beamformed == frame_bf;
+      frame_start = (cycles - frame_origin) % (2 * frame_nss) == 0;
+      if (rows_pending == 0 && !chmat.ready) fail("prep ready low while it is empty");
+      if (rows_pending > 0 && cycles - prep_take_cycle < STAY_MIN) begin
+        if (chmat.ready != (frame_start && same))
+          fail($sformatf(
+               "prep ready %0d %0d cycles after a subcarrier with %0d streams, frame start %0d, same mode %0d",
+               chmat.ready,
+               cycles - prep_take_cycle,
+               frame_nss,
+               frame_start,
+               same
+               ));
+        ready_checked++;
+      end
+      if (coef.wr_valid) rows_pending--;
       if (chmat.valid && chmat.ready && !chmat.pilot) begin
-        since_take = 1;
-        take_nss   = int'(chmat.nss_m1) + 1;
-      end else if (since_take < (1 << 20)) begin
-        since_take++;
+        if (rows_pending == 0 || !frame_start || !same) frame_origin = cycles;
+        prep_take_cycle = cycles;
+        frame_nss = int'(chmat.nss_m1) + 1;
+        frame_bf = chmat.beamformed;
+        rows_pending += frame_nss;
       end
     end
   end
@@ -620,6 +642,7 @@ module tb_mimo;
   int prep_gap_max = 0;
   int last_take = -1;
   int last_take_nss = 1;
+  bit last_take_bf = 1'b0;
   int idle = 0;
   int pilots_between = 0;
   int gaps_sent = 0;
@@ -715,12 +738,13 @@ module tb_mimo;
         );
       passes[passes.size()-1].sent++;
 
-      // The first beat after the last subcarrier taken goes at 2 x N_ss of that
-      // subcarrier, or after the source's idle cycles, and pilots take one cycle each
-      if (last_take >= 0) begin
-        expected = 2 * last_take_nss > idle + 1 ? 2 * last_take_nss : idle + 1;
-        expected += pilots_between;
-        if (idle == 0 && pilots_between == 0) begin
+      // Within a pass, or into a pass of the same stream count and mode, the next
+      // beat is taken at the first frame start after the source's idle cycles, so
+      // with valid held it follows after exactly 2 x N_ss
+      if (last_take >= 0 && pilots_between == 0 && (chmats[i].sc > 0 ||
+          chmats[i].nss_m1 + 1 == last_take_nss && chmats[i].bf[0] == last_take_bf)) begin
+        expected = 2 * last_take_nss * ((idle + 2 * last_take_nss) / (2 * last_take_nss));
+        if (idle == 0) begin
           if (cycles - last_take < prep_gap_min) prep_gap_min = cycles - last_take;
           if (cycles - last_take > prep_gap_max) prep_gap_max = cycles - last_take;
         end
@@ -737,6 +761,7 @@ module tb_mimo;
       end
       last_take = cycles;
       last_take_nss = chmats[i].nss_m1 + 1;
+      last_take_bf = chmats[i].bf[0];
       idle = 0;
       pilots_between = 0;
       @(posedge clk);
@@ -910,9 +935,14 @@ module tb_mimo;
         track_rd.req_bin = PILOT_BIN[p];
         track_rd.req_release = p == NUM_PILOT_SC - 1;
         #1;
-        while (!track_rd.req_ready) begin
+        while (!track_rd.req_ready && !flushed) begin
           @(negedge clk);
           #1;
+        end
+        // A read still waiting at its packet's flush is withdrawn, as the tracker does
+        if (!track_rd.req_ready) begin
+          track_rd.req_valid = 1'b0;
+          break;
         end
         @(negedge clk);
         track_rd.req_valid = 1'b0;

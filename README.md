@@ -214,34 +214,16 @@ Failing unit tests:
 - `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. In the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet. Alone (`sync.small_stray_end`) the boundary used to be on the T1 start.
 - `sync.small_stray_end`: seed 2 alone now gives its boundary 1 set after the true T1 start (boundary error 1, the bench's rule 1, reference 0, coarse error 5,264), as in the sequence of `sync.small_stray`. The bench takes from the model only which packets it acquires, and the case fails the same way with the model's earlier coarse estimate of timeout records. The cause has not been looked into.
 - `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
-- `mimo.large_contend`: the bench's tracker stand-in keeps a pilot read pending across the flush of its packet, and the FD buffer grants it after the flush has freed the slot, which fires the FD buffer checker's `a_read_owned`. The flush follows the detector's reads, and with the folded prep's timing it lands in such a wait. The stand-in must drop its request when its packet is flushed. The prep's rows up to the failure are identical to those of the earlier step stages.
 
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted records report SINR 0 on every stream, as the model does, and the arrival 50 samples into the data passes. At 70 samples the next packet fails its payload CRC (byte 2 is 0xb6 where the model gives 0x94). At 90 samples the preempted record has an SCO of 1,648 where the model gives -9. At 110 samples the next packet closes with cause 8 (internal) with no header. At 150 samples the preempted packet closes with cause 8 with no header and no data symbols, where the model gives cause 4 with its header and 2 data symbols, and the next packet closes with cause 8 as well.
 - `top_e2e.preempt_estimate_small`: the preempted record matches the model (SINR 0, the header, CFO and SCO). The next packet fails its payload CRC at the 90-sample arrival (byte 11 is 0x63 where the model gives 0x23). That packet came out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
 - `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
 - `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
-- `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -549 (-599 before the NCO handover was fixed). Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate after 36 symbols is dominated by noise, and the two implementations' rounding and NCO steps give different walks. Shifting the model's window by a sample gives -660 or -469.
-- `top_e2e.stray_small`: the SCO of two 3 dB packets differs from the model's, 1,483 against 1,258 on seed 2 (whose plateau qualifies on the last set of its short training, acquired since the hidden-edge rule of `dvr_agc_det`) and 407 against 457 on seed 4. Every other field and the payloads match.
-- `top_e2e.signal_loss_large`: the design now takes a signal-loss record's SCO, SLIPS and tracked CFO from before the power fell below the loss level, as the Interface page gives it, but the reference model still takes them at the close, from the noise symbols. With the model's figures taken by that rule (and the fine correction joining its records at the T1 start plus 213 samples) the case passed by hand in both builds.
-- `top_e2e.signal_loss_small`: as `top_e2e.signal_loss_large`.
-- `top_e2e.mcs_streams_small`: one 2-stream packet (MCS 2, narrow mode, 40 dB) reports a stream SINR of 139 where the model gives 142, one code past the 0.5 dB allowed. Payloads are exact. The SINR rule of the record is followed, and the noise variance makes the difference. The chest sends the estimate pass a noise variance of 3 in its format (16 squared `chan_t` LSBs), where the model's is 1.75 in the same units, and the model's prep given 3 returns 139.1. The legacy noise variance is 10 against the model's 7.0, about 40% above it, from the design's own rounding noise at 40 dB (the ADC alone adds 10% in the model), and it is 9 when the packet is played alone. Divided by 4 for the training exponent, 2.5 is rounded up to 3. Unrounded, the model's prep gives 140.4. A finer noise format between the chest and prep would remove the rounding step (see the design review, F5).
+- `top_e2e.late_detect_large`: the 1-stream MCS 4 packet detected late in its short training decodes, but its record SCO is 3 where the model gives 42, with no clock offset applied. The model's figure moved from 32 to 42 when its derotation was made to follow the specification (T1 and T2 at the coarse estimate, every later sample with both, the fine part's phase counted from the middle of T1 and T2), so the model lies 2.5 ppm from the truth after a late detection and the design 0.2 ppm. The model's cause has not been found.
+- `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -555. Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate is dominated by noise, and the two take different random walks. Not fixed.
+- `top_e2e.stray_small`: seed 2, acquired since the hidden-edge rule of `dvr_agc_det`, reports an SCO of 1,360 where the model gives 1,233, and a 3 dB packet -460 where the model gives -533, both 3 dB tracker figures as in `top_e2e.stray_large`.
 
-Failing unit tests (`mimo`). Prep's ready paces a source at 2 x N_ss cycles of the subcarrier
-just taken, but when a pass follows one whose QR jobs are longer (more streams, or beamformed
-before basic), the new pass's jobs catch up with the old pass in the later steps. A pass of
-another tag comes after the chest's sum pass and phase alignment (at least 133 cycles by the
-chest's unit page), so the top level should not meet this, but no test shows it. Run by hand
-in the large build at the accept limit without pilot beats, every fall in the stream count
-fails (4 to 3 as well as 4 to 1, basic and beamformed), and so does a beamformed pass followed
-by a basic one with as many streams (two to four) or with four after three. Rises, basic
-followed by beamformed, one-stream beamformed followed by one-stream basic and two-stream
-beamformed followed by three- or four-stream basic pass.
-- `mimo.large_pass_drop`: a four-stream basic pass followed at the accept limit (8 cycles, no pilot beats) by a one-stream pass fires the step checker's `a_one_job` in step 1, 42 cycles into the new pass. Run by hand with idle cycles ahead of the pilots, the one-stream pass needs its first subcarrier at least 17 cycles after the last four-stream basic one, as the prep's unit page gives, and at least 26 after a four-stream beamformed one, which the page does not give.
-- `mimo.large_pass_drop_pilots`: the same sequence with the four pilot beats that the chest sends ahead of a pass (12 cycles) fires `a_one_job` in step 2.
-- `mimo.small_pass_drop`: a two-stream basic pass followed at the accept limit (4 cycles) by a one-stream pass writes the second row of the old pass's subcarrier 47 to address 3 instead of 94. With the pilot beats in between (`mimo.small_pass_drop_pilots`) the sequence passes.
-- `mimo.large_pass_mode`: a four-stream beamformed pass followed at the accept limit by a four-stream basic pass fires the step checker's `a_pivot_read` in step 2, because a beamformed step reads more words per subcarrier than a basic one. Run by hand, a three-stream beamformed pass followed by a four-stream basic one fires the same assertion in step 3.
-- `mimo.small_pass_mode`: a two-stream beamformed pass followed at the accept limit by a two-stream basic pass fires `a_pivot_read` in step 1. Run by hand with the pilot beats in between, it passes.
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 87.0% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
