@@ -231,6 +231,7 @@ Coverage shortfalls (`make coverage`):
 - `cover.records.cause.packet_timeout`: the top-level scenarios never hold a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.disabled`: the top-level scenarios never clear `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.flushes.point.training`: the only abort in the stream training is in `top_e2e.preempt_phases`, which passes since the model gives the header by the Interface page's rule. `make coverage` has not been run since.
+- `cover.small.records.cause.internal`: since disabled chains no longer take FD-buffer slots, no top-level scenario of the small build ends a packet because an FD slot was not free. The large build reaches it in `top_e2e.preempt_estimate_large`, and the `fdbuf` bench (overrun cases) and the `pkt_ctrl` bench cover the cause.
 - `cover.staging.in_flight.packets[2]`: no top-level sequence keeps more than two packets in flight, because a record enters the buffer at most 1,200 cycles after its packet leaves the air. The `pkt_ctrl` and `outbuf` benches cover three and four.
 - `cover.staging.in_flight.packets[3]`: as `cover.staging.in_flight.packets[2]`.
 - `cover.staging.waiting.records[1]`: for the same reason no more than one record waits in staging at the top level.
