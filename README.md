@@ -57,12 +57,13 @@ under Known issues. The top-level tests run the model's waveforms through the tr
 host and APB models of `dv/lib` and compare every payload byte and every record field with
 the model.
 
-The datapaths are being sized to the rates they serve. The front end, the AGC and detection,
-acquisition, the channel estimator, the tracker and the detector now share their multipliers
-across chains, phases or cycles, with bit-exact results, and the prep is sized from
-`NUM_CHAINS` and `NUM_STREAMS`. The prep runs the QR steps of successive subcarriers on one
-shared datapath (one reciprocal square root, one pivot scaler, two product lanes) on a fixed
-plan within the 2 x N_ss cycle frame, bit-exact with the earlier step stages.
+Every datapath is sized to the rate it serves. The front end, the AGC and detection,
+acquisition, the channel estimator, the tracker and the detector share their multipliers
+across chains, phases or cycles, and the prep runs the QR steps of successive subcarriers on
+one shared datapath (one reciprocal square root, one pivot scaler, two product lanes) on a
+fixed plan within the 2 x N_ss cycle frame, bit-exact with the earlier step stages. Both
+builds go through synthesis whole, and the large build comes to 1.42 million cells and 22.8
+mm² with its macros, inside its budget, with no negative setup slack (see Synthesis).
 
 | part | state | checked by |
 |---|---|---|
@@ -123,7 +124,8 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`), in the last run; the four rows of the removed QR step stage have left the table since, which now has 43 rows | `make mutants`, `make equiv` |
-| setup slack at the slow corner, every unit at large-build parameters | no negative slack at 60 MHz | 1.05 ns worst (`dvr_chest`) among the units synthesized in the current flow; the folded prep 4.61 ns | `make synth SYN_TOPS=<unit>` |
+| size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,420,144 cells timed with buffers (1,314,795 synthesized), 22.84 mm² with 73 macros | `make synth` |
+| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest` | `make synth` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -156,41 +158,50 @@ the OpenROAD flow with the `ihp-sg13g2` platform, Python 3.11 with NumPy, SciPy 
 
 ## Synthesis
 
-Each unit at its large-build parameters, from `make synth SYN_TOPS=<unit>`, run by hand and
-not in CI. Every module keeps its hierarchy and multipliers are Booth-mapped. Rows marked
-"current" come from the present flow, in which ABC leaves buffering to the timing step, so
-their cells are those of synthesis with few buffers. Rows marked "earlier" come from earlier
-flows with ABC's own buffering (about half of those cells are buffers) and predate this
-round of rework where the unit changed. Every hold miss is at an SRAM macro pin, which is
+`make synth` takes both builds whole through the OpenROAD flow's elaboration and one Yosys
+run per unique module, then times each netlist with OpenSTA at the slow and fast corners. It
+runs by hand, not in CI. Every module keeps its hierarchy and multipliers are Booth-mapped.
+The figures below come from one run of `make synth` on an eight-core machine shared with
+test runs: the large build took 10 minutes of synthesis and 24 of timing, the small build 5
+and 8. "Timed" counts the netlist after the timing step has removed ABC's few buffers and
+rebuffered for fanout, slew and capacitance. Every hold miss is at an SRAM macro input and is
 left to the hold repair after clock tree synthesis.
 
-| unit | instances in the large build | cells | area (mm²) | SRAM macros | worst setup slack, slow (ns) | worst hold slack, fast (ns) | flow |
-|---|---|---|---|---|---|---|---|
-| `dvr_fe` | 1 | 71,436 | 0.90 | none | 9.88 | 0.10 | current |
-| `dvr_agc_det` | 1 | 56,445 | 1.25 | 2 x 2P 256x32, 5 x 2P 64x32 | 5.31 | -0.24 | current |
-| `dvr_sync` | 1 | 95,043 | 1.52 | 3 x 2P 64x32 | 7.17 | -0.22 | current |
-| `dvr_fft_win` | 1 | 23,636 | 0.69 | 4 x 2P 256x32 | 9.37 | -0.25 | earlier |
-| `dvr_fft` | 2 | 49,678 | 0.60 | none | 9.78 | 0.10 | earlier |
-| `dvr_fdbuf` | 1 | 6,247 | 0.69 | 4 x 2P 512x32 | 9.39 | -0.24 | earlier |
-| `dvr_chest` | 1 | 140,115 | 1.77 | none | 1.05 | 0.10 | current |
-| `dvr_track` | 1 | 65,410 | 0.88 | none | 6.06 | 0.10 | current |
-| `dvr_mimo_prep`, with its row stage | 1 | 393,458 | 7.24 | 40 x 2P 64x32 | 4.61 | -0.22 | current |
-| `dvr_coef_store` | 1 | 3,156 | 0.93 | 9 x 2P 256x32 | 10.90 | -0.24 | earlier |
-| `dvr_mimo_det` | 1 | 112,550 | 1.49 | none | 6.91 | 0.10 | current |
-| `dvr_demap` | 1 | 20,756 | 0.20 | none | 8.72 | 0.10 | earlier |
-| `dvr_deint` | 4 | 28,735 | 0.44 | none | 9.45 | 0.10 | earlier |
-| `dvr_viterbi` | 4 | 54,185 | 0.63 | none | 8.92 | 0.10 | current |
-| `dvr_hdr` | 1 | 1,170 | 0.02 | none | 11.74 | 0.10 | earlier |
-| `dvr_payload` | 1 | 3,225 | 0.04 | none | 8.75 | 0.10 | earlier |
-| `dvr_pkt_ctrl` | 1 | 10,954 | 0.17 | none | 8.59 | 0.10 | earlier |
-| `dvr_outbuf` | 1 | 8,568 | 1.08 | 6 x 2P 1024x16 | 8.82 | -0.14 | earlier |
-| `dvr_regs` | 1 | 6,298 | 0.09 | none | 8.41 | 0.10 | earlier |
+| build | cells | without buffers | timed, with buffers | area (mm²) | flops | SRAM macros | multipliers | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) |
+|---|---|---|---|---|---|---|---|---|---|
+| large | 1,314,795 | 1,311,911 | 1,420,144 | 22.84 | 139,890 | 73: 48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16 | 262 | 1.19 / 9.28 | -0.67 / -0.24 |
+| small | 765,466 | 763,975 | 827,558 | 13.29 | 88,410 | 34: 17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16 | 146 | 1.22 / 9.33 | -0.67 / -0.24 |
 
-The whole small build went through synthesis once, in 42 minutes on a shared machine, on the
-RTL as it stood before this round of rework (with the prep's eight-row steps): 1,212,225 cells
-(1,210,921 without buffers), 21.13 mm² with 73 SRAM macros, 120,367 flops and 323
-multipliers, of which `dvr_mimo_prep` took 538,353 cells. Its timing step was stopped, so it
-has no slack figures. The whole large build has not finished synthesis (see Known issues).
+The budget of the large build is 2.0 million cells with buffers and 25 mm² with its macros.
+The units of the large build from the same run, with their multipliers and the share of
+cycles on which those work at the top rate (four streams, MCS 7, short guard). Each unit page
+lists its multipliers one by one.
+
+| unit | instances | cells, each | area, each (mm²) | SRAM macros, each | multipliers, each | busy at the top rate | worst setup slack, slow (ns) |
+|---|---|---|---|---|---|---|---|
+| `dvr_mimo_prep` | 1 | 393,690 | 7.25 | 40 x 2P 64x32 | 88 | two product lanes 6 of 8 cycles, pivot scaler every cycle, reciprocal square root 4 of 8; the input's sigma product 1 of 8 | 4.49 |
+| `dvr_chest` | 1 | 116,269 | 1.40 | none | 12 | 6 of 8 cycles in the smoothing, every cycle in the sum pass | 1.19 |
+| `dvr_mimo_det` | 1 | 101,321 | 1.31 | none | 46 | filter and rotation 89%, cancellation scalers 67%, decision-loop products 44%, phasor 22% | 7.84 |
+| `dvr_sync` | 1 | 79,578 | 1.34 | 3 x 2P 64x32 | 17 | delay-64 products 2/3, once-per-set products 1/3 | 8.02 |
+| `dvr_fe` | 1 | 64,503 | 0.82 | none | 24 | derotation 2/3, half-band idle in normal mode (5/6 in narrow mode) | 11.94 |
+| `dvr_track` | 1 | 61,734 | 0.82 | none | 9 | under 2% each, sized by the 64-cycle latency, not the rate | 6.23 |
+| `dvr_viterbi` | 4 | 54,182 | 0.63 | none | 0 | | 11.94 |
+| `dvr_agc_det` | 1 | 43,150 | 1.12 | 2 x 2P 256x32, 5 x 2P 64x32 | 23 | delay products and powers 2/3, normalization squarer every cycle, once-per-set products 1/3 | 7.14 |
+| `dvr_fft` | 2 | 32,518 | 0.43 | none | 4 | twiddle product 128 of 216 cycles per symbol | 9.98 |
+| `dvr_deint` | 4 | 24,837 | 0.40 | none | 4 | small index products | 11.61 |
+| `dvr_fft_win` | 1 | 16,879 | 0.63 | 4 x 2P 256x32 | 8 | level pass, 32 samples twice per packet | 11.00 |
+| `dvr_demap` | 1 | 16,634 | 0.16 | none | 9 | every soft symbol, 89% | 10.60 |
+| `dvr_pkt_ctrl` | 1 | 10,470 | 0.17 | none | 0 | | 8.70 |
+| `dvr_outbuf` | 1 | 10,171 | 1.09 | 6 x 2P 1024x16 | 0 | | 8.86 |
+| `dvr_regs` | 1 | 5,977 | 0.09 | none | 0 | | 10.95 |
+| `dvr_fdbuf` | 1 | 5,204 | 0.68 | 4 x 2P 512x32 | 0 | | 9.70 |
+| `dvr_payload` | 1 | 2,982 | 0.04 | none | 0 | | 12.39 |
+| `dvr_coef_store` | 1 | 2,651 | 0.93 | 9 x 2P 256x32 | 0 | | 11.00 |
+| `dvr_hdr` | 1 | 1,030 | 0.01 | none | 2 | once per header | 13.38 |
+
+The worst setup path in both builds runs from the chest's training-exponent shift through its
+smoothing rotator. The prep takes 40 of the large build's 73 macros, because its column and
+row stores are 64 words deep and up to 493 bits wide.
 
 ## Layout
 
@@ -240,20 +251,10 @@ Coverage shortfalls (`make coverage`):
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
-- Area. The large build has not been synthesized as a whole since the units were folded, so
-  whether it is under 2.0 million cells and 25 mm² is not known. The front end, AGC,
-  acquisition, chest, tracker and detector were folded (their rows in the Synthesis table),
-  and the prep now runs its QR steps on one shared datapath. With its row stage it comes to
-  393,458 cells (of the 600,000 it may take) and 7.24 mm² with 40 macros of 64 x 32, against
-  22.4 mm² before (`make synth SYN_TOPS=dvr_mimo_prep`). Summed over the Synthesis table with
-  the instance counts, the units come to about 1.45 million cells and 24.4 mm², several of
-  them from earlier flows with ABC's own buffering and without the wiring of the top level.
-- Synthesis of the whole builds (`make synth`). The small build finished synthesis once (42
-  minutes on a shared machine, before this round of rework) but its timing step was stopped,
-  and the large build was stopped after 4 of its 121 unique modules. ABC needs about 4.7 GB
-  for one QR step module, so on a 24 GB machine only a few run at once. Hold slack is
-  negative at the fast corner at SRAM macro inputs (down to -0.25 ns) until the hold repair
-  after clock tree synthesis.
+- Hold slack is negative at SRAM macro inputs in both builds (-0.67 ns at the slow corner,
+  -0.24 ns at the fast one, `make synth`), left to the hold repair after clock tree synthesis.
+  `dvr_mimo_prep_qr` has about 660 lines of logic, a little over the 600 at which a module
+  is split.
 - The prep's word widths (24-bit entries, 50-bit norms) have had no quantization study
   against the implementation-loss budget.
 - Detection with 1,000 packets per build (`make detect`) has not been run since the SNR was
