@@ -120,7 +120,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | channel matrix cadence into prep | one subcarrier per 2 x N_ss cycles | exactly 2, 4, 6, 8 cycles for 1 to 4 streams | `chest` |
 | Viterbi final traceback | at most 150 cycles | 69 cycles (depth 64), 101 (depth 96) | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
-| line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.2% and 96.9% (small); every unit at or above 90% but `dvr_rx` lines (87.0%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
+| line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.7% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two listed | 38 of 47 killed, 8 proved equivalent, 1 waived (`M032`), in the last run; the four rows of the removed QR step stage have left the table since, which now has 43 rows | `make mutants`, `make equiv` |
@@ -237,7 +237,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 
 
 Coverage shortfalls (`make coverage`):
-- `coverage.dvr_rx`: lines 87.0% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
+- `coverage.dvr_rx`: lines 88.5% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
 - `coverage.small.dvr_mimo_det`: branches 88.0% in the small build; not looked into.
 - `cover.records.cause.packet_timeout`: the top-level scenarios never hold a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.disabled`: the top-level scenarios never clear `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
