@@ -311,6 +311,9 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
   the three above are the survivors of that draw.
 
 Other weaknesses:
+- The deinterleaver drops the late subcarriers of a flushed tag for 8 input cycles after the
+  flush, because the demapper can still hold up to four of them. Dropping them in the
+  demapper at the flush would not depend on a cycle count.
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire; a missing
   reset is found only through the random initial state.
 - Verilator's line coverage gives 0 to the arms of a `case` that return a constant from a
