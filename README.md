@@ -95,7 +95,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 566 to 831 cycles (9.4 to 13.9 us), every point within 20 us. The large build passes every record field; the small build fails one payload (see Known issues) | `make latency` |
+| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 566 to 836 cycles (9.4 to 13.9 us) with the folded prep, every point within 20 us. The large build passes every payload and record field; the small build fails one payload (see Known issues) | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; one record field off in the small build (see Known issues) | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 824 cycles (13.7 us) with the folded prep | `top_e2e.max_packet` |
@@ -334,8 +334,8 @@ Other weaknesses:
 - `make latency` fails in the small build on one packet: the 2-stream, short-guard,
   narrow-mode MCS 7 packet of 4,095 bytes fails its payload CRC at byte 291 (0xCA where the
   model gives 0x8A). The tree before this round's NCO and tracking changes gives the same byte,
-  so the cause lies elsewhere and has not been found. The large build passes, including the
-  3-stream SCO that was 37 against the model's -3.
+  and so does the tree with the folded prep, so the cause lies elsewhere and has not been
+  found. The large build passes, including the 3-stream SCO that was 37 against the model's -3.
 - A fine boundary of the old packet that arrives while a preempting detection is in flight
   (from its decision to its `det_valid`) starts the new packet's loss monitor before the new
   packet's own boundary. Packet control ignores `signal_loss` before the boundary, and the
