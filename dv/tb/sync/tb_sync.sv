@@ -8,7 +8,6 @@ module tb_sync;
   localparam time HALF_PERIOD = 8333ps;
   localparam int WATCHDOG_CYCLES = 4_000_000;
   localparam int FULL_SCALE = 2048;
-  localparam int FE_DELAY = 10;
   localparam real PI = 3.14159265358979;
 
   // Fine boundary against the true start of T1, and against the NumPy rule
@@ -191,19 +190,15 @@ module tb_sync;
       test_fail($sformatf("stimulus has %0d chains, build %0d", wave.chains, NUM_CHAINS));
   endtask
 
-  function automatic int round_code(real value);
-    longint code;
-    code = (value >= 0.0) ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
-    if (code > FULL_SCALE - 1) code = FULL_SCALE - 1;
-    if (code < -FULL_SCALE) code = -FULL_SCALE;
-    return int'(code);
+  function automatic longint round_real(real value);
+    return (value >= 0.0) ? longint'($floor(value + 0.5)) : -longint'($floor(-value + 0.5));
   endfunction
 
-  // NCO and derotation stand-in: a 24-bit phase steps by nco_freq per set
-  localparam int RING = 32;
-  int ring_re[RING][NUM_CHAINS];
-  int ring_im[RING][NUM_CHAINS];
-  longint nco_phase = 0;
+  function automatic int clip_code(longint code);
+    if (code > FULL_SCALE - 1) return FULL_SCALE - 1;
+    if (code < -FULL_SCALE) return -FULL_SCALE;
+    return int'(code);
+  endfunction
 
   // Wave sample of every set the units count: both number the sets from
   // reset, and the wave starts some sets later
@@ -298,57 +293,91 @@ module tb_sync;
     end
   end
 
-  // Front-end stand-in: every raw set n brings the derotated set n - FE_DELAY,
-  // turned by the NCO phase in force, one cycle later. The packet end strobe
-  // follows the same way.
-  bit rot_now = 1'b0;
+  // Front-end stand-in, timed as in the receiver. The NCO takes nco_freq and the
+  // phase jump through the receiver's register, a detection clears its phase, and
+  // every derotated set leaves ROT_LAG cycles after its raw set. The table and the
+  // rounding are those of the front end.
+  localparam int ROT_LAG = 7;
+  localparam int TABLE_W = 10;
+  localparam real TRIG_SCALE = 32767.0;
+  localparam int TRIG_SHIFT = 15;
+  localparam longint TRIG_HALF = 64'd1 << (TRIG_SHIFT - 1);
+  localparam longint PHASE_MASK = (64'd1 << FREQ_W) - 1;
+
+  longint nco_phase = 0;
+  logic signed [FREQ_W-1:0] fe_freq = '0;
+  logic signed [FREQ_W-1:0] fe_jump = '0;
+  bit fe_jump_valid = 1'b0;
+  bit rot_pipe_valid[ROT_LAG];
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_pipe_re[ROT_LAG];
+  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_pipe_im[ROT_LAG];
   bit done_now = 1'b0;
-  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_re;
-  logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] rot_im;
+
+  initial foreach (rot_pipe_valid[k]) rot_pipe_valid[k] = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && fine_valid) nco_phase = (nco_phase + longint'(nco_jump)) & ((64'd1 << 24) - 1);
+    longint phase_now;
+    longint step;
+    for (int k = ROT_LAG - 1; k > 0; k--) begin
+      rot_pipe_valid[k] = rot_pipe_valid[k-1];
+      rot_pipe_re[k] = rot_pipe_re[k-1];
+      rot_pipe_im[k] = rot_pipe_im[k-1];
+    end
+    rot_pipe_valid[0] = 1'b0;
+    phase_now = (rst_n && det_valid) ? 0 : nco_phase;
+    step = 0;
+
     if (rst_n && raw.valid) begin
-      int n;
-      n = sets_seen;
+      longint table_index;
+      real angle;
+      longint cosine;
+      longint sine;
       if (wave_first < 0 && xcvr.playing && xcvr.play_index == 0) wave_first = sets_seen;
       sets_seen++;
       if (wave_first >= 0) sent = sets_seen - wave_first;
+
+      table_index = ((phase_now + (64'd1 << (FREQ_W - TABLE_W - 1))) >> (FREQ_W - TABLE_W)) &
+          ((64'd1 << TABLE_W) - 1);
+      angle = 2.0 * PI * real'(table_index) / real'(1 << TABLE_W);
+      cosine = round_real(TRIG_SCALE * $cos(angle));
+      sine = round_real(TRIG_SCALE * $sin(angle));
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        ring_re[n%RING][c] = int'($signed(raw.data[c].re));
-        ring_im[n%RING][c] = int'($signed(raw.data[c].im));
+        longint in_re;
+        longint in_im;
+        in_re = longint'($signed(raw.data[c].re));
+        in_im = longint'($signed(raw.data[c].im));
+        rot_pipe_re[0][c] =
+            SAMPLE_W'(clip_code((in_re * cosine + in_im * sine + TRIG_HALF) >>> TRIG_SHIFT));
+        rot_pipe_im[0][c] =
+            SAMPLE_W'(clip_code((in_im * cosine - in_re * sine + TRIG_HALF) >>> TRIG_SHIFT));
       end
-      if (n >= FE_DELAY) begin
-        real angle;
-        angle = -2.0 * PI * real'(nco_phase) / real'(1 << 24);
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          int old_re;
-          int old_im;
-          old_re = ring_re[(n-FE_DELAY)%RING][c];
-          old_im = ring_im[(n-FE_DELAY)%RING][c];
-          rot_re[c] = SAMPLE_W'(round_code(old_re * $cos(angle) - old_im * $sin(angle)));
-          rot_im[c] = SAMPLE_W'(round_code(old_re * $sin(angle) + old_im * $cos(angle)));
-        end
-        rot_now   = 1'b1;
-        nco_phase = (nco_phase + longint'(nco_freq)) & ((64'd1 << 24) - 1);
-      end
+      rot_pipe_valid[0] = 1'b1;
+      step = longint'(fe_freq);
+
       if (wave_first >= 0 && sent - 1 == done_due) begin
         done_now = 1'b1;
         done_due = -1;
       end
     end
+
+    if (fe_jump_valid) step += longint'(fe_jump);
+    nco_phase = (phase_now + step) & PHASE_MASK;
+
+    // Receiver register, seen from the next cycle on
+    fe_freq = nco_freq;
+    fe_jump_valid = rst_n && fine_valid;
+    if (fine_valid) fe_jump = nco_jump;
   end
 
   always @(negedge clk) begin
-    rot.valid = rot_now;
-    if (rot_now) begin
+    rot.valid = rot_pipe_valid[ROT_LAG-1];
+    if (rot_pipe_valid[ROT_LAG-1]) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        rot.data[c].re = rot_re[c];
-        rot.data[c].im = rot_im[c];
+        rot.data[c].re = rot_pipe_re[ROT_LAG-1][c];
+        rot.data[c].im = rot_pipe_im[ROT_LAG-1][c];
       end
     end
     air_done = done_now;
-    rot_now  = 1'b0;
     done_now = 1'b0;
   end
 
@@ -485,7 +514,7 @@ module tb_sync;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     xcvr.play(wave);
-    xcvr.play_silence(FE_DELAY + 2);
+    xcvr.play_silence(ROT_LAG + 2);
     repeat (100) @(negedge clk);
     check();
     test_pass();
