@@ -11,8 +11,8 @@ F10 and F12 were faults of the design, F11 was both, and F5 is the precision of 
 variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
-exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The table
-keeps the result. Top-level cases are
+exclusions of the detector's re-arm proof gave R1, and the same work raised R2. A1 was a
+fault of the acquisition bench's stimulus. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -477,6 +477,26 @@ All of them are part of the test suite.
        the prep checker
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
+
+   * - A1
+     - Stray trigger at 3 dB with two chains, seed 2 (``sync.small_stray`` and
+       ``sync.small_stray_end``): the T1 window came 1 set after the true T1 start, where the
+       model's acquisition puts it on the start. In ``sync.small_tx4_30`` two of six packets
+       parted from the model's acquisition by 2 sets. The design applied the rule to the
+       sets it was given, but the bench's front-end stand-in did not give what the front end
+       gives. It turned each set with the NCO state 10 sets after its raw set, so every
+       frequency change reached the unit 10 sets early, and it never cleared the NCO phase at
+       a detection. The 1-bit filter is sensitive to the constant phase of the sets, and
+       these boundaries sit on steps of the path rules.
+     - medium
+     - The stand-in follows the receiver. ``nco_freq`` and the phase jump pass one register,
+       every detection clears the phase, each derotated set reaches the unit 7 cycles after
+       its raw set, and the phase, sine and rounding are those of the front end's table.
+     - sync (every case)
+     - small_stray and small_stray_end pass, and packet 1 of small_tx4_30 matches the model.
+       Packet 2 of small_tx4_30 and a one-chain 3 dB packet of one_late130_3, which passed
+       before, now part from the model's rule or the T1 window on the constant phase that
+       the front end gives them (listed in the README). The other sync cases pass
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -149,6 +149,14 @@ top-level ``mcs`` case with two chains the two references put the edge 2 sets ap
 moved the model's coarse estimate by 250 Hz, its window by a sample and its SCO from 107 to
 142.
 
+The constant phase matters in the same way. The model starts its phase at the start of the
+short training, while the front end clears it at the detection and turns the sets at the
+early estimates until the coarse update, so the searched sets of the two differ by a
+constant phase as well. In packet 2 of ``small_tx4_30`` that was 0.017 of a turn, and the
+model's rule puts that packet's boundary 6 sets ahead of T1 at 2 of 32 phases (steps of
+1/128 of a turn), one of them the model's own, and 4 ahead at every other phase, the
+front end's included.
+
 With four transmit antennas and the 8-sample short guard, the backoff of 4 from the last path
 leaves 4 samples of guard for the channel. We tried a backoff of 3 when the last pair lies the
 full span of 6 after the first path. It places most four-antenna windows 3 ahead of T1, but
@@ -276,13 +284,19 @@ because the unit has no other product of their kind to share them with.
 Verification
 ------------
 
-The testbench ``dv/tb/sync`` runs ``dvr_agc_det`` and ``dvr_sync`` together on model bursts
-of packets in 50 ns multipath. The waves go through the library's ``dvr_wave`` and
-``dvr_xcvr_model``, and a front-end stand-in derotates each set with ``nco_freq`` 10 sets
-after the raw set and adds ``nco_jump`` to its phase with ``fine_valid``. In narrow mode the wave is the capture after the model's half-band
-decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, the model's
-matched-filter rule (the NumPy rule below) on the ideally derotated capture, and the model's
-own acquisition on the same capture. The tolerances are:
+The testbench ``dv/tb/sync`` runs ``dvr_agc_det`` and ``dvr_sync`` together on model bursts of
+packets in 50 ns multipath. The waves go through the library's ``dvr_wave`` and
+``dvr_xcvr_model``, and a front-end stand-in derotates each set as the receiver does.
+``nco_freq`` and ``nco_jump`` reach its NCO through one register, every detection clears the
+NCO phase, the phase is rounded to the front end's table of 1/1024 of a turn with its sine
+amplitude and product rounding, and each derotated set reaches the unit 7 cycles after its raw
+set, which is the front end's ``rot_out`` latency less its ``raw_out`` latency. An earlier
+stand-in turned each set with the NCO state 10 sets after the raw set and never cleared the
+phase, so every frequency change reached the unit 10 sets early, and the 1-bit filter saw other
+phases than the receiver gives it. In narrow mode the wave is the capture after the model's
+half-band decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, the
+model's matched-filter rule (the NumPy rule below) on the ideally derotated capture, and the
+model's own acquisition on the same capture. The tolerances are:
 
 .. list-table::
    :header-rows: 1
@@ -315,19 +329,21 @@ range, and the fine CFO within 4 kHz at 20 dB and 9 kHz at 3 dB, both times
 sqrt(4 / chains).
 
 In the ``stray`` cases every detection of a stray burst must time out, and every packet that
-the model receiver decodes must be acquired with the 3 dB tolerances above. A packet that
-the model loses as well may be missed or time out, and so may a packet whose 8-position rms
-in the model lies within 10% of the energy bound. At 3 dB the design's coarse estimate lies
-up to 52 kHz from the model's, which moves that rms by several percent (seed 10 with two
-chains reads 348 without offset and 365 at -25 kHz, against a bound of 364). A seed whose
-burst gives the model no detection is left out (seed 18 with four chains, 7 and 16 with two).
-With two chains seeds 10 (1.038 of the bound), 12 (1.034), 19 (1.070) and 24 (1.020) may go
-either way, and with four chains none. The runs acquire 22 of 23 packets with four chains and 19 of 22 with two,
-against 22 and 20 for the model. The stray burst's timeout and the in-progress take worked on
-every seed, and every loss comes from the 3 dB statistics of the packet itself, so it would
-happen without the stray burst as well. The ``small_stray_end`` case runs seed 2 alone with a
-stricter rule, under which a packet counts as lost only when the model does not acquire it,
-so the packet must be acquired although the model fails its payload CRC.
+the model receiver decodes must be acquired with the 3 dB tolerances above. A packet that the
+model loses as well may be missed or time out, and so may a packet whose 8-position rms in the
+model lies within 10% of the energy bound. At 3 dB the design's coarse estimate lies up to 52
+kHz from the model's, which moves that rms by several percent (seed 10 with two chains reads
+348 without offset and 365 at -25 kHz, against a bound of 364). A seed whose burst gives the
+model no detection is left out (seed 18 with four chains, 7 and 16 with two). With two chains
+seeds 10 (1.038 of the bound), 12 (1.034), 19 (1.070) and 24 (1.020) may go either way, and
+with four chains none. The runs acquire 22 of 23 packets with four chains and 21 of 22 with
+two, against 22 and 20 for the model. Seed 10 with two chains, which once timed out with its
+energy under the bound, is acquired since the stand-in turns the sets as the front end does.
+The stray burst's timeout and the in-progress take worked on every seed, and every loss comes
+from the 3 dB statistics of the packet itself, so it would happen without the stray burst as
+well. The ``small_stray_end`` case runs seed 2 alone with a stricter rule, under which a packet
+counts as lost only when the model does not acquire it, so the packet must be acquired although
+the model fails its payload CRC.
 
 .. list-table::
    :header-rows: 1
@@ -345,16 +361,14 @@ so the packet must be acquired although the model fails its payload CRC.
      - The plateau in progress ends just before the timeout, and the next one qualifies on
        the last set of the short training, which hides the falling edge (see the
        ``dvr_agc_det`` page). The model acquires the packet but fails its payload CRC. The
-       design now acquires it too, with its boundary 1 set after the true T1 start where the
-       NumPy rule also puts it, so ``small_stray`` fails its boundary window. Alone, in
-       ``small_stray_end``, the boundary is on the T1 start.
+       design acquires it with its boundary on the true T1 start, in the sequence and alone.
+       On the model's capture at the design's coarse estimate and search start, the model's
+       rule gives that boundary at 2 of 32 constant phases, the front end's among them, and 1
+       set later at 29. The design put it 1 set late while the stand-in turned the sets at
+       other phases.
    * - 2
      - 9
      - No plateau qualifies in the packet's short training, model and design
-   * - 2
-     - 10
-     - The 8-position energy stays under its bound at 3 dB, acquisition timeout. The model's
-       lies 3.8% above it.
 
 Before the first path was limited to 4 positions ahead of the peak, the design also lost seed
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
@@ -405,13 +419,14 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
      - Seed 2 of ``small_stray`` alone, whose plateau qualifies on the last set of the short
        training, held to acquisition whenever the model acquires
 
-Against the true T1 start, the one-antenna boundaries of every case were 2 sets ahead (16
-of 119 were 1 ahead, 2 were 3 ahead, and one at 3 dB was on the start). With two transmit
-antennas they were 2 or 3 ahead, and with four antennas or beamformed 4 ahead with four
-chains (2 of 18 were 2 ahead) and 3 to 6 ahead with two chains. Every boundary at 10 and
-30 dB matched the NumPy rule within 1, and the fine estimate at 30 dB was within 76 units
-(0.09 kHz) of the model's. On 40 packets per point from one, two and four antennas and
-beamformed, at 10 and 30 dB with two and four chains, the NumPy rule placed 637 of 640
-windows 1 to 6 sets ahead of T1. The other three were 7 and 8 ahead, from four antennas with
-two chains, where no pair after the -6 copy reached half of the largest sum.
+In the sync cases of ``make test``, 110 of the 131 one-antenna boundaries were 2 sets ahead of
+the true T1 start, 16 were 1 ahead and 4 at 3 dB were on the start, and one at 3 dB with one
+chain was 34 sets late (``one_late130_3``, see the README's Known issues). With two transmit
+antennas they were 2 or 3 ahead, and with four antennas or beamformed 4 ahead with four chains
+(1 of 18 was 3 ahead) and 3 to 6 ahead with two chains. Of the 79 boundaries at 10 and 30 dB,
+all but packet 2 of ``small_tx4_30`` matched the NumPy rule within 1, and the fine estimate at
+30 dB was within 91 units (0.11 kHz) of the model's. On 40 packets per point from one, two and
+four antennas and beamformed, at 10 and 30 dB with two and four chains, the NumPy rule placed
+637 of 640 windows 1 to 6 sets ahead of T1. The other three were 7 and 8 ahead, from four
+antennas with two chains, where no pair after the -6 copy reached half of the largest sum.
 

@@ -222,9 +222,8 @@ missing feature, and why. Tests, mutants and coverage items listed by name still
 fail the run.
 
 Failing unit tests:
-- `sync.small_stray`: seed 2 (packet 1), which timed out before the hidden-edge rule of `dvr_agc_det` and was allowed to because the model fails its payload CRC, is now acquired with its boundary 1 set after the true T1 start, where the bench's NumPy rule puts it as well. In the sequence the NCO runs at the previous packet's frequency until the coarse update, which comes inside T1 for this packet. Alone (`sync.small_stray_end`) the boundary used to be on the T1 start.
-- `sync.small_stray_end`: seed 2 alone now gives its boundary 1 set after the true T1 start (boundary error 1, the bench's rule 1, reference 0, coarse error 5,264), as in the sequence of `sync.small_stray`. The bench takes from the model only which packets it acquires, and the case fails the same way with the model's earlier coarse estimate of timeout records. The cause has not been looked into.
-- `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
+- `sync.small_tx4_30`: packet 2 (2 chains, 4 transmit shifts, 30 dB) is placed 4 sets ahead of T1 where the model's acquisition places it 6 ahead. Its last path sits on the step of the path rules, and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's capture at the model's coarse estimate the rule gives 6 ahead at 2 of 32 phases, the model's own among them, and 4 ahead at every other. The model starts its phase at the start of the short training, while the front end clears it at the detection and runs the early estimates until the coarse update, which leaves the searched sets 0.017 of a turn from the model's, and on the sets the front end feeds the unit the model's rule gives 4 ahead, as the design does. Packet 1, which also parted by 2 sets, came from the bench's front-end stand-in (review row A1) and now matches.
+- `sync.one_late130_3`: packet 1 (one chain, 3 dB, detected 143 sets into the short training) is acquired 34 sets late. Its coarse boundary lies 18 sets after the end of the short training, so T2 sits at the start of the search, and at this SNR a window of header outputs further on has more energy. The model's rule on the sets the front end feeds the unit gives the same boundary, and it gives the true one (2 ahead of T1) at 28 of 32 constant phases. The case passed while the bench's front-end stand-in turned the sets at other phases than the front end does (review row A1).
 
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted records report SINR 0 on every stream, as the model does, and the arrival 50 samples into the data passes. At 70 samples the next packet fails its payload CRC (byte 2 is 0xb6 where the model gives 0x94). At 90 samples the preempted record has an SCO of 1,648 where the model gives -9. At 110 samples the next packet closes with cause 8 (internal) with no header. At 150 samples the preempted packet closes with cause 8 with no header and no data symbols, where the model gives cause 4 with its header and 2 data symbols, and the next packet closes with cause 8 as well.
