@@ -491,7 +491,9 @@ All of them are part of the test suite.
      - medium
      - The stand-in follows the receiver. ``nco_freq`` and the phase jump pass one register,
        every detection clears the phase, each derotated set reaches the unit 7 cycles after
-       its raw set, and the phase, sine and rounding are those of the front end's table.
+       its raw set, and the phase, sine and rounding are those of the front end's table. Run
+       by hand beside ``dvr_fe`` in two of the cases, it gave every set bit for bit as the
+       front end.
      - sync (every case)
      - small_stray and small_stray_end pass, and packet 1 of small_tx4_30 matches the model.
        Packet 2 of small_tx4_30 and a one-chain 3 dB packet of one_late130_3, which passed

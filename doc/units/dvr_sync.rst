@@ -293,10 +293,13 @@ amplitude and product rounding, and each derotated set reaches the unit 7 cycles
 set, which is the front end's ``rot_out`` latency less its ``raw_out`` latency. An earlier
 stand-in turned each set with the NCO state 10 sets after the raw set and never cleared the
 phase, so every frequency change reached the unit 10 sets early, and the 1-bit filter saw other
-phases than the receiver gives it. In narrow mode the wave is the capture after the model's
-half-band decimator, played at one set per 6 cycles. ``gen.py`` gives the true T1 start, the
-model's matched-filter rule (the NumPy rule below) on the ideally derotated capture, and the
-model's own acquisition on the same capture. The tolerances are:
+phases than the receiver gives it. Run by hand beside ``dvr_fe`` on the same transceiver output
+(normal mode, DC estimates held) in ``small_stray_end`` and ``small_tx4_30``, the stand-in gave
+every set bit for bit as the front end, with the same timing against the raw sets. In narrow
+mode the wave is the capture after the model's half-band decimator, played at one set per 6
+cycles. ``gen.py`` gives the true T1 start, the model's matched-filter rule (the NumPy rule
+below) on the ideally derotated capture, and the model's own acquisition on the same capture.
+The tolerances are:
 
 .. list-table::
    :header-rows: 1
