@@ -25,6 +25,7 @@ module dvr_fe
     // Control from AGC, acquisition, tracking and the window unit
     input  logic                     dc_hold,
     input  logic                     dc_rewind,
+    input  logic                     dc_relearn,
     input  logic signed [FREQ_W-1:0] nco_freq,
     input  logic                     nco_jump_valid,
     input  logic signed [FREQ_W-1:0] nco_jump,
@@ -42,6 +43,9 @@ module dvr_fe
 );
 
   localparam int MARK_W = $clog2(2 * STF_LEN);
+  localparam int LEARN_W = DC_SHIFT;
+  localparam int DC_SHIFT_W = $clog2(DC_SHIFT + 1);
+  localparam logic [LEARN_W-1:0] LEARN_DONE = LEARN_W'(1 << (DC_SHIFT - 1));
   localparam logic signed [SAMPLE_W-1:0] CODE_MAX = SAMPLE_W'((1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [SAMPLE_W-1:0] CODE_MIN = SAMPLE_W'(1 <<< (SAMPLE_W - 1));
 
@@ -134,10 +138,34 @@ module dvr_fe
   assign dc_mark = set_valid && !dc_hold && mark_count == mark_last;
 
   always_ff @(posedge clk) begin
-    if (restart || dc_rewind) begin
+    if (restart || dc_rewind || dc_relearn) begin
       mark_count <= '0;
     end else if (set_valid && !dc_hold) begin
       mark_count <= dc_mark ? '0 : mark_count + 1'b1;
+    end
+  end
+
+  // After a relearn the n-th unheld set moves the estimate by 2^-K with K the
+  // bit length of n, limited at DC_SHIFT, which is close to a running mean
+  // until the full shift is reached. The estimate then follows the new gain
+  // within tens of sets, whatever it held before.
+  logic [LEARN_W-1:0] learn_count;
+  logic [DC_SHIFT_W-1:0] learn_shift;
+
+  always_ff @(posedge clk) begin
+    if (restart || dc_rewind) begin
+      learn_count <= LEARN_DONE;
+    end else if (dc_relearn) begin
+      learn_count <= '0;
+    end else if (set_valid && !dc_hold && learn_count != LEARN_DONE) begin
+      learn_count <= learn_count + 1'b1;
+    end
+  end
+
+  always_comb begin
+    learn_shift = '0;
+    for (int b = 0; b < LEARN_W; b++) begin
+      if (learn_count[b]) learn_shift = DC_SHIFT_W'(b + 1);
     end
   end
 
@@ -149,6 +177,7 @@ module dvr_fe
         .rst_n     (rst_n),
         .clear     (restart),
         .hold      (dc_hold),
+        .shift     (learn_shift),
         .mark      (dc_mark),
         .rewind    (dc_rewind),
         .in_valid  (set_valid),

@@ -1,22 +1,24 @@
 // DC removal for one chain with a first-order IIR estimate. Every set has the
 // rounded estimate subtracted and saturated to 12 bits, and unless hold is
-// high the estimate then moves 2^-DC_SHIFT of the way towards the set. Two
+// high the estimate then moves 2^-shift of the way towards the set. Two
 // snapshots of the estimate, taken on mark, let rewind return it to a value
 // from before a packet's short training.
 module dvr_fe_dc
   import dvr_pkg::*;
 #(
-    parameter int DC_SHIFT = 7
+    parameter  int DC_SHIFT   = 7,
+    localparam int DC_SHIFT_W = $clog2(DC_SHIFT + 1)
 ) (
-    input  logic    clk,
-    input  logic    rst_n,
-    input  logic    clear,
-    input  logic    hold,
-    input  logic    mark,
-    input  logic    rewind,
-    input  logic    in_valid,
-    input  sample_t in_sample,
-    output sample_t out_sample
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     clear,
+    input  logic                     hold,
+    input  logic    [DC_SHIFT_W-1:0] shift,
+    input  logic                     mark,
+    input  logic                     rewind,
+    input  logic                     in_valid,
+    input  sample_t                  in_sample,
+    output sample_t                  out_sample
 );
 
   localparam int FRAC = 12;
@@ -56,8 +58,8 @@ module dvr_fe_dc
       acc_re <= older_re;
       acc_im <= older_im;
     end else if (in_valid && !hold) begin
-      acc_re <= acc_re + ACC_W'(error_re >>> DC_SHIFT);
-      acc_im <= acc_im + ACC_W'(error_im >>> DC_SHIFT);
+      acc_re <= acc_re + ACC_W'(error_re >>> shift);
+      acc_im <= acc_im + ACC_W'(error_im >>> shift);
     end
   end
 

@@ -159,9 +159,11 @@ module dvr_rx
   // early close, and for the transceiver's settling time after every gain
   // change and after the packet, so that neither a gain step nor the packet
   // enters them. Every detection rewinds them to a snapshot from before its
-  // short training. They learn at the search gain only: noise at a raised
-  // gain moves them by several LSB, which is far above the noise once the
-  // gain returns, and the detector would take it for a plateau.
+  // short training. They learn at whatever gain the search holds, and every
+  // gain change makes them learn afresh, because an estimate's noise scales
+  // with the signal at the gain it was learned at. Kept across a step down,
+  // it would stand far above the signal and the detector would take it for
+  // a plateau.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
@@ -170,11 +172,13 @@ module dvr_rx
   logic                tail_active;
   logic                lost_det;
   logic [SETTLE_W-1:0] dc_settle;
+  logic                dc_relearn;
   logic                dc_restart;
   logic                dc_hold;
 
-  assign dc_busy = stat.on_air || tail_active || rf_gain != cfg_search.agc_search_gain;
-  assign dc_restart = rf_gain != gain_before || (busy_before && !dc_busy);
+  assign dc_busy = stat.on_air || tail_active;
+  assign dc_relearn = rf_gain != gain_before;
+  assign dc_restart = dc_relearn || (busy_before && !dc_busy);
   assign dc_hold = dc_busy || dc_restart || dc_settle != '0;
 
   always_ff @(posedge clk) begin
@@ -225,6 +229,7 @@ module dvr_rx
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
       .dc_rewind     (det_valid || lost_det),
+      .dc_relearn    (dc_relearn),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),

@@ -26,6 +26,10 @@ FS = 20e6
 LATENCY_MAX = 30
 MARK_PERIOD = 160
 REWIND_DELAY = 120
+LEARN_DONE = 1 << (DC_SHIFT - 1)
+RELEARN_START = 3000
+RELEARN_SETTLE = 16
+RELEARN_CHECK = 100
 
 
 def adc(x):
@@ -93,16 +97,22 @@ def take_sets(valid, data_i, data_q, mask, chains):
     return np.array(sets).reshape(-1, chains, 2), np.array(cycles, dtype=np.int64), drops
 
 
-def remove_dc(sets, holds, rewinds, narrow):
+def remove_dc(sets, holds, rewinds, relearns, narrow):
     """DC removal with snapshots every STF_LEN unheld sets (twice that in narrow mode).
-    A rewind after set n returns the estimate to the older snapshot."""
+    A rewind after set n returns the estimate to the older snapshot. A relearn
+    before set n makes the k-th unheld set from there on step by 2^-bitlength(k),
+    up to the full shift."""
     acc = np.zeros(sets.shape[1:], dtype=np.int64)
     newer = np.zeros_like(acc)
     older = np.zeros_like(acc)
     count = 0
+    learned = LEARN_DONE
     period = MARK_PERIOD * (2 if narrow else 1)
     out = np.zeros_like(sets)
     for n in range(sets.shape[0]):
+        if relearns[n]:
+            learned = 0
+            count = 0
         estimate = (acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
         out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
         if not holds[n]:
@@ -111,11 +121,14 @@ def remove_dc(sets, holds, rewinds, narrow):
                 count = 0
             else:
                 count += 1
-            acc = acc + (((sets[n] << DC_FRAC) - acc) >> DC_SHIFT)
+            shift = min(DC_SHIFT, learned.bit_length())
+            acc = acc + (((sets[n] << DC_FRAC) - acc) >> shift)
+            learned = min(learned + 1, LEARN_DONE)
         if rewinds[n]:
             acc = older.copy()
             newer = older.copy()
             count = 0
+            learned = LEARN_DONE
     return out
 
 
@@ -244,6 +257,31 @@ def case_rewind(rng, chains, narrow):
         measure.insert(0, f"dc_window {start} {end} {start + detect}")
     measure.append(f"rewind {start + detect - 1}")
     return valid, data_i, data_q, hold_sets, nco, slips, measure
+
+
+def case_relearn(rng, chains, narrow):
+    # Strong noise with one set of offsets, then a 20 dB gain step whose
+    # settling is held, with other offsets, as a transceiver whose offset moves
+    # with the gain. The relearn at the step must find the new offsets well
+    # before the full-shift loop would forget the old estimate.
+    count = 4500
+    sigma = np.where(np.arange(count) < RELEARN_START, 400.0, 10.0)[:, None]
+    noise = rng.normal(size=(count, chains)) + 1j * rng.normal(size=(count, chains))
+    before = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    after = np.array([[-40, 70], [110, -30], [-80, -60], [30, 120]])[:chains]
+    offsets = np.where(np.arange(count)[:, None, None] < RELEARN_START, before, after)
+    wave = (sigma * noise + offsets[..., 0] + 1j * offsets[..., 1]) / FULL_SCALE
+    wave_i, wave_q = adc(wave)
+    valid = regular_valid(count, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(count, dtype=bool)
+    hold_sets[RELEARN_START:RELEARN_START + RELEARN_SETTLE] = True
+    measure = [f"relearn {RELEARN_START}"]
+    first = RELEARN_START + RELEARN_SETTLE + RELEARN_CHECK
+    for c in range(chains if not narrow else 0):
+        for rail in range(2):
+            measure.append(f"dc_track {c} {rail} {after[c, rail]} {first} {count}")
+    return valid, data_i, data_q, hold_sets, [], [], measure
 
 
 def case_sat(rng, chains, narrow):
@@ -395,7 +433,7 @@ def case_jump(rng, chains, narrow):
     return valid, data_i, data_q, hold_sets, nco, slips, measure
 
 
-CASES = dict(dc=case_dc, rewind=case_rewind, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
+CASES = dict(dc=case_dc, rewind=case_rewind, relearn=case_relearn, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
              slip=case_slip, rate=case_rate, restart=case_restart, jump=case_jump)
 
 
@@ -458,7 +496,16 @@ def main():
                     rewinds[n] = True
                     hold_wire[set_cycles[n] + 3] |= 2
 
-        clean = remove_dc(sets, holds, rewinds, narrow)
+        # a relearn pulse comes in the DC stage cycle of its set, which is held
+        relearns = np.zeros(sets.shape[0], dtype=bool)
+        for line in measure:
+            if line.startswith("relearn "):
+                n = int(line.split()[1]) - first_set
+                if 0 <= n < sets.shape[0]:
+                    relearns[n] = True
+                    hold_wire[set_cycles[n] + 2] |= 4
+
+        clean = remove_dc(sets, holds, rewinds, relearns, narrow)
         if narrow:
             raw_list.append(decimate(clean))
             cycle_list.append(set_cycles[1::2][:raw_list[-1].shape[0]])
@@ -505,7 +552,7 @@ def main():
         f.write(f"drop {drops}\n")
         f.write(f"latency {LATENCY_MAX}\n")
         for line in measure:
-            if not line.startswith(("mask ", "mask_change ", "rewind ")):
+            if not line.startswith(("mask ", "mask_change ", "rewind ", "relearn ")):
                 f.write(line + "\n")
         f.write("end\n")
     print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "

@@ -12,6 +12,7 @@ module tb_fe;
   // Rounding of the held estimate plus three times its jitter from the
   // lead-in noise of the dc case (about 0.3 LSB rms)
   localparam real DC_RESIDUAL_LIMIT = 1.5;
+  localparam real DC_TRACK_LIMIT = 1.5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -25,6 +26,7 @@ module tb_fe;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q = '0;
   logic dc_hold = 1'b0;
   logic dc_rewind = 1'b0;
+  logic dc_relearn = 1'b0;
   logic signed [FREQ_W-1:0] nco_freq = '0;
   logic nco_reset = 1'b0;
   logic nco_jump_valid = 1'b0;
@@ -51,6 +53,7 @@ module tb_fe;
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
       .dc_rewind     (dc_rewind),
+      .dc_relearn    (dc_relearn),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),
@@ -407,6 +410,7 @@ module tb_fe;
         end
         dc_hold <= stim_hold[current][0];
         dc_rewind <= stim_hold[current][1];
+        dc_relearn <= stim_hold[current][2];
         cfg_chain_mask <= NUM_CHAINS'(stim_mask[current]);
       end else begin
         adc_valid <= '0;
@@ -499,6 +503,31 @@ module tb_fe;
     end
   endtask
 
+  // Residual against the offset after a relearn, from the first checked set on
+  task automatic check_track(string line);
+    int chain;
+    int rail;
+    int offset;
+    int first;
+    int last;
+    int settle;
+    real sum_square = 0.0;
+    real rms;
+    if ($sscanf(line, "dc_track %d %d %d %d %d", chain, rail, offset, first, last) != 5)
+      fail("bad dc_track line");
+    if (last > raw_count) fail("dc_track window beyond the raw sets");
+    settle = 0;
+    for (int n = 0; n < last; n++) begin
+      int residual = raw_seen[n][chain][rail] - (raw_input[n][chain][rail] - offset);
+      if (n >= first) sum_square += real'(residual * residual);
+      if (residual > 3 || residual < -3) settle = n + 1;
+    end
+    rms = $sqrt(sum_square / real'(last - first));
+    $display("dc: chain %0d rail %0d offset %0d, last residual above 3 LSB at set %0d, rms %.3f LSB from set %0d",
+             chain, rail, offset, settle, rms, first);
+    if (rms > DC_TRACK_LIMIT) fail($sformatf("residual DC %.3f LSB rms after the relearn", rms));
+  endtask
+
   real pass_min = 1.0e9;
   real pass_max = -1.0e9;
   real stop_worst = 1.0e9;
@@ -581,6 +610,7 @@ module tb_fe;
     foreach (measure_lines[i]) begin
       string line = measure_lines[i];
       if (line.substr(0, 9) == "dc_settle ") check_dc(line, window_first, window_last, hold_first);
+      if (line.substr(0, 8) == "dc_track ") check_track(line);
       if (line.substr(0, 4) == "tone ") check_tone(line);
       if (line.substr(0, 10) == "phase_check") check_phase();
       if (line.substr(0, 9) == "check_rate") check_rate = 1;
