@@ -209,6 +209,10 @@ module dvr_agc_det
   logic signed [DB_W-1:0] gain_sum2;
   logic [GAIN_W-1:0] gain_target2;
   logic signed [DB_W-1:0] delta_hold;
+  logic hold_done;
+  logic rise_check;
+  logic rise1;
+  logic [GAIN_W-1:0] rise_gain;
 
   function automatic logic [LOG_W:0] log_step(input logic signed [DB_W-1:0] step_db);
     return (LOG_W + 1)'((32'(step_db) * 32'(LOG_PER_DB) + 32'sd512) >>> 10);
@@ -238,9 +242,9 @@ module dvr_agc_det
       preempt1 <= take_preempt;
       index1 <= index;
       log_chain1 <= log_chain;
-      gain_db16_2 <= to_db16(strongest1) - DB_W'(FULL_SCALE_DB16);
       power_log1 <= (LOG_W + 1)'(log_power);
     end
+    if (held || rise_check) gain_db16_2 <= to_db16(strongest1) - DB_W'(FULL_SCALE_DB16);
   end
 
   assign delta16_2 = -DB_W'({cfg.agc_target, 4'd0}) - gain_db16_2;
@@ -494,7 +498,19 @@ module dvr_agc_det
     end
   end
 
-  // Gain control
+  // Gain control. A gain above the search gain returns to it once the search
+  // has waited SEARCH_HOLD sets. A gain below it rises one cycle later to the
+  // gain law's value, at most the search gain, so a continuous signal that
+  // clips at the search gain keeps the gain that puts it at the target.
+  assign hold_done  = tick && !on_air && since_change == 8'(SEARCH_HOLD) && !held;
+  assign rise_check = hold_done && full && rf_gain < cfg.agc_search_gain;
+  assign rise_gain  = (gain_target2 < cfg.agc_search_gain) ? gain_target2 : cfg.agc_search_gain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) rise1 <= 1'b0;
+    else rise1 <= rise_check && search_on && !saturated;
+  end
+
   always_comb begin
     gain_next = rf_gain;
     if (!cfg.enable || mode_change || done_close) begin
@@ -503,8 +519,10 @@ module dvr_agc_det
       gain_next = det_gain;
     end else if (tick && !on_air && saturated) begin
       gain_next = (rf_gain > GAIN_W'(cfg.sat_step)) ? rf_gain - GAIN_W'(cfg.sat_step) : '0;
-    end else if (tick && !on_air && since_change == 8'(SEARCH_HOLD) && !held) begin
+    end else if (hold_done && rf_gain > cfg.agc_search_gain) begin
       gain_next = cfg.agc_search_gain;
+    end else if (rise1 && !on_air && rise_gain > rf_gain) begin
+      gain_next = rise_gain;
     end
   end
 
@@ -524,7 +542,7 @@ module dvr_agc_det
       since_change <= '0;
     end else begin
       rf_gain <= gain_next;
-      if (gain_change || on_air || qualify_now && tick && ready) since_change <= '0;
+      if (gain_change || on_air || qualify_now && tick && ready || rise1) since_change <= '0;
       else if (tick && since_change != 8'(SEARCH_HOLD)) since_change <= since_change + 1'b1;
     end
   end

@@ -30,7 +30,14 @@ CASES = {
     "preempt": ("preempt", [], 61),
     "tail": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
     "tail_early": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
+    "interferer": ("burst", ["count=0", "gap=20000", "level=10", "snr=30", "interferer_inr=14",
+                             "interferer_freq=1e6"], 71),
 }
+
+# A continuous interferer that clips at the search gain must hold one gain
+# near the law's value for its power, changing it only a few times
+HOLD_TOLERANCE = 3
+HOLD_CHANGES = 6
 
 # Sets after the start of the packet at which packet control closes it early
 EARLY_CLOSE = {"tail_early": 400}
@@ -104,6 +111,10 @@ def main(argv):
 
     if name in EARLY_CLOSE:
         lines.append(f"close {packets[0].start + EARLY_CLOSE[name]}")
+    if name == "interferer":
+        strongest = 10 * np.log10(np.max(np.mean(np.abs(capture) ** 2, axis=1)))
+        hold = int(min(np.clip(SEARCH_GAIN + np.round(-TARGET - strongest), 0, 127), SEARCH_GAIN))
+        lines.append(f"hold {hold} {HOLD_TOLERANCE} {HOLD_CHANGES}")
 
     out.mkdir(parents=True, exist_ok=True)
     (out / "expect.txt").write_text("\n".join(lines) + "\n")

@@ -136,7 +136,16 @@ module tb_agc_det;
       packet_rssi.push_back(rssi);
       packet_steps.push_back(steps);
     end
-    void'($fscanf(fd, "close %d\n", close_at));
+    begin
+      string line;
+      int status;
+      status = $fgets(line, fd);
+      while (status != 0) begin
+        void'($sscanf(line, "close %d", close_at));
+        void'($sscanf(line, "hold %d %d %d", hold_gain, hold_tolerance, hold_changes));
+        status = $fgets(line, fd);
+      end
+    end
     $fclose(fd);
 
     error = wave.read({outdir(), "/wave.txt"});
@@ -170,6 +179,12 @@ module tb_agc_det;
 
   // Early close by packet control, and the tail it must leave until the packet ends
   int close_at = -1;
+
+  // A continuous signal that clips at the search gain: the gain it holds and
+  // the most changes allowed over the capture
+  int hold_gain = -1;
+  int hold_tolerance = 0;
+  int hold_changes = 0;
   int tail_first = -1;
   int tail_last = -1;
   logic [GAIN_W-1:0] last_gain = 7'd64;
@@ -337,6 +352,15 @@ module tb_agc_det;
       test_fail($sformatf("%0d long plateaus, expected %0d", long_count, want_long));
     if (lost_count != 0) test_fail($sformatf("%0d lost detections with room", lost_count));
     if (race_kind != "" && !race_done) test_fail("no preempting decision for the race");
+
+    if (hold_gain >= 0) begin
+      $display("hold: %0d gain changes, final gain %0d, law gives %0d", gain_changes.size(),
+               rf_gain, hold_gain);
+      if (gain_changes.size() > hold_changes)
+        test_fail($sformatf("%0d gain changes, at most %0d", gain_changes.size(), hold_changes));
+      if (int'(rf_gain) - hold_gain > hold_tolerance || hold_gain - int'(rf_gain) > hold_tolerance)
+        test_fail($sformatf("final gain %0d, expected %0d", rf_gain, hold_gain));
+    end
 
     // The tail must cover the rest of the packet and end within 64 sets of it
     if (close_at >= 0) begin
