@@ -20,6 +20,58 @@ module tb_top_e2e
 
   string scenario;
 
+  // DC left in the front end's raw output while the search holds a gain below
+  // the search gain, from 200 sets after the last gain change or hold
+  localparam int DC_SETTLED_SETS = 200;
+  localparam int DC_MIN_SETS = 2000;
+  localparam real DC_MEAN_LIMIT = 3.0;
+  localparam logic [6:0] SEARCH_GAIN = 7'd64;
+
+  int dc_since = 0;
+  int dc_sets = 0;
+  longint dc_sum[NUM_CHAINS][2];
+  logic [6:0] dc_gain_seen = SEARCH_GAIN;
+
+  initial foreach (dc_sum[c, rail]) dc_sum[c][rail] = 0;
+
+  always @(posedge harness.clk) begin
+    if (harness.dut.rf_gain != dc_gain_seen || harness.dut.dc_busy) begin
+      dc_since <= 0;
+    end else if (harness.dut.raw.valid) begin
+      if (dc_since < DC_SETTLED_SETS) begin
+        dc_since <= dc_since + 1;
+      end else if (harness.dut.rf_gain < SEARCH_GAIN) begin
+        dc_sets <= dc_sets + 1;
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          dc_sum[c][0] <= dc_sum[c][0] + longint'(harness.dut.raw.data[c].re);
+          dc_sum[c][1] <= dc_sum[c][1] + longint'(harness.dut.raw.data[c].im);
+        end
+      end
+    end
+    dc_gain_seen <= harness.dut.rf_gain;
+  end
+
+  task automatic check_dc_removed(ref int mismatches);
+    if (dc_sets < DC_MIN_SETS) begin
+      mismatches++;
+      $display("MISMATCH dc: %0d sets at a held gain below the search gain, need %0d", dc_sets,
+               DC_MIN_SETS);
+      return;
+    end
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      real mean_re = real'(dc_sum[c][0]) / real'(dc_sets);
+      real mean_im = real'(dc_sum[c][1]) / real'(dc_sets);
+      $display("dc: chain %0d offset %.1f %.1f LSB, mean after removal %.2f %.2f LSB over %0d sets",
+               c, harness.xcvr.dc_i[c], harness.xcvr.dc_q[c], mean_re, mean_im, dc_sets);
+      if (mean_re > DC_MEAN_LIMIT || mean_re < -DC_MEAN_LIMIT || mean_im > DC_MEAN_LIMIT
+          || mean_im < -DC_MEAN_LIMIT) begin
+        mismatches++;
+        $display("MISMATCH dc: chain %0d keeps more than %.1f LSB of DC at the held gain", c,
+                 DC_MEAN_LIMIT);
+      end
+    end
+  endtask
+
   function automatic real noise_sigma(string plan);
     int fd;
     string line;
@@ -152,6 +204,9 @@ module tb_top_e2e
         end
       end
     end
+
+    // The DC offset of the transceiver is removed at the gain the interferer holds
+    if (scenario == "interferer_dc") check_dc_removed(mismatches);
 
     if (mismatches != 0)
       test_fail($sformatf("%s: %0d mismatches against the model", scenario, mismatches));
