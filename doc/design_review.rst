@@ -11,7 +11,8 @@ F10 and F12 were faults of the design, F11 was both, and F5 is the precision of 
 variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
-exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The table
+exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The
+``interferer_dc`` case gave I1 and I2, both faults of the specification's rules. The table
 keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
@@ -477,6 +478,43 @@ All of them are part of the test suite.
        the prep checker
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
+
+   * - I1
+     - interferer_dc, normal mode: a continuous OFDM interferer 6 dB under full scale clips
+       at the search gain. The design took 3 or 4 detections on the interferer alone (cause
+       1, gain 44 to 48) where the model has none, with and without the transceiver's DC
+       offset. The front end learned its DC estimates only at the search gain, where the
+       clipping interferer leaves tens of LSB of estimate noise, and held them at the gain 20
+       dB lower, where that error and the unlearned offset were comparable with the
+       interferer. The correlation there stood at about 0.6 against the threshold of 0.5. The
+       model models neither DC removal nor the search AGC, so it did not depart. The
+       specification's DC rule did.
+     - high
+     - The estimates learn at whatever gain the search holds. Every gain change pulses
+       ``dc_relearn``, after which the estimates restart as a running mean (shift the bit
+       length of the set count, up to K) once the settling hold ends, so an estimate always
+       belongs to the gain in use. Holds on air, in the tail and after gain changes, and the
+       rewind at detection, are unchanged.
+     - top_e2e.interferer_dc (both builds), which also checks the mean of the DC-removed
+       stream at the held gain (within 3 LSB against offsets of 30 to 60 LSB); dv/tb/fe
+       (relearn_large, relearn_small, which failed bit-exactness without the relearn, a
+       residual of over 200 LSB)
+     - fixed, interferer_dc passes in both builds with a mean of at most 1 LSB
+   * - I2
+     - interferer_dc: the AGC stepped the gain between the search gain, where the
+       interferer clips, and 20 dB below 121 times (160 in the small build) in the capture.
+       The specification returned every gain to the search gain 160 sets after the last
+       change, so any continuous signal that clips at the search gain made it hunt, with a
+       correlator restart and a settling hold at every change.
+     - medium
+     - After the 160 sets a gain below the search gain rises to the detection law's gain for
+       the strongest chain's power (target level), at most the search gain, and only upwards.
+       A gain above the search gain still returns to it. The model has no search AGC, so
+       nothing there changed.
+     - top_e2e.interferer_dc (21 gain changes in the large build, for 3 packets and the
+       interferer's start and end); dv/tb/agc_det interferer and small_interferer, which
+       check the number of changes and the held gain against the law on the capture's power
+     - fixed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

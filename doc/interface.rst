@@ -217,8 +217,11 @@ us) between two changes and ignores the 16 sets that follow a change, during whi
 transceiver settles as given on the Air interface page. While ``CTRL.ENABLE`` is 0, ``rf_gain``
 follows ``AGC.SEARCH_GAIN`` from the cycle after a write. While the receiver searches it starts
 from the search gain and steps down by ``AGC.SAT_STEP`` (limited at 0) after every settled set
-in which a chain saturates. If no plateau qualifies within 160 sample sets of the last step,
-the gain returns to the search gain. On detection the AGC sets the gain so that the strongest
+in which a chain saturates. If no plateau qualifies within 160 sample sets of the last change,
+a gain above the search gain returns to it, and a gain below it rises to the gain that puts
+the strongest enabled chain at ``AGC.TARGET``, but not above the search gain. A continuous
+signal that clips at the search gain therefore holds the gain where it sits at the target
+instead of stepping it up and down. On detection the AGC sets the gain so that the strongest
 enabled chain sits at ``AGC.TARGET``, and the gain is then locked to the end of the packet on
 air. After an acquisition timeout the gain is unlocked and stays where it is. After any other
 abort, or once the packet has left the air, it returns to the search gain, and after a

@@ -143,7 +143,10 @@ and one rejected plateau instead of a record every few microseconds.
 
 After an acquisition timeout the gain is unlocked but stays where it is, so a plateau
 already in progress can be taken at its level, and the 160-sample rule of the AGC brings it
-back to the search gain if nothing qualifies. When any other cause closes the packet on air,
+back towards the search gain if nothing qualifies. Below the search gain that rule raises the
+gain only as far as the target level of the strongest chain allows, so a continuous
+interferer that clips at the search gain holds the gain at one value instead of stepping it
+down and up. When any other cause closes the packet on air,
 detection re-arms within 2 us (unless ``CTRL.ENABLE`` was cleared). The AGC returns to the
 search gain, and its 0.8 us of settling is part of that time. The correlator restarts at
 that moment whether the gain changes or not, so no product pairs the packet with what follows
@@ -285,12 +288,15 @@ search in the wrong place once the slips of earlier packets add up.
 
 The DC estimates need care, because noise at the search gain is under 1 LSB rms and an
 offset of 1 LSB already looks like a delay-16 correlation above the detection threshold. The
-front end therefore learns its estimates only at the search gain, and holds them while a
-packet is on air or in its tail (``tail_active`` from ``dvr_agc_det``, the rest of a packet
-that closed early), and for 16 sets (the transceiver's settling time) after every gain change
-and after the tail ends. Every detection also pulses ``dc_rewind``, which returns each
-estimate to a snapshot taken before any short training that can still be acquired, since the
-estimator has already run over part of it.
+front end learns its estimates between packets at whatever gain the AGC holds, and every
+gain change pulses ``dc_relearn``, after which the estimates start again as a running mean.
+An estimate's error scales with the signal at the gain it was learned at, so an estimate kept
+across a gain change would stand far above the noise or an interferer at the new gain. The
+estimates are held while a packet is on air or in its tail (``tail_active`` from
+``dvr_agc_det``, the rest of a packet that closed early), and for 16 sets (the transceiver's
+settling time) after every gain change and after the tail ends. Every detection also pulses
+``dc_rewind``, which returns each estimate to a snapshot taken before any short training that
+can still be acquired, since the estimator has already run over part of it.
 
 The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that

@@ -142,13 +142,15 @@ Unit tests
      - exists
    * - fe
      - ``dvr_fe``
-     - integer model of DC removal, saturation counts, derotation phase, half-band response,
+     - integer model of DC removal with its relearn at a gain change, saturation counts,
+       derotation phase, half-band response,
        strobe rule, drop and insert, restart, rate and latency, both builds
      - exists
    * - agc_det
      - ``dvr_agc_det``
      - gain sequence from weak, strong and saturating starts, detection in multipath at 10 and
-       30 dB, none on noise, coarse boundary, stray trigger and tone re-arm rules, both builds,
+       30 dB, none on noise, coarse boundary, stray trigger and tone re-arm rules, the gain
+       held under a continuous interferer that clips at the search gain, both builds,
        and with four chains preemption and a close of the old packet or a restart of the
        search between a decision and its ``det_valid``
      - exists
@@ -360,9 +362,12 @@ the row says otherwise.
        between packets, with a DC offset of 30 to 60 LSB on every rail of every chain added in
        the transceiver model (``+dc_offset=60``). Three MCS 3 packets 16 dB above the
        interferer at 30 dB SNR, 200 us apart, in normal and in narrow mode, each decoded as
-       the model, which sees neither the clipping nor the DC offset
+       the model, which sees neither the clipping nor the DC offset. No other record is
+       allowed. The mean of the DC-removed raw stream, over the sets at a gain below the
+       search gain that come at least 200 sets after the last gain change and outside packets
+       and their tails, must lie within 3 LSB on every rail, over at least 2,000 sets
      - DC removal, AGC
-     - exists; fails, see below
+     - exists
    * - ``singular``
      - a channel whose second column nearly equals the first on subcarriers 9 to 15, so the
        matrix is near-singular there, 2 and NUM_STREAMS streams at MCS 1, record and CRC
@@ -451,10 +456,6 @@ The top-level cases that fail on the design fail for these reasons:
   record with an SCO of 1,648 where the model gives -9. After the 110-sample arrival the next
   packet closes with cause 8 (internal) without a header, and at 150 samples both packets
   close with cause 8, the preempted one without its header and data symbols.
-- ``interferer_dc``: in normal mode the design takes 3 or 4 detections on the interferer
-  alone while the AGC steps up and down, each closing with cause 1, where the model has none.
-  The packets decode, the same capture without the DC offset gives as many such records, and
-  narrow mode passes.
 - ``stray``: at 3 dB the SCO of one 100-byte packet in the large build is -601 where the
   model gives -555, and two 3 dB packets of the small build (seed 2 among them) differ by 127
   and 73 units. At 3 dB both lie more than 30 ppm from the true offset, so the loop's rate is

@@ -181,8 +181,23 @@ Gain control
 While a packet is not on air, every settled set in which an enabled chain shows a full-scale
 code (-2048 or 2047 on I or Q) steps the gain down by ``AGC.SAT_STEP``, limited at 0. When 160
 settled sets pass after the last change, or after the end of the last packet on air, without a
-plateau qualifying, the gain returns to ``AGC.SEARCH_GAIN``. Because the correlator ignores the
-16 sets after every change, no decision of the unit can change the gain again within 16 sets.
+plateau qualifying, a gain above ``AGC.SEARCH_GAIN`` returns to it. A gain below it is raised
+by the detection law below, taken on the full set that completes the 160,
+
+   g_new = min(clamp(g + round(-TARGET - L), 0, 127), SEARCH_GAIN),
+
+and only when g_new is above g. The set count then starts again, whether the gain moved or
+not, so the rule is applied once every 160 sets, and a set that saturates steps the gain down
+instead. Because the correlator ignores the 16 sets after every change, no decision of the
+unit can change the gain again within 16 sets.
+
+A plain return to the search gain hunts on a continuous signal that clips there. In the
+capture of ``top_e2e.interferer_dc_large`` it stepped the gain down and up again about every
+180 sets (121 changes), and every change restarts the correlator and the DC learning. With the rise the gain settles where the signal sits at the target and goes back to
+the search gain when the signal ends. The 32-set power of the strongest chain varies by about
+0.8 dB on such a signal, so later checks can raise the gain by a dB or two, which still leaves
+it more than 10 dB from clipping. In that capture the gain settles at 49 or 50 after a step
+from 64 to 44.
 
 At detection the gain is set so that the strongest enabled chain sits ``AGC.TARGET`` dB below
 full scale:
@@ -424,8 +439,13 @@ and the design's estimate between 2 early and 4 late in the runs below.
        must be set from the close to the packet's end and fall within 64 sets after it, and
        no detection may follow. Without the restart at the end of the tail, a detection on
        noise followed 48 sets after the packet.
+   * - ``interferer``
+     - 20,000 sets of the continuous OFDM interferer of ``top_e2e.interferer_dc`` (1 MHz off
+       the carrier, 14 dB over the noise, clipping at the search gain) and no packet. No
+       detection, at most 6 gain changes, and a final gain within 3 dB of the rise law on
+       the capture's strongest-chain power (44 with four chains, 48 with two)
    * - ``small_*``
-     - ``mp10``, ``tone``, ``stray`` and ``stray_late`` with two chains
+     - ``mp10``, ``tone``, ``stray``, ``stray_late`` and ``interferer`` with two chains
    * - ``preempt``
      - The model's ``preempt`` case: a packet 10 dB stronger arrives in the middle of the
        first one's payload and is taken with ``det_preempt``

@@ -42,6 +42,9 @@ Ports
    * - ``dc_rewind``
      - in
      - One-cycle pulse at detection, returns every DC estimate to its older snapshot
+   * - ``dc_relearn``
+     - in
+     - One-cycle pulse at a gain change, makes every DC estimate learn afresh
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
@@ -110,6 +113,15 @@ when ``dc_hold`` is high in its DC stage cycle (t+2 of its reference strobe), bu
 estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decimator in both
 modes.
 
+A ``dc_relearn`` pulse makes the estimates learn afresh. The unheld sets after it are
+counted from k = 0, and set k updates A with the shift min(K, b(k)) in place of K, where b(k)
+is the bit length of k (0 for k = 0, 1 for k = 1, 2 for 2 and 3, and so on). The first set
+therefore replaces the estimate, and the shift reaches K at k = 64. Up to there the update is
+close to a running mean of the sets since the pulse, so the old estimate is forgotten within
+a few sets and the error falls as the input noise over the square root of k. A rewind or a
+restart of the unit returns the shift to K. The pulse acts on the sets whose DC stage comes
+after its cycle, and it also restarts the snapshot period count (see below).
+
 For a constant offset d the residual falls as d (1 - 2^-7)^n, which is a time constant of 128
 sets (6.4 us). A residual within 2 LSB after rounding needs an error below 2.5 LSB, which takes
 about 128 ln(d / 2.5) sets, for example 559 sets for d = 200. The floor in the update leaves the
@@ -142,14 +154,28 @@ The receiver pulses ``dc_rewind`` with every detection. A false detection on noi
 to an estimate that is just as good, and a preempting detection finds both snapshots equal
 to the value restored at the first detection, because they do not move during the hold.
 
-The receiver also holds the estimates whenever the gain differs from ``AGC.SEARCH_GAIN``,
-and while ``dvr_agc_det`` reports the tail of a packet that timed out or was closed early.
-The estimator's own noise is the input noise divided by 16 (K = 7). After a false detection
-on noise the gain is raised by 25 to 50 dB for the acquisition timeout and the 160 sets
-that follow, and noise of around 45 LSB rms there moves the estimate by about 3 LSB. Back at
-the search gain, where the noise can be below 1 LSB rms, such an error is a strong DC
-component, and it qualified the next false plateau. Learning only at the search gain keeps
-the estimate on the scale where it is used between packets.
+The receiver also holds the estimates while ``dvr_agc_det`` reports the tail of a packet that
+timed out or was closed early. Between packets they learn at whatever gain the AGC holds, and
+the receiver pulses ``dc_relearn`` with every change of ``rf_gain``, in the first cycle of
+the settling hold that follows it.
+
+The relearn is needed because the estimator's own noise is the input noise divided by 16
+(K = 7), so an estimate carries noise on the scale of the gain it was learned at. After a
+false detection on noise the gain is raised by 25 to 50 dB, and noise of around 45 LSB rms
+there moves the estimate by about 3 LSB. Back at the search gain, where the noise can be
+below 1 LSB rms, such an error is a strong DC component, and it qualified the next false
+plateau. The same happens downwards. A continuous interferer that clips at the search gain
+leaves an estimate with tens of LSB of error there, and 20 dB lower that error is comparable
+with the interferer itself and correlates at delay 16 above the detection threshold. With the
+relearn the estimate always belongs to the gain in use, and a transceiver whose offset
+changes with the gain is followed as well. Learning only at the search gain, as an earlier
+version did, left a held gain with a frozen estimate (for example the offset of 60 LSB of
+``top_e2e.interferer_dc``, never learned while the interferer held the gain down).
+
+The snapshots are not touched by a relearn. A packet whose short training clips at the
+current gain steps the gain down and relearns on the short training itself, and its
+detection rewinds to the older snapshot, which was taken before the step. The offset of the
+transceiver model does not depend on the gain, so that value still applies.
 
 Half-band decimator
 -------------------
@@ -339,6 +365,12 @@ schedule. Run it with
        rewind there. Bit-exact, and the residual over the held part within 1.5 LSB as in
        ``dc``.
      - Pass
+   * - ``relearn_large``, ``relearn_small``
+     - Noise of 400 LSB rms per rail with the ``dc`` offsets, then a 20 dB step to 10 LSB rms
+       with other offsets of 30 to 120 LSB, 16 held sets and a ``dc_relearn`` pulse at the
+       step. Bit-exact, and the rms residual from 100 sets after the hold within 1.5 LSB on
+       every rail.
+     - Last residual above 3 LSB at most 55 sets after the step, rms 0.5 to 0.8 LSB
    * - ``sat_large``, ``sat_small``
      - Clipped model packet at 0 dBFS with chain 1 disabled, exact count per chain
      - 17, 0, 20, 200 (large) and 61, 0 (small), as the model

@@ -73,8 +73,8 @@ mm² with its macros, inside its budget, with no negative setup slack (see Synth
 | `dvr_rx` | every unit wired, header route, per-stream LLR split, NCO sum, slip index offset | `top_e2e`, `top_reset` |
 | common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*`, `make formal` (tag queue) |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e`, `make formal` |
-| `dvr_fe` | strobe rule, DC removal with hold and rewind, saturation count, half-band decimator, NCO from octant tables with a one-time phase jump, derotation shared by two chains per multiplier, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, coarse boundary of a falling edge hidden by the refill, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `make formal` |
+| `dvr_fe` | strobe rule, DC removal with hold, rewind and relearn at a gain change, saturation count, half-band decimator, NCO from octant tables with a one-time phase jump, derotation shared by two chains per multiplier, slip | `fe` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, a held gain under a continuous signal that clips at the search gain, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, coarse boundary of a falling edge hidden by the refill, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `make formal` |
 | `dvr_sync` | NCO at 0 from each detection, then early estimates from the running coarse sum, coarse and fine CFO through one CORDIC, fine sum at one frequency, fine correction held to header symbol 1's guard with a phase jump, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
@@ -229,8 +229,6 @@ Failing unit tests:
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_large`: the preempted records report SINR 0 on every stream, as the model does, and the arrival 50 samples into the data passes. At 70 samples the next packet fails its payload CRC (byte 2 is 0xb6 where the model gives 0x94). At 90 samples the preempted record has an SCO of 1,648 where the model gives -9. At 110 samples the next packet closes with cause 8 (internal) with no header. At 150 samples the preempted packet closes with cause 8 with no header and no data symbols, where the model gives cause 4 with its header and 2 data symbols, and the next packet closes with cause 8 as well.
 - `top_e2e.preempt_estimate_small`: the preempted record matches the model (SINR 0, the header, CFO and SCO). The next packet fails its payload CRC at the 90-sample arrival (byte 11 is 0x63 where the model gives 0x23). That packet came out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
-- `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
-- `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
 - `top_e2e.late_detect_large`: the 1-stream MCS 4 packet detected late in its short training decodes, but its record SCO is 3 where the model gives 42, with no clock offset applied. The model's figure moved from 32 to 42 when its derotation was made to follow the specification (T1 and T2 at the coarse estimate, every later sample with both, the fine part's phase counted from the middle of T1 and T2), so the model lies 2.5 ppm from the truth after a late detection and the design 0.2 ppm. The model's cause has not been found.
 - `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -555. Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate is dominated by noise, and the two take different random walks. Not fixed.
 - `top_e2e.stray_small`: seed 2, acquired since the hidden-edge rule of `dvr_agc_det`, reports an SCO of 1,360 where the model gives 1,233, and a 3 dB packet -460 where the model gives -533, both 3 dB tracker figures as in `top_e2e.stray_large`.
@@ -267,10 +265,14 @@ a test):
   streams. The model now decodes 23 of 24 four-stream MCS 7 packets at 35 dB on the
   target's channel (model test), where it decoded 15 before.
 - `make pnr` does not exist yet.
-- The DC estimates learn only while the gain sits at the search gain, so a continuous strong
-  interferer that keeps the gain stepped down would freeze them. `top_e2e.interferer_dc` runs
-  such an interferer with a DC offset of up to 60 LSB in the transceiver model. Its packets
-  decode, and its false detections come with and without the offset (see Known issues).
+- The DC estimates learn at whatever gain the search holds and learn afresh after every gain
+  change. `top_e2e.interferer_dc` checks the removal at the gain that its interferer holds,
+  with the transceiver model's offset, which does not depend on the gain. An offset that
+  moves with the gain is run only in the `fe` bench (`relearn`).
+- In narrow mode the AGC looks for full-scale codes in the decimated sets, where the
+  half-band filter hides most clipping. The narrow half of `top_e2e.interferer_dc` clips 691
+  samples with 13 gain changes and still decodes, but the gain is not stepped down for the
+  clipping interferer as it is in normal mode. Not changed.
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
@@ -285,7 +287,7 @@ Model:
   not been changed, so those cases are still listed.
 - For the earlier sum of a timeout record's coarse estimate the model takes the gain before
   a detection as the search gain, or, after an acquisition timeout, as the gain of the
-  detection that timed out. It does not model the return to the search gain 160 sets after
+  detection that timed out. It does not model the return towards the search gain 160 sets after
   a timeout, nor the restart that comes with it.
 - The model's post-detection SINR is about 2 to 4 dB optimistic at every SNR against the
   true channel, from channel-estimation error. The design computes it the same way, so the
