@@ -497,8 +497,8 @@ All of them are part of the test suite.
        rewind at detection, are unchanged.
      - top_e2e.interferer_dc (both builds), which also checks the mean of the DC-removed
        stream at the held gain (within 3 LSB against offsets of 30 to 60 LSB); dv/tb/fe
-       (relearn_large, relearn_small, which failed bit-exactness without the relearn, a
-       residual of over 200 LSB)
+       (relearn_large and relearn_small, which without the relearn fail 17 sets after the
+       step with an output 221 LSB from the model's)
      - fixed, interferer_dc passes in both builds with a mean of at most 1 LSB
    * - I2
      - interferer_dc: the AGC stepped the gain between the search gain, where the
@@ -514,6 +514,7 @@ All of them are part of the test suite.
      - top_e2e.interferer_dc (21 gain changes in the large build, for 3 packets and the
        interferer's start and end); dv/tb/agc_det interferer and small_interferer, which
        check the number of changes and the held gain against the law on the capture's power
+       (195 changes with the return to the search gain, 3 and 4 now)
      - fixed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
