@@ -21,6 +21,7 @@ module dvr_fdbuf
            dvr_fdrd_if.buffer                              track_rd,
            dvr_fdrd_if.buffer                              det_rd,
            dvr_pkt_if.unit                                 pkt,
+           dvr_event_if.dst                                boundary,
            dvr_event_if.src                                done,
            dvr_event_if.src                                overrun,
     output logic              [     SLOTS-1:0]             slot_full,
@@ -85,10 +86,26 @@ module dvr_fdbuf
     assign pipe_exponent[p] = spectrum[p].exponent;
   end
 
+  // A burst that was already in the FFT when its tag was flushed comes out
+  // after the flush. It must not take a slot, because no reader takes that
+  // tag any more and the slot would stay filling until the tag's next packet
+  // joined it. The tag stays flushed until the next fine boundary names it.
+  logic [MAX_PACKETS-1:0] tag_flushed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_flushed <= '0;
+    end else begin
+      if (boundary.valid) tag_flushed[boundary.tag] <= 1'b0;
+      if (pkt.flush_valid) tag_flushed[pkt.flush_tag] <= 1'b1;
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      first[p]   = bin_valid[p] && !in_burst[p];
-      flushed[p] = pkt.flush_valid && pkt.flush_tag == pipe_tag[p].tag;
+      first[p] = bin_valid[p] && !in_burst[p];
+      flushed[p] = (pkt.flush_valid && pkt.flush_tag == pipe_tag[p].tag) ||
+          tag_flushed[pipe_tag[p].tag];
     end
   end
 

@@ -385,6 +385,7 @@ module dvr_rx
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),
+      .boundary      (boundary),
       .done          (slot_done),
       .overrun       (fd_overrun),
       .slot_full     (),

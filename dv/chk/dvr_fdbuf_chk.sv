@@ -35,7 +35,9 @@ module dvr_fdbuf_chk
     input logic [READERS-1:0] rsp_valid,
 
     input logic flush_valid,
-    input logic [TAG_W-1:0] flush_tag
+    input logic [TAG_W-1:0] flush_tag,
+    input logic boundary_valid,
+    input logic [TAG_W-1:0] boundary_tag
 );
 
   default clocking cb @(posedge clk);
@@ -101,6 +103,23 @@ module dvr_fdbuf_chk
     assert property (bin_valid[p] && !enabled |-> !writing[p] && !allocate[p] && !start_overrun[p]);
   end
 
+  // A flushed tag takes no slot and writes no bin until a fine boundary names it again
+  logic [MAX_PACKETS-1:0] closed_tags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed_tags <= '0;
+    end else begin
+      if (boundary_valid) closed_tags[boundary_tag] <= 1'b0;
+      if (flush_valid) closed_tags[flush_tag] <= 1'b1;
+    end
+  end
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_closed
+    a_closed_tag_dropped :
+    assert property (bin_valid[p] && closed_tags[pipe_tag[p].tag] |-> !writing[p] && !allocate[p]);
+  end
+
   if (PIPES > 1) begin : g_two
     a_distinct :
     assert property (allocate[0] && allocate[1] |-> start_slot[0] != start_slot[1]);
@@ -158,5 +177,7 @@ bind dvr_fdbuf dvr_fdbuf_chk #(
     .req_slot(req_slot),
     .rsp_valid({det_rd.rsp_valid, track_rd.rsp_valid, chest_rd.rsp_valid}),
     .flush_valid(pkt.flush_valid),
-    .flush_tag(pkt.flush_tag)
+    .flush_tag(pkt.flush_tag),
+    .boundary_valid(boundary.valid),
+    .boundary_tag(boundary.tag)
 );

@@ -19,7 +19,9 @@ module dvr_fdbuf_formal
     input logic       [             2:0][          2:0] req_slot,
     input logic       [             2:0][BIN_IDX_W-1:0] req_bin,
     input logic                                         flush_valid,
-    input logic       [       TAG_W-1:0]                flush_tag
+    input logic       [       TAG_W-1:0]                flush_tag,
+    input logic                                         boundary_valid,
+    input logic       [       TAG_W-1:0]                boundary_tag
 );
 
   localparam int PIPES = NUM_CHAINS / 2;
@@ -40,6 +42,7 @@ module dvr_fdbuf_formal
   dvr_pkt_if pkt ();
   dvr_event_if done ();
   dvr_event_if overrun ();
+  dvr_event_if boundary ();
 
   logic [SLOTS-1:0] slot_full;
   logic [SLOTS-1:0][DESC_W-1:0] slot_desc;
@@ -74,6 +77,9 @@ module dvr_fdbuf_formal
   assign pkt.param = '0;
   assign pkt.flush_valid = flush_valid;
   assign pkt.flush_tag = flush_tag;
+  assign boundary.valid = boundary_valid;
+  assign boundary.tag = boundary_tag;
+  assign boundary.data = '0;
 
   dvr_fdbuf #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -86,6 +92,7 @@ module dvr_fdbuf_formal
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),
+      .boundary      (boundary),
       .done          (done),
       .overrun       (overrun),
       .slot_full     (slot_full),

@@ -120,6 +120,12 @@ module tb_chest;
   dvr_pkt_if pkt ();
   dvr_event_if done ();
   dvr_event_if overrun ();
+  dvr_event_if boundary ();
+
+  // No flushes here, so no tag needs reopening
+  assign boundary.valid = 1'b0;
+  assign boundary.tag = '0;
+  assign boundary.data = '0;
   dvr_chmat_if #(.NUM_CHAINS(NUM_CHAINS), .NUM_STREAMS(NUM_STREAMS)) chmat ();
 
   assign chain_mask = NUM_CHAINS'(mask_value);
@@ -135,6 +141,7 @@ module tb_chest;
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
+      .boundary(boundary),
       .done(done),
       .overrun(overrun),
       .slot_full(slot_full),

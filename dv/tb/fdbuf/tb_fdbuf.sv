@@ -81,6 +81,7 @@ module tb_fdbuf;
   dvr_pkt_if pkt ();
   dvr_event_if done ();
   dvr_event_if overrun ();
+  dvr_event_if boundary ();
 
   dvr_fdbuf #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -93,6 +94,7 @@ module tb_fdbuf;
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
+      .boundary(boundary),
       .done(done),
       .overrun(overrun),
       .slot_full(slot_full),
@@ -161,6 +163,13 @@ module tb_fdbuf;
   assign pkt.flush_valid = flush_valid;
   assign pkt.flush_tag = flush_tag;
 
+  logic boundary_valid = 1'b0;
+  logic [TAG_W-1:0] boundary_tag = '0;
+
+  assign boundary.valid = boundary_valid;
+  assign boundary.tag = boundary_tag;
+  assign boundary.data = '0;
+
   function automatic int bitrev(input int value);
     int result = 0;
     for (int b = 0; b < BIN_IDX_W; b++) if (value[b]) result |= 1 << (BIN_IDX_W - 1 - b);
@@ -190,13 +199,27 @@ module tb_fdbuf;
   int max_wait[READERS];
   int flushes = 0;
 
+  // With +late_bursts the symbol on its way at a flush and the one after it
+  // still come out, as the window unit and the FFT hold them then
+  bit late_bursts;
+  int late_until[MAX_PACKETS];
+
+  initial begin
+    late_bursts = $test$plusargs("late_bursts");
+    for (int n = 0; n < MAX_PACKETS; n++) late_until[n] = -1;
+  end
+
+  function automatic bit sent(input int n);
+    return !dead[sym_packet[n]] || n <= late_until[sym_packet[n]];
+  endfunction
+
   // Symbol sequencer and pipeline drivers
   int allowed = 0;
 
   task automatic drive_burst(input int p, input int n, input int c);
     repeat ($urandom_range(0, 4)) @(posedge clk);
     #1;
-    if (dead[sym_packet[n]]) return;
+    if (!sent(n)) return;
     for (int i = 0; i < FFT_SIZE; i++) begin
       int k;
       k = bitrev(i);
@@ -238,7 +261,7 @@ module tb_fdbuf;
         while (allowed <= n) @(posedge clk);
         @(posedge clk);
         for (int c = 2 * p; c < 2 * p + 2; c++) begin
-          if ((chain_mask_value[c] || all_bursts) && !dead[sym_packet[n]]) drive_burst(p, n, c);
+          if ((chain_mask_value[c] || all_bursts) && sent(n)) drive_burst(p, n, c);
         end
         started[p] = n + 1;
       end
@@ -273,6 +296,16 @@ module tb_fdbuf;
         continue;
       end
       while (!slot_available) @(posedge clk);
+
+      // A packet's fine boundary comes before its T1
+      if (sym_kind[n] == int'(SYM_T1)) begin
+        #1;
+        boundary_valid = 1'b1;
+        boundary_tag = TAG_W'(sym_tag[n]);
+        @(posedge clk);
+        #1;
+        boundary_valid = 1'b0;
+      end
       allowed = n + 1;
     end
   end
@@ -414,6 +447,7 @@ module tb_fdbuf;
       #1;
       block_tag[sym_tag[n]] = 1'b1;
       dead[sym_packet[n]] = 1'b1;
+      if (late_bursts) late_until[sym_packet[n]] = n + 1;
       while (busy_tag[0] == sym_tag[n] || busy_tag[1] == sym_tag[n] || busy_tag[2] == sym_tag[n])
       begin
         @(posedge clk);

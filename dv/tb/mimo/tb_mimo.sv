@@ -38,6 +38,7 @@ module tb_mimo;
   dvr_pkt_if pkt ();
   dvr_event_if slot_done ();
   dvr_event_if fd_overrun ();
+  dvr_event_if boundary ();
   dvr_bin_if spectrum[PIPES] ();
   dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
   dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) track_rd ();
@@ -88,6 +89,7 @@ module tb_mimo;
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
+      .boundary(boundary),
       .done(slot_done),
       .overrun(fd_overrun),
       .slot_full(slot_full),
@@ -780,11 +782,32 @@ module tb_mimo;
     flushed = 1'b1;
     flush_cycle = cycles;
     cuts++;
+    reopen_tag(number);
     fork
       begin
         @(posedge clk);
         #1;
         pkt.flush_valid = 1'b0;
+      end
+    join_none
+  endtask
+
+  // The FD buffer takes no burst of a flushed tag until a fine boundary names
+  // the tag again, which for the tag's next packet comes long after the flush
+  initial begin
+    boundary.valid = 1'b0;
+    boundary.tag = '0;
+    boundary.data = '0;
+  end
+
+  task automatic reopen_tag(int number);
+    fork
+      begin
+        repeat (300) @(negedge clk);
+        boundary.valid = 1'b1;
+        boundary.tag = TAG_W'(number % 4);
+        @(negedge clk);
+        boundary.valid = 1'b0;
       end
     join_none
   endtask
@@ -979,6 +1002,7 @@ module tb_mimo;
     pkt.flush_tag = TAG_W'(number % 4);
     flushed = 1'b1;
     flush_cycle = cycles;
+    reopen_tag(number);
     @(negedge clk);
     pkt.flush_valid = 1'b0;
   endtask

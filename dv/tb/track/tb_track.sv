@@ -146,6 +146,12 @@ module tb_track;
   dvr_pkt_if pkt ();
   dvr_event_if #(.DATA_W(32)) done ();
   dvr_event_if #(.DATA_W(32)) overrun ();
+  dvr_event_if boundary ();
+
+  // No flushes here, so no tag needs reopening
+  assign boundary.valid = 1'b0;
+  assign boundary.tag = '0;
+  assign boundary.data = '0;
   dvr_event_if #(.DATA_W(32)) slip_request ();
   dvr_chmat_if #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -168,6 +174,7 @@ module tb_track;
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),
+      .boundary      (boundary),
       .done          (done),
       .overrun       (overrun),
       .slot_full     (slot_full),
