@@ -284,7 +284,10 @@ module dvr_chest
   assign smoothing = state == ST_SMOOTH;
 
   // Read issue. A step that makes a beat waits at its last read for a place
-  // in the output queue. Steps past the last subcarrier read nothing.
+  // in the output queue. Steps past the last subcarrier read nothing. A
+  // smoothing step's last read that another reader holds off is withdrawn
+  // once its plan stops fitting, because a later grant would land it on
+  // rotator cycles already taken, and it is raised again when the plan fits.
   logic [POS_W-1:0] issue_pos;
   logic [1:0] issue_read;
   logic issue_virtual;

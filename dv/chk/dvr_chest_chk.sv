@@ -35,6 +35,8 @@ module dvr_chest_chk
     input logic                 noise_valid,
 
     input logic                 plan_fire,
+    input logic                 plan_ready,
+    input logic                 smooth_last_read,
     input logic                 landing,
     input logic                 raw_go,
     input logic                 raw_active,
@@ -62,9 +64,13 @@ module dvr_chest_chk
   assert property (chmat_valid && !chmat_ready && !abort |=> chmat_valid &&
                    $stable({chmat_pilot, chmat_last, chmat_legacy, chmat_subcarrier, chmat_tag,
                             chmat_nss_m1, chmat_noise_var}));
+  // The last read of a smoothing step is withdrawn when the FD buffer grants
+  // another reader and the step's rotator plan no longer fits. It comes back
+  // once the plan fits, and the buffer keeps nothing of a refused request.
   a_request_hold :
-  assert property (req_valid && !req_ready && !abort |=> req_valid &&
-                   $stable({req_slot, req_bin, req_release}));
+  assert property (req_valid && !req_ready && !abort |=>
+                   (req_valid && $stable({req_slot, req_bin, req_release})) ||
+                   (!req_valid && smooth_last_read && !plan_ready));
 
   // Responses line up with the requests we made
   a_response_aligned :
@@ -183,6 +189,8 @@ bind dvr_chest dvr_chest_chk #(
     .abort(abort),
     .noise_valid(noise_valid),
     .plan_fire(plan_fire),
+    .plan_ready(plan_ready),
+    .smooth_last_read(smoothing && issue_last_read),
     .landing(u_smooth.in_valid),
     .raw_go(u_smooth.raw_go),
     .raw_active(u_smooth.raw_active),

@@ -48,6 +48,7 @@ module tb_chest;
   int mimo_re[MAX_PACKETS][NUM_USED_SC][NUM_STREAMS][NUM_CHAINS];
   int mimo_im[MAX_PACKETS][NUM_USED_SC][NUM_STREAMS][NUM_CHAINS];
   int stall_percent = 0;
+  int contend_percent = 0;
 
   function automatic int ltf_symbols(input int nss);
     return nss == 1 ? 1 : nss == 2 ? 2 : 4;
@@ -59,6 +60,7 @@ module tb_chest;
     int count;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     void'($value$plusargs("stall=%d", stall_percent));
+    void'($value$plusargs("contend=%d", contend_percent));
     fd = $fopen({outdir, "/stim.txt"}, "r");
     if (fd == 0) fail("no stim.txt");
     count = $fscanf(fd, "%d %d", num_packets, mask_value);
@@ -174,14 +176,38 @@ module tb_chest;
       .smooth_kernel(smooth_kernel)
   );
 
-  assign track_rd.req_valid = 1'b0;
-  assign track_rd.req_slot = '0;
-  assign track_rd.req_bin = '0;
+  // With +contend=N the tracker and detector ports each read a held header
+  // slot on about N% of the cycles, so that the chest waits for its grants
+  int contend_slot = -1;
+  logic [1:0] other_valid = '0;
+  logic [BIN_IDX_W-1:0] other_bin[2];
+  logic [1:0] other_granted = '0;
+
+  assign track_rd.req_valid = other_valid[0];
+  assign track_rd.req_slot = 3'(contend_slot);
+  assign track_rd.req_bin = other_bin[0];
   assign track_rd.req_release = 1'b0;
-  assign det_rd.req_valid = 1'b0;
-  assign det_rd.req_slot = '0;
-  assign det_rd.req_bin = '0;
+  assign det_rd.req_valid = other_valid[1];
+  assign det_rd.req_slot = 3'(contend_slot);
+  assign det_rd.req_bin = other_bin[1];
   assign det_rd.req_release = 1'b0;
+
+  always @(negedge clk) begin
+    other_granted[0] <= other_valid[0] && track_rd.req_ready;
+    other_granted[1] <= other_valid[1] && det_rd.req_ready;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    for (int r = 0; r < 2; r++) begin
+      if (contend_slot < 0) begin
+        other_valid[r] = 1'b0;
+      end else if (!other_valid[r] || other_granted[r]) begin
+        other_valid[r] = $urandom_range(0, 99) < contend_percent;
+        other_bin[r] = BIN_IDX_W'($urandom_range(0, FFT_SIZE - 1));
+      end
+    end
+  end
 
   logic param_valid = 1'b0;
   logic [TAG_W-1:0] param_tag = '0;
@@ -327,7 +353,7 @@ module tb_chest;
         if (gap < interval_min[nss]) interval_min[nss] = gap;
         if (gap > interval_max[nss]) interval_max[nss] = gap;
         if (gap < 2 * nss) fail($sformatf("data beats %0d cycles apart with %0d streams", gap, nss));
-        if (stall_percent == 0 && gap != 2 * nss)
+        if (stall_percent == 0 && contend_percent == 0 && gap != 2 * nss)
           fail($sformatf("data beats %0d cycles apart with %0d streams and no stall", gap, nss));
       end
       if (!chmat.pilot) last_data_cycle = cycle;
@@ -345,6 +371,8 @@ module tb_chest;
 
   // Latency starts when the last training slot is complete
   always @(negedge clk) begin
+    if (rst_n && done.valid && done.data[DESC_W-TAG_W-1-:3] == 3'(SYM_HDR))
+      contend_slot = int'(done.data[3+DESC_W-1-:3]);
     if (rst_n && done.valid && done.data[DESC_W-TAG_W-1-:3] == 3'(SYM_TRAIN) && packet >= 0 &&
         int'(done.data[SYM_W+SLIP_W+EXP_W-1-:SYM_W]) == ltf_symbols(pk_nss[packet]) - 1)
       start_cycle = cycle;
@@ -363,6 +391,13 @@ module tb_chest;
     #1 rst_n = 1'b1;
     repeat (5) @(posedge clk);
     #1;
+    if (contend_percent > 0) begin
+      send_symbol(0, 0, SYM_HDR, 7, 0);
+      while (contend_slot < 0) begin
+        @(posedge clk);
+        #1;
+      end
+    end
     for (int p = 0; p < num_packets; p++) begin
       bit param_first;
       smooth_snr = 8'(pk_smooth[p]);
@@ -407,7 +442,8 @@ module tb_chest;
       end
       repeat (10) @(posedge clk);
       #1;
-      if (free_count != SLOTS) fail($sformatf("packet %0d left %0d slots held", p, SLOTS - free_count));
+      if (free_count != SLOTS - (contend_slot >= 0))
+        fail($sformatf("packet %0d left %0d slots held", p, SLOTS - free_count));
     end
     if (snr_checked != num_packets) fail("SNR reports missing");
     $display("packets %0d, matrices checked %0d, pilots %0d, kernels none %0d, 3-tap %0d, 5-tap %0d",
