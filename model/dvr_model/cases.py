@@ -589,11 +589,16 @@ def _air(sent):
     return (sent.start, sent.start + sent.info.n_samples - 1)
 
 
-def expected_from_receiver(case):
-    """Expected records from the floating-point receiver."""
+def expected_from_receiver(case, traceback_depth=None):
+    """Expected records from the floating-point receiver.
+
+    traceback_depth decodes the payload with a sliding window of that many
+    steps instead of full traceback.
+    """
     from . import rx
     cfg = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
-                      chain_mask=case.chain_mask, narrow=case.narrow)
+                      chain_mask=case.chain_mask, narrow=case.narrow,
+                      traceback_depth=traceback_depth)
     out = []
     for result in rx.receive(case.samples, cfg):
         sent = _match(case.sent, result.start)
@@ -742,8 +747,9 @@ def write_sequence(out, entries, chains, streams):
     An entry is a dict with name, seed and settings, and optionally causes
     (see check_decoded, or "model" to take whatever the model gives), ready
     (permille), stall and drain (cycles), lost (detections lost for lack of
-    space), and adjust, a function of (case, expected) that may change the
-    expected records and returns a dict of entry keys to override. redraw
+    space), traceback_depth (see expected_from_receiver), and adjust, a
+    function of (case, expected) that may change the expected records and
+    returns a dict of entry keys to override. redraw
     allows that many further seeds (seed + 1000, + 2000, ...) when the model
     does not give the causes, for cases that measure something other than the
     decoding.
@@ -754,7 +760,7 @@ def write_sequence(out, entries, chains, streams):
         settings = list(entry.get("settings", [])) + [f"n_rx={chains}", f"streams={streams}"]
         for draw in range(entry.get("redraw", 0) + 1):
             case = build(entry["name"], entry["seed"] + 1000 * draw, settings)
-            expected = expected_from_receiver(case)
+            expected = expected_from_receiver(case, entry.get("traceback_depth"))
             if entry.get("causes") == "model":
                 break
             try:

@@ -26,6 +26,8 @@ class RxConfig:
     chain_mask: int = 0xF
     narrow: bool = False
     acquisition: sync.SyncConfig = field(default_factory=sync.SyncConfig)
+    # Payload decoding with full traceback, or a sliding window of this many steps
+    traceback_depth: int = None
 
 
 @dataclass
@@ -192,7 +194,7 @@ def _decode_header(packet, legacy, header_start, closed):
     return phy.parse_header(bits)
 
 
-def _partial_payload(llrs, fields, symbols, held=0):
+def _partial_payload(llrs, fields, symbols, held=0, depth=None):
     """Whole words of payload decoded from the first data symbols of a closed packet.
 
     held drops that many decoded bits at the end of each stream. The code's
@@ -208,7 +210,7 @@ def _partial_payload(llrs, fields, symbols, held=0):
     streams = []
     for s in range(nss):
         pairs = viterbi.depuncture(np.concatenate(llrs[s][:symbols]), RATE_NAME[entry.rate])
-        streams.append(viterbi.decode(pairs, terminated=False))
+        streams.append(viterbi.decode(pairs, terminated=False, traceback_depth=depth))
     bits = phy.scramble(phy.stream_merge(streams), fields["seed"])
     return phy.bits_to_bytes(bits[: 8 * count])
 
@@ -318,10 +320,11 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
                 # The decoder runs on through the symbols between the loss and
                 # its detection, so the record may carry their bytes, one symbol
                 # more for the window count, but only the clean ones are payload
-                result.payload = _partial_payload(llrs, fields, clean, phy.TAIL_BITS)
+                result.payload = _partial_payload(llrs, fields, clean, phy.TAIL_BITS,
+                                                  cfg.traceback_depth)
                 result.reach = _reach(fields, i + 1)
             else:
-                result.payload = _partial_payload(llrs, fields, clean)
+                result.payload = _partial_payload(llrs, fields, clean, depth=cfg.traceback_depth)
             result.n_sym = i
             if stop < sinr_ready:
                 result.sinr = [0] * 4
@@ -351,7 +354,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     streams = []
     for s in range(nss):
         pairs = viterbi.depuncture(np.concatenate(llrs[s]), RATE_NAME[entry.rate])
-        streams.append(viterbi.decode(pairs)[: -phy.TAIL_BITS])
+        streams.append(viterbi.decode(pairs, traceback_depth=cfg.traceback_depth)[: -phy.TAIL_BITS])
     bits = phy.scramble(phy.stream_merge(streams), fields["seed"])
     payload = phy.bits_to_bytes(bits[: 8 * fields["length"]])
     result.payload = payload
