@@ -11,8 +11,8 @@ F10 and F12 were faults of the design, F11 was both, and F5 is the precision of 
 variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
-exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The table
-keeps the result. Top-level cases are
+exclusions of the detector's re-arm proof gave R1, and the same work raised R2. Tracing the
+packet after a preemption in the estimate pass gave A1 to A3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -323,15 +323,12 @@ All of them are part of the test suite.
        step), which prep marks with ``wr_first``. The bound prep checker asserts that a pass
        starts at subcarrier 0 and runs in order within one tag.
      - top_e2e.preempt_estimate (both builds); mimo (both builds) for the rows
-     - Open. Before the fix the second packet's header failed with cause 8 (internal) in 6
+     - Closed. Before the fix the second packet's header failed with cause 8 (internal) in 6
        of 7 arrivals, after it in 2 of 7 (large build, 110 and 150 samples into the data, run
-       one after the other in one simulation), and mimo passes unchanged. preempt_estimate
-       still fails in both builds on a few payload bytes of the second packet, and in the
-       large build on closes with cause 8 and one preempted record's SCO (see the README's
-       Known issues). The preempted packets' SINR matches since F8. The second packet's
+       one after the other in one simulation), and mimo passes unchanged. The second packet's
        channel matrices, rows and soft symbols are the same when the chest's abort is held
-       off and the pass runs to its end, so the cut pass leaves nothing behind, and the
-       model itself decodes that packet on 3 of 16 seeds at this arrival (small build).
+       off and the pass runs to its end, so the cut pass leaves nothing behind. The faults
+       that remained were A1 to A3, and preempt_estimate passes in both builds since.
    * - P1
      - The reworked prep (rows and steps sized from the build parameters, pivot read back from
        the slot store) at four streams and one subcarrier every 8 cycles: the projection
@@ -368,7 +365,7 @@ All of them are part of the test suite.
        output queue (read in the RTL). A case that preempts a packet while its estimate
        pass runs is the test.
      - top_e2e.preempt_estimate (both builds)
-     - see C3
+     - closed, see C3
    * - F6
      - A stronger packet arrives 20 samples into the stream training of a two-stream packet.
        The flush finds nothing of the old tag in the deinterleavers, but the demapper still
@@ -477,6 +474,65 @@ All of them are part of the test suite.
        the prep checker
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
+
+   * - A1
+     - A stronger packet preempts a packet 50 to 150 samples into its data
+       (preempt_estimate). At the flush the window unit and the FFT still hold a burst of the
+       flushed tag, which reaches the FD buffer after the flush. The buffer gave it a slot
+       that no reader would release. When the burst completed, the tracker queued it and
+       waited for pilot channels that its tag would never get, so the next packet's header
+       was never tracked and its symbols overran the buffer (cause 8 at 110 and 150 samples,
+       large build). When the burst did not complete, the slot stayed filling until the
+       tag's next packet joined it with its own symbol of the same kind and index, which
+       then carried part of the old packet's bins. The 50-sample case left such a slot, and
+       the preempted packet of the 90-sample case, which came next under that tag, reported
+       an SCO of 1,667 against the model's -12. The small build's 110-sample case took such
+       a slot as well.
+     - high
+     - The FD buffer keeps every flushed tag closed until a fine boundary names it again, and
+       drops each burst of a closed tag whole, so it takes no slot and writes no bin. The
+       tag's next packet has its fine boundary at least 160 samples after its detection, long
+       after the last burst of the flushed packet has left the FFT. ``dvr_rx`` hands the
+       boundary event to the FD buffer, and its checker asserts the rule
+       (``a_closed_tag_dropped``).
+     - top_e2e.preempt_estimate (both builds); fdbuf (late_flush_large, late_flush_small,
+       which send the symbol at the flush and the next one after it, and failed before the
+       fix)
+     - fixed, preempt_estimate passes in both builds
+   * - A2
+     - The packet after the preemption fails its payload CRC at the 70-sample arrival (large
+       build, byte 2 is 0xb6 where the model gives 0x94) and the 90-sample one (small build,
+       byte 11 is 0x63 where the model gives 0x23). The detector's soft symbols and SINR match
+       the model's on every symbol, and the bytes stay the same when the whole back end is
+       held in reset between the flush and the next packet's long training, so the aborted
+       packet leaves nothing behind. The model decodes with full traceback, the design's
+       decoders with a 64-step window, and the model with a 64-step window gives the
+       design's bytes exactly. Ten dB above the first packet's tail these draws decode with
+       full traceback only.
+     - low
+     - The model's receiver takes a traceback depth, and preempt_estimate decodes with the
+       design's 64 steps, so its search redraws such stimuli. The 70- and 90-sample arrivals
+       take draws 15 and 19, and the search now allows 24. Every other scenario keeps full
+       traceback.
+     - top_e2e.preempt_estimate (both builds)
+     - closed
+   * - A3
+     - The next packet of the small build's 110-sample arrival is smoothed, and the tracker
+       reads its first data symbol during the estimate pass. The FD buffer granted the
+       tracker while the chest's last read of a smoothing step was waiting, and in the next
+       cycle that step's rotator plan no longer fitted the reservations, so the chest withdrew
+       the read and ``a_request_hold`` fired.
+     - low
+     - None in the design. A grant after the wait would land the step on rotator cycles that
+       are already taken, and checking the plan for the longest wait (two cycles) slows a
+       two-stream smoothing pass to one subcarrier every 6 cycles instead of 4. The FD buffer
+       keeps nothing of a refused request, so the checker now allows exactly this withdrawal,
+       and every other read still holds until its grant.
+     - chest (contend_smooth_large, contend_smooth_small and contend_lowsnr_large, in which
+       the tracker and detector ports each read on 40% of the cycles;
+       contend_smooth_small failed on the assertion before); top_e2e.preempt_estimate (small
+       build)
+     - closed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

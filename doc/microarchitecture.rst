@@ -315,7 +315,10 @@ Every unit finishes one packet's data before it takes the next, so a new packet 
 acquired while the previous one drains, and a flush removes only the flushed tag's data.
 
 A packet closes normally when its last byte has been checked. It closes early for one of the
-causes below, and then its tag is flushed from every unit it has reached.
+causes below, and then its tag is flushed from every unit it has reached. A burst of the tag
+that is still in the window unit or the FFT at the flush reaches the FD buffer afterwards, so
+the buffer keeps a flushed tag closed until the fine boundary of the tag's next packet and
+drops those bursts whole.
 
 =====  ===================  ======================================================================  ==================
 Cause  Name                 Raised when                                                             Payload sent

@@ -164,12 +164,14 @@ Unit tests
      - exists
    * - fdbuf
      - ``dvr_fdbuf``
-     - slot ownership, three readers with random release order, flush, overrun, both builds
+     - slot ownership, three readers with random release order, flush, bursts of a flushed
+       tag that still come after the flush, overrun, both builds
      - exists
    * - chest
      - ``dvr_chest``
      - legacy estimate, noise variance, SNR, cover removal, smoothing choice and output,
-       pilot-first order and cadence
+       pilot-first order and cadence, estimates while the tracker and detector ports compete
+       for the FD buffer
      - exists
    * - track
      - ``dvr_track``
@@ -276,9 +278,10 @@ the row says otherwise.
      - a NUM_STREAMS-stream MCS 3 packet preempted by one 10 dB stronger 50 to 150 samples
        after its first data symbol (90 and 110 in the small build), so the flush lands while
        the chest's estimate pass runs, then the stronger packet decodes. Each arrival keeps
-       its offset and up to 12 redraws are searched for a draw the model decodes
-     - review C3
-     - exists; fails, see below
+       its offset and up to 24 redraws are searched for a draw the model decodes with the
+       design's 64-step decoder window, which the model uses here instead of full traceback
+     - review C3, A1 to A3
+     - exists
    * - ``one_chain``
      - ``CHAIN_MASK`` 1 with a 2-stream header (cause 3), then a 1-stream packet that decodes
        on chain 0 alone
@@ -445,12 +448,6 @@ the large build, whose close comes 27 samples before the SINR.
 
 The top-level cases that fail on the design fail for these reasons:
 
-- ``preempt_estimate`` (large build): the preempted records report SINR 0 on every stream,
-  as the model does, and the arrival 50 samples into the data passes. After the 70-sample
-  arrival the next packet fails its payload CRC. The 90-sample arrival leaves the preempted
-  record with an SCO of 1,648 where the model gives -9. After the 110-sample arrival the next
-  packet closes with cause 8 (internal) without a header, and at 150 samples both packets
-  close with cause 8, the preempted one without its header and data symbols.
 - ``interferer_dc``: in normal mode the design takes 3 or 4 detections on the interferer
   alone while the AGC steps up and down, each closing with cause 1, where the model has none.
   The packets decode, the same capture without the DC offset gives as many such records, and
@@ -462,10 +459,6 @@ The top-level cases that fail on the design fail for these reasons:
 - ``late_detect`` (large build): the packet detected late in its short training reports an
   SCO of 3 where the model gives 42 with no clock offset applied, so here the model departs
   from the truth. Its cause has not been found.
-- ``preempt_estimate`` (small build): the preempted record matches the model. The second
-  packet of the 90-sample arrival has one wrong payload byte. It was the same with the chest's
-  abort held off (same channel matrices, rows and soft symbols), and the model itself decodes
-  that packet on 3 of 16 seeds at this arrival.
 
 Record SCO against the true offset
 ----------------------------------

@@ -78,7 +78,7 @@ mm² with its macros, inside its budget, with no negative setup slack (see Synth
 | `dvr_sync` | NCO at 0 from each detection, then early estimates from the running coarse sum, coarse and fine CFO through one CORDIC, fine sum at one frequency, fine correction held to header symbol 1's guard with a phase jump, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
-| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun, bursts of disabled chains dropped | `fdbuf`, `make formal` |
+| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun, bursts of disabled chains and of flushed tags dropped | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, header symbol 0 predicted at the coarse frequency, NCO correction, slips, record figures held while the power may be lost | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, QR steps of successive subcarriers on one shared datapath by a generated frame plan, drain on a stream-count or mode change, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
@@ -227,8 +227,6 @@ Failing unit tests:
 - `sync.small_tx4_30`: the boundary of two of the six packets (2 chains, 4 transmit shifts, 30 dB) lies 2 sets from the model's acquisition. Until this round the sets before the coarse update carried the previous packet's frequency, which in this bench equals the applied offset, and the boundaries matched. They now carry the packet's own early estimate, as in the model, and the first-path choice among the four shifted copies moves. The cause of the remaining difference has not been found.
 
 Failing top-level tests (`top_e2e`, both builds where named):
-- `top_e2e.preempt_estimate_large`: the preempted records report SINR 0 on every stream, as the model does, and the arrival 50 samples into the data passes. At 70 samples the next packet fails its payload CRC (byte 2 is 0xb6 where the model gives 0x94). At 90 samples the preempted record has an SCO of 1,648 where the model gives -9. At 110 samples the next packet closes with cause 8 (internal) with no header. At 150 samples the preempted packet closes with cause 8 with no header and no data symbols, where the model gives cause 4 with its header and 2 data symbols, and the next packet closes with cause 8 as well.
-- `top_e2e.preempt_estimate_small`: the preempted record matches the model (SINR 0, the header, CFO and SCO). The next packet fails its payload CRC at the 90-sample arrival (byte 11 is 0x63 where the model gives 0x23). That packet came out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
 - `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
 - `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
 - `top_e2e.late_detect_large`: the 1-stream MCS 4 packet detected late in its short training decodes, but its record SCO is 3 where the model gives 42, with no clock offset applied. The model's figure moved from 32 to 42 when its derotation was made to follow the specification (T1 and T2 at the coarse estimate, every later sample with both, the fine part's phase counted from the middle of T1 and T2), so the model lies 2.5 ppm from the truth after a late detection and the design 0.2 ppm. The model's cause has not been found.
@@ -242,7 +240,7 @@ Coverage shortfalls (`make coverage`):
 - `cover.records.cause.packet_timeout`: the top-level scenarios never hold a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.disabled`: the top-level scenarios never clear `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.flushes.point.training`: the only abort in the stream training is in `top_e2e.preempt_phases`, which passes since the model gives the header by the Interface page's rule. `make coverage` has not been run since.
-- `cover.small.records.cause.internal`: since disabled chains no longer take FD-buffer slots, no top-level scenario of the small build ends a packet because an FD slot was not free. The large build reaches it in `top_e2e.preempt_estimate_large`, and the `fdbuf` bench (overrun cases) and the `pkt_ctrl` bench cover the cause.
+- `cover.records.cause.internal`: since disabled chains take no FD-buffer slots and the late bursts of a flushed tag take none either, no top-level scenario ends a packet because an FD slot was not free, in either build. The `fdbuf` bench (overrun cases) and the `pkt_ctrl` bench cover the cause.
 - `cover.staging.in_flight.packets[2]`: no top-level sequence keeps more than two packets in flight, because a record enters the buffer at most 1,200 cycles after its packet leaves the air. The `pkt_ctrl` and `outbuf` benches cover three and four.
 - `cover.staging.in_flight.packets[3]`: as `cover.staging.in_flight.packets[2]`.
 - `cover.staging.waiting.records[1]`: for the same reason no more than one record waits in staging at the top level.
