@@ -12,7 +12,7 @@ variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
 exclusions of the detector's re-arm proof gave R1, and the same work raised R2. Tracing the
-packet after a preemption in the estimate pass gave A1 to A3. The table keeps the result. Top-level cases are
+packet after a preemption in the estimate pass gave E1 to E3. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -328,7 +328,7 @@ All of them are part of the test suite.
        one after the other in one simulation), and mimo passes unchanged. The second packet's
        channel matrices, rows and soft symbols are the same when the chest's abort is held
        off and the pass runs to its end, so the cut pass leaves nothing behind. The faults
-       that remained were A1 to A3, and preempt_estimate passes in both builds since.
+       that remained were E1 to E3, and preempt_estimate passes in both builds since.
    * - P1
      - The reworked prep (rows and steps sized from the build parameters, pivot read back from
        the slot store) at four streams and one subcarrier every 8 cycles: the projection
@@ -475,7 +475,7 @@ All of them are part of the test suite.
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
 
-   * - A1
+   * - E1
      - A stronger packet preempts a packet 50 to 150 samples into its data
        (preempt_estimate). At the flush the window unit and the FFT still hold a burst of the
        flushed tag, which reaches the FD buffer after the flush. The buffer gave it a slot
@@ -499,7 +499,7 @@ All of them are part of the test suite.
        which send the symbol at the flush and the next one after it, and failed before the
        fix)
      - fixed, preempt_estimate passes in both builds
-   * - A2
+   * - E2
      - The packet after the preemption fails its payload CRC at the 70-sample arrival (large
        build, byte 2 is 0xb6 where the model gives 0x94) and the 90-sample one (small build,
        byte 11 is 0x63 where the model gives 0x23). The detector's soft symbols and SINR match
@@ -516,7 +516,7 @@ All of them are part of the test suite.
        traceback.
      - top_e2e.preempt_estimate (both builds)
      - closed
-   * - A3
+   * - E3
      - The next packet of the small build's 110-sample arrival is smoothed, and the tracker
        reads its first data symbol during the estimate pass. The FD buffer granted the
        tracker while the chest's last read of a smoothing step was waiting, and in the next

@@ -280,7 +280,7 @@ the row says otherwise.
        the chest's estimate pass runs, then the stronger packet decodes. Each arrival keeps
        its offset and up to 24 redraws are searched for a draw the model decodes with the
        design's 64-step decoder window, which the model uses here instead of full traceback
-     - review C3, A1 to A3
+     - review C3, E1 to E3
      - exists
    * - ``one_chain``
      - ``CHAIN_MASK`` 1 with a 2-stream header (cause 3), then a 1-stream packet that decodes
