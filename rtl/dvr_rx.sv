@@ -390,6 +390,7 @@ module dvr_rx
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),
+      .boundary      (boundary),
       .done          (slot_done),
       .overrun       (fd_overrun),
       .slot_full     (),
