@@ -11,7 +11,8 @@ F10 and F12 were faults of the design, F11 was both, and F5 is the precision of 
 variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
-exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The table
+exclusions of the detector's re-arm proof gave R1, and the same work raised R2. Checking the
+model against the true clock offset after late detections gave V1, a fault of the model. The table
 keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
@@ -477,6 +478,28 @@ All of them are part of the test suite.
        the prep checker
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
+   * - V1
+     - A 1-stream MCS 4 packet detected 120 samples into its short training with no clock
+       offset (late_detect, large build) had a record SCO of 3 where the model gave 42. The
+       model's acquisition summed its coarse CFO from 32 samples after the detection to the
+       falling edge, as if the detection had always restarted the correlator, and without
+       the earlier sum, so it was left with 10 products and an error of 11 kHz. T1 and T2 see
+       the coarse estimate only, and that residual turned the legacy estimate's pilots, which
+       moved header symbol 0's drift error from 0.012 to 0.028 samples. Over 24 late takes of
+       300-byte packets at 30 dB per stream count, the model's record SCO lay 2 to 17 ppm rms
+       from the truth, against 1.4 to 3.1 ppm after the fix and 1.8 to 2.5 ppm for packets
+       detected on time.
+     - low
+     - The model's acquisition takes its coarse CFO by the ``dvr_agc_det`` rule that timeout
+       records already followed: from the first product after the last restart and its
+       settling to set n_f - 16, with the sum held at a gain step's restart. The acquisition
+       frequency keeps its value, because the fine estimate makes up the difference, but T1,
+       T2 and the 1-bit search run at the new estimate.
+     - model tests (test_late_detection_keeps_the_coarse_span,
+       test_late_detect_record_sco, both failing before); top_e2e.late_detect and stray
+     - late_detect and the large build of stray pass. The narrow-mode MCS 5 packet of
+       top_e2e.mcs (small build) now fails, because the new estimate moves the model's 1-bit
+       boundary off a tie (listed in the README)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -419,15 +419,15 @@ def receive(samples, cfg=None):
         if gain != before[0]:
             restart = sync.detection_restart(detection, cfg.narrow)
 
-        acq = sync.acquire(raw, detection, metric, products, scfg)
+        coarse = sync.coarse_estimate(raw, metric, products, detection, scfg, cfg.narrow, *before)
+        acq = sync.acquire(raw, detection, metric, products, scfg,
+                           None if coarse is None else coarse[1])
         timeout = detection.index + scfg.window
         if acq is not None and acq.t1_start > timeout:
             acq = None
 
         # acquisition timeout, unless a stronger plateau comes first
         if acq is None:
-            coarse = sync.coarse_estimate(raw, metric, products, detection, scfg, cfg.narrow,
-                                          *before)
             record = _timeout_record(raw, chains, detection, scfg, scale)
             results.append(record)
             if preempt is not None and preempt.index <= timeout:

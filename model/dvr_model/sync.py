@@ -460,12 +460,17 @@ def fine_cfo(samples, t1_start):
     return float(np.angle(np.sum(t2 * np.conj(t1))) / (2 * np.pi * phy.FFT_SIZE))
 
 
-def acquire(samples, detection, metric, products, cfg):
-    """Coarse boundary, both CFO stages and fine timing; None on an acquisition timeout."""
+def acquire(samples, detection, metric, products, cfg, coarse=None):
+    """Coarse boundary, both CFO stages and fine timing; None on an acquisition timeout.
+
+    coarse is the detector's coarse CFO (see coarse_estimate), or None to sum the
+    products up to the falling edge as if the detection had restarted the correlator.
+    """
     stf_end = falling_edge(metric, detection, cfg)
     if stf_end is None:
         return None
-    coarse = coarse_cfo(products, stf_end, detection)
+    if coarse is None:
+        coarse = coarse_cfo(products, stf_end, detection)
 
     lo = max(stf_end - phy.STF_LEN, 0)
     hi = min(samples.shape[1], stf_end + phy.LTF_LEN + 2 * cfg.search_half_width + 64)

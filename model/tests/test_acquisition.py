@@ -149,3 +149,43 @@ def test_long_training_sees_the_coarse_estimate_only(narrow, monkeypatch):
     turn = acq.coarse_cfo * n + acq.fine_cfo * (n - acq.t1_start - phy.FFT_SIZE)
     np.testing.assert_allclose(packet.samples[:, n - packet.origin],
                                raw[:, n] * np.exp(-2j * np.pi * turn), atol=1e-9)
+
+
+def late_acquisitions(monkeypatch, chains, draws, left):
+    """Acquisition and record of packets taken at a stray burst's timeout, 30 dB, no offsets."""
+    seen = []
+
+    def acquire(*args):
+        found = sync_acquire(*args)
+        if found is not None:
+            seen.append(found)
+        return found
+
+    sync_acquire = rx.sync.acquire
+    monkeypatch.setattr(rx.sync, "acquire", acquire)
+    out = []
+    for seed in draws:
+        seen.clear()
+        case, results = records("stray_trigger", seed, ["snr=30", "mcs=4", "length=300",
+                                                         f"left={left}"], chains)
+        assert [r.cause for r in results] == [rx.CAUSE_ACQ_TIMEOUT, rx.CAUSE_NONE]
+        assert results[1].pay_crc_ok
+        out.append((seen[-1], results[1]))
+    return out
+
+
+@pytest.mark.parametrize("chains", [2, 4])
+def test_late_detection_keeps_the_coarse_span(monkeypatch, chains):
+    # Taken 120 samples into its short training, the packet leaves about 10
+    # products after its settled gain, which gave coarse errors of 5 to 41 kHz
+    # before the acquisition kept the detector's span and earlier sum
+    for acq, _ in late_acquisitions(monkeypatch, chains, range(9100, 9108), 40):
+        assert abs(acq.coarse_cfo * phy.FS) < 2.5e3
+
+
+def test_late_detect_record_sco(monkeypatch):
+    # The top-level late_detect packet of the large build. With the 11 kHz coarse
+    # error on T1 and T2 its record SCO was 42 (2.5 ppm) against no clock offset.
+    [(acq, record)] = late_acquisitions(monkeypatch, 4, [1071], 40)
+    assert abs(acq.coarse_cfo * phy.FS) < 2.5e3
+    assert abs(record.sco) <= cases.record_sco(2.0)
