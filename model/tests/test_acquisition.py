@@ -136,7 +136,10 @@ def test_long_training_sees_the_coarse_estimate_only(narrow, monkeypatch):
     t1 = phy.ofdm_demod(coarse[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE])
     t2 = phy.ofdm_demod(coarse[:, acq.t1_start + phy.FFT_SIZE:acq.t1_start + 2 * phy.FFT_SIZE])
     both = sync.rotate(raw, acq.cfo)
-    assert np.abs(phy.ofdm_demod(both[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE]) - t1).max() > 1e-3
+
+    # The coarse estimate leaves little for the fine one at 30 dB, but the two
+    # derotations must still differ far beyond the tolerance of the checks below
+    assert np.abs(phy.ofdm_demod(both[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE]) - t1).max() > 1e-6
     np.testing.assert_allclose(seen["bins"][0], t1, atol=1e-9)
     np.testing.assert_allclose(seen["bins"][1], t2, atol=1e-9)
     assert sync.fine_join(acq) == acq.t1_start + 213
