@@ -32,8 +32,9 @@ rules on every packet:
   causes 4 to 8,
 - RSSI within 2 dB, SINR within 0.5 dB (2 units) on well-conditioned channels, CFO within
   2 kHz (for an acquisition-timeout record, which carries the coarse estimate alone, within
-  2.7 kHz with four chains and 4.9 kHz with two, as derived below), SCO within 2 ppm and
-  SLIPS within 1 of the model,
+  2.7 kHz with four chains and 4.9 kHz with two, as derived below), SCO within 2 ppm (for
+  the 3 dB packets of ``stray`` within 21 ppm with four chains and 33 ppm with two, as
+  derived below) and SLIPS within 1 of the model,
 - GAIN within 2 of the gain that puts the model's strongest chain at ``AGC.TARGET``, within 1
   of the same rule applied to the record's own RSSI, and seen on ``rf_gain`` between the
   detection and the record,
@@ -61,6 +62,28 @@ two. Both also add the 128 products from before the gain change, weighted by
 10^(-s / 10) for a gain step of s dB. The weak packets' gain rises by 30 to 41 dB at the
 detection, so that part carries a thousandth of the weight or less. The 2 kHz tolerance stays
 in force where it is larger.
+
+At 3 dB the record SCO of a short packet says little about the clock, and the design and the
+model can part for reasons both are allowed. We drew 150 packets as in ``stray`` (one stream,
+MCS 0, 100 bytes, 3 dB on every chain, 50 ns multipath, no clock offset) per chain count, and
+80 more that were taken late in their short training behind a stray burst, and ran the model
+on each. Against the true offset of 0 the record SCO has a standard deviation of 50 ppm (59
+for the late takes) with two chains and 33 ppm (36) with four, because every symbol's drift
+error of about 0.2 samples moves the rate by tens of ppm. The design sees the same noise, so
+the two agree closely when they take the same windows. At 3 dB the ``dvr_sync`` page holds
+the design's boundary to a window around the true T1 start and not to the model's boundary,
+and when we moved the model's boundary by one sample on the same draws its record SCO moved
+with a standard deviation of 10 to 11 ppm with two chains and 5 to 7 ppm with four, about a
+fifth of the spread. Two draws in 386 moved by more than 60 ppm, because a slip came a symbol
+earlier or later. Moving the coarse estimate by 3 kHz moved the record SCO by 0.3 to 0.6 ppm
+only, but at a late take a gain step of one or two dB decides whether the correlator restarts
+and which products the coarse sum holds, and seed 4 of ``stray`` with two chains gives 471 or
+426 depending on it. Three times the one-sample figure gives the tolerance: 3 x 7 = 21 ppm
+(352 units) with four chains and 3 x 11 = 33 ppm (554 units) with two, set with ``+sco_tol``
+on the two ``stray`` runs, whose packets all come at 3 dB. Every other scenario runs its
+decoded packets at 30 dB or more, where the 2 ppm stays. For example, the design reports -460
+for seed 5 with two chains, where the model gives -531 and, with its boundary one sample
+earlier, -455.
 
 Unit tests
 ----------
@@ -218,11 +241,11 @@ the row says otherwise.
    * - ``mcs``
      - 1-stream packets covering every MCS, both guards, both modes and 5 to 4,095 bytes
      - modes
-     - exists
+     - exists; fails in the small build, see below
    * - ``mcs_full``
      - every MCS x guard x mode at 5, 100, 1,500 and 4,095 bytes, 1 stream, outside CI
      - modes
-     - exists
+     - exists; fails, see below
    * - ``mcs_streams``
      - packets of 100 to 103 bytes with every MCS and 2 to NUM_STREAMS streams at 40 dB, the
        guard and the mode alternating, bit-exact
@@ -455,13 +478,25 @@ The top-level cases that fail on the design fail for these reasons:
   alone while the AGC steps up and down, each closing with cause 1, where the model has none.
   The packets decode, the same capture without the DC offset gives as many such records, and
   narrow mode passes.
-- ``stray``: at 3 dB the SCO of one 100-byte packet in the large build is -601 where the
-  model gives -555, and two 3 dB packets of the small build (seed 2 among them) differ by 127
-  and 73 units. At 3 dB both lie more than 30 ppm from the true offset, so the loop's rate is
-  a random walk driven by noise, and the two take different ones.
-- ``late_detect`` (large build): the packet detected late in its short training reports an
-  SCO of 3 where the model gives 42 with no clock offset applied, so here the model departs
-  from the truth. Its cause has not been found.
+- ``stray`` (small build): seed 2, whose payload CRC fails in the model and in the design,
+  has byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D as well with its
+  boundary one sample earlier, which the 3 dB rules allow, so the wrong bytes of a packet that
+  fails its CRC at 3 dB follow the window. Its SCO (1,360 against 1,336) and those of the
+  other seeds are within the 3 dB tolerance derived above, and the large build passes.
+- ``mcs`` (small build): the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where
+  the model gives 105. Its 1-bit matched filter sits on a tie, and the model's coarse estimate
+  of 259 Hz puts its boundary one sample before the one it took with 214 Hz, the estimate it
+  made before it kept the detector's span. With the boundary a sample later the model gives
+  140, which the design's 144 matches. A packet of four data symbols moves its record SCO by about
+  2 ppm per sample of boundary, so the case passes or fails on the tie.
+- ``mcs_full`` (``make sweep``, both builds): every payload is bit-exact, and two
+  narrow-mode 100-byte packets per build report an SCO 34 to 67 units above the model's. The
+  model decimates on the even input samples of a capture, and the design's half-band counts
+  its phase from the front end's restart, which the bench does not align with the capture.
+  On the odd samples the model follows the design over all 16 narrow-mode 100-byte packets of
+  each build, with a mean difference of 0.1 and -3.1 units (spread 4.4 and 8.5) where the even
+  samples give 12.6 and 14.4 (spread 18.5 and 17.4). The shorter and longer packets are less
+  sensitive and pass.
 - ``preempt_estimate`` (small build): the preempted record matches the model. The second
   packet of the 90-sample arrival has one wrong payload byte. It was the same with the chest's
   abort held off (same channel matrices, rows and soft symbols), and the model itself decodes

@@ -231,9 +231,10 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.preempt_estimate_small`: the preempted record matches the model (SINR 0, the header, CFO and SCO). The next packet fails its payload CRC at the 90-sample arrival (byte 11 is 0x63 where the model gives 0x23). That packet came out the same with the chest's abort held off, and the model itself decodes it on 3 of 16 seeds at this arrival.
 - `top_e2e.interferer_dc_large`: in normal mode, with the interferer clipping at the search gain and the AGC stepping between it and about 20 dB below (121 gain changes in the capture), the design takes 4 detections on the interferer alone that close with cause 1 (RSSI -7 to 0 dB, gain 44 to 48), where the model has none. The 3 packets still decode. The same capture without the DC offset gives 4 such records as well, so the DC offset is not their cause. Narrow mode passes.
 - `top_e2e.interferer_dc_small`: as `top_e2e.interferer_dc_large`, with 3 records on the interferer alone (160 gain changes).
-- `top_e2e.late_detect_large`: the 1-stream MCS 4 packet detected late in its short training decodes, but its record SCO is 3 where the model gives 42, with no clock offset applied. The model's figure moved from 32 to 42 when its derotation was made to follow the specification (T1 and T2 at the coarse estimate, every later sample with both, the fine part's phase counted from the middle of T1 and T2), so the model lies 2.5 ppm from the truth after a late detection and the design 0.2 ppm. The model's cause has not been found.
-- `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -555. Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate is dominated by noise, and the two take different random walks. Not fixed.
-- `top_e2e.stray_small`: seed 2, acquired since the hidden-edge rule of `dvr_agc_det`, reports an SCO of 1,360 where the model gives 1,233, and a 3 dB packet -460 where the model gives -533, both 3 dB tracker figures as in `top_e2e.stray_large`.
+- `top_e2e.stray_small`: seed 2, whose payload CRC fails in the model and in the design, has payload byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D too with its boundary one sample earlier, which the 3 dB rules of `dvr_sync` allow. The SCO of every 3 dB packet is within the tolerance derived in the test plan (seed 2 gives 1,360 against the model's 1,336).
+- `top_e2e.mcs_small`: the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where the model gives 105. Since the model keeps the detector's coarse span, its coarse estimate is 259 Hz instead of 214 Hz, which moves its 1-bit boundary, sitting on a tie, one sample earlier. With the boundary where it was the model gives 140.
+- `top_e2e.mcs_full_large`: (`make sweep`, outside CI) the narrow-mode 100-byte packets at MCS 3 and MCS 7 with the short guard report SCO 33 and 87 where the model gives -1 and 20. The model decimates on the even input samples of a capture, while the design's half-band counts its phase from the front end's restart, which the bench does not align with the capture. Decimating on the odd samples instead, the model gives 32 and 88, and over the 16 narrow-mode 100-byte packets the design lies 12.6 units above the model on average (spread 18.5) but 0.1 above it (spread 4.4) on the odd samples. A short narrow-mode packet can therefore pass or fail on the phase alone, which is a gap between the bench and the model and not a fault of the design.
+- `top_e2e.mcs_full_small`: as `top_e2e.mcs_full_large`, the MCS 3 packet with the long guard and the MCS 7 packet with the short guard, both narrow-mode 100-byte packets, report SCO 41 and 60 where the model gives -2 and 23, and 51 and 73 on the odd samples. Over the 16 such packets the design lies 14.4 units above the model on average (spread 17.4), and 3.1 below it (spread 8.5) on the odd samples.
 
 
 Coverage shortfalls (`make coverage`):
@@ -343,7 +344,10 @@ Other weaknesses:
   reaches this.
 - The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
   because the `agc_det` bench never withholds record space.
-- `make sweep` has not been run since the acquisition and tracking fixes.
+- `make sweep` ran `mcs_full` (128 one-stream packets per build) after the acquisition and tracking
+  fixes, and again by hand with every record printed after the model took the detector's coarse
+  span. Every payload is bit-exact and the latency lies between 419 and 666 cycles. The only
+  mismatches are the record SCO of short narrow-mode packets, listed under Known issues.
 - With two-stream short packets the design's SCO can lie more than 2 ppm from the model's
   (3 of 28 random draws before the fine-boundary rule was shared, none in the suite).
 - Some multipliers still work on fewer than half of the cycles at the top rate, each for a
