@@ -74,8 +74,8 @@ the two agree closely when they take the same windows. At 3 dB the ``dvr_sync`` 
 the design's boundary to a window around the true T1 start and not to the model's boundary,
 and when we moved the model's boundary by one sample on the same draws its record SCO moved
 with a standard deviation of 10 to 11 ppm with two chains and 5 to 7 ppm with four, about a
-fifth of the spread. Two draws in 386 moved by more than 60 ppm, because a slip came a symbol
-earlier or later. Moving the coarse estimate by 3 kHz moved the record SCO by 0.3 to 0.6 ppm
+fifth of the spread. With two chains 2 of the 386 moves exceeded 60 ppm, because a slip came
+a symbol earlier or later. Moving the coarse estimate by 3 kHz moved the record SCO by 0.3 to 0.6 ppm
 only, but at a late take a gain step of one or two dB decides whether the correlator restarts
 and which products the coarse sum holds, and seed 4 of ``stray`` with two chains gives 471 or
 426 depending on it. Three times the one-sample figure gives the tolerance: 3 x 7 = 21 ppm
@@ -495,8 +495,9 @@ The top-level cases that fail on the design fail for these reasons:
   its phase from the front end's restart, which the bench does not align with the capture.
   On the odd samples the model follows the design over all 16 narrow-mode 100-byte packets of
   each build, with a mean difference of 0.1 and -3.1 units (spread 4.4 and 8.5) where the even
-  samples give 12.6 and 14.4 (spread 18.5 and 17.4). The shorter and longer packets are less
-  sensitive and pass.
+  samples give 12.6 and 14.4 (spread 18.5 and 17.4). The 5-byte narrow-mode packets follow
+  the model on the even samples instead, so the phase changes from case to case with the
+  bench's timing. The longer packets are less sensitive to it and pass.
 - ``preempt_estimate`` (small build): the preempted record matches the model. The second
   packet of the 90-sample arrival has one wrong payload byte. It was the same with the chest's
   abort held off (same channel matrices, rows and soft symbols), and the model itself decodes

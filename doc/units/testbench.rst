@@ -664,7 +664,8 @@ host takes every beat.
      - CI
      - the model's stray-trigger seeds 1 to 6 at 3 dB, a burst that times out followed by a
        packet. Every record is taken from the model receiver, which loses some packets for
-       lack of a plateau in their own short training.
+       lack of a plateau in their own short training. The runs hold the record SCO to the 3 dB
+       tolerance of the test plan (``+sco_tol=352`` with four chains, 554 with two).
    * - ``false_trigger_drain``
      - CI
      - the ``order`` sequence led by a 1,000-byte ``NUM_STREAMS``-stream packet at MCS 7 with
