@@ -526,73 +526,78 @@ two columns compare the design with the model. All figures are in ppm.
      - Design minus model, mean
      - Design minus model, spread
    * - large, 1
-     - 0.00
-     - 15.23
+     - -0.02
+     - 15.24
      - 0.39
-     - 0.02
-     - 15.22
+     - -0.04
+     - 15.26
      - 0.39
-     - 0.02
-     - 0.31
+     - -0.02
+     - 0.32
    * - large, 2
      - 0.18
-     - 17.96
+     - 17.92
      - 0.26
-     - 0.14
-     - 17.93
+     - 0.10
+     - 17.95
      - 0.26
-     - -0.04
-     - 0.44
-   * - large, 3
-     - 0.98
-     - 18.78
-     - 0.22
-     - 0.97
-     - 18.86
-     - 0.22
-     - -0.01
-     - 0.66
-   * - large, 4
+     - -0.09
      - 0.46
-     - 19.95
-     - 0.17
+   * - large, 3
+     - 0.54
+     - 18.82
+     - 0.22
      - 0.42
-     - 19.95
+     - 18.86
+     - 0.21
+     - -0.12
+     - 0.36
+   * - large, 4
+     - -0.08
+     - 19.70
+     - 0.18
+     - 0.01
+     - 19.81
      - 0.17
-     - -0.04
-     - 0.51
+     - 0.09
+     - 0.49
    * - small, 1
-     - 0.05
+     - 0.08
      - 15.15
      - 0.39
-     - 0.10
-     - 15.06
+     - 0.06
+     - 15.12
      - 0.39
-     - 0.05
-     - 0.39
+     - -0.02
+     - 0.41
    * - small, 2
-     - -0.13
-     - 17.77
+     - -0.07
+     - 17.73
      - 0.27
      - -0.17
-     - 17.80
+     - 17.83
      - 0.27
-     - -0.04
-     - 0.72
+     - -0.10
+     - 0.78
 
 Both depart from the truth in the same way. A short packet gives the loop 2 header symbols
 and a few data symbols, and with a gain of 1/32 on the drift error the rate has moved only
 part of the way from 0 when the record is written, so the record holds 17% to 39% of the
 true offset and the error grows with it (a spread of 15 to 20 ppm over the +-40 ppm range,
 with the mean near 0 because the range is symmetric). The model follows the loop of the
-tracker page, and the design follows the model to within 0.05 ppm on average, with a
-spread of 0.3 to 0.7 ppm. One packet per build lies more than 2 ppm from the model, a
-3-stream MCS 4 packet in the large build (87 against 35) and a 2-stream MCS 5 packet in the
-small build (-51 against 3), both about 3 ppm. Before the model derotated T1 and T2 with the
-coarse estimate alone, 9 of 50 packets with three and with four streams were more than 2 ppm
-apart. The run also shows one 4-stream MCS 6 packet at 36 dB whose SINR codes are 3 below the
-model's on three streams, and one 4-stream MCS 7 packet at 31 dB that fails its CRC-32 in
-the model and in the design, with different wrong bytes.
+tracker page, and the design follows the model to within 0.12 ppm on average, with a
+spread of 0.3 to 0.8 ppm. These figures come from the run after the model took the detector's
+coarse span for its acquisition. One packet lies more than 2 ppm from the model, the 2-stream
+MCS 5 packet of the small build (-61 against 2, about 4 ppm), where the run before gave a
+3-stream MCS 4 packet of the large build (87 against 35) as well. Before the model derotated
+T1 and T2 with the coarse estimate alone, 9 of 50 packets with three and with four streams
+were more than 2 ppm apart. The run also shows three 4-stream packets at 36 to 39 dB whose
+SINR codes are 3 below the model's on two streams, one 4-stream MCS 7 packet at 31 dB that
+fails its CRC-32 in the model and in the design with different wrong bytes, and a 2-stream
+MCS 7 short-guard packet of the small build at 39 dB that the model decodes and whose payload
+fails its CRC-32 in the design (byte 57 is 0xD0 where the model gives 0xD2). The model gives
+the same SINR codes and bytes for these packets as it did before it took the detector's
+coarse span.
 
 Target runs
 -----------
