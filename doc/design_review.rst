@@ -12,7 +12,8 @@ variance between the chest and prep. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
 exclusions of the detector's re-arm proof gave R1, and the same work raised R2. Checking the
-model against the true clock offset after late detections gave V1, a fault of the model. The table
+model against the true clock offset after late detections gave V1, a fault of the model, and
+the long sweep gave V2, a gap between the bench and the model. The table
 keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
@@ -500,6 +501,19 @@ All of them are part of the test suite.
      - late_detect and the large build of stray pass. The narrow-mode MCS 5 packet of
        top_e2e.mcs (small build) now fails, because the new estimate moves the model's 1-bit
        boundary off a tie (listed in the README)
+   * - V2
+     - In ``make sweep`` (mcs_full) two narrow-mode 100-byte packets per build reported an SCO
+       34 to 67 units above the model's, and the 16 narrow-mode 100-byte packets of each build
+       lay 13 to 14 units above it on average. The model decimates on the even input samples
+       of a capture. The design's half-band counts its phase from the front end's restart,
+       and the bench does not place the capture on that count, so the design decimated these
+       captures on the odd samples and the 5-byte ones on the even samples.
+     - low
+     - None yet. The bench could start every narrow-mode capture an even number of sets after
+       the front end's restart, which is the phase the model takes.
+     - top_e2e.mcs_full (both builds, outside CI)
+     - open. The model on the odd samples follows the design to 0.1 and -3.1 units on
+       average (spread 4.4 and 8.5), and the design is not at fault (listed in the README)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
