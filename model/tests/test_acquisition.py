@@ -180,8 +180,8 @@ def late_acquisitions(monkeypatch, chains, draws, left):
 @pytest.mark.parametrize("chains", [2, 4])
 def test_late_detection_keeps_the_coarse_span(monkeypatch, chains):
     # Taken 120 samples into its short training, the packet leaves about 10
-    # products after its settled gain, which gave coarse errors of 5 to 41 kHz
-    # before the acquisition kept the detector's span and earlier sum
+    # products after its settled gain. Before the acquisition kept the detector's
+    # span and earlier sum, 11 of these 16 draws were more than 2.5 kHz off, up to 22 kHz.
     for acq, _ in late_acquisitions(monkeypatch, chains, range(9100, 9108), 40):
         assert abs(acq.coarse_cfo * phy.FS) < 2.5e3
 
