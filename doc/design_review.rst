@@ -463,9 +463,9 @@ All of them are part of the test suite.
        start.
      - model test (test_long_training_sees_the_coarse_estimate_only, which failed on the
        model before); top_e2e.one_chain, mcs_streams and chain_mask
-     - one_chain, mcs_streams and chain_mask pass in both builds. late_detect_large now
-       fails on its record SCO, where the model gives 42 against the truth of 0 and the
-       design 3 (listed in the README)
+     - one_chain, mcs_streams and chain_mask pass in both builds. late_detect_large then
+       failed on its record SCO, where the model gave 42 against the truth of 0 and the
+       design 3, which V1 found and fixed in the model
 
    * - P4
      - Folded prep, a pass with more streams than the pass before it, which left the next
