@@ -14,7 +14,9 @@ not written them, which gave P1 to P3. The checkers of the folded prep gave P4. 
 exclusions of the detector's re-arm proof gave R1, and the same work raised R2. A1 was a
 fault of the acquisition bench's stimulus. The ``interferer_dc`` case gave I1 and I2, both
 faults of the specification's rules. Tracing the packet after a preemption in the estimate
-pass gave E1 to E3. The table keeps the result. Top-level cases are
+pass gave E1 to E3. Checking the model against the true clock offset after late detections
+gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
+model. The table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -460,9 +462,9 @@ All of them are part of the test suite.
        start.
      - model test (test_long_training_sees_the_coarse_estimate_only, which failed on the
        model before); top_e2e.one_chain, mcs_streams and chain_mask
-     - one_chain, mcs_streams and chain_mask pass in both builds. late_detect_large now
-       fails on its record SCO, where the model gives 42 against the truth of 0 and the
-       design 3 (listed in the README)
+     - one_chain, mcs_streams and chain_mask pass in both builds. late_detect_large then
+       failed on its record SCO, where the model gave 42 against the truth of 0 and the
+       design 3, which V1 found and fixed in the model
 
    * - P4
      - Folded prep, a pass with more streams than the pass before it, which left the next
@@ -476,6 +478,41 @@ All of them are part of the test suite.
        the prep checker
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
+   * - V1
+     - A 1-stream MCS 4 packet detected 120 samples into its short training with no clock
+       offset (late_detect, large build) had a record SCO of 3 where the model gave 42. The
+       model's acquisition summed its coarse CFO from 32 samples after the detection to the
+       falling edge, as if the detection had always restarted the correlator, and without
+       the earlier sum, so it was left with 10 products and an error of 11 kHz. T1 and T2 see
+       the coarse estimate only, and that residual turned the legacy estimate's pilots, which
+       moved header symbol 0's drift error from 0.012 to 0.028 samples. Over 24 late takes of
+       300-byte packets at 30 dB per stream count, the model's record SCO lay 2 to 17 ppm rms
+       from the truth, against 1.4 to 3.1 ppm after the fix and 1.8 to 2.5 ppm for packets
+       detected on time.
+     - low
+     - The model's acquisition takes its coarse CFO by the ``dvr_agc_det`` rule that timeout
+       records already followed: from the first product after the last restart and its
+       settling to set n_f - 16, with the sum held at a gain step's restart. The acquisition
+       frequency keeps its value, because the fine estimate makes up the difference, but T1,
+       T2 and the 1-bit search run at the new estimate.
+     - model tests (test_late_detection_keeps_the_coarse_span,
+       test_late_detect_record_sco, both failing before); top_e2e.late_detect and stray
+     - late_detect and the large build of stray pass. The narrow-mode MCS 5 packet of
+       top_e2e.mcs (small build) now fails, because the new estimate moves the model's 1-bit
+       boundary off a tie (listed in the README)
+   * - V2
+     - In ``make sweep`` (mcs_full) two narrow-mode 100-byte packets per build reported an SCO
+       34 to 67 units above the model's, and the 16 narrow-mode 100-byte packets of each build
+       lay 13 to 14 units above it on average. The model decimates on the even input samples
+       of a capture. The design's half-band counts its phase from the front end's restart,
+       and the bench does not place the capture on that count, so the design decimated these
+       captures on the odd samples and the 5-byte ones on the even samples.
+     - low
+     - None yet. The bench could start every narrow-mode capture an even number of sets after
+       the front end's restart, which is the phase the model takes.
+     - top_e2e.mcs_full (both builds, outside CI)
+     - open. The model on the odd samples follows the design to 0.1 and -3.1 units on
+       average (spread 4.4 and 8.5), and the design is not at fault (listed in the README)
 
    * - A1
      - Stray trigger at 3 dB with two chains, seed 2 (``sync.small_stray`` and
