@@ -192,6 +192,20 @@ def latency_full(chains, streams):
     return latency(chains, streams, full=True)
 
 
+def narrow_mcs7_long(chains, streams):
+    # The last two packets of latency_full with their seeds and redraws. The
+    # second follows the first with no front-end restart between them, so its
+    # first sample can reach the half-band decimator on either parity.
+    rows = list(latency_rows(streams, full=True))
+    entries = []
+    for length in (one_symbol_length(streams), LENGTH_MAX):
+        index = rows.index((streams, 1, 1, length))
+        entry = single(800 + index, 7, length, 1, 1, streams, ["snr=40"])
+        entry["redraw"] = 5
+        entries.append(entry)
+    return entries
+
+
 def high_snr(chains, streams):
     # Packets 40 dB above the noise, with quiet air between them
     return [dict(name="burst", seed=851, settings=["count=3", "gap=1000", "snr=40", "mcs=5"]),
@@ -417,6 +431,7 @@ SCENARIOS = {
     "short_guard": short_guard,
     "latency": latency,
     "latency_full": latency_full,
+    "narrow_mcs7_long": narrow_mcs7_long,
     "high_snr": high_snr,
     "reset": reset,
     "stall_full": stall_full,
