@@ -99,6 +99,15 @@ module dvr_rx_harness
       .rf_gain  (rf_gain)
   );
 
+  // In narrow mode the half-band decimator keeps every second set from its
+  // last restart, and the model keeps the first sample of every wave, so a
+  // wave starts on an even set count from that restart. Without this the
+  // parity of the idle air before a case picks the samples the design sees.
+  always @(posedge clk) begin
+    if (dut.u_fe.restart) xcvr.align_origin = xcvr.samples_launched;
+    xcvr.align_sets = dut.cfg.narrow ? 2 : 1;
+  end
+
   dvr_axis_host host (
       .clk   (clk),
       .rst_n (rst_n),

@@ -52,6 +52,13 @@ module dvr_xcvr_model
   // Idle air between playbacks
   real idle_sigma = 0.0;
 
+  // A wave starts only on a set whose count from align_origin is a multiple
+  // of align_sets, and idle air fills the sets before it. The top-level
+  // harness uses this in narrow mode, where the model decimates a wave from
+  // its first sample.
+  int align_sets = 1;
+  longint align_origin = 0;
+
   // DC offset per chain in LSB, added after the gain and before quantization.
   // +dc_offset=N sets up to N LSB on every rail, with its own sign and size.
   localparam real DC_PATTERN_I[4] = '{1.0, -0.75, 0.5, -1.0};
@@ -234,6 +241,11 @@ module dvr_xcvr_model
     end
   endfunction
 
+  function automatic bit start_allowed();
+    if (queue_kind[0] != SOURCE_WAVE || align_sets <= 1) return 1;
+    return (samples_launched - align_origin) % longint'(align_sets) == 0;
+  endfunction
+
   function automatic void next_source();
     if (playing) begin
       play_index++;
@@ -243,7 +255,7 @@ module dvr_xcvr_model
         tickets_done = play_ticket;
       end
     end
-    if (!playing && queue_kind.size() > 0) begin
+    if (!playing && queue_kind.size() > 0 && start_allowed()) begin
       kind              = queue_kind.pop_front();
       wave              = queue_wave.pop_front();
       play_length       = queue_length.pop_front();
