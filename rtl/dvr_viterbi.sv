@@ -7,7 +7,7 @@
 module dvr_viterbi
   import dvr_pkg::*;
 #(
-    parameter int TRACEBACK_DEPTH = 64,
+    parameter int TRACEBACK_DEPTH = 96,
     parameter int OUT_DEPTH = 16
 ) (
     input logic clk,

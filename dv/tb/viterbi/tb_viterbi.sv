@@ -2,7 +2,7 @@
 module tb_viterbi;
   import dvr_pkg::*;
 
-  parameter int TRACEBACK_DEPTH = 64;
+  parameter int TRACEBACK_DEPTH = 96;
 
   localparam int LATENCY_LIMIT = 150;
 
@@ -77,7 +77,7 @@ module tb_viterbi;
     if (!$value$plusargs("out_stall=%d", out_stall_permille)) out_stall_permille = 0;
     if (!$value$plusargs("no_stall=%d", check_no_stall)) check_no_stall = 0;
     if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
-    if (!$value$plusargs("depth=%d", depth)) depth = 64;
+    if (!$value$plusargs("depth=%d", depth)) depth = TRACEBACK_DEPTH;
     if (depth != TRACEBACK_DEPTH) fail("stimulus depth differs from TRACEBACK_DEPTH");
 
     fd = $fopen({dir, "/stim.txt"}, "r");
