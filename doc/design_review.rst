@@ -5,10 +5,10 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F13.
+the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F14.
 In F1 to F3, F8 and F13 the model and the design had not followed one rule, F4, F6, F7, F9,
-F10 and F12 were faults of the design, F11 was both, and F5 is the precision of the noise
-variance between the chest and prep. The reworked prep
+F10 and F12 were faults of the design, F11 was both, F5 is the precision of the noise
+variance between the chest and prep, and F14 was a fault of the testbench and of the design. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
 exclusions of the detector's re-arm proof gave R1, and the same work raised R2. The table
@@ -477,6 +477,26 @@ All of them are part of the test suite.
        the prep checker
      - fixed, the large case failed on ``a_no_overwrite`` before the fix and now fails only
        on its listed record fields
+   * - F14
+     - latency_full, small build: the 2-stream, short-guard, narrow-mode MCS 7 packet of
+       4,095 bytes failed its payload CRC (first wrong byte 291, and 222 wrong bits of
+       stream 0 in 15 symbols). It followed a packet of the same mode with no front-end
+       restart between them, so the idle air before it chose which of every two 20 MS/s
+       samples the half-band decimator kept. On the other parity than the model's, the last
+       path of T2 is not seen, the fine boundary lies 2 samples earlier, and the model fails
+       the packet there as well. On the model's parity the design still lost 4 bits of
+       stream 0 in symbol 73, which full traceback decodes from the same LLRs and a 64-step
+       window does not.
+     - high
+     - The top-level harness starts a narrow-mode wave on an even set count from the front
+       end's last restart, which is the parity the model decimates. The Viterbi window is
+       96 steps instead of 64. That adds 32 cycles to the final traceback (101 of the 150
+       allowed) and 2,048 survivor flops to each decoder.
+     - top_e2e.narrow_mcs7_long_small (the last two packets of latency_full); at unit level
+       viterbi.qam64_full_traceback, which fails with a 64-step window
+     - fixed, narrow_mcs7_long_small failed at byte 291 before the harness change and at
+       byte 3,992 before the decoder change, and passes with both. ``make latency`` passes
+       in both builds
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -260,7 +260,10 @@ bits. The deinterleaver has three buffers per stream, so the detector can fill t
 while the decoder reads the current one and the one after waits. It inserts zero LLRs at
 punctured positions and feeds one trellis step per cycle with no gap between symbols. Each
 stream has its own Viterbi decoder, whose survivor store is banked (or uses register exchange)
-so that one decision column is written and the traceback reads are done every cycle.
+so that one decision column is written and the traceback reads are done every cycle. The
+decoder gives each bit from the best path 96 steps after it, and the block's last 97 bits from
+state 0. With 64 steps, rate-3/4 64-QAM lost bits that full traceback decodes from the same
+LLRs (F14 in the design review).
 
 The payload unit merges the streams' decoded bits in parser order, descrambles them, packs
 bytes into 32-bit words and checks the CRC-32 over the whole LENGTH.
@@ -388,7 +391,7 @@ Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 
                                                                                                               smoothing), prep 45 to 123 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
-Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            69 (``viterbi``)
+Deinterleaver and Viterbi    one trellis step per cycle, no gap        150 for the final traceback            101 (``viterbi``)
 Payload and output           one word per cycle                        30                                     not measured on its own
 ===========================  ========================================  =====================================  ======================================
 
@@ -418,16 +421,16 @@ measured unit figures, the chain runs as follows.
    row at 535 (615).
 #. The detector follows prep row by row and ends at 555 (635).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 775 (855). The final traceback ends at 844 (924).
-#. The last byte leaves at about 876 cycles (956 with smoothing), against the required 1,200.
+   steps by 775 (855). The final traceback ends at 876 (956).
+#. The last byte leaves at about 908 cycles (988 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead. The
-packets that ``make latency`` measures, one to four streams in both builds, take between 565
-and 831 cycles end to end, the longest being a four-stream packet of 105 bytes with the short
-guard. That run predates the folded prep, which adds 5 cycles to a four-stream basic
-subcarrier. With it, the ``top_e2e.latency`` cases take 649 to 836 cycles in the large build
-and 650 to 704 in the small build, and ``top_e2e.max_packet`` 824.
+packets that ``make latency`` measures, one to four streams in both builds, take between 598
+and 868 cycles end to end, the longest being a four-stream packet of 105 bytes with the short
+guard. The ``top_e2e.latency`` cases take 681 to 868 cycles in the large build and 682 to 736
+in the small build, and ``top_e2e.max_packet`` 856. The 96-step Viterbi window added 32
+cycles to each of them.
 
 The FD buffer holds the four training slots until the estimate pass has read them, about 400
 cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
@@ -563,4 +566,5 @@ step stages of ``dvr_mimo_prep`` took 4.8 mm2 each without buffers before they w
 407,000 of the roughly 4.5 million of the large build, summed over its units. The survivors
 therefore dominate each decoder but not the design. A banked
 traceback would save at most the 1.5 mm2 of the four survivor stores, less its own RAM and
-traceback logic.
+traceback logic. These figures are for the 64-step window that ``make synth`` last saw. The
+96-step window keeps 91 bits per state, which is 5,824 flops per decoder.

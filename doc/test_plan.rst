@@ -95,7 +95,9 @@ Unit tests
    * - viterbi
      - ``dvr_viterbi``
      - decoded bits equal to the model decoder at rates 1/2, 2/3 and 3/4, 10,000 steps with no
-       gap, short blocks, backpressure
+       gap, short blocks, backpressure, windows of 64 and 96 steps. Rate-3/4 64-QAM LLRs over
+       faded subcarriers at 23 dB decode as the model's full traceback does
+       (``qam64_full_traceback``)
      - exists
    * - hdr
      - ``dvr_hdr``
@@ -196,7 +198,9 @@ the counters. A case is named ``top_e2e.<scenario>_<build>``, for example
 ``top_e2e.order_small``. Scenarios too long for CI run with
 ``python3 dv/tb/top_e2e/extra.py SCENARIO...``, ``make sweep`` runs ``mcs_full`` and ``make latency`` runs ``latency_full``
 that way and prints the latency table. Every case runs at 30 dB in 50 ns multipath unless
-the row says otherwise.
+the row says otherwise. In narrow mode the harness starts each wave on an even sample count
+from the front end's last restart, so the half-band decimator keeps the samples that the
+model keeps, counted from the wave's first.
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +310,12 @@ the row says otherwise.
        ``make latency``. A figure is matched to its packet by the header word, so it survives
        an extra record ahead of it
      - latency target
+     - exists
+   * - ``narrow_mcs7_long``
+     - the last two packets of ``latency_full`` in the small build (two streams, MCS 7, short
+       guard, narrow mode, one symbol and 4,095 bytes, 40 dB), bit-exact. The second follows
+       the first with no front-end restart
+     - review F14
      - exists
    * - ``beamformed``
      - beamformed 1- and 2-stream packets from 4 antennas at 30 dB, MCS 3 to 7, bit-exact,

@@ -6,6 +6,8 @@ trellis step per cycle. The top level has one instance per stream, and the strea
 also decodes the header. It takes depunctured rate-1/2 steps from ``dvr_deint`` and returns the
 decoded bits of every block in order, the six tail bits included. Its output equals the
 reference model's decoder in sliding-window mode with the same traceback depth, bit for bit.
+The depth is 96 steps. With 64, rate-3/4 64-QAM blocks lost bits that the model's full
+traceback decodes from the same LLRs (F14 in the design review).
 
 All 64 add-compare-select units work in parallel, and the survivors are kept by register
 exchange, so nothing is stored in RAM and no traceback loop runs in the steady state. A new
@@ -105,7 +107,7 @@ Ports and parameters
      - Default
      - Description
    * - ``TRACEBACK_DEPTH``
-     - 64
+     - 96
      - D, the sliding-window depth. Path registers are D - 5 bits and the flush is D + 1 bits.
    * - ``OUT_DEPTH``
      - 16
@@ -130,19 +132,19 @@ Timing
    * - Step t + D accepted to bit t on ``bits``
      - 5 cycles
      - by design (4 pipeline stages and the FIFO)
-   * - Last step accepted to last bit on ``bits``, D = 64
-     - 69 cycles
-     - ``viterbi.rate12``, ``rate23``, ``rate34``
    * - Last step accepted to last bit on ``bits``, D = 96
      - 101 cycles
-     - ``viterbi.rate34_depth96``
+     - ``viterbi.rate12``, ``rate23``, ``rate34``
+   * - Last step accepted to last bit on ``bits``, D = 64
+     - 69 cycles
+     - ``viterbi.rate34_depth64``
    * - Last step accepted to last bit, block of n <= D steps
      - n + 4 cycles
-     - ``viterbi.short_blocks`` (10 to 69 cycles)
+     - ``viterbi.short_blocks`` (10 to 101 cycles)
 
 The final traceback must finish within 150 cycles of the last step, which D = 64 and D = 96
-meet. The decoder holds about 4,800 flip-flops with D = 64, of which 3,776 are path registers
-and 640 path metrics. Every ACS unit is one 10-bit adder, one 10-bit subtractor and a
+meet. The decoder holds about 6,900 flip-flops with D = 96, of which 5,824 are path registers
+and 640 path metrics (about 4,800 and 3,776 with D = 64). Every ACS unit is one 10-bit adder, one 10-bit subtractor and a
 multiplexer between registers, and each search stage is two comparator levels.
 
 Verification
@@ -151,8 +153,11 @@ Verification
 The testbench ``dv/tb/viterbi`` encodes random data in tail-terminated blocks with the model's
 encoder, punctures it, adds Gaussian noise to the BPSK values, quantizes the LLRs to 5 bits
 (1.0 at 8, saturated to +-15) and depunctures them with the model. The expected bits are the
-model decoder's output in sliding-window mode with the same depth on the identical LLRs. Blocks
-run back to back with no idle cycle between them. After a reset in mid-traffic the testbench
+model decoder's output in sliding-window mode with the same depth on the identical LLRs.
+``qam64_full_traceback`` instead maps rate-3/4 blocks to 64-QAM, gives every subcarrier its own
+Rayleigh-faded SINR around 23 dB, demaps and deinterleaves with the model, and expects the
+model's full traceback. On its 43,200 steps the model's 64-step window differs from the full
+traceback in 6 bits and the 96-step window in none. Blocks run back to back with no idle cycle between them. After a reset in mid-traffic the testbench
 drops every bit not yet delivered and restarts at the next block. The bound checker ``dvr_viterbi_chk`` holds
 the handshake, framing, output space and ordering assertions.
 
@@ -164,20 +169,27 @@ the handshake, framing, output space and ordering assertions.
      - Stimulus
      - Result
    * - ``rate12``
-     - 10,176 steps in 6 blocks, rate 1/2, output always ready
-     - all bits equal, 10,176 steps in 10,176 cycles
+     - 11,790 steps in 8 blocks, rate 1/2, output always ready
+     - all bits equal, 11,790 steps in 11,790 cycles
    * - ``rate23``
-     - 10,566 steps in 8 blocks, rate 2/3
+     - 10,788 steps in 5 blocks, rate 2/3
      - all bits equal, no stall
    * - ``rate34``
-     - 10,272 steps in 7 blocks, rate 3/4
+     - 10,434 steps in 7 blocks, rate 3/4
      - all bits equal, no stall
    * - ``rate34_depth96``
-     - 10,434 steps, rate 3/4, D = 96
+     - as ``rate34`` with D = 96 set explicitly
      - all bits equal, no stall
+   * - ``rate34_depth64``
+     - 10,272 steps in 7 blocks, rate 3/4, D = 64
+     - all bits equal, no stall
+   * - ``qam64_full_traceback``
+     - 43,200 steps in 10 blocks of 20 rate-3/4 64-QAM symbols, expected bits from the full
+       traceback
+     - all bits equal, no stall. Fails with D = 64 (first at bit 2,259)
    * - ``short_blocks``
-     - 18 blocks from 6 to 2,994 steps, rate 2/3
-     - all bits equal, 66 stall cycles behind short blocks
+     - 16 blocks from 6 to 2,454 steps, rate 2/3
+     - all bits equal, 130 stall cycles behind short blocks
    * - ``backpressure``
      - as ``short_blocks`` at rate 3/4, 20% input gaps, 40% output stalls
      - all bits equal
@@ -194,6 +206,6 @@ the handshake, framing, output space and ordering assertions.
 
 The decoded bits differ from the transmitted data in 1% to 5% of places at the chosen noise
 levels (half of them in ``noisy``), so the survivor paths do change and the comparison is not
-a trivial one. With the path metrics cut to 9 bits, ``rate12``, ``rate34``, ``rate34_depth96`` and ``noisy``
+a trivial one. With the path metrics cut to 9 bits (tried with the earlier 64-step default), ``rate12``, ``rate34``, ``rate34_depth96`` and ``noisy``
 still pass, and with 8 bits all but ``rate34`` fail, so the 10-bit width has one bit of margin
 over what the tests reach.

@@ -95,10 +95,10 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 566 to 836 cycles (9.4 to 13.9 us) with the folded prep, every point within 20 us. The large build passes every payload and record field; the small build fails one payload (see Known issues) | `make latency` |
+| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us) with the 96-step Viterbi window, every point within 20 us, and both builds pass every payload and record field | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; one record field off in the small build (see Known issues) | `top_e2e.mcs_streams` |
-| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 824 cycles (13.7 us) with the folded prep | `top_e2e.max_packet` |
+| longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 856 cycles (14.3 us) with the 96-step Viterbi window | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | not run since the SNR was defined per chain and packet | `make detect` |
@@ -118,7 +118,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | detector output rate with four streams | 192 cycles per symbol | 192 | `mimo` |
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every `sync` case | `sync` |
 | channel matrix cadence into prep | one subcarrier per 2 x N_ss cycles | exactly 2, 4, 6, 8 cycles for 1 to 4 streams | `chest` |
-| Viterbi final traceback | at most 150 cycles | 69 cycles (depth 64), 101 (depth 96) | `viterbi` |
+| Viterbi final traceback | at most 150 cycles | 101 cycles with the design's 96-step window, 69 with 64 steps | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.7% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
@@ -251,6 +251,9 @@ Coverage shortfalls (`make coverage`):
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
+- `make synth` has not been run since the Viterbi window went from 64 to 96 steps, which adds
+  2,048 survivor flops with their multiplexers to each decoder (8,192 in the large build). The
+  cell counts, areas and slacks in this file are from the 64-step window.
 - Hold slack is negative at SRAM macro inputs in both builds (-0.67 ns at the slow corner,
   -0.24 ns at the fast one, `make synth`), left to the hold repair after clock tree synthesis.
   `dvr_mimo_prep_qr` has about 660 lines of logic, a little over the 600 at which a module
@@ -331,11 +334,12 @@ Other weaknesses:
   the T1 window can still run at the last early estimate rather than the coarse one. The fine
   sum leaves those products out, but the legacy estimate keeps them. Bringing the update
   earlier needs the coarse angle before the falling edge is known.
-- `make latency` fails in the small build on one packet: the 2-stream, short-guard,
-  narrow-mode MCS 7 packet of 4,095 bytes fails its payload CRC at byte 291 (0xCA where the
-  model gives 0x8A). The tree before this round's NCO and tracking changes gives the same byte,
-  and so does the tree with the folded prep, so the cause lies elsewhere and has not been
-  found. The large build passes, including the 3-stream SCO that was 37 against the model's -3.
+- The 2-stream, short-guard, narrow-mode MCS 7 packet of 4,095 bytes in `latency_full` (small
+  build) decodes on one half-band parity only, in the model as well. On the other parity the
+  last path of T2 is not seen, and the fine boundary lies 2 samples before the first path,
+  so every data window takes 2 more samples of the 8-sample guard. The model also fails the
+  packet on its own parity with the boundary moved 2 samples earlier. The top-level harness
+  plays every narrow-mode wave on the model's parity, so no case checks the other one.
 - A fine boundary of the old packet that arrives while a preempting detection is in flight
   (from its decision to its `det_valid`) starts the new packet's loss monitor before the new
   packet's own boundary. Packet control ignores `signal_loss` before the boundary, and the
