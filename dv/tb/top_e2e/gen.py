@@ -194,8 +194,8 @@ def latency_full(chains, streams):
 
 def narrow_mcs7_long(chains, streams):
     # The last two packets of latency_full with their seeds and redraws. The
-    # second follows the first with no front-end restart between them, so its
-    # first sample can reach the half-band decimator on either parity.
+    # second follows the first with no front-end restart between them, so the
+    # harness alone keeps its half-band parity on the model's.
     rows = list(latency_rows(streams, full=True))
     entries = []
     for length in (one_symbol_length(streams), LENGTH_MAX):
