@@ -486,13 +486,6 @@ the large build, whose close comes 27 samples before the SINR.
 
 The top-level cases that fail on the design fail for these reasons:
 
-- ``stray``: at 3 dB the SCO of one 100-byte packet in the large build is -601 where the
-  model gives -555, and two 3 dB packets of the small build (seed 2 among them) differ by 127
-  and 73 units. At 3 dB both lie more than 30 ppm from the true offset, so the loop's rate is
-  a random walk driven by noise, and the two take different ones.
-- ``late_detect`` (large build): the packet detected late in its short training reports an
-  SCO of 3 where the model gives 42 with no clock offset applied, so here the model departs
-  from the truth. Its cause has not been found.
 - ``stray`` (small build): seed 2, whose payload CRC fails in the model and in the design,
   has byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D as well with its
   boundary one sample earlier, which the 3 dB rules allow, so the wrong bytes of a packet that

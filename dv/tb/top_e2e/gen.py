@@ -16,7 +16,7 @@ CYCLES_PER_SAMPLE = 3
 LENGTH_MAX = 4095
 SLIP_LENGTH = 1500
 # Steps of the receiver's sliding-window Viterbi decoders
-TRACEBACK_DEPTH = 64
+TRACEBACK_DEPTH = 96
 
 
 def single(seed, mcs, length, sgi=0, narrow=0, nss=1, extra=()):
@@ -411,7 +411,7 @@ def preempt_estimate(chains, streams):
     # sending subcarriers to prep. The first packet's tail lies only 10 dB under
     # the second, so with four streams the model decodes the second packet on
     # few draws, and the search keeps the arrival while it redraws. At that
-    # margin full traceback decodes some draws that the receiver's 64-step
+    # margin full traceback decodes some draws that the receiver's 96-step
     # decoders cannot, so the model decodes with the receiver's window, which
     # takes up to 20 draws at the 70- and 90-sample arrivals.
     settings = ["rise=10", "mcs=3", "length=400", f"nss={streams}"]

@@ -226,9 +226,6 @@ Failing unit tests:
 - `sync.one_late130_3`: packet 1 (one chain, 3 dB, detected 143 sets into the short training) is acquired 34 sets late. Its coarse boundary lies 18 sets after the end of the short training, so T2 sits at the start of the search, and at this SNR a window of header outputs further on has more energy. The model's rule on the sets the front end feeds the unit gives the same boundary, and it gives the true one (2 ahead of T1) at 28 of 32 constant phases. The case passed while the bench's front-end stand-in turned the sets at other phases than the front end does (review row A1).
 
 Failing top-level tests (`top_e2e`, both builds where named):
-- `top_e2e.late_detect_large`: the 1-stream MCS 4 packet detected late in its short training decodes, but its record SCO is 3 where the model gives 42, with no clock offset applied. The model's figure moved from 32 to 42 when its derotation was made to follow the specification (T1 and T2 at the coarse estimate, every later sample with both, the fine part's phase counted from the middle of T1 and T2), so the model lies 2.5 ppm from the truth after a late detection and the design 0.2 ppm. The model's cause has not been found.
-- `top_e2e.stray_large`: the SCO of one 3 dB packet is -601 where the model gives -555. Both lie more than 30 ppm from the applied offset of 0, because at 3 dB the timing loop's rate is dominated by noise, and the two take different random walks. Not fixed.
-- `top_e2e.stray_small`: seed 2, acquired since the hidden-edge rule of `dvr_agc_det`, reports an SCO of 1,360 where the model gives 1,233, and a 3 dB packet -460 where the model gives -533, both 3 dB tracker figures as in `top_e2e.stray_large`.
 - `top_e2e.stray_small`: seed 2, whose payload CRC fails in the model and in the design, has payload byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D too with its boundary one sample earlier, which the 3 dB rules of `dvr_sync` allow. The SCO of every 3 dB packet is within the tolerance derived in the test plan (seed 2 gives 1,360 against the model's 1,336).
 - `top_e2e.mcs_small`: the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where the model gives 105. Since the model keeps the detector's coarse span, its coarse estimate is 259 Hz instead of 214 Hz, which moves its 1-bit boundary, sitting on a tie, one sample earlier. With the boundary where it was the model gives 140.
 - `top_e2e.mcs_full_large`: (`make sweep`, outside CI) the narrow-mode 100-byte packets at MCS 3 and MCS 7 with the short guard report SCO 33 and 87 where the model gives -1 and 20. The model decimates on the even input samples of a capture, while the design's half-band counts its phase from the front end's restart, which the bench does not align with the capture. Decimating on the odd samples instead, the model gives 32 and 88, and over the 16 narrow-mode 100-byte packets the design lies 12.6 units above the model on average (spread 18.5) but 0.1 above it (spread 4.4) on the odd samples. The 5-byte narrow-mode packets follow the model on the even samples (mean 0.1, spread 7.1), so the phase changes from case to case with the bench's timing, and a short narrow-mode packet can pass or fail on it alone. This is a gap between the bench and the model, not a fault of the design.
