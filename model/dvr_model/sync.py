@@ -54,7 +54,10 @@ class SyncConfig:
 
     # matched-filter search on the 1-bit filter, fractions in 1/16 of the peak
     # (first_fraction is ACQ.FINE_FRACTION)
-    search_half_width: int = 20
+    search_half_width: int = 24
+    # the search starts this many positions ahead of the expected T2, so that a
+    # coarse boundary 25 samples late leaves T2 inside it
+    search_lead: int = 28
     energy_window: int = 16
     first_fraction: int = 8
     first_reach: int = 4
@@ -422,7 +425,7 @@ def fine_timing(samples, stf_end, cfg):
     off from the last significant pair of outputs as well as from the first path.
     """
     half = cfg.search_half_width
-    first = stf_end + phy.LTF_GI + phy.FFT_SIZE - half
+    first = stf_end + phy.LTF_GI + phy.FFT_SIZE - cfg.search_lead
     mf = matched_filter(samples, first, 2 * half + cfg.energy_window)
 
     span = np.convolve(mf ** 2, np.ones(cfg.bound_span), mode="valid")

@@ -72,6 +72,16 @@ def test_four_antennas_back_off_from_the_last_pair():
     assert window == last - 4
 
 
+@pytest.mark.parametrize("error", [-31, -12, 12, 25])
+def test_search_reaches_early_and_late_coarse_boundaries(error):
+    # A late detection puts the coarse boundary up to about 25 samples late, and
+    # a hidden falling edge up to 31 early, and T2 must still lie in the search
+    rng = np.random.default_rng(7)
+    samples, stf_end = legacy_training((0,), 1, 10, rng)
+    window, _, _ = sync.fine_timing(samples, stf_end + error, sync.SyncConfig())
+    assert window - (stf_end + phy.LTF_GI) == -2
+
+
 @pytest.mark.parametrize("chains", [2, 4])
 def test_noise_alone_gives_no_boundary(chains):
     # The 8-position energy bound keeps a boundary out of noise after a lone short training
