@@ -50,8 +50,16 @@ module dvr_sync
   localparam int ENERGY_W = SQUARE_W + 4;
   localparam int SPAN_W = SQUARE_W + 3;
   localparam int WINDOW = 16;
-  localparam int HALF_WIDTH = 20;
-  localparam int LAST_COUNT = 2 * HALF_WIDTH + WINDOW - 1;
+
+  // The search starts this far ahead of the expected T2. A late detection puts
+  // the coarse boundary up to about 25 sets late, and T2 must then still lie
+  // inside the search, or a window of header outputs after it can win. The
+  // end, 35 after the expected T2, serves a hidden falling edge, which puts the
+  // coarse boundary up to about 31 sets early.
+  localparam int SEARCH_LEAD = 28;
+  localparam int WINDOWS = 49;
+  localparam int LAST_COUNT = WINDOWS + WINDOW - 2;
+
   localparam int COUNT_W = 6;
   localparam int PAIR_W = MF_W + 1;
   localparam int BACK_W = 5;
@@ -81,7 +89,7 @@ module dvr_sync
   // copies up to 6 positions apart, so the acquisition test sums the squared
   // outputs over 8 positions instead of looking at the peak. The bounds are the
   // rms over the span, summed over chains, that noise alone exceeds in one search
-  // in a thousand (one in 36 with one chain).
+  // in a thousand (one in 30 with one chain).
   localparam int SPAN = 8;
   localparam int SPAN_RMS_1 = 195;
   localparam int SPAN_RMS_2 = 364;
@@ -323,15 +331,18 @@ module dvr_sync
     end
   end
 
-  // The fine correlation of each set is kept for 64 sets, so the one ending at
-  // the last sample of T2 can be read once the boundary is known
+  // The fine correlation of each set is kept for 64 sets. The one ending at the
+  // last sample of T2 is read and held whenever a window becomes the best,
+  // because a boundary at the start of the search has left the history by the
+  // time the search ends.
   logic found;
   logic fine_take;
   logic [31:0] best_start;
+  logic fine_read;
+  logic fine_loaded;
   logic [5:0] fine_end;
   logic [2*CORR_W-1:0] fine_history;
-
-  assign fine_end = best_start[5:0] + 6'(FFT_SIZE - 1);
+  logic [2*CORR_W-1:0] best_fine;
 
   dvr_ram_2p #(
       .WIDTH(2 * CORR_W),
@@ -342,14 +353,23 @@ module dvr_sync
       .wr_en  (fine_ready),
       .wr_addr(index3),
       .wr_data({CORR_W'(fine_re >>> (FINE_W - CORR_W)), CORR_W'(fine_im >>> (FINE_W - CORR_W))}),
-      .rd_en  (found),
+      .rd_en  (fine_read),
       .rd_addr(fine_end),
       .rd_data(fine_history)
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) fine_take <= 1'b0;
-    else fine_take <= found;
+    if (!rst_n) begin
+      fine_loaded <= 1'b0;
+      fine_take   <= 1'b0;
+    end else begin
+      fine_loaded <= fine_read;
+      fine_take   <= found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fine_loaded) best_fine <= fine_history;
   end
 
   // Acquisition state
@@ -422,8 +442,8 @@ module dvr_sync
       norm_im   <= coarse_corr_im;
       norm_kind <= ANGLE_COARSE;
     end else if (fine_take) begin
-      norm_re   <= fine_history[2*CORR_W-1:CORR_W];
-      norm_im   <= fine_history[CORR_W-1:0];
+      norm_re   <= best_fine[2*CORR_W-1:CORR_W];
+      norm_im   <= best_fine[CORR_W-1:0];
       norm_kind <= ANGLE_FINE;
     end
   end
@@ -785,13 +805,21 @@ module dvr_sync
     endcase
   end
 
+  logic better;
+  logic [31:0] candidate;
+
+  assign better = eval4 && (energy4 > best_energy || best_energy == '0);
+  assign candidate = position4 - 32'(back4);
+  assign fine_read = better;
+  assign fine_end = candidate[5:0] + 6'(FFT_SIZE - 1);
+
   always_ff @(posedge clk) begin
     if (!rst_n || coarse_valid) begin
       best_energy <= '0;
       best_start  <= '0;
-    end else if (eval4 && (energy4 > best_energy || best_energy == '0)) begin
+    end else if (better) begin
       best_energy <= energy4;
-      best_start  <= position4 - 32'(back4);
+      best_start  <= candidate;
     end
   end
 
@@ -824,7 +852,7 @@ module dvr_sync
       end else if (acquiring) begin
         if (coarse_valid) begin
           searching <= 1'b1;
-          search_first <= coarse_index + 32'(LTF_GI + FFT_SIZE - HALF_WIDTH);
+          search_first <= coarse_index + 32'(LTF_GI + FFT_SIZE - SEARCH_LEAD);
         end
         if (decide) searching <= 1'b0;
         if (found) begin

@@ -18,8 +18,8 @@ module dvr_sync_chk (
   localparam int GAP_LIMIT = 255;
 
   // Boundary range from the coarse boundary: the search covers T2 positions
-  // 12 ahead to 35 after the expected start, less a body and the backoff
-  localparam int EARLIEST = 32 + 64 - 20 - 66;
+  // 28 ahead to 35 after the expected start, less a body and the backoff
+  localparam int EARLIEST = 32 + 64 - 28 - 66;
   localparam int LATEST = 32 + 64 + 35 - 66;
 
   int set_gap;
@@ -85,7 +85,8 @@ bind dvr_sync dvr_sync_chk u_dvr_sync_chk (
 );
 
 // Shared fine-correlation products: the two member stages never overlap, and
-// the operands of the second member are still those of its set
+// the operands of the second member are still those of its set. The fine sum
+// read for a new best window is in the history and not yet overwritten.
 module dvr_sync_fine_chk
   import dvr_pkg::*;
 #(
@@ -94,10 +95,38 @@ module dvr_sync_fine_chk
     input logic                     clk,
     input logic                     rst_n,
     input logic                     enable,
+    input logic                     accept,
+    input logic    [          31:0] index,
     input logic    [           4:1] fine_stage,
     input sample_t [NUM_CHAINS-1:0] sample1,
-    input sample_t [NUM_CHAINS-1:0] delayed1
+    input sample_t [NUM_CHAINS-1:0] delayed1,
+    input logic                     fine_ready,
+    input logic                     fine_read,
+    input logic    [          31:0] candidate
 );
+
+  localparam int HISTORY = 64;
+
+  // Set index of each fine sum, through the stages of the sum
+  logic [31:0] index1;
+  logic [31:0] index2;
+  logic [31:0] index3;
+  logic [31:0] written;
+  logic [31:0] newest;
+
+  always_ff @(posedge clk) begin
+    if (accept) index1 <= index;
+    if (fine_stage[2]) index2 <= index1;
+    if (fine_stage[4]) index3 <= index2;
+    if (!rst_n || !enable) written <= '0;
+    else if (fine_ready) written <= index3;
+  end
+
+  assign newest = fine_ready ? index3 : written;
+
+  fine_sum_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+      fine_read |-> newest - (candidate + 32'(FFT_SIZE - 1)) < 32'(HISTORY));
 
   member_stages_apart :
   assert property (@(posedge clk) disable iff (!rst_n || !enable) $onehot0(fine_stage[4:2]));
@@ -117,7 +146,12 @@ bind dvr_sync dvr_sync_fine_chk #(
     .clk       (clk),
     .rst_n     (rst_n),
     .enable    (cfg.enable),
+    .accept    (accept),
+    .index     (index),
     .fine_stage(fine_stage),
     .sample1   (sample1),
-    .delayed1  (delayed1)
+    .delayed1  (delayed1),
+    .fine_ready(fine_ready),
+    .fine_read (fine_read),
+    .candidate (candidate)
 );

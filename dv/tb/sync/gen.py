@@ -78,7 +78,7 @@ def bound_level(capture, start):
         return None
     coarse = sync.coarse_cfo(products, stf_end, detection)
     segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], coarse, stf_end - 64)
-    mf = sync.matched_filter(segment, 64 + phy.LTF_GI + phy.FFT_SIZE - cfg.search_half_width,
+    mf = sync.matched_filter(segment, 64 + phy.LTF_GI + phy.FFT_SIZE - cfg.search_lead,
                              2 * cfg.search_half_width + cfg.energy_window)
     span = np.convolve(mf ** 2, np.ones(cfg.bound_span), mode="valid")
     return float(np.sqrt(span.max() / cfg.bound_span)) / cfg.bound_rms[capture.shape[0] - 1]

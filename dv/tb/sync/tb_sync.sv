@@ -258,6 +258,9 @@ module tb_sync;
           distance(int'(nco_before), cfo) > 2 * coarse_tolerance) begin
         error($sformatf("early NCO frequency %0d, applied %0d", nco_before, cfo));
       end
+      if (coarse_valid) begin
+        $display("coarse boundary at %0d", wave_sample(int'(coarse_index)));
+      end
       if (nco_update && !fine_valid) begin
         coarse_freq[det_at.size()-1] = int'(nco_freq);
         $display("coarse frequency %0d (applied %0d) at set %0d", nco_freq, cfo, sent);
