@@ -16,9 +16,9 @@ fault of the acquisition bench's stimulus. The ``interferer_dc`` case gave I1 an
 faults of the specification's rules. Tracing the packet after a preemption in the estimate
 pass gave E1 to E3. Checking the model against the true clock offset after late detections
 gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
-model. The table keeps the result. Top-level cases are
-named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
-All of them are part of the test suite.
+model. A2 was a limit of the fine search's reach. The table keeps the result. Top-level
+cases are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is
+named too. All of them are part of the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -632,6 +632,29 @@ All of them are part of the test suite.
        contend_smooth_small failed on the assertion before); top_e2e.preempt_estimate (small
        build)
      - closed
+   * - A2
+     - One chain at 3 dB, packet 1 of ``sync.one_late130_3``, detected 143 sets into the
+       short training. The coarse boundary came 18 sets late, so T2 sat 2 positions into the
+       fine search, which ran from 20 before to 35 after the expected T2, and a window of
+       header outputs further on had more energy. The boundary came 34 sets late, which
+       loses the packet. The model's rule on the same sets gave the same boundary, and the
+       true one at 28 of 32 constant phases.
+     - medium
+     - The search runs from 28 positions before to 35 after the expected T2 (64 positions,
+       49 windows) in the specification, the model and the design. Its end stays, because a
+       falling edge hidden by the refill puts the coarse boundary up to 31 sets early. A
+       boundary near the start of the longer search has left the 64-set history of fine sums
+       when the search ends, so the unit reads the fine sum whenever a window becomes the
+       best one and holds it.
+     - sync (one_late130_3, which failed before the fix, and every other case) with the new
+       checker assertion ``fine_sum_live``; model test
+       test_search_reaches_early_and_late_coarse_boundaries, which fails on the model before
+       the fix; top_e2e.late_detect, stray_small, short_guard_large, latency_large and
+       smoke_small; top_targets.detect_small
+     - one_late130_3 passes, and one_late140_3 acquires its packet detected 151 sets into
+       the short training, whose coarse boundary came 26 sets late, outside the earlier
+       search. small_tx4_30 fails on its packet 2 as before. The top-level cases give what
+       they gave before, late_detect_large and stray_small with their listed SCO figures
 
    * - F14
      - latency_full, small build: the 2-stream, short-guard, narrow-mode MCS 7 packet of

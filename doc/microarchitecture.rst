@@ -196,17 +196,21 @@ the falling edge is measured on a short, refilled sum. The coarse CFO keeps the 
 correlation from before the gain change and adds the refilled part to it, which keeps its angle
 valid however little of the short training follows the refill. That part was measured at the
 old gain, so after the usual gain rise of a weak packet it carries almost no weight, and the
-reference model uses it only when no product follows the settled gain. The latest detection that
-still decodes is 150 samples into the short training (10 before its end). From about 151
-samples on, the refilled correlator first sees the falling edge too late, the coarse boundary
-lands more than 20 samples late, the fine search does not find T2 and the packet closes with
-cause 1 at ``ACQ.WINDOW`` x 16 samples after the detection. The correlation fell during that
-acquisition, so detection re-arms at once.
+reference model uses it only when no product follows the settled gain. Detections up to 150
+samples into the short training (10 before its end) decode. From about 151 samples on, the
+refilled correlator sees the falling edge so late that the coarse boundary lands 26 or more
+samples late, at the start of the fine search. The search can then miss T2, and the packet
+closes with cause 1 at ``ACQ.WINDOW`` x 16 samples after the detection. The correlation fell
+during that acquisition, so detection re-arms at once.
 
-The matched-filter search runs around the expected end of T1, so every searched sample already
-carries the coarse frequency correction. It finishes about 194 samples after the coarse
-boundary, during the header, when T1 lies about 164 samples back in the 256-sample window
-buffer. T1 and T2 are then read from the buffer.
+The matched-filter search runs from 28 samples before to 35 after the expected end of T1, so
+every searched sample already carries the coarse frequency correction. Its start leaves room
+for a coarse boundary up to about 25 samples late, from a late detection. A T2 at the very
+start of the search would compete with many windows of header outputs after it, and at 3 dB
+one of them can have more energy. Its end leaves room for a coarse boundary up to about 31
+samples early, from a falling edge hidden by the correlator's refill. The search finishes
+about 194 samples after the coarse boundary, during the header, when T1 lies about 164
+samples back in the 256-sample window buffer. T1 and T2 are then read from the buffer.
 
 Symbol timing and the window buffer
 -----------------------------------

@@ -89,8 +89,8 @@ approximated as max(8 M, 7 M + 4 m) of its larger and smaller parts M and m, and
 magnitudes are summed. A clean match gives 1,024 per chain and noise about 80.
 
 The search runs over the positions around the expected end of T1, which is the expected start
-of T2, 96 sets after the coarse boundary. Positions from 20 before to 35 after it are taken in
-order. For each of the 41 windows of 16 positions, starting 20 before to 20 after, the unit
+of T2, 96 sets after the coarse boundary. Positions from 28 before to 35 after it are taken in
+order. For each of the 49 windows of 16 positions, starting 28 before to 20 after, the unit
 forms the window's energy (the moving sum of squared outputs), its peak, and the earliest
 position whose output reaches ``ACQ.FINE_FRACTION`` / 16 of that peak and lies at most 4
 positions ahead of the peak (the earlier position wins a tie for the peak). The window with
@@ -170,6 +170,28 @@ Searching T2 instead of T1 means every searched set was derotated with the coars
 already. The last output of the search arrives about 194 sets after the coarse boundary,
 during the header.
 
+Both ends of the search matter. A detection late in the short training finds the falling
+edge on the refilled correlator, which puts the coarse boundary up to about 25 sets late.
+When T2 lies near the start of the search, only the few windows that begin there hold it, and
+many windows of header outputs alone compete with them, so at 3 dB one of those can have more
+energy. A falling edge hidden by the refill (see the ``dvr_agc_det`` page) puts the coarse
+boundary up to about 31 sets early instead, and the end of the search must reach that far. The
+search therefore starts 28 positions ahead of the expected T2 and ends 35 after it, 64
+positions in all. T1 enters it only when the coarse boundary is 36 or more sets early. By the
+end of such a search the fine sum of a boundary near its start has left the 64-set history,
+so the sum is read whenever a window becomes the best one (see Fine frequency).
+
+For example, packet 1 of ``one_late130_3`` (one chain, detected 143 sets into the short
+training) has its coarse boundary 18 sets late. When the search started 20 positions ahead of
+the expected T2, T2 sat 2 positions into it, and the model's rule on the sets the front end
+gives put the boundary 34 sets late at 4 of 32 constant phases, the front end's among them.
+From 28 ahead it puts the boundary 2 sets ahead of T1 at all 32. We also ran the NumPy rule
+by hand on 300 one-chain packets at 3 dB in 50 ns multipath, with the coarse boundary moved
+from 32 sets early to 28 late in steps of 4. The present search placed 246 windows 0 to 6
+sets ahead of T1 at 20 sets late, 243 at 24 and 226 at 28, where the search from 20 ahead
+placed 226, none and none. From 32 early to 8 late the two placed the same number within one
+(252 to 260).
+
 The result is only taken when T2 is present, which the unit judges from the energy of the
 filter outputs over 8 consecutive positions, the largest such energy anywhere in the search.
 A packet sent from several antennas carries its legacy fields with cyclic shifts of 0, -4,
@@ -187,16 +209,16 @@ as the rms over the 8 positions, summed over the enabled chains:
      - Noise alone passes
    * - 1
      - 195
-     - 2.8% of searches
+     - 3.3% of searches
    * - 2
      - 364
-     - 0.12%
+     - 0.08%
    * - 3
      - 507
-     - 0.12%
+     - 0.13%
    * - 4
      - 644
-     - 0.10%
+     - 0.05%
 
 When T2 is judged absent, and when no coarse boundary arrives, ``acq_timeout`` is pulsed at
 the set ``det_index`` + ``ACQ.WINDOW`` x 16 of the derotated stream, and any later search
@@ -206,10 +228,13 @@ Fine frequency
 --------------
 
 For every set m the unit keeps the moving sum over 64 sets of
-sum over enabled chains of r(m) conj(r(m - 64)), and stores it for 64 sets. Once the boundary
-t is found, the sum ending at t + 127 (T2 against T1, 2 sets shifted into the guard) is read
-back, and its angle a gives the fine correction 4 a, which is added to ``nco_freq``. Its range
-is +-156 kHz in normal mode.
+sum over enabled chains of r(m) conj(r(m - 64)), and stores it for 64 sets. For a boundary t
+the sum ending at t + 127 (T2 against T1, 2 sets shifted into the guard) gives the fine
+correction. The unit reads that sum whenever a window becomes the best one in the search, with
+t the window's boundary, and holds it, because a boundary near the start of the search would
+have left the history by the time the search ends. The checker asserts that every such read
+finds its sum still stored. The angle a of the held sum gives the fine correction 4 a, which
+is added to ``nco_freq``. Its range is +-156 kHz in normal mode.
 
 In the top-level tests the coarse frequency reaches the front end within about 3 sets of the
 T1 start, before or after it, so the first sets of T1 can still be turned at the last early
@@ -247,8 +272,8 @@ The 64-set line of products for the moving sum is a shift register that moves in
 its last entry is the product that leaves the sum. At 3,456 bits it is below the size at which
 ``dvr_ram_2p`` uses a macro, and as an addressed array in flops it needed a read multiplexer
 and a write decoder on top of the flops. The 64-entry history of fine sums (4,096 bits) stays
-an addressed array in flops, because it is read once per packet at the position the boundary
-gives.
+an addressed array in flops, because it is read only when a window becomes the best one, at the
+position its boundary gives, into a 64-bit holding register.
 
 The table gives every product of the large build (4 chains) with its share of busy cycles at
 one set every 3 cycles. The CORDIC uses shifts and adds, and the span bounds are constants.
@@ -377,14 +402,16 @@ Before the first path was limited to 4 positions ahead of the peak, the design a
 12 with four chains and seed 14 with two (boundaries 11 and 8 sets early), and the model lost
 seed 23 with two chains (its window 13 samples early).
 
-The energy bound replaced a bound of 300 per chain on the window peak. In 6,000 NumPy trials
-of the rule on noise per chain count, the bounds are passed as often as the table under Fine
-timing gives, where the old peak bound passed 13% of searches with one chain and 0.27% with
-two. On 60 packets per point in 50 ns multipath, from one, two and four transmit antennas and
-beamformed, at 10 and 30 dB, every packet passes the energy bound with two and four chains
-(the weakest 1.0 and 2.4 dB above it), while the peak bound missed up to 10 of 60 packets
-from four antennas. A noise pass only matters after a false trigger, which then closes with a
-header failure instead of a timeout, about 15 us later.
+The energy bound replaced a bound of 300 per chain on the window peak. In 6,000 NumPy trials of
+the rule on noise per chain count, the energy bounds were passed in 2.8%, 0.12%, 0.12% and
+0.10% of searches with one to four chains, where the old peak bound passed 13% with one chain
+and 0.27% with two. The table's figures come from 6,000 further trials on the 64 positions of
+the present search, and the same draws over the 56 positions of the earlier search pass 3.0%
+with one chain and as often as the table with more. On 60 packets per point in 50 ns multipath,
+from one, two and four transmit antennas and beamformed, at 10 and 30 dB, every packet passes
+the energy bound with two and four chains (the weakest 1.0 and 2.4 dB above it), while the peak
+bound missed up to 10 of 60 packets from four antennas. A noise pass only matters after a false
+trigger, which then closes with a header failure instead of a timeout, about 15 us later.
 
 The coarse tolerance only has to keep the residual well inside the fine range. On 60 packets
 at 10 dB with four chains the model's coarse-plus-fine error has a spread of 1.0 kHz and
@@ -422,9 +449,8 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
      - Seed 2 of ``small_stray`` alone, whose plateau qualifies on the last set of the short
        training, held to acquisition whenever the model acquires
 
-In the sync cases of ``make test``, 110 of the 131 one-antenna boundaries were 2 sets ahead of
-the true T1 start, 16 were 1 ahead and 4 at 3 dB were on the start, and one at 3 dB with one
-chain was 34 sets late (``one_late130_3``, see the README's Known issues). With two transmit
+In the sync cases of ``make test``, 112 of the 133 one-antenna boundaries were 2 sets ahead of
+the true T1 start, 17 were 1 ahead and 4 at 3 dB were on the start. With two transmit
 antennas they were 2 or 3 ahead, and with four antennas or beamformed 4 ahead with four chains
 (1 of 18 was 3 ahead) and 3 to 6 ahead with two chains. Of the 79 boundaries at 10 and 30 dB,
 all but packet 2 of ``small_tx4_30`` matched the NumPy rule within 1, and the fine estimate at

@@ -223,7 +223,6 @@ fail the run.
 
 Failing unit tests:
 - `sync.small_tx4_30`: packet 2 (2 chains, 4 transmit shifts, 30 dB) is placed 4 sets ahead of T1 where the model's acquisition places it 6 ahead. Its last path sits on the step of the path rules, and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's capture at the model's coarse estimate the rule gives 6 ahead at 2 of 32 phases, the model's own among them, and 4 ahead at every other. The model starts its phase at the start of the short training, while the front end clears it at the detection and runs the early estimates until the coarse update, which leaves the searched sets 0.017 of a turn from the model's, and on the sets the front end feeds the unit the model's rule gives 4 ahead, as the design does. Packet 1, which also parted by 2 sets, came from the bench's front-end stand-in (review row A1) and now matches.
-- `sync.one_late130_3`: packet 1 (one chain, 3 dB, detected 143 sets into the short training) is acquired 34 sets late. Its coarse boundary lies 18 sets after the end of the short training, so T2 sits at the start of the search, and at this SNR a window of header outputs further on has more energy. The model's rule on the sets the front end feeds the unit gives the same boundary, and it gives the true one (2 ahead of T1) at 28 of 32 constant phases. The case passed while the bench's front-end stand-in turned the sets at other phases than the front end does (review row A1).
 
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.late_detect_large`: the 1-stream MCS 4 packet detected late in its short training decodes, but its record SCO is 3 where the model gives 42, with no clock offset applied. The model's figure moved from 32 to 42 when its derotation was made to follow the specification (T1 and T2 at the coarse estimate, every later sample with both, the fine part's phase counted from the middle of T1 and T2), so the model lies 2.5 ppm from the truth after a late detection and the design 0.2 ppm. The model's cause has not been found.
