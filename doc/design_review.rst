@@ -653,8 +653,9 @@ named too. All of them are part of the test suite.
        smoke_small; top_targets.detect_small
      - one_late130_3 passes, and one_late140_3 acquires its packet detected 151 sets into
        the short training, whose coarse boundary came 26 sets late, outside the earlier
-       search. small_tx4_30 fails on its packet 2 as before. The top-level cases give what
-       they gave before, late_detect_large and stray_small with their listed SCO figures
+       search. small_tx4_30 fails on its packet 2 as before (listed in the README). The
+       top-level cases give what they give without the change: stray_small fails on its
+       listed payload byte, and the others pass
 
    * - F14
      - latency_full, small build: the 2-stream, short-guard, narrow-mode MCS 7 packet of
