@@ -264,9 +264,9 @@ already below the edge level, the short training ended somewhere between about 4
 the detection and 17 sets before it. Taking the edge at that set would put the coarse
 boundary at ``det_index`` + 30, which only suits the earliest of these ends. The unit
 therefore places the coarse boundary of a hidden edge at ``det_index`` + 11. The fine search
-reaches from 20 positions before its expected T2 to 35 after it, so it then finds a short
-training that ended between 46 sets after the detection and 9 sets before it. A detection
-taken more than 9 sets after the end of its short training (an in-progress take at the
+reaches from 28 positions before its expected T2 to 35 after it, so it then finds a short
+training that ended between 46 sets after the detection and 17 sets before it. A detection
+taken more than 17 sets after the end of its short training (an in-progress take at the
 acquisition timeout) can still time out.
 
 For example, in the ``stray`` case with two chains on seed 2 the plateau in progress ends
