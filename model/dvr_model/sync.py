@@ -15,11 +15,13 @@ SETTLE = 16
 READY = 8
 
 # Correlator restarts, in sets after the detection that steps the gain and after
-# the first set past a packet's end. A restart drops the IN_FLIGHT sets before it.
+# the first set past a packet's end. A restart drops the sets still in the
+# correlator's pipeline, two at 20 MS/s and one at the narrow mode's 10 MS/s.
 RESTART_DELAY = 6
 RESTART_DELAY_NARROW = 3
 END_RESTART_DELAY = 3
 IN_FLIGHT = 2
+IN_FLIGHT_NARROW = 1
 
 # products in the coarse CFO sums
 COARSE_SPAN = 128
@@ -326,7 +328,7 @@ def coarse_estimate(samples, metric, products, detection, cfg, narrow=False, gai
     first = DELAY if restart is None else restart + SETTLE + DELAY
     if step:
         change = detection_restart(detection, narrow)
-        held = change - IN_FLIGHT
+        held = change - (IN_FLIGHT_NARROW if narrow else IN_FLIGHT)
         earlier = np.sum(products[max(held - COARSE_SPAN, first):held]) * 10.0 ** (-step / 10)
         metric = restart_metric(samples, metric, change, cfg)
         first = change + SETTLE + DELAY

@@ -94,6 +94,27 @@ def test_coarse_cfo_sums_from_the_settled_gain():
     assert sync.coarse_cfo(products, settled, detection) == pytest.approx(-0.02)
 
 
+@pytest.mark.parametrize("narrow, lo, hi", [(False, -124, 3), (True, -126, 1)])
+def test_held_sum_spans_the_sets_before_the_restart(monkeypatch, narrow, lo, hi):
+    # The restart drops two sets in flight at 20 MS/s but only one in narrow
+    # mode, so the held sum of a narrow detection ends a set later. Only the
+    # held sum has products here, and those just outside it turn the other way.
+    detection = sync.Detection(index=300, plateau_start=270, level=0.9)
+    monkeypatch.setattr(sync, "detection_gain", lambda *args: sync.SEARCH_GAIN + 10)
+    monkeypatch.setattr(sync, "restart_metric", lambda samples, metric, start, cfg: metric)
+    metric = np.full(700, 0.9)
+    metric[420:] = 0.1
+    products = np.zeros(700, complex)
+    inside = detection.index + np.arange(lo, hi + 1)
+    products[inside] = np.exp(2j * np.pi * 16 * 0.01)
+    products[[inside[0] - 1, inside[-1] + 1]] = 100 * np.exp(-2j * np.pi * 16 * 0.02)
+    samples = np.zeros((1, 700), complex)
+    fall, cfo = sync.coarse_estimate(samples, metric, products, detection, sync.SyncConfig(),
+                                     narrow)
+    assert fall == 420
+    assert cfo == pytest.approx(0.01)
+
+
 def test_falling_edge_from_the_detection_level():
     # The detector keeps the level of the qualifying sample, so the edge is
     # found at half of it and not at half the plateau's mean
