@@ -266,9 +266,10 @@ def detector_coarse(raw, detected, narrow, first_set):
     step = gain - 64
     assert step != 0
 
-    # the restart after the gain step, and the sum it held
+    # the restart after the gain step, and the sum it held without the sets in flight
     restart = detected + (3 if narrow else 6)
-    held = products[max(restart - 2 - 128, first_set + 16):restart - 2].sum()
+    end = restart - (1 if narrow else 2)
+    held = products[max(end - 128, first_set + 16):end].sum()
 
     # falling edge on the refilled sums, ready after 8 products
     first = restart + 16 + 16
