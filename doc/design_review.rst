@@ -16,7 +16,8 @@ fault of the acquisition bench's stimulus. The ``interferer_dc`` case gave I1 an
 faults of the specification's rules. Tracing the packet after a preemption in the estimate
 pass gave E1 to E3. Checking the model against the true clock offset after late detections
 gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
-model. The table keeps the result. Top-level cases are
+model. Tracing the coarse span of a narrow-mode packet gave V3, a fault of the model. The
+table keeps the result. Top-level cases are
 named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too.
 All of them are part of the test suite.
 
@@ -499,7 +500,7 @@ All of them are part of the test suite.
        test_late_detect_record_sco, both failing before); top_e2e.late_detect and stray
      - late_detect and the large build of stray pass. The narrow-mode MCS 5 packet of
        top_e2e.mcs (small build) now fails, because the new estimate moves the model's 1-bit
-       boundary off a tie (listed in the README)
+       boundary off a tie (listed in the README, see V3)
    * - V2
      - In ``make sweep`` (mcs_full) two narrow-mode 100-byte packets per build reported an SCO
        34 to 67 units above the model's, and the 16 narrow-mode 100-byte packets of each build
@@ -513,6 +514,24 @@ All of them are part of the test suite.
      - top_e2e.mcs_full (both builds, outside CI)
      - open. The model on the odd samples follows the design to 0.1 and -3.1 units on
        average (spread 4.4 and 8.5), and the design is not at fault (listed in the README)
+
+   * - V3
+     - The narrow-mode MCS 5 packet of 64 bytes in top_e2e.mcs (small build), traced set by set
+       against the model. The span and the gain step agreed (first product at ``det_index`` +
+       35, last at n_f - 16, 7 dB), but the design's held sum covered sets ``det_index`` - 126
+       to ``det_index`` + 1, as the AGC and detection page gives, while the model's ended a set
+       earlier. The model dropped two sets in flight at the restart in narrow mode as well,
+       where the correlator's pipeline holds one. For this packet the model gave 259 Hz where
+       the rule gives 268 Hz.
+     - low
+     - The model drops one set at a narrow-mode restart. The estimates still differ (236 Hz in
+       the design), because the model decimates with its own filter. The model's rule on the
+       design's half-band output of the 12-bit capture gives the design's span and held sums
+       within 0.4 and 3 Hz.
+     - model test (test_held_sum_spans_the_sets_before_the_restart, whose narrow case failed
+       before); top_e2e.mcs (small build)
+     - fixed in the model. The packet still fails, on a tie of its 1-bit filter that follows the
+       phase of the derotated sets and not the coarse estimate (listed in the README)
 
    * - A1
      - Stray trigger at 3 dB with two chains, seed 2 (``sync.small_stray`` and

@@ -492,11 +492,17 @@ The top-level cases that fail on the design fail for these reasons:
   fails its CRC at 3 dB follow the window. Its SCO (1,360 against 1,336) and those of the
   other seeds are within the 3 dB tolerance derived above, and the large build passes.
 - ``mcs`` (small build): the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where
-  the model gives 105. Its 1-bit matched filter sits on a tie, and the model's coarse estimate
-  of 259 Hz puts its boundary one sample before the one it took with 214 Hz, the estimate it
-  made before it kept the detector's span. With the boundary a sample later the model gives
-  140, which the design's 144 matches. A packet of four data symbols moves its record SCO by about
-  2 ppm per sample of boundary, so the case passes or fails on the tie.
+  the model gives 105, because the design places T1 one set after the model. Its 1-bit matched
+  filter sits on a tie at the first path (510 in the model against a threshold of 506, 482
+  against 514 in the design), and the tie follows the constant phase of the derotated sets. On
+  the model's samples the rule gives the model's boundary at 12 of 32 phases and the design's
+  at the other 20, at any coarse estimate from 220 to 284 Hz, and with the phase of the
+  design's NCO it gives the design's filter outputs and boundary. Both units take their
+  coarse estimate by one rule over the same products, but the model decimates with its own
+  filter, so the estimates differ by 32 Hz (236 Hz against 268 Hz). With the boundary a
+  sample later the model gives 140, which the design's 144 matches. A packet of four data
+  symbols moves its record SCO by about 2 ppm per sample of boundary, so the case passes or
+  fails on the tie.
 - ``mcs_full`` (``make sweep``, both builds): every payload is bit-exact, and two
   narrow-mode 100-byte packets per build report an SCO 34 to 67 units above the model's. The
   model decimates on the even input samples of a capture, and the design's half-band counts
