@@ -509,11 +509,11 @@ of them are part of the test suite.
        and the bench does not place the capture on that count, so the design decimated these
        captures on the odd samples and the 5-byte ones on the even samples.
      - low
-     - None yet. The bench could start every narrow-mode capture an even number of sets after
-       the front end's restart, which is the phase the model takes.
+     - The harness starts every narrow-mode wave an even number of sets after the front
+       end's restart, which is the phase the model takes (the same change as F14).
      - top_e2e.mcs_full (both builds, outside CI)
-     - open. The model on the odd samples follows the design to 0.1 and -3.1 units on
-       average (spread 4.4 and 8.5), and the design is not at fault (listed in the README)
+     - fixed, ``make sweep`` passes in both builds. Before the change the model on the odd
+       samples followed the design to 0.1 and -3.1 units on average (spread 4.4 and 8.5)
 
    * - V3
      - The narrow-mode MCS 5 packet of 64 bytes in top_e2e.mcs (small build), traced set by set

@@ -503,15 +503,6 @@ The top-level cases that fail on the design fail for these reasons:
   sample later the model gives 140, which the design's 144 matches. A packet of four data
   symbols moves its record SCO by about 2 ppm per sample of boundary, so the case passes or
   fails on the tie.
-- ``mcs_full`` (``make sweep``, both builds): every payload is bit-exact, and two
-  narrow-mode 100-byte packets per build report an SCO 34 to 67 units above the model's. The
-  model decimates on the even input samples of a capture, and the design's half-band counts
-  its phase from the front end's restart, which the bench does not align with the capture.
-  On the odd samples the model follows the design over all 16 narrow-mode 100-byte packets of
-  each build, with a mean difference of 0.1 and -3.1 units (spread 4.4 and 8.5) where the even
-  samples give 12.6 and 14.4 (spread 18.5 and 17.4). The 5-byte narrow-mode packets follow
-  the model on the even samples instead, so the phase changes from case to case with the
-  bench's timing. The longer packets are less sensitive to it and pass.
 
 Record SCO against the true offset
 ----------------------------------

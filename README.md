@@ -227,8 +227,6 @@ Failing unit tests:
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.stray_small`: seed 2, whose payload CRC fails in the model and in the design, has payload byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D too with its boundary one sample earlier, which the 3 dB rules of `dvr_sync` allow. The SCO of every 3 dB packet is within the tolerance derived in the test plan (seed 2 gives 1,360 against the model's 1,336).
 - `top_e2e.mcs_small`: the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where the model gives 105, because the design places T1 one set after the model. Its first path sits on a tie of the 1-bit matched filter, whose output there is 510 in the model against a threshold of 506 (half the peak) and 482 against 514 in the design. The tie follows the constant phase of the derotated sets, not the coarse estimate. On the model's samples at its coarse estimate the rule gives the model's boundary at 12 of 32 phases and the design's at the other 20, and at the phase the design's NCO leaves at the search (0.007 of a turn from the model's) it gives the design's filter outputs and boundary. The coarse estimates differ by 32 Hz (236 Hz in the design, 268 Hz in the model) over the same span and held sum, because the model decimates with its own filter. The model's rule on the design's half-band output of the 12-bit capture gives the design's sums to within 3 Hz.
-- `top_e2e.mcs_full_large`: (`make sweep`, outside CI) the narrow-mode 100-byte packets at MCS 3 and MCS 7 with the short guard report SCO 33 and 87 where the model gives -1 and 20. The model decimates on the even input samples of a capture, while the design's half-band counts its phase from the front end's restart, which the bench does not align with the capture. Decimating on the odd samples instead, the model gives 32 and 88, and over the 16 narrow-mode 100-byte packets the design lies 12.6 units above the model on average (spread 18.5) but 0.1 above it (spread 4.4) on the odd samples. The 5-byte narrow-mode packets follow the model on the even samples (mean 0.1, spread 7.1), so the phase changes from case to case with the bench's timing, and a short narrow-mode packet can pass or fail on it alone. This is a gap between the bench and the model, not a fault of the design.
-- `top_e2e.mcs_full_small`: as `top_e2e.mcs_full_large`, the MCS 3 packet with the long guard and the MCS 7 packet with the short guard, both narrow-mode 100-byte packets, report SCO 41 and 60 where the model gives -2 and 23, and 51 and 73 on the odd samples. Over the 16 such packets the design lies 14.4 units above the model on average (spread 17.4), and 3.1 below it (spread 8.5) on the odd samples.
 - `top_e2e.sco_study_large`: (outside CI) three 4-stream packets at 36 to 39 dB have SINR codes 3 below the model's on two streams, and a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design with different wrong bytes. The record SCO follows the model (see the test plan).
 - `top_e2e.sco_study_small`: (outside CI) a 2-stream MCS 7 short-guard packet of 103 bytes at 39 dB, which the model decodes, fails its CRC-32 in the design (byte 57 is 0xD0 where the model gives 0xD2), and the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2. Not looked into.
 
@@ -348,10 +346,10 @@ Other weaknesses:
   reaches this.
 - The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
   because the `agc_det` bench never withholds record space.
-- `make sweep` ran `mcs_full` (128 one-stream packets per build) after the acquisition and tracking
-  fixes, and again by hand with every record printed after the model took the detector's coarse
-  span. Every payload is bit-exact and the latency lies between 419 and 666 cycles. The only
-  mismatches are the record SCO of short narrow-mode packets, listed under Known issues.
+- `make sweep` runs `mcs_full` (128 one-stream packets per build) outside CI. It passes in both
+  builds, every payload bit-exact and every record within its tolerance, since the harness
+  starts every narrow-mode wave on the decimation phase that the model takes. Only that phase
+  is played in narrow mode, so no case checks the other one.
 - With two-stream short packets the design's SCO can lie more than 2 ppm from the model's
   (3 of 28 random draws before the fine-boundary rule was shared, none in the suite).
 - Some multipliers still work on fewer than half of the cycles at the top rate, each for a
