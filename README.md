@@ -275,6 +275,12 @@ a test):
   clipping interferer as it is in normal mode. Not changed.
 
 Model:
+- The model counts its derotation phase from the first sample of a capture, while the front
+  end clears the NCO phase at a detection and runs the early estimates until the coarse
+  update. The 1-bit matched filter depends on that constant phase where its outputs sit on a
+  step of the path rules, which is the cause of `top_e2e.mcs_small` and `sync.small_tx4_30`.
+  The model also decimates narrow mode with its own filter rather than the design's half-band,
+  so narrow-mode coarse estimates differ by tens of Hz at 30 dB.
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
   of the 212 round-trip cases (basic mode, MCS 6 and 7, short guard), kept as strict expected
   failures in `model/tests/test_roundtrip.py`. At 50 dB all decode.
@@ -313,6 +319,11 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
   the three above are the survivors of that draw.
 
 Other weaknesses:
+- When the FD buffer grants another reader while the chest's last read of a smoothing step
+  waits, and the step's rotator plan no longer fits, the chest withdraws the request and
+  raises it again once the plan fits. Its checker allows exactly this withdrawal. A priority
+  input on the FD buffer's read port would keep the usual rule that a request holds until it
+  is taken.
 - The deinterleaver drops the late subcarriers of a flushed tag for 8 input cycles after the
   flush, because the demapper can still hold up to four of them. Dropping them in the
   demapper at the flush would not depend on a cycle count.
