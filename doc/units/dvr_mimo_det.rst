@@ -405,8 +405,9 @@ a large ``z``, which gives 6.3e-3 in all. A symbol is not compared when an earli
 of the model on that subcarrier lies within 0.1 constellation units of a threshold, because
 the hardware may then decide the other way, nor when the row has a cancellation term outside
 ±32. The cases with ``+stall`` drop ``soft_out.ready`` at random in 30% or 40% of the cycles. The bench
-also writes every soft symbol and mean SINR to ``trace.txt`` in the case's folder, so that two
-versions of the design can be compared case by case. The shared scalers, phasor and mean SINR
+also writes every coefficient row, soft symbol and mean SINR to ``trace.txt`` in the case's
+folder, so that two versions of the design can be compared case by case. ``make quant``
+compares the rows with the integer model of prep in ``dv/tb/mimo/quant.py``. The shared scalers, phasor and mean SINR
 give the same trace as the earlier datapath in all twelve cases.
 
 The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts that the head slot and the head strobe name

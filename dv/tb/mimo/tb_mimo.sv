@@ -199,6 +199,7 @@ module tb_mimo;
   int stall_permille;
   int pilots;
   int row_trace;
+  int trace_fd = 0;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -505,6 +506,32 @@ module tb_mimo;
                twin
                ));
         twin_rows++;
+      end
+      if (trace_fd != 0) begin
+        string line;
+        line = $sformatf(
+            "row %0d %0d %0d %0d %0d %0d %0d",
+            pkt,
+            legacy,
+            sc,
+            step,
+            coef.wr_row.stream,
+            coef.wr_row.shift,
+            coef.wr_row.sinr
+        );
+        for (int c = 0; c < NUM_CHAINS; c++) begin
+          line = {
+            line,
+            $sformatf(" %0d %0d", int'(coef.wr_row.filter[c].re), int'(coef.wr_row.filter[c].im))
+          };
+        end
+        for (int s = 0; s < NUM_STREAMS; s++) begin
+          line = {
+            line,
+            $sformatf(" %0d %0d", int'(coef.wr_row.cancel[s].re), int'(coef.wr_row.cancel[s].im))
+          };
+        end
+        $fdisplay(trace_fd, "%s", line);
       end
 
       hw_sinr = real'(coef.wr_row.sinr) / 16.0;
@@ -1421,8 +1448,6 @@ module tb_mimo;
   end
 
   // Output trace, for comparing two versions of the design on one case
-  int trace_fd = 0;
-
   initial begin
     string dir;
     if (!$value$plusargs("outdir=%s", dir)) dir = ".";
