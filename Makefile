@@ -114,6 +114,15 @@ latency:
 sweep:
 	python3 dv/tb/top_e2e/extra.py --build $(BUILD)/sweep --jobs $(JOBS) mcs_full
 
+# Word-width study of the prep: its integer model against every row of the mimo bench, then
+# the SINR loss against the floating-point prep per width, outside CI
+QUANT_CHANNELS ?= 150
+.PHONY: quant
+quant:
+	python3 dv/run_tests.py --build $(BUILD)/quant --jobs $(JOBS) --no-model --no-coverage mimo
+	python3 dv/tb/mimo/quant.py check $(BUILD)/quant/mimo.*
+	python3 dv/tb/mimo/quant.py study $(QUANT_CHANNELS)
+
 # Synthesis and OpenSTA timing in IHP SG13G2 with the OpenROAD flow in FLOW_HOME, run by hand and not in CI
 SYN_WORK = $(abspath $(BUILD))/syn
 SYN_UNITS ?= dvr_fe dvr_agc_det dvr_sync dvr_fft_win dvr_fft dvr_fdbuf dvr_chest dvr_track \

@@ -627,6 +627,12 @@ tables again from the logs. Each target exits non-zero when it is missed.
        30 to 45 dB in 3 dB steps, design and model on the same captures
      - SNR at 10% PER of the design at most 1.0 dB above the model's
      - exists
+   * - ``make quant``
+     - every ``mimo`` case, its rows compared with the integer model of prep
+       (``dv/tb/mimo/quant.py``), then the SINR loss of the model against the floating-point
+       prep per word width on ``QUANT_CHANNELS`` channels per case (150 by default)
+     - every row bit-exact, the loss table printed for the Microarchitecture page
+     - exists
 
 Note that 99% detection is shown with 95% confidence only from 299 packets without a miss.
 
