@@ -252,6 +252,378 @@ the next guard interval, and every later symbol carries the new slip count, so t
 always matches the samples in the window. At the switch from the legacy to the MIMO estimate
 the loop keeps its frequency and restarts its phase from the new estimate.
 
+Prep word widths
+~~~~~~~~~~~~~~~~
+
+Prep keeps its column entries in ``ENTRY_W`` = 24 bits with ``ENTRY_FRAC`` = 6 fraction bits,
+its norms in ``NORM_W`` = 50 bits, the mantissas of its 1/sqrt, reciprocals and gains in
+``MANT_W`` = 16 bits with ``EXPO_W`` = 8-bit exponents, and ``q`` in Q1.15
+(``dvr_mimo_prep_pkg``). The integer part of an entry is a matter of range. A full-scale
+column of four ``chan_t`` entries and sigma has a norm below 2^33.1 LSB squared, so
+``r = q^H a`` and every updated entry stay below 2^17 LSB, and ``ENTRY_W`` = 18 +
+``ENTRY_FRAC`` holds them without saturating. ``NORM_W`` = 2 x ``ENTRY_W`` + 2 then holds the
+norm of eight rows of full-scale entries. The exponents are a matter of range too. The
+reciprocal of the SINR denominator reaches 2^-39 and the leading-one position of a norm 49,
+so 7 bits hold every exponent for any input. What is left to choose is the number of
+fraction bits of an entry and the mantissa width, which ``q`` shares, because the pivot scaler
+gives ``q`` ``MANT_W`` - 1 fraction bits.
+
+We set them with a study on an integer model of prep, ``dv/tb/mimo/quant.py``, which
+follows the RTL operation by operation, including ``dvr_rsqrt`` and ``dvr_recip`` with their
+seed ROMs, and takes every width as a parameter. At today's widths it gives every row of the
+28 cases of the ``mimo`` bench bit for bit (53,667 rows, compared with the rows the bench writes
+to ``trace.txt``). The study draws 150 channels per case with 50 ns exponential multipath, two
+streams on two chains and four on four, at 25, 30 and 35 dB SNR per chain, around the 10%
+PER point of MCS 7 with all streams, which lies near 35 dB with four streams. Prep gets a
+least-squares estimate with an error variance of sigma^2 / N_LTF, in ``chan_t`` at the level
+the FFT exponent gives at the AGC target (data bins at 900 LSB rms per chain) and at 6 dB
+below it, and the noise variance in its 24-bit format. In beamformed mode the channel is
+``U S`` of each subcarrier's SVD with 5% of random error, as after stale feedback. The
+near-singular case sets the second column to (0.8 + 0.3j) times the first plus 0.03 of its
+own draw on every subcarrier.
+
+For every stream and subcarrier we compare the rows of the integer model with those of
+``prep_basic`` or ``prep_beamformed`` of the reference model on the same inputs. Their
+difference adds error power to the soft symbol, taken with the true channel and the earlier
+decisions right, and we give it as a loss of post-detection SINR, 10 log10(1 + dMSE / MSE),
+where MSE is the error of the floating-point rows. The rounding is independent of the
+estimation error, so their cross term averages out and is left out. Where the integer rows
+take another order, the whole errors of the two sets of rows are compared instead. Pairs whose
+floating-point SINR is below 10 dB are left out, because they carry little of a 64-QAM code
+word and a cancellation term there can pass the +-32 of the row format at any internal width.
+
+The requirements allow 1.0 dB of implementation loss at 10% PER for MCS 7 with all streams,
+and we give prep 0.1 dB of it. A set of widths is taken if, with all of them applied together,
+
+- the mean loss stays at or below 0.05 dB in both builds and modes, on every channel, SNR and
+  level,
+- the 99th percentile stays at or below 0.1 dB on the multipath channels, and
+- every case of the ``mimo`` bench still passes with its limits unchanged, run on a copy of the
+  RTL at those widths.
+
+Each width was first swept alone with the others at today's values, ``q`` taking the width of
+``MANT_W``. The table gives the mean
+and the 99th percentile of the loss in dB, the worst of the three SNRs, which is always 35 dB
+(``make quant``). The wide row has 10 fraction bits and 20-bit mantissas inside prep and the
+same row format, so it shows what the row format alone costs.
+
+.. list-table:: SINR loss against the floating-point prep in dB, mean / 99th percentile
+   :header-rows: 1
+   :widths: 22 9 12 12 12 12 12 12
+
+   * - Widths
+     - Level
+     - 2x2 basic
+     - 2x2 beamformed
+     - 2x2 near-singular
+     - 4x4 basic
+     - 4x4 beamformed
+     - 4x4 near-singular
+   * - Today
+     - AGC target
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.002 / 0.018
+   * - Today
+     - 6 dB lower
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.003 / 0.030
+   * - Wide
+     - AGC target
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+   * - Wide
+     - 6 dB lower
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.004
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+   * - ``ENTRY_FRAC`` 5
+     - AGC target
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.003 / 0.030
+   * - ``ENTRY_FRAC`` 4
+     - AGC target
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.006
+     - 0.001 / 0.007
+     - 0.000 / 0.002
+     - 0.006 / 0.080
+   * - ``ENTRY_FRAC`` 3
+     - AGC target
+     - 0.001 / 0.004
+     - 0.000 / 0.002
+     - 0.002 / 0.014
+     - 0.003 / 0.023
+     - 0.000 / 0.002
+     - 0.020 / 0.294
+   * - ``ENTRY_FRAC`` 2
+     - AGC target
+     - 0.001 / 0.012
+     - 0.000 / 0.002
+     - 0.003 / 0.039
+     - 0.008 / 0.090
+     - 0.000 / 0.002
+     - 0.069 / 1.003
+   * - ``MANT_W`` 15
+     - AGC target
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.005 / 0.057
+   * - ``MANT_W`` 14
+     - AGC target
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.002 / 0.009
+     - 0.002 / 0.011
+     - 0.000 / 0.002
+     - 0.014 / 0.224
+   * - ``MANT_W`` 13
+     - AGC target
+     - 0.002 / 0.017
+     - 0.000 / 0.002
+     - 0.004 / 0.027
+     - 0.004 / 0.045
+     - 0.000 / 0.002
+     - 0.047 / 0.796
+   * - ``MANT_W`` 12
+     - AGC target
+     - 0.005 / 0.071
+     - 0.000 / 0.003
+     - 0.012 / 0.124
+     - 0.013 / 0.171
+     - 0.000 / 0.002
+     - 0.166 / 2.649
+   * - Proposed
+     - AGC target
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.003 / 0.030
+   * - Proposed
+     - 6 dB lower
+     - 0.000 / 0.003
+     - 0.000 / 0.002
+     - 0.001 / 0.005
+     - 0.001 / 0.006
+     - 0.000 / 0.002
+     - 0.006 / 0.085
+   * - Loss budget only
+     - AGC target
+     - 0.001 / 0.005
+     - 0.000 / 0.002
+     - 0.002 / 0.010
+     - 0.002 / 0.015
+     - 0.000 / 0.002
+     - 0.019 / 0.281
+   * - Loss budget only
+     - 6 dB lower
+     - 0.001 / 0.007
+     - 0.000 / 0.002
+     - 0.002 / 0.022
+     - 0.004 / 0.033
+     - 0.000 / 0.002
+     - 0.032 / 0.458
+
+On the multipath channels today's widths lose at most 0.001 dB on average and 0.005 dB at the
+99th percentile, about 0.1% of the 1.0 dB budget and no more than the row format alone costs.
+Beamformed rows do not notice any of the widths, because ``M^H M`` of a beamformed channel is
+nearly diagonal and little is cancelled. Against the loss budget alone, the entries and the
+mantissa could each lose two bits. ``ENTRY_FRAC`` 4 with ``MANT_W`` 14 keeps the mean at or
+below 0.004 dB and the 99th percentile at or below 0.033 dB on multipath even 6 dB below the
+AGC target, and the mean at or below 0.032 dB on the near-singular channels, a third of the
+prep's share. One bit less in either exceeds the 0.05 dB limit there, with 0.082 dB for
+``ENTRY_FRAC`` 3 with ``MANT_W`` 14 and 0.064 dB for ``ENTRY_FRAC`` 4 with ``MANT_W`` 13.
+
+Above the operating point the rounding weighs more, as the table below shows for 40 dB. On
+multipath the mean loss of all three sets stays at or below 0.013 dB, and only the loss-budget
+set exceeds 0.1 dB at the 99th percentile (0.129 dB, 6 dB below the AGC target). On the
+near-singular channels the mean loss grows to 0.031 dB at today's widths, 0.071 dB with the
+proposed set and 0.296 dB with the loss-budget set, 6 dB below the AGC target.
+
+.. list-table:: SINR loss at 40 dB in dB, mean / 99th percentile
+   :header-rows: 1
+   :widths: 22 9 12 12 12 12 12 12
+
+   * - Widths
+     - Level
+     - 2x2 basic
+     - 2x2 beamformed
+     - 2x2 near-singular
+     - 4x4 basic
+     - 4x4 beamformed
+     - 4x4 near-singular
+   * - Today
+     - AGC target
+     - 0.001 / 0.010
+     - 0.000 / 0.005
+     - 0.006 / 0.069
+     - 0.003 / 0.015
+     - 0.000 / 0.004
+     - 0.014 / 0.177
+   * - Today
+     - 6 dB lower
+     - 0.002 / 0.012
+     - 0.001 / 0.006
+     - 0.010 / 0.141
+     - 0.004 / 0.018
+     - 0.001 / 0.004
+     - 0.031 / 0.433
+   * - Proposed
+     - AGC target
+     - 0.001 / 0.010
+     - 0.000 / 0.005
+     - 0.007 / 0.090
+     - 0.004 / 0.016
+     - 0.000 / 0.004
+     - 0.022 / 0.311
+   * - Proposed
+     - 6 dB lower
+     - 0.002 / 0.012
+     - 0.001 / 0.006
+     - 0.016 / 0.248
+     - 0.005 / 0.027
+     - 0.001 / 0.004
+     - 0.071 / 1.069
+   * - Loss budget only
+     - AGC target
+     - 0.003 / 0.017
+     - 0.001 / 0.005
+     - 0.046 / 1.092
+     - 0.008 / 0.058
+     - 0.001 / 0.004
+     - 0.146 / 2.262
+   * - Loss budget only
+     - 6 dB lower
+     - 0.004 / 0.026
+     - 0.001 / 0.006
+     - 0.093 / 1.996
+     - 0.013 / 0.129
+     - 0.001 / 0.004
+     - 0.296 / 4.004
+
+The near-singular channels set the limit, because there the rounding of the projections is
+multiplied by the large cancellation terms. The bench's near-singular band, two columns
+parallel to within 10^-3, binds hardest. Its soft-symbol rule (0.05 x (1 + ``|Re| + |Im|``),
+see the Verification section of ``dvr_mimo_det``) is met at today's widths with the worst
+error at 0.91 of the limit over the 28 cases. With ``MANT_W`` 15, and so ``q`` in Q1.14, the
+copy of the RTL fails it in four large-build cases, and in three with ``ENTRY_FRAC`` 5 as well.
+The loss-budget set fails it in nine. ``ENTRY_FRAC`` 5 alone passes every case, with the worst
+error at 0.86 of the limit (``ENTRY_FRAC`` 4 alone at 0.96). ``quant.py check`` gives these
+shares from the integer rows with the detector in floating point, and the copies of the RTL
+failed exactly the cases it predicted.
+
+We therefore propose the widths below. The mantissa stays at 16 bits and the entries and norms
+lose one bit of fraction each, which costs nothing measurable on multipath and at most 0.006
+dB on average on the near-singular channels. The loss-budget set would also do for the
+implementation-loss budget, but only with a looser near-singular rule in the bench.
+
+.. list-table:: Word widths of prep
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Parameter of ``dvr_mimo_prep_pkg``
+     - Today
+     - Proposed
+     - Loss budget only
+   * - ``ENTRY_W``
+     - 24
+     - 23
+     - 22
+   * - ``ENTRY_FRAC``
+     - 6
+     - 5
+     - 4
+   * - ``NORM_W`` (fraction bits)
+     - 50 (12)
+     - 48 (10)
+     - 46 (8)
+   * - ``MANT_W``, and ``q``
+     - 16, Q1.15
+     - 16, Q1.15
+     - 14, Q1.13
+   * - ``EXPO_W``
+     - 8
+     - 7
+     - 7
+
+The RTL still has today's widths. A few constants of the row stage and the lanes hold only at
+``MANT_W`` 16 and ``ENTRY_FRAC`` 6 and must be derived from the parameters when the widths
+change. In ``dvr_mimo_prep_row`` the MSE shift of ``NOISE_SHIFT + 2`` becomes
+``NOISE_SHIFT + 2 + UNBIAS_FRAC - MANT_W``, the SINR shift of 30 becomes
+``2 x (MANT_W - 1) + NORM_FRAC - 12`` with its saturation test ``> 26`` becoming
+``> NORM_FRAC + 14``, the 15 of the cancellation shift becomes ``MANT_W - 1`` and the filter
+shift gains ``MANT_W - CH_W``. Note that the proposed set already needs the SINR shift,
+because it moves ``NORM_FRAC`` to 10. ``q`` is a ``chan_t`` and
+the lanes shift its products by ``CH_W - 1``, which matches only while ``MANT_W`` equals
+``CH_W``, so a narrower mantissa also needs a ``q`` type of ``MANT_W`` bits. With these
+changes a copy of the RTL at the proposed widths gave rows bit-exact with the integer model
+in all 28 ``mimo`` cases and passed every one of them.
+
+Synthesis of prep at the large-build parameters (``make synth SYN_TOPS=dvr_mimo_prep``, on
+copies of the RTL with the widths and the derived constants) gives the figures below, the
+first row being today's RTL. The proposed set saves 3,703 cells (0.9%) and 0.10 mm2, mostly in
+the products of the lanes and the row stage. It keeps the 40 macros, because a column of 368
+bits still fills 12 macros of 32 bits and a row word still 16. Its worst setup path is no
+longer the residual of a beamformed step, and the slack grows to 7.0 ns. The loss-budget set
+would save 36,571 cells (9.3%), 0.63 mm2 and 3 macros.
+
+.. list-table:: Prep at the large-build parameters, synthesized
+   :header-rows: 1
+   :widths: 22 14 10 12 10 18 14
+
+   * - Widths
+     - Cells
+     - mm2
+     - Flops
+     - Macros
+     - Partial-product bits
+     - Setup slack (ns)
+   * - Today
+     - 393,458
+     - 7.24
+     - 33,881
+     - 40
+     - 32,057
+     - 4.6
+   * - Proposed
+     - 389,755
+     - 7.14
+     - 33,159
+     - 40
+     - 30,985
+     - 7.0
+   * - Loss budget only
+     - 356,887
+     - 6.61
+     - 31,673
+     - 37
+     - 26,293
+     - 7.1
+
 Decoding
 --------
 

@@ -114,6 +114,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 60 cycles, at most 62 with FD-buffer arbitration | `track` |
 | detector latency, complete slot with its phase to first soft symbol | at most 24 cycles | 20 cycles (21 to 24 with stalls and flushes) | `mimo` |
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
+| prep's SINR loss against the floating-point prep, 50 ns multipath at 25 to 35 dB, both builds and modes | within the prep's 0.1 dB share of the 1.0 dB implementation-loss budget | at most 0.001 dB mean and 0.005 dB 99th percentile at today's widths, with the integer model bit-exact on all 28 `mimo` cases; narrower widths are proposed in the Microarchitecture page | `make quant` |
 | prep input rate | one subcarrier per 2 x N_ss cycles | exactly 2 x N_ss | `mimo` |
 | detector output rate with four streams | 192 cycles per symbol | 192 | `mimo` |
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every `sync` case | `sync` |
@@ -146,6 +147,7 @@ make lint test elab coverage formal mutants equiv
 | `make equiv` | proves by induction with SymbiYosys that each surviving mutant in `EQUIV_IDS` is equivalent to the original RTL; ends with `N passed, N failed` |
 | `make latency` | last sample to last payload byte for one to four streams, both guards, normal and narrow mode, short and 4,095-byte packets, printed against 20 us (outside CI) |
 | `make sweep` | the long top-level sweep over MCS, guards, modes and lengths (outside CI) |
+| `make quant` | runs the `mimo` cases, compares every coefficient row with the integer model of prep (`dv/tb/mimo/quant.py`) and prints the SINR loss of each word width against the floating-point prep (`QUANT_CHANNELS` channels per case, outside CI) |
 | `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets with their packet counts (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement (outside CI) |
 | `make synth` | synthesis in IHP SG13G2 with the OpenROAD flow's elaboration and one Yosys run per unique module (`SYN_JOBS` at a time, `SYN_REUSE=1` keeps unchanged modules), then OpenSTA timing at the slow and fast corners, of both builds or, with `SYN_TOPS=units`, of every unit (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
@@ -255,8 +257,10 @@ a test):
   -0.24 ns at the fast one, `make synth`), left to the hold repair after clock tree synthesis.
   `dvr_mimo_prep_qr` has about 660 lines of logic, a little over the 600 at which a module
   is split.
-- The prep's word widths (24-bit entries, 50-bit norms) have had no quantization study
-  against the implementation-loss budget.
+- The prep's word widths have been studied against the implementation-loss budget
+  (`make quant`, Microarchitecture page under Prep word widths) but not changed yet. One
+  fraction bit of the entries and norms and one exponent bit can go, the mantissa only with
+  a looser near-singular rule in the `mimo` bench.
 - Detection with 1,000 packets per build (`make detect`) has not been run since the SNR was
   defined per chain and packet. The in-CI case detects 100 of 100 in each build.
 - Offset tolerance (`make offsets`) now runs the four combinations on two channels with 100
