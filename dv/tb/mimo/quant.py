@@ -338,7 +338,8 @@ def band_margin(case, w):
 # Study
 
 LEVEL = 900
-SNRS = (25, 30, 35, 40)
+SNRS = (25, 30, 35)
+ABOVE = 40
 MIN_SINR = 10
 CASES = [(2, "basic"), (2, "beamformed"), (2, "singular"), (4, "basic"), (4, "beamformed"),
          (4, "singular")]
@@ -466,7 +467,7 @@ WIDTH_SETS = [("today", Widths()), ("ENTRY_FRAC 5", replace(Widths(), **entry_wi
 
 
 def table(sets, settings):
-    print(f"{'':<22}" + "".join(f"{n}x{n} {kind:<14}" for n, kind in CASES))
+    print(f"{'':<24}" + "".join(f"{n}x{n} {kind:<14}" for n, kind in CASES))
     for name, w in settings:
         for level, cases in sets:
             worst = {}
@@ -475,7 +476,7 @@ def table(sets, settings):
                 mean, p99 = loss(scenario, w)
                 old = worst.get(key, (0.0, 0.0))
                 worst[key] = (max(old[0], mean), max(old[1], p99))
-            print(f"{name:<14} {level:>6} " + "".join(f"{m:.3f} / {p:.3f}    " for m, p in worst.values()),
+            print(f"{name:<16} {level:>6} " + "".join(f"{m:.3f} / {p:.3f}    " for m, p in worst.values()),
                   flush=True)
 
 
@@ -489,6 +490,10 @@ def study(draws):
     table(both, [("proposed", PROPOSED), ("loss only", LOSS_ONLY),
                  ("EF 3, MANT_W 14", replace(LOSS_ONLY, **entry_widths(3))),
                  ("EF 4, MANT_W 13", replace(LOSS_ONLY, mant_w=13, q_w=13))])
+    print(f"Above the operating point, at {ABOVE} dB")
+    table([("target", scenarios(draws, snrs=(ABOVE,))),
+           ("-6 dB", scenarios(draws, level=LEVEL / 2, snrs=(ABOVE,)))],
+          [("today", Widths()), ("wide", WIDE), ("proposed", PROPOSED), ("loss only", LOSS_ONLY)])
     for name, w in (("today", Widths()), ("proposed", PROPOSED), ("loss only", LOSS_ONLY)):
         print(f"{name}: exponents need {expo_needed(w)} bits")
 
@@ -496,7 +501,7 @@ def study(draws):
 def main():
     if sys.argv[1] == "check":
         cases = [load_case(d) for d in sys.argv[2:]]
-        exact = all([check(case) for case in cases])
+        exact = bool(cases) and all([check(case) for case in cases])
         print("Near-singular soft symbols, worst error as a share of the bench's limit")
         for name, w in WIDTH_SETS:
             margins = [band_margin(case, w) for case in cases]
