@@ -501,7 +501,9 @@ def study(draws):
 def main():
     if sys.argv[1] == "check":
         cases = [load_case(d) for d in sys.argv[2:]]
-        exact = bool(cases) and all([check(case) for case in cases])
+        if not cases:
+            sys.exit("no case folder given")
+        exact = all([check(case) for case in cases])
         print("Near-singular soft symbols, worst error as a share of the bench's limit")
         for name, w in WIDTH_SETS:
             margins = [band_margin(case, w) for case in cases]
