@@ -257,8 +257,9 @@ a test):
   is split.
 - The prep's word widths have been studied against the implementation-loss budget
   (`make quant`, Microarchitecture page under Prep word widths) but not changed yet. One
-  fraction bit of the entries and norms and one exponent bit can go, the mantissa only with
-  a looser near-singular rule in the `mimo` bench.
+  fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700
+  cells of the prep's 393,000 in its synthesis alone, and the mantissa only with a looser
+  near-singular rule in the `mimo` bench.
 - Detection with 1,000 packets per build (`make detect`) has not been run since the SNR was
   defined per chain and packet. The in-CI case detects 100 of 100 in each build.
 - Offset tolerance (`make offsets`) now runs the four combinations on two channels with 100
