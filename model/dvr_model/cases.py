@@ -752,7 +752,10 @@ def write_sequence(out, entries, chains, streams):
     returns a dict of entry keys to override. redraw
     allows that many further seeds (seed + 1000, + 2000, ...) when the model
     does not give the causes, for cases that measure something other than the
-    decoding.
+    decoding. margin lists settings, each added after the entry's own, under
+    which the model must give the causes on the same seed as well, so that a
+    draw it decodes only just is redrawn. The records come from the entry's
+    own settings.
     """
     out = Path(out)
     rows = []
@@ -765,6 +768,10 @@ def write_sequence(out, entries, chains, streams):
                 break
             try:
                 check_decoded(case, expected, entry.get("causes"))
+                for item in entry.get("margin", []):
+                    harder = build(entry["name"], entry["seed"] + 1000 * draw, settings + [item])
+                    check_decoded(harder, expected_from_receiver(harder, entry.get("traceback_depth")),
+                                  entry.get("causes"))
                 break
             except ValueError:
                 if draw == entry.get("redraw", 0):

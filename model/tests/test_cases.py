@@ -250,3 +250,18 @@ def test_paired_offset_draws_share_payload_and_noise():
     assert still.sent[0].info.payload == moved.sent[0].info.payload
     # the capture holds noise alone ahead of the packet
     np.testing.assert_array_equal(still.samples[:, :300], moved.samples[:, :300])
+
+
+def test_margin_redraws_a_draw_that_decodes_only_just(tmp_path):
+    entry = dict(name="single", seed=7010, settings=["mcs=0", "length=20"])
+    plain = cases.write_sequence(tmp_path / "plain", [entry], 1, 1)
+
+    # a margin the model cannot meet on any draw
+    with pytest.raises(ValueError):
+        cases.write_sequence(tmp_path / "hopeless", [dict(entry, margin=["snr=-10"], redraw=1)], 1, 1)
+
+    # a margin it meets keeps the draw, with the records of the entry's own settings
+    kept = cases.write_sequence(tmp_path / "kept", [dict(entry, margin=["snr=20"])], 1, 1)
+    assert kept == plain
+    expect = (tmp_path / "kept" / "case00" / "expect.txt").read_text()
+    assert expect == (tmp_path / "plain" / "case00" / "expect.txt").read_text()
