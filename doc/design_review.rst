@@ -608,11 +608,28 @@ All of them are part of the test suite.
        decoders with a 64-step window, and the model with a 64-step window gives the
        design's bytes exactly. Ten dB above the first packet's tail these draws decode with
        full traceback only.
+
+       After the window grew to 96 steps and V1 changed the model's coarse estimate, the search
+       took the first draw at the 70-sample arrival (large build), whose byte 20 the design
+       gives as 0x50 where the model gives 0x72. With the detector, demapper, decoders, header
+       and payload units held in reset from the flush to the next fine boundary, the detector's
+       soft symbols and SINR stay the same bit for bit and byte 20 stays 0x50. A receiver that
+       starts 400 samples before the second packet gives 0x50 as well. Away from subcarrier 43,
+       99 % of the soft symbols lie within 0.025 of the model's (unit-power scale), and the
+       SINR within 0.08 dB. On subcarrier 43 the last choice of the sorted QR, between streams
+       1 and 3, is a tie to 0.6 %. The design detects stream 3 first and the model stream 1,
+       which swaps their SINR (4.2 and 11.2) and the decisions cancelled on that subcarrier in
+       all 12 symbols. The model's demapper and decoders on the design's soft symbols give
+       0x50. So does the model's own chain with column 3 of that subcarrier 1 % larger, which
+       makes it take the design's order. The draw also fails in the model with the second
+       packet 1 dB weaker.
      - low
      - The model's receiver takes a traceback depth, and preempt_estimate decodes with the
-       design's 64 steps, so its search redraws such stimuli. The 70- and 90-sample arrivals
-       take draws 15 and 19, and the search now allows 24. Every other scenario keeps full
-       traceback.
+       design's window, now 96 steps, so its search redraws such stimuli. Every other
+       scenario keeps full traceback. The search also requires the model to decode each
+       draw with the second packet 1 dB weaker (the entry's ``margin``), which rejects draws
+       that turn on a tie like the one above. The large build's arrivals take draws 0, 15,
+       0, 0 and 3 (50 to 150 samples), and the small build's keep draw 0.
      - top_e2e.preempt_estimate (both builds)
      - closed
    * - E3

@@ -308,7 +308,10 @@ model keeps, counted from the wave's first.
        after its first data symbol (90 and 110 in the small build), so the flush lands while
        the chest's estimate pass runs, then the stronger packet decodes. Each arrival keeps
        its offset and up to 24 redraws are searched for a draw the model decodes with the
-       design's 64-step decoder window, which the model uses here instead of full traceback
+       design's 96-step decoder window, which the model uses here instead of full traceback,
+       and decodes as well with the stronger packet only 9 dB above the first. The last
+       arrivals (150 samples in the large build, 110 in the small one) flush 47 and 46
+       cycles after the chest's estimate pass has ended, so they cut no pass
      - review C3, E1 to E3
      - exists
    * - ``one_chain``
@@ -482,7 +485,7 @@ after that symbol's window (the tracker's 284, the detector's 24 and N_ss cycles
 subcarrier), which is 119 samples with one stream and 167 with four in normal mode. These
 are budgets rather than exact figures, so no stimulus closes a packet within 25 samples of
 the header or SINR limit. The nearest is the 150-sample arrival of ``preempt_estimate`` in
-the large build, whose close comes 27 samples before the SINR.
+the large build, whose close comes 29 samples before the SINR.
 
 The top-level cases that fail on the design fail for these reasons:
 

@@ -410,18 +410,22 @@ def preempt_estimate(chains, streams):
     # symbol, so that the flush lands while the chest's estimate pass is still
     # sending subcarriers to prep. The first packet's tail lies only 10 dB under
     # the second, so with four streams the model decodes the second packet on
-    # few draws, and the search keeps the arrival while it redraws. At that
-    # margin full traceback decodes some draws that the receiver's 96-step
-    # decoders cannot, so the model decodes with the receiver's window, which
-    # takes up to 20 draws at the 70- and 90-sample arrivals.
-    settings = ["rise=10", "mcs=3", "length=400", f"nss={streams}"]
+    # few draws, and the search keeps the arrival while it redraws. The model
+    # decodes with the receiver's window, because at this margin full traceback
+    # decoded draws that the former 64-step window could not. A draw must also
+    # decode with the second packet 1 dB weaker. Without that rule the search
+    # took a draw whose payload turned on the detection order of one
+    # subcarrier, where two columns tie to 0.6 % and the design's fixed point
+    # picks the other one.
+    rise = 10
+    settings = [f"rise={rise}", "mcs=3", "length=400", f"nss={streams}"]
     probe = cases.build("preempt", 1200, settings + ["at=0", f"n_rx={chains}",
                                                      f"streams={streams}"])
     info = probe.sent[0].info
     payload = info.n_samples - info.offsets["data"]
     offsets = (90, 110) if streams == 2 else (50, 70, 90, 110, 150)
     return [dict(name="preempt", seed=1200 + (offset + 30) // 20, causes=[4, 0], redraw=24,
-                 traceback_depth=TRACEBACK_DEPTH,
+                 traceback_depth=TRACEBACK_DEPTH, margin=[f"rise={rise - 1}"],
                  settings=settings + [f"at={(offset + 0.5) / payload:.6f}"])
             for offset in offsets]
 
