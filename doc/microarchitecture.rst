@@ -231,6 +231,10 @@ symbols add up there. An FFT burst whose bins still saturate is counted as an FF
 Estimation, detection and tracking
 ----------------------------------
 
+For the header, the estimator first reads T1 and T2 once for the power sums, aligns their
+phase, reports the SNR and sends the legacy estimate. From the last read of the sums to the SNR
+report this runs on a fixed schedule, which the chest design note gives cycle by cycle.
+
 The channel estimate for data starts when the last stream-training symbol is in the FD buffer
 and the header result is known. The estimator removes the cover, optionally smooths across
 subcarriers (only in basic mode, and only when its SNR estimate is below ``CHEST.SMOOTH_SNR``

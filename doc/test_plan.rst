@@ -169,7 +169,7 @@ Unit tests
    * - chest
      - ``dvr_chest``
      - legacy estimate, noise variance, SNR, cover removal, smoothing choice and output,
-       pilot-first order and cadence
+       pilot-first order and cadence, the cycle of the SNR report after the sum pass
      - exists
    * - track
      - ``dvr_track``

@@ -231,6 +231,37 @@ the noise scaling come after the sum pass and go through the first multiplier of
 whose signed 17-bit inputs take their unsigned 16-bit operands. A single logarithm takes the
 signal sum and, one cycle later, the difference sum.
 
+From the sum pass to the legacy pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once the FD buffer grants the last read of the sum pass, nothing up to the legacy pass waits
+for another unit, so the steps run on a fixed schedule. Counted from that grant (cycle 0):
+
+===========  =================================================================
+Cycle        Step
+===========  =================================================================
+0            last read of the sum pass granted (T2 at the last used bin)
+2            its bins return from the FD buffer
+3, 4         the pair's two product cycles
+5, 6         chain sums added to ``D`` and ``X``, then to ``S`` and ``X``
+7            sums complete, the alignment takes the magnitudes of P and Q
+8            scale ``r`` found
+9            both parts scaled
+10 to 15     six partial squares issued, one per cycle
+11 to 16     the products come back and are added, one cycle after their issue
+17           square stage closes
+18 to 33     square root, two result bits per cycle
+34           root rounded, ``D2`` and ``S2`` formed
+35           ``D2`` and ``S2`` replace ``D`` and ``S``
+36           noise variance starts, logarithm of ``S2`` starts
+37           logarithm of ``D2`` starts
+39           noise variance and both logarithms ready
+40           ``snr_valid``, and the legacy pass requests its first read
+===========  =================================================================
+
+The alignment is the 29 cycles from 7 to 36. A longer square stage or root moves every later
+step, and the bench measures the whole span at the unit's ports.
+
 Smoothing
 ~~~~~~~~~
 
@@ -416,8 +447,10 @@ variance within half an LSB plus 2^-14 relative, the SNR within 0.3 dB, the kern
 the model's choice (SNRs within 0.3 dB of a threshold are skipped), and the smoothing within
 2 LSB of ``chest.smooth`` with the same kernel. The bench compares every beat, noise variance,
 flag (``legacy`` included) and the SNR report exactly, checks the pilot port, measures the
-data cadence and fails on any gap other than 2 x N_ss when ``chmat.ready`` stays high. It
-also reports the latency figures above for each kernel. The ``lowsnr`` cases use
+data cadence and fails on any gap other than 2 x N_ss when ``chmat.ready`` stays high. For
+every packet it counts the 104 reads of the sum pass and checks that ``snr_valid`` comes
+exactly 40 cycles after the last of them, together with the first read request of the legacy
+pass. It also reports the latency figures above for each kernel. The ``lowsnr`` cases use
 strong bins (4,000 to 5,000 LSB rms) at 3 to 7 dB SNR, and ``gen.py`` keeps only packets whose
 legacy noise variance is above 65,535, so the upper byte of ``noise_var`` is always in use.
 

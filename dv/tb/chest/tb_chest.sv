@@ -11,6 +11,8 @@ module tb_chest;
   localparam int MAX_PACKETS = 32;
   localparam int MAX_SYMS = 6;
   localparam longint WATCHDOG = 1_000_000;
+  localparam int SUM_READS = 2 * NUM_USED_SC;
+  localparam int SNR_AFTER_SUM = 40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -336,6 +338,27 @@ module tb_chest;
     end
   end
 
+  // Sum pass to SNR report and legacy pass
+  int sum_reads = 0;
+  longint last_read_cycle;
+  bit sum_pass_open = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && snr_valid) begin
+      if (sum_reads != SUM_READS)
+        fail($sformatf("packet %0d: %0d reads before the SNR report, want %0d", packet, sum_reads,
+                       SUM_READS));
+      if (int'(cycle - last_read_cycle) != SNR_AFTER_SUM)
+        fail($sformatf("packet %0d: SNR report %0d cycles after the last sum read, want %0d", packet,
+                       cycle - last_read_cycle, SNR_AFTER_SUM));
+      if (!chest_rd.req_valid) fail($sformatf("packet %0d: no legacy read with the SNR report", packet));
+      sum_pass_open = 1'b0;
+    end else if (rst_n && sum_pass_open && chest_rd.req_valid && chest_rd.req_ready) begin
+      sum_reads++;
+      last_read_cycle = cycle;
+    end
+  end
+
   // Latency starts when the last training slot is complete
   always @(negedge clk) begin
     if (rst_n && done.valid && done.data[DESC_W-TAG_W-1-:3] == 3'(SYM_TRAIN) && packet >= 0 &&
@@ -362,6 +385,8 @@ module tb_chest;
       packet = p;
       beats = 0;
       legacy_phase = 1'b1;
+      sum_reads = 0;
+      sum_pass_open = 1'b1;
       send_symbol(p, 0, SYM_T1, 0, pk_e1[p]);
       repeat ($urandom_range(0, 20)) @(posedge clk);
       #1;
