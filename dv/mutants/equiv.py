@@ -22,6 +22,8 @@ from run import locate
 # for bit, or one mask bit for a whole entry). An invariant names registers in
 # braces and must hold from the first reset on. Arrays become plain registers
 # unless the row keeps them as memories, which names each entry a mask picks.
+# A pruned row compares only the register bits that can reach an output, and a
+# row may give itself more time per parameter set than the default.
 SMALL = {"NUM_CHAINS": 2, "NUM_STREAMS": 2}
 PLANS = {
     "M005": {"params": [SMALL]},
@@ -31,6 +33,7 @@ PLANS = {
     "M037": {"params": [SMALL],
              "masked": [(f"entry_fields[{e}]", f"header_seen[{e}]") for e in range(4)],
              "invariants": ["({header_good} & ~{header_seen}) == '0"], "memories": True},
+    "M056": {"prune": True, "timeout": 1200},
 }
 
 
@@ -72,7 +75,7 @@ async2sync
 dffunmap
 splitnets -driver
 opt_clean
-expose -evert-dff {top}/t:$dff
+{prune}expose -evert-dff {top}/t:$dff
 setundef -zero -undriven
 opt_clean
 rename {top} {name}
@@ -80,6 +83,21 @@ hierarchy -top {name}
 select -assert-none {name}/t:$*ff* {name}/t:$*latch* {name}/t:$mem*
 write_rtlil {name}.il
 write_json {name}.json
+"""
+
+# The same netlist cut into single bits wherever a cell allows it, so that
+# opt_clean drops every flip-flop bit that reaches no output. Only the
+# remaining flip-flops are written, to tell which register bits are live.
+PRUNE = """\
+design -save whole
+bmuxmap
+demuxmap
+pmuxtree
+simplemap
+opt_clean
+delete t:* t:$_DFF_P_ %d
+write_json {name}_live.json
+design -load whole
 """
 
 SBY = """\
@@ -112,8 +130,34 @@ def ports_of(path, name):
     return {port: (value["direction"], len(value["bits"])) for port, value in module["ports"].items()}
 
 
+def live_bits(path):
+    """Register bits of a pruned netlist, as (wire, bit) pairs under every name of the bit."""
+    module = json.loads(path.read_text())["modules"]
+    cells = next(iter(module.values()))
+    outputs = {bit for cell in cells["cells"].values() if cell["type"].startswith("$_DFF_")
+               for bit in cell["connections"]["Q"]}
+    return {(wire, index) for wire, net in cells["netnames"].items()
+            for index, bit in enumerate(net["bits"]) if bit in outputs}
+
+
+def dead_masks(ports, live):
+    """Constant masks that free every register bit outside the live set."""
+    masked = []
+    for port in sorted(ports):
+        if not port.endswith(".q"):
+            continue
+        register = port[:-2]
+        width = ports[port][1]
+        bits = "".join("1" if (register, i) in live else "0" for i in reversed(range(width)))
+        if "0" in bits:
+            masked.append((register, int(bits, 2)))
+    return masked
+
+
 def mask_of(ports, mask):
     """Current and next value of a mask, and its width: a register or one bit of one."""
+    if isinstance(mask, int):
+        return None, None, None, mask
     if f"{mask}.q" in ports:
         return f"{mask}.q", f"{mask}.d", ports[f"{mask}.q"][1], None
     match = re.fullmatch(r"(.+)\[(\d+)\]", mask)
@@ -166,11 +210,14 @@ def miter_source(ports, masked, invariants):
     for register, mask in masked:
         now, then, width, bit = mask_of(ports, mask)
         reg_width = ports[f"{register}.q"][1]
-        pick_now = signal[now] + (f"[{bit}]" if bit is not None else "")
-        pick_then = f"gold_{signal[then]}" + (f"[{bit}]" if bit is not None else "")
+        if now is None:
+            pick_now = pick_then = f"{reg_width}'b{bit:0{reg_width}b}"
+        else:
+            pick_now = signal[now] + (f"[{bit}]" if bit is not None else "")
+            pick_then = f"gold_{signal[then]}" + (f"[{bit}]" if bit is not None else "")
         if width == 1:
             pick_now, pick_then = f"{{{reg_width}{{{pick_now}}}}}", f"{{{reg_width}{{{pick_then}}}}}"
-        elif width != reg_width:
+        elif width is not None and width != reg_width:
             raise KeyError(f"mask {mask} is {width} bits for {reg_width}")
         q = signal[f"{register}.q"]
         d = signal[f"{register}.d"]
@@ -187,7 +234,7 @@ def miter_source(ports, masked, invariants):
     return "\n".join(lines) + "\n"
 
 
-def induct(top, params, masked, invariants, memories, target, timeout):
+def induct(top, params, masked, invariants, memories, prune, target, timeout):
     """Run the induction step with SymbiYosys and return (result, detail)."""
     suffix = "".join(f"_{name}{value}" for name, value in params.items())
     name = f"{top}{suffix}"
@@ -214,7 +261,8 @@ def induct(top, params, masked, invariants, memories, target, timeout):
         for side, rtl in (("gold", target / "gold" / "rtl"), ("gate", target / "rtl")):
             script = work / f"{side}.ys"
             script.write_text(SIDE.format(rtl=rtl, top=top, params=options, name=side,
-                                          memories="" if memories else " --no-implicit-memories"))
+                                          memories="" if memories else " --no-implicit-memories",
+                                          prune=PRUNE.format(name=side) if prune else ""))
             code = run(["yosys", "-q", "-l", f"{side}.log", str(script)], out)
             if code is None:
                 return "not proved", f"{name}: no result within {timeout} s, see {log}"
@@ -226,6 +274,10 @@ def induct(top, params, masked, invariants, memories, target, timeout):
         if gold != gate:
             differ = sorted(set(gold.items()) ^ set(gate.items()))[:4]
             return "not proved", f"{name}: the copies have different registers or ports {differ}"
+        if prune:
+            # A bit live on either side is compared
+            live = live_bits(work / "gold_live.json") | live_bits(work / "gate_live.json")
+            masked = masked + dead_masks(gold, live)
         try:
             (work / "miter.sv").write_text(miter_source(gold, masked, invariants))
         except KeyError as problem:
@@ -274,7 +326,8 @@ def main():
                 plan = PLANS.get(identifier, {})
                 outcomes = [induct(top, params, plan.get("masked", []),
                                    plan.get("invariants", []), plan.get("memories", False),
-                                   target, args.timeout)
+                                   plan.get("prune", False), target,
+                                   max(args.timeout, plan.get("timeout", 0)))
                             for params in plan.get("params", [{}])]
 
                 # Every parameter set has to hold
