@@ -2,6 +2,7 @@
 """Prove surviving mutants equivalent to the original RTL with SymbiYosys."""
 
 import argparse
+import itertools
 import json
 import os
 import re
@@ -34,7 +35,61 @@ PLANS = {
              "masked": [(f"entry_fields[{e}]", f"header_seen[{e}]") for e in range(4)],
              "invariants": ["({header_good} & ~{header_seen}) == '0"], "memories": True},
     "M056": {"prune": True, "timeout": 1200},
+    "M057": {"top": "dvr_mimo_det_store_env", "env": ["dv/mutants/dvr_mimo_det_store_env.sv"]},
 }
+
+
+def detector_plan():
+    """Masks and invariants of the detector's decisions (M057).
+
+    A decision is compared only while the row in the cancellation stage is
+    valid and of a later step. That holds because every valid row of step
+    j > 0 has the row of step j - 1 one stage ahead of it, from the issue to
+    the cancellation, and a valid row carries no cancellation term of its own
+    step or a later one.
+    """
+    cmult = "u_det.g_chain[0].u_cmult.valid_pipe"
+    rotate = "u_det.u_rotate"
+    stages = [("{u_det.issue_busy}", "{u_det.issue_step}", None),
+              ("{read_pipe}[0]", "{u_det.read_ctx[185:184]}", None),
+              ("{read_pipe}[1]", "{u_det.read_ctx[25:24]}", None)]
+    for entry in range(4):
+        base = 160 * (3 - entry)
+        stages.append((f"{{{cmult}}}[{entry}]", f"{{u_det.row_pipe[{base + 15}:{base + 14}]}}",
+                       ("u_det.row_pipe", base)))
+    stages.append(("{u_det.sum_valid}", "{u_det.sum_row[15:14]}", ("u_det.sum_row", 0)))
+    stages.append(("{u_det.z_valid}", "{u_det.z_row[15:14]}", ("u_det.z_row", 0)))
+    for entry in range(4):
+        pipe = f"{rotate}.user_pipe[{160 * (4 - entry) - 1}:{160 * (3 - entry)}]"
+        stages.append((f"{{{rotate}.valid_pipe}}[{entry}]", f"{{{pipe}}}[15:14]", (pipe, None)))
+
+    invariants = []
+    for (valid_ahead, step_ahead, _), (valid, step, _) in zip(stages[1:], stages):
+        invariants.append(f"!({valid} && {step} != 2'd0) || "
+                          f"({valid_ahead} && {step_ahead} == {step} - 2'd1)")
+    for valid, step, (payload, base) in (stage for stage in stages if stage[2]):
+        for k in range(3):
+            low = 34 + 42 * k
+            if base is None:
+                terms = [f"{{{payload}}}[{low + 41}:{low}] == '0"]
+            else:
+                terms = [f"{{{payload}[{base + low + 20}:{base + low}]}} == '0",
+                         f"{{{payload}[{base + low + 41}:{base + low + 21}]}} == '0"]
+            invariants.append(f"!{valid} || {step} > 2'd{k} || ({' && '.join(terms)})")
+
+    valid, step, _ = stages[-1]
+    masked = [(f"u_det.decision_re[{11 - 4 * k}:{8 - 4 * k}]", f"{valid} && {step} > 2'd{k}")
+              for k in range(3)]
+    # The FIFO input register shows up under three names
+    masked += [(register, "u_det.out_push")
+               for register in ("u_det.out_entry[62:47]", "u_det.out_entry[46:31]",
+                                "u_det.u_out.in_data", "u_det.u_out.g_ram.u_ram.wr_data")]
+    # With each decision mask fixed to a constant, the solver can merge the
+    # copies' products wherever the decisions agree
+    return {"masked": masked, "invariants": invariants, "aliases": True, "split": True}
+
+
+PLANS["M057"].update(detector_plan())
 
 
 def module_of(path):
@@ -64,7 +119,7 @@ def build_copy(row, index, target):
 # the next states agree and hold the invariants again. Undefined values are 0
 # in both copies, so that an out-of-range read cannot tell them apart.
 SIDE = """\
-read_slang --allow-toplevel-iface-ports -Wno-range-oob{memories} -F {rtl}/dvr_files.f --top {top}{params}
+read_slang --allow-toplevel-iface-ports -Wno-range-oob{memories} -F {rtl}/dvr_files.f{env} --top {top}{params}
 hierarchy -top {top}
 proc
 flatten
@@ -154,25 +209,67 @@ def dead_masks(ports, live):
     return masked
 
 
-def mask_of(ports, mask):
-    """Current and next value of a mask, and its width: a register or one bit of one."""
+def mask_terms(ports, signal, mask, width, state):
+    """Current and next value of a mask over a register of the given width.
+
+    A mask is a register, one bit of one, a condition on registers in braces
+    (one bit for the whole register), or a constant (the bits of a pruned row).
+    """
     if isinstance(mask, int):
-        return None, None, None, mask
-    if f"{mask}.q" in ports:
-        return f"{mask}.q", f"{mask}.d", ports[f"{mask}.q"][1], None
-    match = re.fullmatch(r"(.+)\[(\d+)\]", mask)
-    if match and f"{match.group(1)}.q" in ports:
-        return f"{match.group(1)}.q", f"{match.group(1)}.d", 1, int(match.group(2))
-    raise KeyError(f"no register {mask} for a mask")
+        constant = f"{width}'b{mask:0{width}b}"
+        return constant, constant
+    if "{" in mask:
+        now, then = f"({state(mask, '', 'q')})", f"({state(mask, 'gold_', 'd')})"
+    elif f"{mask}.q" in ports:
+        now, then = signal[f"{mask}.q"], f"gold_{signal[mask + '.d']}"
+        if ports[f"{mask}.q"][1] == width:
+            return now, then
+        if ports[f"{mask}.q"][1] != 1:
+            raise KeyError(f"mask {mask} is {ports[mask + '.q'][1]} bits for {width}")
+    else:
+        match = re.fullmatch(r"(.+)\[(\d+)\]", mask)
+        if not match or f"{match.group(1)}.q" not in ports:
+            raise KeyError(f"no register {mask} for a mask")
+        register, bit = match.group(1), match.group(2)
+        now, then = f"{signal[register + '.q']}[{bit}]", f"gold_{signal[register + '.d']}[{bit}]"
+    return f"{{{width}{{{now}}}}}", f"{{{width}{{{then}}}}}"
 
 
-def miter_source(ports, masked, invariants):
-    """The two copies on shared inputs, with the masked registers' gate sides free."""
+def alias_invariants(ports, path, name):
+    """Register ports that expose the same flip-flop bit hold the same value."""
+    module = json.loads(path.read_text())["modules"][name]
+    first = {}
+    invariants = []
+    for port in sorted(ports):
+        if not port.endswith(".d"):
+            continue
+        for index, bit in enumerate(module["ports"][port]["bits"]):
+            if not isinstance(bit, int):
+                continue
+            register = port[:-2]
+            if bit in first:
+                other, other_index = first[bit]
+                invariants.append(f"{{{register}}}[{index}] == {{{other}}}[{other_index}]")
+            else:
+                first[bit] = (register, index)
+    return invariants
+
+
+def miter_source(ports, masked, invariants, case=None):
+    """The two copies on shared inputs, with the masked registers' gate sides free.
+
+    A case fixes the current value of some condition masks, which then enter
+    the step as constants.
+    """
+    case = case or {}
     signal = {port: f"p{number}" for number, port in enumerate(sorted(ports))}
     lines = ["module dvr_equiv_miter ("]
     inputs = [port for port in sorted(ports) if ports[port][0] == "input"]
     outputs = [port for port in sorted(ports) if ports[port][0] == "output"]
-    free = {f"{register}.q": f"g{number}" for number, (register, _) in enumerate(masked)}
+    # A mask fixed to 1 ties the gate side to the gold one outright
+    tied = {register for register, mask in masked if case.get(mask) == 1}
+    free = {f"{register}.q": f"g{number}" for number, (register, _) in enumerate(masked)
+            if register not in tied}
     declared = ["    input logic reset_step"]
     declared += [f"    input logic [{ports[p][1] - 1}:0] {signal[p]}" for p in inputs]
     declared += [f"    input logic [{ports[p][1] - 1}:0] {free[p]}" for p in free]
@@ -199,6 +296,8 @@ def miter_source(ports, masked, invariants):
         return re.sub(r"\{([^}]+)\}", lambda m: prefix + signal[f"{m.group(1)}.{end}"], template)
 
     checks = []
+    for condition, value in case.items():
+        checks.append(f"    assume (({state(condition, '', 'q')}) == 1'b{value});")
     if "rst_n" in ports:
         checks.append(f"    if (reset_step) assume ({signal['rst_n']} == 1'b0);")
     for register in free:
@@ -208,20 +307,13 @@ def miter_source(ports, masked, invariants):
         checks.append(f"    assert ({state(invariant, 'gold_', 'd')});")
     masked_next = set()
     for register, mask in masked:
-        now, then, width, bit = mask_of(ports, mask)
-        reg_width = ports[f"{register}.q"][1]
-        if now is None:
-            pick_now = pick_then = f"{reg_width}'b{bit:0{reg_width}b}"
-        else:
-            pick_now = signal[now] + (f"[{bit}]" if bit is not None else "")
-            pick_then = f"gold_{signal[then]}" + (f"[{bit}]" if bit is not None else "")
-        if width == 1:
-            pick_now, pick_then = f"{{{reg_width}{{{pick_now}}}}}", f"{{{reg_width}{{{pick_then}}}}}"
-        elif width is not None and width != reg_width:
-            raise KeyError(f"mask {mask} is {width} bits for {reg_width}")
+        pick_now, pick_then = mask_terms(ports, signal, mask, ports[f"{register}.q"][1], state)
         q = signal[f"{register}.q"]
         d = signal[f"{register}.d"]
-        checks.append(f"    assume ((({q} ^ {free[register + '.q']}) & {pick_now}) == '0);")
+        if register not in tied:
+            if mask in case:
+                pick_now = "'0"
+            checks.append(f"    assume ((({q} ^ {free[register + '.q']}) & {pick_now}) == '0);")
         checks.append(f"    assert (((gold_{d} ^ gate_{d}) & {pick_then}) == '0);")
         masked_next.add(f"{register}.d")
     for port in outputs:
@@ -234,7 +326,13 @@ def miter_source(ports, masked, invariants):
     return "\n".join(lines) + "\n"
 
 
-def induct(top, params, masked, invariants, memories, prune, target, timeout):
+def impossible(folder):
+    """A case whose assumptions no state meets holds trivially."""
+    log = folder / "engine_0" / "logfile_basecase.txt"
+    return log.exists() and "Assumptions are unsatisfiable" in log.read_text()
+
+
+def induct(top, params, plan, target, timeout):
     """Run the induction step with SymbiYosys and return (result, detail)."""
     suffix = "".join(f"_{name}{value}" for name, value in params.items())
     name = f"{top}{suffix}"
@@ -245,6 +343,10 @@ def induct(top, params, masked, invariants, memories, prune, target, timeout):
     options = "".join(f" -G {key}={value}" for key, value in params.items())
     log = target / f"{name}.log"
     deadline = time.time() + timeout
+    masked = plan.get("masked", [])
+    invariants = plan.get("invariants", [])
+    prune = plan.get("prune", False)
+    env = "".join(f" {ROOT / path}" for path in plan.get("env", []))
 
     def run(command, out):
         process = subprocess.Popen(command, cwd=work, stdout=out, stderr=subprocess.STDOUT,
@@ -260,8 +362,9 @@ def induct(top, params, masked, invariants, memories, prune, target, timeout):
     with open(log, "w") as out:
         for side, rtl in (("gold", target / "gold" / "rtl"), ("gate", target / "rtl")):
             script = work / f"{side}.ys"
-            script.write_text(SIDE.format(rtl=rtl, top=top, params=options, name=side,
-                                          memories="" if memories else " --no-implicit-memories",
+            script.write_text(SIDE.format(rtl=rtl, top=top, params=options, name=side, env=env,
+                                          memories="" if plan.get("memories") else
+                                          " --no-implicit-memories",
                                           prune=PRUNE.format(name=side) if prune else ""))
             code = run(["yosys", "-q", "-l", f"{side}.log", str(script)], out)
             if code is None:
@@ -278,22 +381,37 @@ def induct(top, params, masked, invariants, memories, prune, target, timeout):
             # A bit live on either side is compared
             live = live_bits(work / "gold_live.json") | live_bits(work / "gate_live.json")
             masked = masked + dead_masks(gold, live)
-        try:
-            (work / "miter.sv").write_text(miter_source(gold, masked, invariants))
-        except KeyError as problem:
-            return "not proved", f"{name}: {problem}"
-        (work / "miter.sby").write_text(SBY)
-        code = run(["sby", "-f", "miter.sby"], out)
-
-    if code is None:
-        return "not proved", f"{name}: no result within {timeout} s, see {log}"
-    status = work / "miter" / "status"
-    verdict = status.read_text().split()[0] if status.exists() else ""
-    if code == 0 and verdict == "PASS":
-        return "proved", name
-    if verdict == "FAIL":
-        return "differs", f"{name}: see {work / 'miter' / 'logfile.txt'}"
-    return "not proved", f"{name}: sby returned {code}, see {log}"
+        if plan.get("aliases"):
+            invariants = invariants + alias_invariants(gold, work / "gold.json", "gold")
+        # One proof per combination of the condition masks' current values
+        cases = [None]
+        if plan.get("split"):
+            conditions = sorted({mask for _, mask in masked if isinstance(mask, str) and "{" in mask})
+            cases = [dict(zip(conditions, values))
+                     for values in itertools.product((0, 1), repeat=len(conditions))]
+        proved_cases = 0
+        for number, case in enumerate(cases):
+            miter = "miter" if case is None else f"miter_{number}"
+            try:
+                (work / f"{miter}.sv").write_text(miter_source(gold, masked, invariants, case))
+            except KeyError as problem:
+                return "not proved", f"{name}: {problem}"
+            (work / f"{miter}.sby").write_text(SBY.replace("miter.sv", f"{miter}.sv"))
+            code = run(["sby", "-f", f"{miter}.sby"], out)
+            if code is None:
+                return "not proved", f"{name}: no result within {timeout} s, see {log}"
+            status = work / miter / "status"
+            verdict = status.read_text().split()[0] if status.exists() else ""
+            if verdict == "FAIL":
+                return "differs", f"{name}: see {work / miter / 'logfile.txt'}"
+            if case and impossible(work / miter):
+                continue
+            if code != 0 or verdict != "PASS":
+                return "not proved", f"{name}: sby returned {code}, see {log}"
+            proved_cases += 1
+    if not proved_cases:
+        return "not proved", f"{name}: no case is possible, see {log}"
+    return "proved", name
 
 
 def main():
@@ -322,11 +440,9 @@ def main():
             else:
                 target = work / identifier
                 build_copy(row, index, target)
-                top = module_of(ROOT / row["file"])
                 plan = PLANS.get(identifier, {})
-                outcomes = [induct(top, params, plan.get("masked", []),
-                                   plan.get("invariants", []), plan.get("memories", False),
-                                   plan.get("prune", False), target,
+                top = plan.get("top", module_of(ROOT / row["file"]))
+                outcomes = [induct(top, params, plan, target,
                                    max(args.timeout, plan.get("timeout", 0)))
                             for params in plan.get("params", [{}])]
 

@@ -123,7 +123,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.7% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two waived | 41 of 53 killed, 8 proved equivalent, 1 waived (`M032`), and 3 survivors of the last draw listed under Known issues; the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`), counting the last full run and the runs of `M056`, `M057` and `M059` on their own after the chest's schedule check and the two proofs were added; the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
 | size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,420,144 cells timed with buffers (1,314,795 synthesized), 22.84 mm² with 73 macros | `make synth` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest` | `make synth` |
 ## Build and test
@@ -296,19 +296,8 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
   rejects. Verilator writes the same entry and a four-state simulator would drop the write,
   so it can be neither killed nor proved.
 - `M005`, `M034` and `M037` are proved equivalent for the small build's parameters only.
-- `M056`: survives `mimo.large_stall`. It resets the folded prep's job sequence label to 7
-  instead of 0. Every label is counted on from that register, so all of them move by the same
-  constant and no comparison between two labels changes. No equivalence proof was tried.
-- `M057`: survives `mimo.large_stall`. It resets the detector's decision registers to all
-  ones instead of zero. Read in the RTL, every decision is written before the cancellation
-  reads it, so the reset value never reaches an output. No equivalence proof was tried.
-- `M059`: survives the chest cases. It starts the noise alignment's square steps at 7
-  instead of 0, which adds one step to the alignment. That step is not one of the six
-  products, so the values are unchanged and the alignment ends a cycle later, which no
-  chest check measures exactly. A case that checks the alignment's cycle count would kill it.
 - M041 and M042 were added by hand during the chest rework rather than drawn by the script.
-  M051 to M060 were drawn over the folded prep, the chest, the tracker and the detector, and
-  the three above are the survivors of that draw.
+  M051 to M060 were drawn over the folded prep, the chest, the tracker and the detector.
 
 Other weaknesses:
 - The deinterleaver drops the late subcarriers of a flushed tag for 8 input cycles after the
