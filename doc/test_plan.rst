@@ -197,8 +197,8 @@ Unit tests
    * - chest
      - ``dvr_chest``
      - legacy estimate, noise variance, SNR, cover removal, smoothing choice and output,
-       pilot-first order and cadence, estimates while the tracker and detector ports compete
-       for the FD buffer
+       pilot-first order and cadence, the cycle of the SNR report after the sum pass,
+       estimates while the tracker and detector ports compete for the FD buffer
      - exists
    * - track
      - ``dvr_track``
