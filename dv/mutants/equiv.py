@@ -2,6 +2,7 @@
 """Prove surviving mutants equivalent to the original RTL with SymbiYosys."""
 
 import argparse
+import concurrent.futures
 import itertools
 import json
 import os
@@ -415,6 +416,27 @@ def induct(top, params, plan, target, timeout):
     return "proved", name
 
 
+def prove(identifier, rows, work, timeout):
+    """Returns (result, detail) of one table row."""
+    row = rows.get(identifier)
+    if row is None:
+        return "not proved", "no such row"
+    index, note = locate(row)
+    if index is None:
+        return "not proved", note
+    target = work / identifier
+    build_copy(row, index, target)
+    plan = PLANS.get(identifier, {})
+    top = plan.get("top", module_of(ROOT / row["file"]))
+    outcomes = [induct(top, params, plan, target, max(timeout, plan.get("timeout", 0)))
+                for params in plan.get("params", [{}])]
+
+    # Every parameter set has to hold
+    order = ["differs", "not proved", "proved"]
+    result = min((r for r, _ in outcomes), key=order.index)
+    return result, "; ".join(d for r, d in outcomes if r == result)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("ids", nargs="+")
@@ -422,42 +444,24 @@ def main():
     parser.add_argument("--work", default=str(ROOT / "build" / "equiv"))
     parser.add_argument("--timeout", type=int, default=180,
                         help="seconds for one parameter set of a row")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="rows proved at a time")
     args = parser.parse_args()
 
     rows = {row["id"]: row for row in read_table(Path(args.table))}
     work = Path(args.work).resolve()
-    passed = 0
-    failed = 0
+    identifiers = [i for word in args.ids for i in word.split(",") if i]
 
-    for identifier in [i for word in args.ids for i in word.split(",") if i]:
+    def run(identifier):
         start = time.time()
-        row = rows.get(identifier)
-        if row is None:
-            result, detail = "not proved", "no such row"
-        else:
-            index, note = locate(row)
-            if index is None:
-                result, detail = "not proved", note
-            else:
-                target = work / identifier
-                build_copy(row, index, target)
-                plan = PLANS.get(identifier, {})
-                top = plan.get("top", module_of(ROOT / row["file"]))
-                outcomes = [induct(top, params, plan, target,
-                                   max(args.timeout, plan.get("timeout", 0)))
-                            for params in plan.get("params", [{}])]
-
-                # Every parameter set has to hold
-                order = ["differs", "not proved", "proved"]
-                result = min((r for r, _ in outcomes), key=order.index)
-                detail = "; ".join(d for r, d in outcomes if r == result)
-
-        if result == "proved":
-            passed += 1
-        else:
-            failed += 1
+        result, detail = prove(identifier, rows, work, args.timeout)
         print(f"{identifier} {result} ({time.time() - start:.0f} s) {detail}", flush=True)
+        return result
 
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(run, identifiers))
+    passed = results.count("proved")
+    failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
