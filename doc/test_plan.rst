@@ -624,7 +624,8 @@ tables again from the logs. Each target exits non-zero when it is missed.
    * - ``make impl_loss``
      - 200-byte MCS 7 packets with ``NUM_STREAMS`` streams, 50 ns multipath, CFO -72.9 kHz and
        SCO -13.7 ppm (-13.7 ppm of 5,320 MHz), ``IMPL_PACKETS`` per point (400 by default) at
-       30 to 45 dB in 3 dB steps, design and model on the same captures
+       30 to 40 dB in the large build and 26 to 36 dB in the small one, in 2 dB steps, design
+       and model on the same captures
      - SNR at 10% PER of the design at most 1.0 dB above the model's
      - exists
 

@@ -288,9 +288,10 @@ def fmt(value):
 # Implementation loss
 
 def impl_loss(args, build):
-    snrs = floats(args.snr or "30,33,36,39,42,45")
-    table, broken = per_runs(args, build, "impl_loss", [("mcs7", [])], lambda b: snrs,
-                             args.chunk or 50)
+    # 2 dB steps around each build's 10% PER, placed from a 20-packet sweep of 21 to 42 dB
+    snrs = {"large": "30,32,34,36,38,40", "small": "26,28,30,32,34,36"}
+    table, broken = per_runs(args, build, "impl_loss", [("mcs7", [])],
+                             lambda b: floats(args.snr or snrs[b]), args.chunk or 50)
 
     failed = len(broken)
     print(f"\nImplementation loss, 200-byte MCS 7 packets with all streams, 50 ns multipath, "
