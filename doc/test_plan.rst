@@ -585,7 +585,8 @@ fails the run, and the scripts report such a point as not evaluated, which fails
 
 The long runs use ``dv/tb/top_targets/extra.py``, which splits each point into simulations of
 a few packets. ``--reuse passed`` resumes an interrupted run and ``--reuse all`` prints the
-tables again from the logs. Each target exits non-zero when it is missed.
+tables again from the logs. ``--builds``, ``--snr`` and, for the offsets run, ``--channels``
+limit a run to part of its points. Each target exits non-zero when it is missed.
 
 .. list-table::
    :header-rows: 1

@@ -240,10 +240,13 @@ def curve(rows, which):
 
 # Offset tolerance
 
+OFFSET_CHANNELS = ("los", "multipath")
+
+
 def offsets(args, build):
-    # Every combination of the two offsets, on a line-of-sight (AWGN) and a multipath channel
+    # Every combination of the two offsets, on line of sight (AWGN), multipath or both
     settings = []
-    for link in ("los", "multipath"):
+    for link in args.channels:
         settings.append((f"{link}_zero", ["+cfo=0", "+sco=0", f"+channel={link}"]))
         for cfo in (200e3, -200e3):
             for sco in (40.0, -40.0):
@@ -327,6 +330,8 @@ def main():
                         help="evaluate earlier logs without simulating (all), or simulate only "
                              "the cases without a passing log (passed)")
     parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=list(BUILDS))
+    parser.add_argument("--channels", nargs="+", default=list(OFFSET_CHANNELS),
+                        choices=list(OFFSET_CHANNELS), help="channels of the offsets run")
     parser.add_argument("target", choices=list(TARGETS))
     args = parser.parse_args()
 
