@@ -101,9 +101,9 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 824 cycles (13.7 us) with the folded prep | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
-| the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | not run since the SNR was defined per chain and packet | `make detect` |
-| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK packets, AWGN and 50 ns multipath, paired draws | at most 0.5 dB | not run with 100 packets per point (see Known issues) | `make offsets` |
-| implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | not run since the model's error floor was removed (see Known issues) | `make impl_loss` |
+| the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws 951 of 1,000 (large) and 907 (small), where the model detects 952 and 907 of the same captures | `make detect` |
+| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK packets, AWGN and 50 ns multipath, paired draws | at most 0.5 dB | reduced run only: small build on AWGN, 39 paired packets per point at 1, 2 and 3 dB, 585 packets. Zero offsets reach 10% PER at 2.15 dB and the four combinations lose -0.13 to 0.09 dB. Multipath, the large build and 100 packets per point were not run (see Known issues) | `make offsets` (as `extra.py --builds small --channels los --snr 1,2,3 --packets 39 offsets`) |
+| implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build 0.40 dB (34.68 dB against the model's 34.28 dB), small build 1.02 dB (33.55 dB against 32.53 dB), which misses by 0.02 dB. 400 packets per point at six points per build, 4,800 packets in all (see Known issues) | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
@@ -257,15 +257,26 @@ a test):
   is split.
 - The prep's word widths (24-bit entries, 50-bit norms) have had no quantization study
   against the implementation-loss budget.
-- Detection with 1,000 packets per build (`make detect`) has not been run since the SNR was
-  defined per chain and packet. The in-CI case detects 100 of 100 in each build.
-- Offset tolerance (`make offsets`) now runs the four combinations on two channels with 100
-  paired packets per point, about 10,000 packets of 4,095 bytes. It has not been run. The last
-  figure, from 3 unpaired packets per point on the earlier definition, is not significant.
-- Implementation loss (`make impl_loss`) has not been run since the model's LLRs were
-  saturated at the 5-bit limit, which removed the model's error floor with several 64-QAM
-  streams. The model now decodes 23 of 24 four-stream MCS 7 packets at 35 dB on the
-  target's channel (model test), where it decoded 15 before.
+- Offset tolerance (`make offsets`) has been run in part only. The full run takes 12,000
+  packets of 4,095 bytes (two builds, two channels, five offset settings, six SNR points, 100
+  packets each), about 105 core-hours at the 24 s per packet measured in the small build and
+  about 40 s per packet expected in the large one. The reduced run took the small build on
+  AWGN alone, with zero offsets and the four combinations at 1, 2 and 3 dB and 39 paired
+  packets per point. Every combination lies within 0.5 dB of zero offsets there (-0.13 to
+  0.09 dB), but at 39 packets one packet more or less at 2 dB moves a crossing by 0.1 to 0.15
+  dB, so this shows no gross loss rather than the target. The multipath channel and the large
+  build have not been run at all. Note that the small build's default points (3 to 12 dB)
+  start above its AWGN crossing, so the full run needs points down to 1 dB there.
+- Implementation loss (`make impl_loss`, 400 packets per point at 30 to 40 dB in the large
+  build and 26 to 36 dB in the small one): the small build reaches 10% PER at 33.55 dB, 1.02
+  dB above the model's 32.53 dB, so it misses the specification's 1.0 dB. The large build
+  loses 0.40 dB. On the same captures the small build fails 7 to 22 packets per point that
+  the model decodes and decodes 0 to 7 that the model fails. The curves fall slowly (from 16%
+  to 9% PER over 2 dB at the crossing), so a few packets more or less move each crossing by
+  tenths of a dB, and a run with more packets per point is needed to tell whether the small
+  build truly lies above the limit. The model is never worse than the design at any point,
+  and its PER keeps falling at least as fast as one order of diversity would give (11.5% at 34
+  dB to 1.5% at 40 dB in the large build), so its curve shows no error floor.
 - `make pnr` does not exist yet.
 - The DC estimates learn only while the gain sits at the search gain, so a continuous strong
   interferer that keeps the gain stepped down would freeze them. `top_e2e.interferer_dc` runs
