@@ -630,7 +630,8 @@ fails the run, and the scripts report such a point as not evaluated, which fails
 
 The long runs use ``dv/tb/top_targets/extra.py``, which splits each point into simulations of
 a few packets. ``--reuse passed`` resumes an interrupted run and ``--reuse all`` prints the
-tables again from the logs. Each target exits non-zero when it is missed.
+tables again from the logs. ``--builds``, ``--snr`` and, for the offsets run, ``--channels``
+limit a run to part of its points. Each target exits non-zero when it is missed.
 
 .. list-table::
    :header-rows: 1
@@ -669,7 +670,8 @@ tables again from the logs. Each target exits non-zero when it is missed.
    * - ``make impl_loss``
      - 200-byte MCS 7 packets with ``NUM_STREAMS`` streams, 50 ns multipath, CFO -72.9 kHz and
        SCO -13.7 ppm (-13.7 ppm of 5,320 MHz), ``IMPL_PACKETS`` per point (400 by default) at
-       30 to 45 dB in 3 dB steps, design and model on the same captures
+       30 to 40 dB in the large build and 26 to 36 dB in the small one, in 2 dB steps, design
+       and model on the same captures
      - SNR at 10% PER of the design at most 1.0 dB above the model's
      - exists
    * - ``make quant``
