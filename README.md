@@ -103,7 +103,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws 951 of 1,000 (large) and 907 (small), where the model detects 952 and 907 of the same captures | `make detect` |
 | loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK packets, AWGN and 50 ns multipath, paired draws | at most 0.5 dB | reduced run only: small build on AWGN, 39 paired packets per point at 1, 2 and 3 dB, 585 packets. Zero offsets reach 10% PER at 2.15 dB and the four combinations lose -0.13 to 0.09 dB. Multipath, the large build and 100 packets per point were not run (see Known issues) | `make offsets` (as `extra.py --builds small --channels los --snr 1,2,3 --packets 39 offsets`) |
-| implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build 0.40 dB (34.68 dB against the model's 34.28 dB), small build 1.02 dB (33.55 dB against 32.53 dB), which misses by 0.02 dB. 400 packets per point at six points per build, 4,800 packets in all (see Known issues) | `make impl_loss` |
+| implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
@@ -121,7 +121,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | channel matrix cadence into prep | one subcarrier per 2 x N_ss cycles | exactly 2, 4, 6, 8 cycles for 1 to 4 streams | `chest` |
 | Viterbi final traceback | at most 150 cycles | 101 cycles with the design's 96-step window, 69 with 64 steps | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
-| line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.7% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
+| line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.8% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`), counting the last full run and the runs of `M056`, `M057` and `M059` on their own after the chest's schedule check and the two proofs were added; the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
@@ -238,7 +238,7 @@ Coverage shortfalls (`make coverage`):
 - `coverage.small.dvr_mimo_det`: branches 88.0% in the small build; not looked into.
 - `cover.records.cause.packet_timeout`: the top-level scenarios never hold a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.disabled`: the top-level scenarios never clear `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
-- `cover.flushes.point.training`: the only abort in the stream training is in `top_e2e.preempt_phases`, which passes since the model gives the header by the Interface page's rule. `make coverage` has not been run since.
+- `cover.flushes.point.training`: the only abort in the stream training is meant to come from `top_e2e.preempt_phases`, which passes, but the last `make coverage` still counts no flush at that point in either build. Why its arrival does not land in the stream training as counted has not been looked into.
 - `cover.records.cause.internal`: since disabled chains take no FD-buffer slots and the late bursts of a flushed tag take none either, no top-level scenario ends a packet because an FD slot was not free, in either build. The `fdbuf` bench (overrun cases) and the `pkt_ctrl` bench cover the cause.
 - `cover.staging.in_flight.packets[2]`: no top-level sequence keeps more than two packets in flight, because a record enters the buffer at most 1,200 cycles after its packet leaves the air. The `pkt_ctrl` and `outbuf` benches cover three and four.
 - `cover.staging.in_flight.packets[3]`: as `cover.staging.in_flight.packets[2]`.
