@@ -124,7 +124,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.8% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`), counting the last full run and the runs of `M056`, `M057` and `M059` on their own after the chest's schedule check and the two proofs were added; the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`) in the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed); the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
 | size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,420,144 cells timed with buffers (1,314,795 synthesized), 22.84 mm² with 73 macros | `make synth` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest` | `make synth` |
 ## Build and test
