@@ -21,6 +21,8 @@ module dvr_agc_det
 
     dvr_sample_if.dst raw_in,
 
+    input logic raw_clip,
+
     input logic room,
     input logic acq_timeout,
     input logic air_done,
@@ -101,6 +103,7 @@ module dvr_agc_det
       .restart      (restart),
       .hold_long    (coarse_active),
       .raw_in       (raw_in),
+      .raw_clip     (raw_clip),
       .out_valid    (tick),
       .out_index    (index),
       .out_ready    (ready),

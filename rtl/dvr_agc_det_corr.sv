@@ -23,6 +23,8 @@ module dvr_agc_det_corr
 
     dvr_sample_if.dst raw_in,
 
+    input logic raw_clip,
+
     output logic                                    out_valid,
     output logic        [          31:0]            out_index,
     output logic                                    out_ready,
@@ -55,8 +57,6 @@ module dvr_agc_det_corr
   localparam int SHIFT_W = 5;
   localparam int LINE_W = 2 * PSUM_W + NUM_CHAINS * POW_W;
   localparam int LAST = 11;
-  localparam logic signed [SAMPLE_W-1:0] CODE_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-  localparam logic signed [SAMPLE_W-1:0] CODE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
   logic [LAST:0] stage_valid;
   logic [SHIFT_W-1:0] settle_count;
@@ -117,13 +117,9 @@ module dvr_agc_det_corr
 
   always_ff @(posedge clk) begin
     if (take) begin
-      saturated0 <= 1'b0;
+      saturated0 <= raw_clip;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         sample0[c] <= masked[c];
-        if (chain_mask[c] && (raw_in.data[c].re == CODE_MAX || raw_in.data[c].re == CODE_MIN ||
-                              raw_in.data[c].im == CODE_MAX || raw_in.data[c].im == CODE_MIN)) begin
-          saturated0 <= 1'b1;
-        end
       end
       product_on0 <= fill >= FILL_W'(DELAY);
       subtract_on0 <= fill >= FILL_W'(WINDOW);

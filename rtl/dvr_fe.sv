@@ -1,8 +1,8 @@
 // Chain front end. Sets taken by the strobe rule are checked for full-scale
 // codes, cleared of DC per chain and, in narrow mode, decimated by 2; that
-// raw stream goes to the AGC and detector. A copy is derotated by the shared
-// NCO and can drop or repeat one set on command before it goes to sync and
-// the window buffer.
+// raw stream goes to the AGC and detector with a clip flag from the codes as
+// captured. A copy is derotated by the shared NCO and can drop or repeat one
+// set on command before it goes to sync and the window buffer.
 module dvr_fe
   import dvr_pkg::*;
 #(
@@ -37,7 +37,8 @@ module dvr_fe
     dvr_sample_if.src raw_out,
     dvr_sample_if.src rot_out,
 
-    // Counter increments
+    // Clip flag of every raw set, counter increments
+    output logic                  raw_clip,
     output logic [NUM_CHAINS-1:0] sat_inc,
     output logic                  drop_inc
 );
@@ -126,6 +127,40 @@ module dvr_fe
     end
   end
 
+  // Clip flags for the AGC. The half-band filter hides most clipping, so in
+  // narrow mode the flag of a decimated set covers both captured sets that
+  // complete it, 2o and 2o+1. A pair flag waits in a two-entry queue for its
+  // output, because the next pair can complete before the filter is done.
+  logic dc_clip;
+  logic pair_odd;
+  logic even_clip;
+  logic [1:0] clip_queue;
+  logic clip_write;
+  logic clip_read;
+
+  assign dc_clip = |sat_inc;
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      pair_odd   <= 1'b0;
+      even_clip  <= 1'b0;
+      clip_queue <= '0;
+      clip_write <= 1'b0;
+      clip_read  <= 1'b0;
+    end else begin
+      if (dc_valid && cfg_narrow) begin
+        pair_odd <= !pair_odd;
+        if (pair_odd) begin
+          clip_queue[clip_write] <= even_clip || dc_clip;
+          clip_write <= !clip_write;
+        end else begin
+          even_clip <= dc_clip;
+        end
+      end
+      if (&halfband_valid) clip_read <= !clip_read;
+    end
+  end
+
   // The estimates learn the short training of a packet until it is detected,
   // so a snapshot is taken every STF_LEN unheld sets (2 x STF_LEN in narrow
   // mode, where the estimator still runs at 20 MS/s) and the detection
@@ -202,6 +237,14 @@ module dvr_fe
       raw_valid <= 1'b0;
     end else begin
       raw_valid <= cfg_narrow ? &halfband_valid : dc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
+      raw_clip <= 1'b0;
+    end else if (cfg_narrow ? &halfband_valid : dc_valid) begin
+      raw_clip <= cfg_narrow ? clip_queue[clip_read] : dc_clip;
     end
   end
 

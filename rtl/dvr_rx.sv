@@ -152,6 +152,7 @@ module dvr_rx
   logic                     slip_valid;
   logic                     slip_insert;
   logic                     slip_ack;
+  logic                     raw_clip;
   logic [NUM_CHAINS-1:0]    sat_inc;
   logic                     drop_inc;
 
@@ -238,6 +239,7 @@ module dvr_rx
       .slip_insert   (slip_insert),
       .slip_ack      (slip_ack),
       .raw_out       (raw),
+      .raw_clip      (raw_clip),
       .rot_out       (rotated),
       .sat_inc       (sat_inc),
       .drop_inc      (drop_inc)
@@ -269,6 +271,7 @@ module dvr_rx
       .rst_n         (rst_n),
       .cfg           (cfg_search),
       .raw_in        (raw),
+      .raw_clip      (raw_clip),
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),

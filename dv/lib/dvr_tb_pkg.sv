@@ -33,6 +33,13 @@ package dvr_tb_pkg;
     return default_value;
   endfunction
 
+  // A full-scale code on I or Q, which the front end flags for the AGC
+  function automatic bit full_scale(logic [SAMPLE_W-1:0] re, logic [SAMPLE_W-1:0] im);
+    logic [SAMPLE_W-1:0] code_max;
+    code_max = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+    return re == code_max || re == ~code_max || im == code_max || im == ~code_max;
+  endfunction
+
   // Data symbols of a packet that decodes to its end
   function automatic int data_symbols(int length, int mcs, int nss);
     int dbps;

@@ -465,7 +465,7 @@ def main():
             bounds = [0, at, valid.shape[0]]
             masks = [mask, new_mask]
 
-    set_list, cycle_list, raw_list, clean_list = [], [], [], []
+    set_list, cycle_list, raw_list, clean_list, clip_list = [], [], [], [], []
     drops = 0
     sat = [0] * chains
     hold_wire = np.zeros(valid.shape[0], dtype=np.int64)
@@ -505,13 +505,19 @@ def main():
                     relearns[n] = True
                     hold_wire[set_cycles[n] + 2] |= 4
 
+        # The clip flag comes from the captured codes, over both sets of a pair
+        # in narrow mode
+        clipped = np.any((sets == CODE_MIN) | (sets == CODE_MAX), axis=(1, 2))
         clean = remove_dc(sets, holds, rewinds, relearns, narrow)
         if narrow:
             raw_list.append(decimate(clean))
             cycle_list.append(set_cycles[1::2][:raw_list[-1].shape[0]])
+            pairs = raw_list[-1].shape[0]
+            clip_list.append(clipped[0:2 * pairs:2] | clipped[1:2 * pairs:2])
         else:
             raw_list.append(clean)
             cycle_list.append(set_cycles)
+            clip_list.append(clipped)
         set_list.append(sets)
         clean_list.append(clean)
         if segment + 1 < len(masks):
@@ -520,6 +526,7 @@ def main():
     sets = np.concatenate(set_list)
     raw = np.concatenate(raw_list)
     raw_cycles = np.concatenate(cycle_list)
+    raw_clips = np.concatenate(clip_list)
     nco.sort(key=lambda item: item[1])
     phases = nco_phases(raw.shape[0], nco)
     rot, source = apply_slips(derotate(raw, phases), slips)
@@ -536,6 +543,7 @@ def main():
         for k in range(raw.shape[0]):
             words = [str(raw_cycles[k]), str(phases[k])] + [str(v) for v in raw[k].ravel()]
             words += [str(v) for v in (sets[k].ravel() if not narrow else raw[k].ravel())]
+            words.append(str(int(raw_clips[k])))
             f.write(" ".join(words) + "\n")
     with open(out / "rot.txt", "w") as f:
         f.write(f"{rot.shape[0]}\n")
@@ -556,7 +564,8 @@ def main():
                 f.write(line + "\n")
         f.write("end\n")
     print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "
-          f"{rot.shape[0]} rot, {drops} dropped, saturated {sat}")
+          f"{rot.shape[0]} rot, {drops} dropped, saturated {sat}, {int(raw_clips.sum())} raw "
+          "sets flagged")
 
 
 if __name__ == "__main__":

@@ -36,6 +36,7 @@ module tb_fe;
   logic slip_ack;
   logic [NUM_CHAINS-1:0] sat_inc;
   logic drop_inc;
+  logic raw_clip;
 
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) rot ();
@@ -62,6 +63,7 @@ module tb_fe;
       .slip_insert   (slip_insert),
       .slip_ack      (slip_ack),
       .raw_out       (raw),
+      .raw_clip      (raw_clip),
       .rot_out       (rot),
       .sat_inc       (sat_inc),
       .drop_inc      (drop_inc)
@@ -85,6 +87,7 @@ module tb_fe;
   longint raw_phase[];
   chain_values_t raw_expected[];
   chain_values_t raw_input[];
+  int raw_clip_expected[];
   int rot_count;
   int rot_source[];
   chain_values_t rot_expected[];
@@ -107,6 +110,7 @@ module tb_fe;
   int raw_index = 0;
   int rot_index = 0;
   int sat_seen[NUM_CHAINS];
+  int clip_seen = 0;
   int drop_seen = 0;
   int raw_latency_max = 0;
   int rot_latency_max = 0;
@@ -181,12 +185,15 @@ module tb_fe;
     raw_phase = new[raw_count];
     raw_expected = new[raw_count];
     raw_input = new[raw_count];
+    raw_clip_expected = new[raw_count];
     raw_seen = new[raw_count];
     phase_of = new[raw_count];
     for (int k = 0; k < raw_count; k++) begin
       code = $fscanf(fd, "%d %d", raw_cycle[k], raw_phase[k]);
       read_values(fd, raw_expected[k]);
       read_values(fd, raw_input[k]);
+      code = $fscanf(fd, "%d", raw_clip_expected[k]);
+      if (code != 1) fail("short line in raw.txt");
     end
     $fclose(fd);
 
@@ -321,6 +328,12 @@ module tb_fe;
           fail($sformatf(
                "raw set %0d differs, %s", raw_index, difference(values, raw_expected[raw_index])));
         end
+        if (int'(raw_clip) != raw_clip_expected[raw_index]) begin
+          fail($sformatf(
+               "raw set %0d clip flag %0d, expected %0d", raw_index, raw_clip,
+               raw_clip_expected[raw_index]));
+        end
+        clip_seen += int'(raw_clip);
         raw_seen[raw_index] = values;
         latency = current - raw_cycle[raw_index];
         if (latency > raw_latency_max) raw_latency_max = latency;
@@ -591,7 +604,7 @@ module tb_fe;
       fail($sformatf("dropped count %0d, expected %0d", drop_seen, expected_drop));
     $display("counts: %0d raw, %0d derotated, %0d dropped, %0d drops and %0d inserts executed",
              raw_index, rot_index, drop_seen, drops_done, inserts_done);
-    $display("saturation: %p", sat_seen);
+    $display("saturation: %p, %0d raw sets flagged", sat_seen, clip_seen);
     $display("latency: raw at most %0d cycles, derotated at most %0d cycles", raw_latency_max,
              rot_latency_max);
     $display("spacing: raw %0d to %0d cycles, derotated %0d to %0d cycles", raw_gap_min,

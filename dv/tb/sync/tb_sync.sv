@@ -72,6 +72,16 @@ module tb_sync;
     assign raw.data[c].im = adc_q[c];
   end
 
+  // Clip flag of the captured codes, as the front end gives it
+  logic raw_clip;
+
+  always_comb begin
+    raw_clip = 1'b0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (cfg.chain_mask[c] && full_scale(adc_i[c], adc_q[c])) raw_clip = 1'b1;
+    end
+  end
+
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
   ) detector (
@@ -79,6 +89,7 @@ module tb_sync;
       .rst_n         (rst_n),
       .cfg           (cfg),
       .raw_in        (raw),
+      .raw_clip      (raw_clip),
       .room          (1'b1),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
