@@ -403,7 +403,9 @@ module dvr_agc_det
         else if (signal_loss) loss_done <= 1'b1;
       end
 
-      if (boundary_valid && on_air) loss_armed <= 1'b1;
+      // A boundary with a detection in flight is the replaced packet's, because
+      // acquisition starts the new packet's search at det_valid
+      if (boundary_valid && on_air && !in_flight) loss_armed <= 1'b1;
 
       // The detection's gain change blinds the correlator for about 45 sets
       if (restart && coarse_active) refill_wait <= 1'b1;

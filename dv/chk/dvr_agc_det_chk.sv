@@ -198,6 +198,19 @@ module dvr_agc_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) det_valid && pkt_on_air |-> det_preempt)
   else $error("detection without preempt while a packet is on air");
 
+  // The loss monitor starts at the packet's own fine boundary. A boundary with
+  // a detection in flight belongs to the packet that the detection replaces.
+  logic own_boundary;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rearm_searching || rearm_taking) own_boundary <= 1'b0;
+    else if (dvr_agc_det.boundary_valid && on_air && !taken_1 && !det_valid) own_boundary <= 1'b1;
+  end
+
+  a_loss_own_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) dvr_agc_det.loss_armed |-> own_boundary)
+  else $error("loss monitor started before the packet's own fine boundary");
+
 endmodule
 
 bind dvr_agc_det dvr_agc_det_chk u_dvr_agc_det_chk (

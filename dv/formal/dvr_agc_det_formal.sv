@@ -1,6 +1,6 @@
-// Re-arm rules of the detector and its agreement with packet control on the
-// packet on air, with the correlator cut out, so its set strobe, flags and
-// logarithms are free inputs. Packet control is played by its contract: a
+// Re-arm rules of the detector, its agreement with packet control on the
+// packet on air and the start of its loss monitor, with the correlator cut
+// out, so its set strobe, flags and logarithms are free inputs. Packet control is played by its contract: a
 // detection goes on air at det_valid and stays until acq_timeout or a close,
 // which air_done follows one cycle later.
 module dvr_agc_det_formal
@@ -151,6 +151,15 @@ module dvr_agc_det_formal
   assign timeout_counts = acq_timeout && !replaced;
   assign done_counts = air_done && !replaced && !det_valid_1;
 
+  // The loss monitor starts at the packet's own fine boundary. A boundary with
+  // a detection in flight belongs to the packet that the detection replaces.
+  logic own_boundary;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !searching || taking) own_boundary <= 1'b0;
+    else if (boundary_valid && dut.on_air && !taken_1 && !det_valid) own_boundary <= 1'b1;
+  end
+
   // Fall of the correlation below its threshold, or rise of the power above
   // the locked level, at a set
   logic fall_or_rise;
@@ -234,6 +243,9 @@ module dvr_agc_det_formal
       // is ready
       if (dut.pending_take && dut.tick) assert (dut.ready);
 
+      // Loss counted only after the packet's own boundary
+      if (dut.loss_armed) assert (own_boundary);
+
       if (STRENGTHEN) begin
         if (rearm_wait != '0) assert (rearm_wait == 8'd1 && armed);
         if (waiting) begin
@@ -258,6 +270,7 @@ module dvr_agc_det_formal
       cover (air_done && det_valid_1 && pkt_on_air);
       cover (dut.issue && !det_valid);
       cover (dut.pending_take && dut.tick && dut.saturated && dut.above);
+      cover (boundary_valid && dut.on_air && (taken_1 || det_valid) && !own_boundary);
     end
   end
 
