@@ -63,6 +63,12 @@ module dvr_agc_det
   localparam int WINDOW_HALF = 15;
   localparam int TAIL_W = 12;
 
+  // A lost packet's tail ends only after this many full sets in a row below
+  // the drop level, because a 32-set window of OFDM data in multipath can dip
+  // 3 dB below the plateau's power for a few sets
+  localparam int LOST_QUIET = 32;
+  localparam int QUIET_W = $clog2(LOST_QUIET);
+
   // A falling edge hidden by the refill after the detection's gain change puts
   // the coarse boundary this many sets after the detection
   localparam int HIDDEN_OFFSET = 11;
@@ -319,6 +325,8 @@ module dvr_agc_det
   logic [TAIL_W-1:0] tail_age;
   logic tail_end;
   logic tail_lost;
+  logic [QUIET_W-1:0] tail_quiet;
+  logic tail_drop;
 
   // Closes of the packet on air. A taken detection stays on air whatever
   // closes in flight, because packet control puts it on air at det_valid. Up
@@ -333,8 +341,9 @@ module dvr_agc_det
   assign done_close = air_done && on_air && !in_flight && !det_after;
 
   // The tail ends when the power falls, or after 2^TAIL_W sets unless it
-  // follows a lost packet
-  assign tail_end = tail_active && tick && (tail_below || tail_age == '1 && !tail_lost);
+  // follows a lost packet, whose power must stay down for LOST_QUIET sets
+  assign tail_drop = tail_below && (!tail_lost || tail_quiet == QUIET_W'(LOST_QUIET - 1));
+  assign tail_end = tail_active && tick && (tail_drop || tail_age == '1 && !tail_lost);
 
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
@@ -365,6 +374,7 @@ module dvr_agc_det
       tail_age <= '0;
       tail_log <= '0;
       tail_lost <= 1'b0;
+      tail_quiet <= '0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
       if (tick && ready) begin
@@ -438,6 +448,7 @@ module dvr_agc_det
       if (tail_active && tick) begin
         if (tail_age != '1) tail_age <= tail_age + 1'b1;
         if (full && !tail_below) tail_seen <= 1'b1;
+        tail_quiet <= tail_below ? tail_quiet + 1'b1 : '0;
       end
       if (tail_end) tail_active <= 1'b0;
       if (timeout_close || done_close) begin
@@ -455,6 +466,7 @@ module dvr_agc_det
         tail_seen <= 1'b0;
         tail_age <= '0;
         tail_lost <= 1'b1;
+        tail_quiet <= '0;
         tail_log <= (LOG_W + 1)'(log_power);
       end
       if (held && room) tail_active <= 1'b0;

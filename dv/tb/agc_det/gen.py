@@ -32,7 +32,12 @@ CASES = {
     "tail_early": ("single", ["mcs=7", "length=600", "snr=50", "level=-22"], 2),
     "interferer": ("burst", ["count=0", "gap=20000", "level=10", "snr=30", "interferer_inr=14",
                              "interferer_freq=1e6"], 71),
+    "lost": ("burst", ["count=2", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
 }
+
+# Packets whose detection finds no record space. Packet control withholds room
+# from the start of the capture until this many sets after the packet ends.
+WITHHELD = {"lost": (0, 200)}
 
 # A continuous interferer that clips at the search gain must hold one gain
 # near the law's value for its power, changing it only a few times
@@ -92,6 +97,8 @@ def main(argv):
         detections = len(cases.expected_from_receiver(case))
     else:
         detections = len(case.sent)
+    lost = 1 if name in WITHHELD else 0
+    detections -= lost
 
     packets = [sent for sent in case.sent if sent.info is not None]
     # Level tolerance in dB: a 32-set power estimate spreads by about 0.8 dB at 3 dB SNR
@@ -100,7 +107,8 @@ def main(argv):
     tolerance = 1 if snr >= 10 else 2
 
     lines = [f"chains {chains}", f"timeout {TIMEOUT}", f"tolerance {tolerance}",
-             f"detections {detections}", f"long {long_plateaus(capture)}", f"packets {len(packets)}"]
+             f"detections {detections}", f"long {long_plateaus(capture)}", f"lost {lost}",
+             f"packets {len(packets)}"]
     for sent in packets:
         steps, target, rssi = expected_packet(capture, sent.start)
         end = sent.start + sent.info.n_samples
@@ -109,6 +117,10 @@ def main(argv):
         lines.append(f"steps {len(steps)}")
         lines += [f"step {value}" for value in steps]
 
+    if name in WITHHELD:
+        index, after = WITHHELD[name]
+        withheld = packets[index]
+        lines.append(f"withhold {index} {withheld.start + withheld.info.n_samples + after}")
     if name in EARLY_CLOSE:
         lines.append(f"close {packets[0].start + EARLY_CLOSE[name]}")
     if name == "interferer":

@@ -108,6 +108,7 @@ module tb_agc_det;
   int level_tolerance;
   int want_detections;
   int want_long;
+  int want_lost;
   int num_packets;
   int packet_start[$];
   int packet_end[$];
@@ -127,6 +128,7 @@ module tb_agc_det;
     void'($fscanf(fd, "tolerance %d\n", level_tolerance));
     void'($fscanf(fd, "detections %d\n", want_detections));
     void'($fscanf(fd, "long %d\n", want_long));
+    void'($fscanf(fd, "lost %d\n", want_lost));
     void'($fscanf(fd, "packets %d\n", num_packets));
     for (int p = 0; p < num_packets; p++) begin
       int start, stop, gain;
@@ -153,6 +155,7 @@ module tb_agc_det;
       status = $fgets(line, fd);
       while (status != 0) begin
         void'($sscanf(line, "close %d", close_at));
+        void'($sscanf(line, "withhold %d %d", withheld, withhold_until));
         void'($sscanf(line, "hold %d %d %d", hold_gain, hold_tolerance, hold_changes));
         status = $fgets(line, fd);
       end
@@ -190,6 +193,15 @@ module tb_agc_det;
 
   // Early close by packet control, and the tail it must leave until the packet ends
   int close_at = -1;
+
+  // Packet whose detection finds no record space, which packet control
+  // withholds until the set given, and the tails seen as first and last set
+  int withheld = -1;
+  int withhold_until = -1;
+  int lost_at[$];
+  int tail_rise[$];
+  int tail_fall[$];
+  logic tail_last_seen = 1'b0;
 
   // A continuous signal that clips at the search gain: the gain it holds and
   // the most changes allowed over the capture
@@ -236,7 +248,14 @@ module tb_agc_det;
       if (tail_active && tail_first < 0) tail_first = sent;
       if (tail_active) tail_last = sent;
       if (long_plateau) long_count++;
-      if (lost_det) lost_count++;
+      if (lost_det) begin
+        lost_count++;
+        lost_at.push_back(sent);
+        $display("lost detection at set %0d", sent);
+      end
+      if (tail_active && !tail_last_seen) tail_rise.push_back(sent);
+      if (!tail_active && tail_last_seen) tail_fall.push_back(sent);
+      tail_last_seen <= tail_active;
       det_last <= det_valid;
       if (rf_gain != last_gain && !det_last) begin
         gain_changes.push_back(int'(rf_gain));
@@ -311,6 +330,7 @@ module tb_agc_det;
   end
 
   always @(negedge clk) begin
+    room = !(withhold_until >= 0 && (wave_first < 0 || sent <= withhold_until));
     acq_timeout = timeout_now;
     end_air = done_now;
     close_air = 1'b0;
@@ -361,7 +381,27 @@ module tb_agc_det;
     end
     if (long_count != want_long)
       test_fail($sformatf("%0d long plateaus, expected %0d", long_count, want_long));
-    if (lost_count != 0) test_fail($sformatf("%0d lost detections with room", lost_count));
+    if (lost_count != want_lost)
+      test_fail($sformatf("%0d lost detections, expected %0d", lost_count, want_lost));
+
+    // A detection lost for lack of room starts a tail that covers the whole lost
+    // packet, however long, and ends within 64 sets after it without a second
+    // lost detection on the end of the packet
+    if (withheld >= 0) begin
+      int p = withheld;
+      if (lost_count != 1 || packet_of(lost_at[0]) != p)
+        test_fail($sformatf("packet %0d: lost detections at %p", p, lost_at));
+      if (tail_rise.size() == 0 || tail_rise[0] < lost_at[0] || tail_rise[0] > lost_at[0] + 1)
+        test_fail($sformatf(
+                  "no tail from the lost detection at %0d, tails rise at %p", lost_at[0], tail_rise
+                  ));
+      if (tail_fall.size() == 0 || tail_fall[0] < packet_end[p] || tail_fall[0] > packet_end[p] + 64)
+        test_fail(
+            $sformatf(
+            "tail of the lost packet ended at %p, packet ends at %0d", tail_fall, packet_end[p]));
+      $display("lost packet %0d from %0d to %0d: lost detection at %0d, tail from %0d to %0d", p,
+               packet_start[p], packet_end[p], lost_at[0], tail_rise[0], tail_fall[0]);
+    end
     if (race_kind != "" && !race_done) test_fail("no preempting decision for the race");
 
     if (hold_gain >= 0) begin
@@ -390,6 +430,10 @@ module tb_agc_det;
           hits++;
           d = i;
         end
+      end
+      if (p == withheld) begin
+        if (hits != 0) test_fail($sformatf("packet %0d detected without room", p));
+        continue;
       end
       if (hits != 1) test_fail($sformatf("packet %0d detected %0d times", p, hits));
 
