@@ -66,6 +66,15 @@ module dvr_xcvr_model
   real dc_i[NUM_CHAINS];
   real dc_q[NUM_CHAINS];
 
+  // Offset slope per chain in LSB per gain step from gain 64, which moves the
+  // offset with the gain as the LO leakage of a real transceiver does. The
+  // ramp after a gain change moves it as well. +dc_slope=N sets up to N/10
+  // LSB per step on every rail, with a pattern of its own.
+  localparam real SLOPE_PATTERN_I[4] = '{-0.5, 1.0, 0.75, -1.0};
+  localparam real SLOPE_PATTERN_Q[4] = '{1.0, 0.5, -1.0, -0.75};
+  real dc_slope_i[NUM_CHAINS];
+  real dc_slope_q[NUM_CHAINS];
+
   // Cycles between sets. A bench that feeds the narrow-mode rate directly sets
   // 6 before playing, and the gain ramp then keeps its 0.8 us in 8 sets.
   int set_cycles = CYCLES_PER_SAMPLE;
@@ -98,12 +107,19 @@ module dvr_xcvr_model
 
   initial begin
     int dc_offset;
+    int dc_slope;
     foreach (skew[c]) skew[c] = 0;
     dc_offset = 0;
+    dc_slope  = 0;
     void'($value$plusargs("dc_offset=%d", dc_offset));
+    void'($value$plusargs("dc_slope=%d", dc_slope));
     foreach (dc_i[c]) dc_i[c] = real'(dc_offset) * DC_PATTERN_I[c%4];
     foreach (dc_q[c]) dc_q[c] = real'(dc_offset) * DC_PATTERN_Q[c%4];
+    foreach (dc_slope_i[c]) dc_slope_i[c] = real'(dc_slope) / 10.0 * SLOPE_PATTERN_I[c%4];
+    foreach (dc_slope_q[c]) dc_slope_q[c] = real'(dc_slope) / 10.0 * SLOPE_PATTERN_Q[c%4];
     if (dc_offset != 0) $display("xcvr: DC offset of up to %0d LSB on every rail", dc_offset);
+    if (dc_slope != 0)
+      $display("xcvr: DC offset moving by up to %.1f LSB per gain step", real'(dc_slope) / 10.0);
     foreach (offset[c]) offset[c] = 0;
     clear_statistics();
     adc_valid = '0;
@@ -299,8 +315,10 @@ module dvr_xcvr_model
           bit  clip;
           clip = 0;
           source_sample(c, re, im);
-          pending_i[c] = quantize(re, scale, dc_i[c], clip);
-          pending_q[c] = quantize(im, scale, dc_q[c], clip);
+          pending_i[c] =
+              quantize(re, scale, dc_i[c] + dc_slope_i[c] * (gain_now - REFERENCE_GAIN), clip);
+          pending_q[c] =
+              quantize(im, scale, dc_q[c] + dc_slope_q[c] * (gain_now - REFERENCE_GAIN), clip);
           if (clip) clipped[c]++;
           if (at_rail(pending_i[c]) || at_rail(pending_q[c])) railed[c]++;
           offset[c] = strobe_offset(c);

@@ -48,7 +48,7 @@ EXTRA = {
     "tone": dict(tone_len=20000, tone_freq=1e6, tone_inr=10.0),
     "hdr_crc_fail": dict(follow=1),
     "unsupported": dict(kind="mcs", follow=1),
-    "preempt": dict(rise=10.0, at=0.5),
+    "preempt": dict(rise=10.0, at=0.5, lost=0.0, first_length=0),
     "signal_loss": dict(at=0.5, follow=1, rest=40, lost_at=0),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
     "order": dict(after=20, stray_len=160, weak_snr=8.0, rest=100),
@@ -344,11 +344,23 @@ def case_unsupported(opts, rng):
 
 
 def case_preempt(opts, rng):
+    """A packet preempted by one rise dB stronger, a fraction at of the way through its payload.
+
+    With lost set, the stronger packet's signal vanishes that fraction of the way
+    through its own payload. first_length, when set, gives the first packet a
+    length of its own.
+    """
     gap = opts["gap"]
-    first, first_sent, _ = _packet(opts, rng)
+    first, first_sent, _ = _packet(dict(opts, length=opts["first_length"] or opts["length"]), rng)
     second, second_sent, _ = _packet(opts, rng, level=opts["level"] + opts["rise"])
     data = first_sent.info.offsets["data"]
     cut = gap + data + int(opts["at"] * (first_sent.info.n_samples - data))
+    if opts["lost"]:
+        second_data = second_sent.info.offsets["data"]
+        vanish = second_data + int(opts["lost"] * (second_sent.info.n_samples - second_data))
+        second = channel.signal_loss(second, vanish)
+        second_sent.cause, second_sent.pay_crc_ok = CAUSE_SIGNAL_LOST, 0
+        second_sent.delivered = _aborted_bytes(second_sent, cut, cut + vanish)
     parts = [(first, first_sent, gap), (second, second_sent, cut)]
     capture = _assemble(opts, rng, parts, cut + second.shape[1] + gap)
     first_sent.cause, first_sent.pay_crc_ok = CAUSE_PREEMPTED, 0

@@ -110,6 +110,19 @@ def test_signal_loss_closes_and_rearms():
     assert first.end < case.sent[1].start < second.detected
 
 
+def test_signal_loss_after_preemption():
+    # The stronger packet arrives in the short packet's long training and loses its
+    # signal half way through its payload, after the short packet has ended
+    settings = ["rise=20", "at=-0.05", "lost=0.5", "first_length=100", "mcs=3", "length=400"]
+    case = cases.build("preempt", SEED, settings)
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_PREEMPTED, rx.CAUSE_SIGNAL_LOST]
+    first, second = records
+    assert len(first.payload) == 0
+    check_closed_early(second, case.sent[1], rx.CAUSE_SIGNAL_LOST)
+    assert case.sent[0].start + case.sent[0].info.n_samples < second.end
+
+
 def test_signal_loss_alone():
     case = cases.build("signal_loss", SEED, ["follow=0", "at=0.3"])
     records = receive(case)

@@ -5,6 +5,8 @@ import itertools
 import sys
 from pathlib import Path
 
+import numpy as np
+
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "model"))
 from dvr_model import cases, phy, sync, tx  # noqa: E402
@@ -295,14 +297,61 @@ def saturation(chains, streams):
             single(1103, 5, 100, narrow=1, extra=strong), single(1104, 5, 300, narrow=1)]
 
 
+def saturation_narrow(chains, streams):
+    # Narrow mode alone: a packet 30 dB over the AGC target and one 50 dB over it,
+    # whose short training still clips after the first step, each followed by
+    # one at the usual level on the same noise floor
+    return [single(1105, 2, 100, narrow=1, extra=["level=10", "snr=70"]),
+            single(1106, 3, 300, narrow=1),
+            single(1107, 4, 200, narrow=1, extra=["level=30", "snr=90"]),
+            single(1108, 5, 300, narrow=1)]
+
+
+def preempt_loss(chains, streams, arrival=None):
+    # A packet 20 dB stronger arrives in the long training of a short one, timed
+    # so that the short packet's fine boundary comes while the preempting
+    # detection is in flight. The short packet ends under the stronger one, whose
+    # signal then vanishes half way through its payload, which must still close
+    # it with cause 5.
+    first_length, length, mcs = 100, 400, 3
+    total = tx.packet_samples(first_length, mcs, 1)
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    offset = arrival if arrival is not None else PREEMPT_LOSS_ARRIVAL[chains]
+    return [dict(name="preempt", seed=1240, causes=[4, 5],
+                 settings=["rise=20", f"at={(offset - data) / (total - data):.6f}", "lost=0.5",
+                           f"first_length={first_length}", f"mcs={mcs}", f"length={length}"])]
+
+
+# Arrival of the stronger packet in samples after the first one's start, per
+# chain count. The decision must come 1 or 2 cycles before the first packet's
+# boundary, which the two builds reach at different sets.
+PREEMPT_LOSS_ARRIVAL = {2: 294, 4: 292}
+
+
+def clipping_draw(seed, settings, chains, streams, gap, draws=5):
+    # First seed (seed, seed + 1000, ...) whose interferer comes within 6 dB of
+    # full scale on its strongest chain before the first packet. Its flat Rayleigh
+    # gains put the two-chain narrow-mode draw of seed 1151 13 dB under, where it
+    # never clips at the search gain.
+    for draw in range(draws):
+        case = cases.build("burst", seed + 1000 * draw,
+                           settings + [f"n_rx={chains}", f"streams={streams}"])
+        power = np.mean(np.abs(case.samples[:, :gap]) ** 2, axis=1)
+        if 10 * np.log10(np.max(power)) >= -6:
+            return seed + 1000 * draw
+    raise ValueError(f"no draw from seed {seed} clips at the search gain")
+
+
 def interferer_dc(chains, streams):
     # A continuous OFDM interferer 6 dB under full scale at the search gain, which
     # clips there and keeps the gain stepped down between packets, with packets
     # 16 dB above it at 30 dB SNR. The runs add a DC offset in the transceiver.
-    settings = ["count=3", "gap=4000", "level=10", "snr=30", "interferer_inr=14",
+    gap = 4000
+    settings = ["count=3", f"gap={gap}", "level=10", "snr=30", "interferer_inr=14",
                 "interferer_freq=1e6", "mcs=3", "length=300"]
-    return [dict(name="burst", seed=1150, redraw=3, settings=settings),
-            dict(name="burst", seed=1151, redraw=3, settings=settings + ["narrow=1"])]
+    return [dict(name="burst", seed=clipping_draw(seed, settings + extra, chains, streams, gap),
+                 redraw=3, settings=settings + extra)
+            for seed, extra in ((1150, []), (1151, ["narrow=1"]))]
 
 
 def singular(chains, streams):
@@ -456,6 +505,8 @@ SCENARIOS = {
     "saturation": saturation,
     "singular": singular,
     "interferer_dc": interferer_dc,
+    "saturation_narrow": saturation_narrow,
+    "preempt_loss": preempt_loss,
     "signal_loss": signal_loss,
     "early_loss": early_loss,
     "slip": slip,
@@ -477,6 +528,8 @@ def main():
     if name not in SCENARIOS:
         raise SystemExit(f"unknown scenario {name}; scenarios: {', '.join(SCENARIOS)}")
     options = {"mask": int(opts["mask"], 0)} if "mask" in opts else {}
+    if "arrival" in opts:
+        options["arrival"] = int(opts["arrival"])
     cases.write_sequence(out, SCENARIOS[name](chains, streams, **options), chains, streams)
     if name == "reset":
         traffic = [dict(name="burst", seed=902, settings=["count=3", "gap=200", "length=600",

@@ -21,56 +21,136 @@ module tb_top_e2e
   string scenario;
 
   // DC left in the front end's raw output while the search holds a gain below
-  // the search gain, from 200 sets after the last gain change or hold
+  // the search gain, from 200 sets after the last gain change or hold, kept
+  // apart for normal and narrow mode
   localparam int DC_SETTLED_SETS = 200;
   localparam int DC_MIN_SETS = 2000;
   localparam real DC_MEAN_LIMIT = 3.0;
   localparam logic [6:0] SEARCH_GAIN = 7'd64;
+  localparam int MODES = 2;
+  localparam string MODE_NAME[MODES] = '{"normal", "narrow"};
 
   int dc_since = 0;
-  int dc_sets = 0;
-  longint dc_sum[NUM_CHAINS][2];
+  int dc_sets[MODES];
+  longint dc_sum[MODES][NUM_CHAINS][2];
+  real dc_gain_sum[MODES];
   logic [6:0] dc_gain_seen = SEARCH_GAIN;
 
-  initial foreach (dc_sum[c, rail]) dc_sum[c][rail] = 0;
+  initial begin
+    foreach (dc_sets[mode]) dc_sets[mode] = 0;
+    foreach (dc_gain_sum[mode]) dc_gain_sum[mode] = 0.0;
+    foreach (dc_sum[mode, c, rail]) dc_sum[mode][c][rail] = 0;
+  end
 
   always @(posedge harness.clk) begin
+    int mode;
+    mode = int'(harness.dut.cfg.narrow);
     if (harness.dut.rf_gain != dc_gain_seen || harness.dut.dc_busy) begin
       dc_since <= 0;
     end else if (harness.dut.raw.valid) begin
       if (dc_since < DC_SETTLED_SETS) begin
         dc_since <= dc_since + 1;
       end else if (harness.dut.rf_gain < SEARCH_GAIN) begin
-        dc_sets <= dc_sets + 1;
+        dc_sets[mode] <= dc_sets[mode] + 1;
+        dc_gain_sum[mode] <= dc_gain_sum[mode] + real'(harness.dut.rf_gain);
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          dc_sum[c][0] <= dc_sum[c][0] + longint'(harness.dut.raw.data[c].re);
-          dc_sum[c][1] <= dc_sum[c][1] + longint'(harness.dut.raw.data[c].im);
+          dc_sum[mode][c][0] <= dc_sum[mode][c][0] + longint'(harness.dut.raw.data[c].re);
+          dc_sum[mode][c][1] <= dc_sum[mode][c][1] + longint'(harness.dut.raw.data[c].im);
         end
       end
     end
     dc_gain_seen <= harness.dut.rf_gain;
   end
 
+  // The offset is given at gain 64 with its slope per gain step, and the mean
+  // gain of the measured sets shows where the offset stood
   task automatic check_dc_removed(ref int mismatches);
-    if (dc_sets < DC_MIN_SETS) begin
-      mismatches++;
-      $display("MISMATCH dc: %0d sets at a held gain below the search gain, need %0d", dc_sets,
-               DC_MIN_SETS);
-      return;
-    end
-    for (int c = 0; c < NUM_CHAINS; c++) begin
-      real mean_re = real'(dc_sum[c][0]) / real'(dc_sets);
-      real mean_im = real'(dc_sum[c][1]) / real'(dc_sets);
-      $display("dc: chain %0d offset %.1f %.1f LSB, mean after removal %.2f %.2f LSB over %0d sets",
-               c, harness.xcvr.dc_i[c], harness.xcvr.dc_q[c], mean_re, mean_im, dc_sets);
-      if (mean_re > DC_MEAN_LIMIT || mean_re < -DC_MEAN_LIMIT || mean_im > DC_MEAN_LIMIT
-          || mean_im < -DC_MEAN_LIMIT) begin
+    for (int mode = 0; mode < MODES; mode++) begin
+      real gain;
+      if (dc_sets[mode] < DC_MIN_SETS) begin
         mismatches++;
-        $display("MISMATCH dc: chain %0d keeps more than %.1f LSB of DC at the held gain", c,
-                 DC_MEAN_LIMIT);
+        $display("MISMATCH dc: %0d sets at a held gain below the search gain in %s mode, need %0d",
+                 dc_sets[mode], MODE_NAME[mode], DC_MIN_SETS);
+        continue;
+      end
+      gain = dc_gain_sum[mode] / real'(dc_sets[mode]);
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        real mean_re = real'(dc_sum[mode][c][0]) / real'(dc_sets[mode]);
+        real mean_im = real'(dc_sum[mode][c][1]) / real'(dc_sets[mode]);
+        $display(
+            "dc %s: chain %0d offset %.1f %.1f LSB at mean gain %.1f, mean after removal %.2f %.2f LSB over %0d sets",
+            MODE_NAME[mode], c, harness.xcvr.dc_i[c] + harness.xcvr.dc_slope_i[c] * (gain - 64.0),
+            harness.xcvr.dc_q[c] + harness.xcvr.dc_slope_q[c] * (gain - 64.0), gain, mean_re,
+            mean_im, dc_sets[mode]);
+        if (mean_re > DC_MEAN_LIMIT || mean_re < -DC_MEAN_LIMIT || mean_im > DC_MEAN_LIMIT
+            || mean_im < -DC_MEAN_LIMIT) begin
+          mismatches++;
+          $display(
+              "MISMATCH dc: chain %0d keeps more than %.1f LSB of DC at the held gain in %s mode",
+              c, DC_MEAN_LIMIT, MODE_NAME[mode]);
+        end
       end
     end
   endtask
+
+  // Saturation steps: the gain falls by AGC.SAT_STEP (its reset value), or to
+  // 0, outside a detection while the transceiver has clipped since the last
+  // change. Counted per mode.
+  localparam int SAT_STEP = 20;
+
+  int sat_steps[MODES];
+  logic [6:0] step_gain_seen = SEARCH_GAIN;
+  logic step_det_seen = 1'b0;
+  longint step_clipped = 0;
+
+  initial foreach (sat_steps[mode]) sat_steps[mode] = 0;
+
+  always @(posedge harness.clk) begin
+    longint clipped;
+    clipped = harness.xcvr.total_clipped();
+    if (clipped < step_clipped) step_clipped = 0;
+    if (harness.rst_n && harness.dut.rf_gain != step_gain_seen) begin
+      int expected;
+      expected = int'(step_gain_seen) > SAT_STEP ? int'(step_gain_seen) - SAT_STEP : 0;
+      if (!step_det_seen && int'(harness.dut.rf_gain) == expected && clipped > step_clipped)
+        sat_steps[int'(harness.dut.cfg.narrow)]++;
+      step_clipped = clipped;
+    end
+    step_gain_seen <= harness.dut.rf_gain;
+    step_det_seen  <= harness.dut.det_valid;
+  end
+
+  task automatic check_saturation_steps(int wanted[MODES], ref int mismatches);
+    for (int mode = 0; mode < MODES; mode++) begin
+      $display("saturation steps in %s mode: %0d, at least %0d wanted", MODE_NAME[mode],
+               sat_steps[mode], wanted[mode]);
+      if (sat_steps[mode] < wanted[mode]) begin
+        mismatches++;
+        $display("MISMATCH agc: %0d saturation steps in %s mode, expected at least %0d",
+                 sat_steps[mode], MODE_NAME[mode], wanted[mode]);
+      end
+    end
+  endtask
+
+  // Fine boundaries of a packet on air that arrive while a preempting detection
+  // is in flight, from its decision to its det_valid. The preempt_loss case
+  // prints every boundary and preempting decision, because its arrival is
+  // placed by their cycles.
+  int boundaries_in_flight = 0;
+
+  always @(posedge harness.clk) begin
+    if (harness.rst_n && scenario == "preempt_loss") begin
+      if (harness.dut.boundary_valid)
+        $display("preempt_loss: fine boundary at cycle %0d", harness.xcvr.cycle);
+      if (harness.dut.u_agc_det.held && harness.dut.u_agc_det.room && harness.dut.u_agc_det.on_air)
+        $display("preempt_loss: preempting decision at cycle %0d", harness.xcvr.cycle);
+    end
+    if (harness.rst_n && harness.dut.boundary_valid && harness.dut.u_agc_det.on_air &&
+        harness.dut.u_agc_det.in_flight) begin
+      boundaries_in_flight++;
+      $display("boundary with a detection in flight at cycle %0d", harness.xcvr.cycle);
+    end
+  end
 
   function automatic real noise_sigma(string plan);
     int fd;
@@ -192,9 +272,13 @@ module tb_top_e2e
       if (harness.latency_cycles.size() == 0) test_fail("no latency measured");
     end
 
-    // Every chain clips while the AGC steps down from the search gain
-    if (scenario == "saturation") begin
+    // Every chain clips while the AGC steps down from the search gain, in
+    // normal and in narrow mode
+    if (scenario == "saturation" || scenario == "saturation_narrow") begin
       logic [31:0] count;
+      int wanted[MODES];
+      wanted = scenario == "saturation" ? '{1, 1} : '{0, 3};
+      check_saturation_steps(wanted, mismatches);
       for (int chain = 0; chain < NUM_CHAINS; chain++) begin
         harness.apb.read(REG_CNT_SAT0 + 12'(4 * chain), count);
         $display("saturation: CNT_SAT%0d reads %0d", chain, count);
@@ -205,8 +289,21 @@ module tb_top_e2e
       end
     end
 
-    // The DC offset of the transceiver is removed at the gain the interferer holds
-    if (scenario == "interferer_dc") check_dc_removed(mismatches);
+    // The DC offset of the transceiver is removed at the gain the interferer
+    // holds, and the clipping interferer steps the gain down in both modes
+    if (scenario == "interferer_dc") begin
+      check_dc_removed(mismatches);
+      check_saturation_steps('{1, 1}, mismatches);
+    end
+
+    // The old packet's fine boundary must have come with the preemption in flight
+    if (scenario == "preempt_loss") begin
+      $display("preempt_loss: %0d boundaries with a detection in flight", boundaries_in_flight);
+      if (boundaries_in_flight == 0) begin
+        mismatches++;
+        $display("MISMATCH preempt_loss: no fine boundary with the preemption in flight");
+      end
+    end
 
     if (mismatches != 0)
       test_fail($sformatf("%s: %0d mismatches against the model", scenario, mismatches));
