@@ -17,9 +17,12 @@ faults of the specification's rules. Tracing the packet after a preemption in th
 pass gave E1 to E3. Checking the model against the true clock offset after late detections
 gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
 model. A2 was a limit of the fine search's reach. Tracing the coarse span of a narrow-mode
-packet gave V3, a fault of the model. The table keeps the result. Top-level cases are named
-by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too. All
-of them are part of the test suite.
+packet gave V3, a fault of the model. Clipping in narrow mode, an old packet's boundary
+during a preemption, a bench case that withholds record space and a transceiver offset that
+moves with the gain gave G1 to G6. G1, G3 and G4 were faults of the specification's rules, G2
+a fault of the stimulus, and G5 and G6 stay open. The table keeps the result. Top-level cases
+are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
+too. All of them are part of the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -713,6 +716,96 @@ of them are part of the test suite.
      - fixed, narrow_mcs7_long_small failed at byte 291 before the harness change and at
        byte 3,992 before the decoder change, and passes with both. ``make latency`` passes
        in both builds
+
+   * - G1
+     - interferer_dc, narrow mode: the continuous interferer clipped 691 captured samples in
+       the large build and the AGC never stepped the gain down for it, as it does in normal
+       mode. The AGC looked for full-scale codes in the decimated sets, where the half-band
+       filter averages clipped peaks below full scale. In normal mode it looked at the
+       DC-removed sets, where removing an offset moves a clipped code off the rail on one
+       side.
+     - medium
+     - The front end raises a clip flag with every raw set from the codes as captured at 20
+       MS/s, before DC removal, and in narrow mode over both captured sets of a decimated set
+       (``raw_clip``). The AGC steps on that flag in both modes. ``CNT_SAT`` already counted
+       the captured codes.
+     - top_e2e.interferer_dc (both builds), which now needs a saturation step and 2,000 sets
+       of the DC check in each mode, and its ``_slope`` runs; top_e2e.saturation and
+       saturation_narrow, which count the steps per mode; fe (sat_large, sat_narrow,
+       sat_small, sat_small_narrow, which check the flag of every raw set)
+     - fixed, the narrow half of interferer_dc steps the gain down 7 times in each build
+       (13 and 15 clipped samples), and the DC left at the held gain is at most 0.8 LSB on
+       any rail in either mode
+   * - G2
+     - interferer_dc_small, narrow mode: after G1 the narrow half still had no set at a held
+       gain below the search gain. The flat Rayleigh gains of that draw (seed 1151, two
+       chains) put the interferer 13 and 20 dB under full scale, so it never clipped at the
+       search gain and nothing could step the gain down.
+     - low
+     - Each half of the case takes the first seed (1150 or 1151, then 1,000 up) whose
+       interferer comes within 6 dB of full scale on its strongest chain before the first
+       packet. The small build's narrow half takes seed 2151, and the other three keep
+       theirs.
+     - top_e2e.interferer_dc_small, interferer_dc_slope_small
+     - fixed
+   * - G3
+     - A packet 20 dB stronger arrives in the long training of another one, so that the old
+       packet's fine boundary comes 2 cycles after the preempting decision, before its
+       ``det_valid`` (preempt_loss). The boundary started the new packet's loss monitor ahead
+       of the new packet's own long training. Packet control ignores ``signal_loss`` before a
+       packet's boundary and the monitor pulses once per packet, so a loss counted that early
+       would have hidden a later one.
+     - low
+     - A boundary from a taken decision up to its ``det_valid`` belongs to the packet that the
+       detection replaces, as a close in those cycles does, and does not start the monitor.
+       Acquisition starts the new packet's search at ``det_valid``, so no boundary of the new
+       packet can come earlier.
+     - top_e2e.preempt_loss (both builds), where the new packet then loses its signal half
+       way through its payload and gives cause 5 as the model, and which fails on
+       ``a_loss_own_boundary`` in the checker without the fix (large build); the
+       ``dvr_agc_det`` proof, which fails at step 3 without the fix
+     - fixed, preempt_loss passes in both builds
+   * - G4
+     - agc_det.lost: a detection lost for lack of record space at the start of an 11,280-set
+       MCS 0 packet. Its tail ended about 1,300 sets into the packet, where the 32-set power
+       of the data dipped 3 dB below the short training's level for 10 sets. The DC
+       estimates would then learn the rest of the packet, and its end could give a second
+       lost detection, which is what the tail is for.
+     - medium
+     - The tail of a lost detection ends only after 32 full sets in a row below the drop
+       level. On the model's captures of 20 draws of that packet the longest dip ran to 16
+       sets with four chains and 26 with one. The tails of a timeout or early close keep
+       their single-set rule and the 4,096-set limit.
+     - agc_det (lost, small_lost); top_e2e.stall_full_large
+     - fixed, the tail ends 56 sets after the packet
+   * - G5
+     - saturation_narrow_small: the narrow-mode packet 50 dB over the target (+35 dBFS on one
+       chain) clips through three saturation steps and is detected late in its short
+       training. It decodes with every other field as the model, but reports an SCO of -29
+       where the model gives 6, beyond the tolerance of 33. The same capture 50 dB weaker,
+       taken with no saturation step, gives 8.
+     - low
+     - None yet. The model sees no clipping and has no search AGC, so it detects the packet
+       early in the short training. With the first 100 or 110 sets of the short training
+       replaced by noise, so that its own detection comes late, the model gives 14 and 37
+       instead of 6, so the record SCO of this 17-symbol packet follows where its detection
+       falls. The model needs the saturation steps to predict it.
+     - top_e2e.saturation_narrow_small
+     - open, listed in the README
+   * - G6
+     - saturation_offset: the saturation case with a static offset of up to 40 LSB on quiet
+       air. The detector takes a plateau on the offset 185 cycles after the receiver is
+       enabled, because the DC estimates start from 0 with a time constant of 128 sets and a
+       DC component correlates perfectly at delay 16. The false trigger times out and the
+       next one follows at the gain it left, so the records no longer match the model. An
+       offset that only moves with the gain, 0 at the search gain, passes
+       (saturation_slope).
+     - medium
+     - None yet. Starting the estimates with the relearn of a gain change at every restart
+       would remove the offset within a few sets, and the ``fe`` cases that measure the
+       loop's settling from 0 would then need an offset step of their own.
+     - top_e2e.saturation_offset (both builds)
+     - open, listed in the README
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -217,7 +217,10 @@ us) between two changes and ignores the 16 sets that follow a change, during whi
 transceiver settles as given on the Air interface page. While ``CTRL.ENABLE`` is 0, ``rf_gain``
 follows ``AGC.SEARCH_GAIN`` from the cycle after a write. While the receiver searches it starts
 from the search gain and steps down by ``AGC.SAT_STEP`` (limited at 0) after every settled set
-in which a chain saturates. If no plateau qualifies within 160 sample sets of the last change,
+in which a chain saturates. Saturation is taken from the codes as received at 20 MS/s, the
+ones ``CNT_SAT`` counts, so in narrow mode a decimated set saturates when either of the two
+received sets that complete it does. If no plateau qualifies within 160 sample sets of the
+last change,
 a gain above the search gain returns to it, and a gain below it rises to the gain that puts
 the strongest enabled chain at ``AGC.TARGET``, but not above the search gain. A continuous
 signal that clips at the search gain therefore holds the gain where it sits at the target

@@ -167,15 +167,17 @@ Unit tests
      - exists
    * - fe
      - ``dvr_fe``
-     - integer model of DC removal with its relearn at a gain change, saturation counts,
-       derotation phase, half-band response,
+     - integer model of DC removal with its relearn at a gain change, saturation counts and
+       the clip flag of every raw set in normal and narrow mode, derotation phase, half-band
+       response,
        strobe rule, drop and insert, restart, rate and latency, both builds
      - exists
    * - agc_det
      - ``dvr_agc_det``
      - gain sequence from weak, strong and saturating starts, detection in multipath at 10 and
        30 dB, none on noise, coarse boundary, stray trigger and tone re-arm rules, the gain
-       held under a continuous interferer that clips at the search gain, both builds,
+       held under a continuous interferer that clips at the search gain, the tail of a
+       detection lost for lack of record space over a packet of 11,280 sets, both builds,
        and with four chains preemption and a close of the old packet or a restart of the
        search between a decision and its ``det_valid``
      - exists
@@ -297,6 +299,15 @@ model keeps, counted from the wave's first.
        figures of its last symbol reported before the close, the second decoded
      - review 3, corner case
      - exists
+   * - ``preempt_loss``
+     - a 100-byte MCS 3 packet preempted by a 400-byte one 20 dB stronger that arrives 292
+       samples after it (294 in the small build), so that the first packet's fine boundary
+       comes 2 cycles after the preempting decision, while the detection is in flight. The
+       first packet ends under the second, whose signal vanishes half way through its
+       payload. Exactly two records, the first preempted with no payload, the second cause 5
+       with the bytes written, and at least one boundary seen with the detection in flight
+     - loss monitor, corner case
+     - exists
    * - ``preempt_phases``
      - as ``preempt`` with a 2-stream packet and the stronger packet arriving 20 samples into
        the long training, the header and the stream training, exactly two records each, the
@@ -392,9 +403,26 @@ model keeps, counted from the wave's first.
        packet at the usual level, normal and narrow mode, both decoded as the model, and
        ``CNT_SAT`` nonzero on every enabled chain. With the default ``AGC.SAT_STEP`` of 20 dB
        the AGC steps down within the short training, so the converter clips through its first
-       part only
+       part only. At least one saturation step (the gain falling by 20 dB outside a detection
+       after the transceiver clipped) in each mode
      - corner case
      - exists
+   * - ``saturation_narrow``
+     - narrow mode only: the packets of ``saturation`` and a pair with a packet 50 dB over the
+       target, whose short training still clips after the first step, at least three
+       saturation steps in all
+     - corner case
+     - exists; fails in the small build, see below
+   * - ``saturation_slope``
+     - ``saturation`` with the transceiver model's offset moving by 1 LSB per gain step from 0
+       at gain 64 (``+dc_slope=10``), so the gain steps of the short training move the offset
+       by up to 32 LSB while the estimates are held. Every packet bit-exact with its record
+     - DC removal, AGC
+     - exists
+   * - ``saturation_offset``
+     - ``saturation`` with the offset of ``interferer_dc`` (``+dc_offset=40``) on quiet air
+     - DC removal
+     - exists; fails, see below
    * - ``interferer_dc``
      - a continuous OFDM interferer 1 MHz off the carrier, 6 dB under full scale at the search
        gain and 14 dB over the noise, so it clips at the search gain and the AGC steps down
@@ -404,7 +432,16 @@ model keeps, counted from the wave's first.
        the model, which sees neither the clipping nor the DC offset. No other record is
        allowed. The mean of the DC-removed raw stream, over the sets at a gain below the
        search gain that come at least 200 sets after the last gain change and outside packets
-       and their tails, must lie within 3 LSB on every rail, over at least 2,000 sets
+       and their tails, must lie within 3 LSB on every rail, over at least 2,000 sets in each
+       mode, and each mode needs at least one saturation step. Each mode takes the first seed
+       (1150 and 1151, then 1,000 up) whose interferer comes within 6 dB of full scale on its
+       strongest chain before the first packet, because the flat Rayleigh gains of the
+       two-chain narrow-mode draw of seed 1151 put it 13 dB under
+     - DC removal, AGC
+     - exists
+   * - ``interferer_dc_slope``
+     - ``interferer_dc`` with the offset moving by 1 LSB per gain step as well
+       (``+dc_offset=60 +dc_slope=10``), the same checks
      - DC removal, AGC
      - exists
    * - ``singular``
@@ -506,6 +543,15 @@ The top-level cases that fail on the design fail for these reasons:
   sample later the model gives 140, which the design's 144 matches. A packet of four data
   symbols moves its record SCO by about 2 ppm per sample of boundary, so the case passes or
   fails on the tie.
+
+- ``saturation_narrow`` (small build): the packet 50 dB over the target clips through three
+  saturation steps and is detected late in its short training, and its record SCO is -29
+  where the model gives 6. The model, which has no search AGC, detects it early, and with its
+  own detection moved as late it gives 14 to 37, so the record SCO of this 17-symbol packet
+  follows where the detection falls.
+- ``saturation_offset``: the static offset on quiet air qualifies a plateau 185 cycles after
+  the receiver is enabled, before the DC estimates, which start from 0, have removed it.
+  Every packet decodes, but the false triggers give records that the model does not.
 
 Record SCO against the true offset
 ----------------------------------
@@ -740,8 +786,9 @@ four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, u
        rose during the detection, and otherwise only at the first set that shows either, with
        no detection and no lost detection before that. The detector is on air while packet
        control is, and otherwise only with a detection in flight or in the cycle of
-       ``air_done``, a detection while a packet is on air preempts it, and a plateau pending
-       after a timeout is decided at a ready set
+       ``air_done``, a detection while a packet is on air preempts it, a plateau pending
+       after a timeout is decided at a ready set, and the loss monitor starts only at a
+       boundary that came with no detection in flight
      - 8
      - 30
    * - ``dvr_outbuf``
@@ -861,7 +908,8 @@ them in simulation: ``a_flush_once`` and ``a_armed_after_abort`` in ``dvr_pkt_ct
 ``a_write_not_held``, ``a_last_release_frees`` and ``a_free_unowned`` in ``dvr_fdbuf_chk``,
 ``a_no_overwrite`` in ``dvr_deint_chk``, ``a_cfg_by_write``, ``a_snapshot_hold`` and
 ``a_snapshot_load`` in ``dvr_regs_chk``, and ``a_rearm_rule``, ``a_on_air_with_packet``,
-``a_on_air_own``, ``a_preempt_on_air`` and ``a_take_at_ready`` in ``dvr_agc_det_chk``. One record per detection, written order and re-arm
+``a_on_air_own``, ``a_preempt_on_air``, ``a_take_at_ready`` and ``a_loss_own_boundary`` in
+``dvr_agc_det_chk``. One record per detection, written order and re-arm
 time were already there (``a_record_once``, ``a_written_order``, ``a_rearm``).
 
 Not proved:

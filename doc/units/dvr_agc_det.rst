@@ -26,6 +26,10 @@ Ports
    * - ``raw_in``
      - in
      - ``dvr_sample_if.dst``, raw sets at most one per 3 cycles
+   * - ``raw_clip``
+     - in
+     - Valid with ``raw_in``, a full-scale code in the captured sets of this raw set (the
+       front end's clip flag)
    * - ``room``
      - in
      - A table entry and record space are free
@@ -178,8 +182,12 @@ packet on air for a restart.
 Gain control
 ------------
 
-While a packet is not on air, every settled set in which an enabled chain shows a full-scale
-code (-2048 or 2047 on I or Q) steps the gain down by ``AGC.SAT_STEP``, limited at 0. When 160
+While a packet is not on air, every settled set with ``raw_clip`` set steps the gain down by
+``AGC.SAT_STEP``, limited at 0. The front end raises the flag when an enabled chain had a
+full-scale code (-2048 or 2047 on I or Q) as captured at 20 MS/s, before DC removal, and in
+narrow mode in either of the two captured sets that complete a decimated set. Note that the
+gain law below still works on the decimated power, so in narrow mode a signal whose power
+lies mostly outside the narrow band can clip at a gain that the law would choose. When 160
 settled sets pass after the last change, or after the end of the last packet on air, without a
 plateau qualifying, a gain above ``AGC.SEARCH_GAIN`` returns to it. A gain below it is raised
 by the detection law below, taken on the full set that completes the 160,
@@ -297,23 +305,34 @@ there without another restart. The receiver holds the DC estimates while ``tail_
 set, and for the settling time after it falls.
 
 A lost detection outside a packet on air leaves a packet that nothing follows either, so it
-starts a tail as well. This tail starts from the summed power of the lost plateau and has no
-4,096-set limit, because a lost packet can be much longer than that (a 4,095-byte packet at
-MCS 7 over four streams lasts about 12,700 sets). It ends at the 3 dB drop, where it restarts
-the correlator. Without it the DC estimates learn the lost packet, and the end of the packet
-qualifies a plateau on noise that counts as a second lost detection. The receiver also
-rewinds the DC estimates at a lost detection, as it does at a detection.
+starts a tail as well. Without it the DC estimates learn the lost packet, and the end of the
+packet qualifies a plateau on noise that counts as a second lost detection. This tail starts
+from the summed power of the lost plateau and has no 4,096-set limit, because a lost packet
+can be much longer than that (a 4,095-byte packet at MCS 7 over four streams lasts about
+12,700 sets). It ends once 32 full sets in a row have shown the 3 dB drop, and there it
+restarts the correlator. A single set is not enough over a long packet, because the 32-set
+power of OFDM data in 50 ns multipath dips 3 dB below the short training's level for a few
+sets now and then. In the bench's ``lost`` capture it did so for 10 sets in a row about 1,300
+sets into the 11,280-set packet, which ended the tail there. On the model's captures of 20
+draws of the same packet the longest dip ran to 16 sets with four chains and to 26 with one.
+The receiver also rewinds the DC estimates at a lost detection, as it does at a detection.
 
 Monitors
 --------
 
 The power-rise monitor is the preemption rule above. The loss monitor starts at the packet's
-fine boundary (``boundary_valid``), so a short training without a long training closes on the
-acquisition timeout. From then on it counts full sets whose summed power is more than
+own fine boundary (``boundary_valid``), so a short training without a long training closes on
+the acquisition timeout. From then on it counts full sets whose summed power is more than
 ``PKT.LOSS_THRESHOLD`` dB below the locked level, and pulses ``signal_loss`` when
 ``PKT.LOSS_TIME`` x 16 consecutive sets have done so (a value of 0 turns it off). It pulses
-once per packet. The unit bench ties ``boundary_valid`` low and does not check the monitor,
-which the top-level ``signal_loss`` cases exercise.
+once per packet.
+
+A boundary from the decision of a preempting detection up to its ``det_valid`` belongs to the
+packet that the detection replaces, because acquisition starts the new packet's search at
+``det_valid``, so it does not start the monitor. Otherwise the new packet's monitor would run
+from before its own long training, and a loss counted there, which packet control ignores,
+would use up the packet's one pulse. The unit bench ties ``boundary_valid`` low and does not
+check the monitor, which the top-level ``signal_loss`` and ``preempt_loss`` cases exercise.
 
 Latency
 -------
@@ -439,13 +458,20 @@ and the design's estimate between 2 early and 4 late in the runs below.
        must be set from the close to the packet's end and fall within 64 sets after it, and
        no detection may follow. Without the restart at the end of the tail, a detection on
        noise followed 48 sets after the packet.
+   * - ``lost``
+     - Two MCS 0 packets of 400 bytes, 3,000 sets apart, with ``room`` low from the start to
+       200 sets after the first one ends. The first packet gives exactly one lost detection
+       in its short training and no detection, its tail must rise with the lost detection and
+       fall within 64 sets after the packet's end (11,280 sets after its start), and no second
+       lost detection may follow. The second packet is detected as usual.
    * - ``interferer``
      - 20,000 sets of the continuous OFDM interferer of ``top_e2e.interferer_dc`` (1 MHz off
        the carrier, 14 dB over the noise, clipping at the search gain) and no packet. No
        detection, at most 6 gain changes, and a final gain within 3 dB of the rise law on
        the capture's strongest-chain power (44 with four chains, 48 with two)
    * - ``small_*``
-     - ``mp10``, ``tone``, ``stray``, ``stray_late`` and ``interferer`` with two chains
+     - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer`` and ``lost`` with two
+       chains
    * - ``preempt``
      - The model's ``preempt`` case: a packet 10 dB stronger arrives in the middle of the
        first one's payload and is taken with ``det_preempt``
@@ -472,23 +498,28 @@ the detector waits, so a detector that never waited would still pass ``tone`` an
 The checker also follows packet control's packet on air from ``det_valid``, ``acq_timeout``
 and ``air_done``. It asserts that the unit is on air while packet control is and otherwise
 only with a detection in flight (``a_on_air_with_packet``, ``a_on_air_own``), that a detection
-while a packet is on air carries ``det_preempt`` (``a_preempt_on_air``), and that a plateau
-pending after a timeout is decided at a ready set (``a_take_at_ready``). The ``race_*`` runs
+while a packet is on air carries ``det_preempt`` (``a_preempt_on_air``), that a plateau
+pending after a timeout is decided at a ready set (``a_take_at_ready``), and that the loss
+monitor runs only after a boundary that came with no detection in flight since the last
+taken decision (``a_loss_own_boundary``). The ``race_*`` runs
 fire the first of these, or ``no_decision_in_restart`` and the bench's gain check, when the
 rules of Detection in flight are taken out.
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``
 proof). The outputs of ``dvr_agc_det_corr`` are cut, so the correlator's flags and logarithms
 are free apart from one set per 3 cycles, a full set being ready, and every set being ready
-after a ready one until the correlator restarts (its fill only grows between restarts).
-Packet control is played as it is built. It takes every ``det_valid``, also in a cycle with a
-close or a restart, a timeout ends the packet on air at once, and any other close, a restart
-included, raises ``air_done`` one cycle later. Closes and restarts may come in any cycle, so
-the races of Detection in flight are part of the proof. Besides the re-arm rules it proves
-the agreement of that section (on air while packet control is, and otherwise only with a
-detection in flight or in the cycle of ``air_done``), that a detection while a packet is on
-air carries ``det_preempt``, and that a plateau pending after a timeout is decided at a ready
-set. The unit without the rules of Detection in flight fails the proof at step 4. The cover
-task reaches a timeout with a detection in flight, ``air_done`` in the cycle after
-``det_valid``, a detection dropped by a restart, and a saturated set with a plateau pending. The proof does not cover the correlator's refill after the restart at ``air_done``,
-which also has to fit in the 2 us, nor the power-rise compare, which it takes as given.
+after a ready one until the correlator restarts (its fill only grows between restarts). Packet
+control is played as it is built. It takes every ``det_valid``, also in a cycle with a close or
+a restart, a timeout ends the packet on air at once, and any other close, a restart included,
+raises ``air_done`` one cycle later. Closes and restarts may come in any cycle, so the races of
+Detection in flight are part of the proof. Besides the re-arm rules it proves the agreement of
+that section (on air while packet control is, and otherwise only with a detection in flight or
+in the cycle of ``air_done``), that a detection while a packet is on air carries
+``det_preempt``, that a plateau pending after a timeout is decided at a ready set, and that
+the loss monitor starts only at the packet's own boundary. The unit without the rules of
+Detection in flight fails the proof at step 4, and with a boundary in flight allowed to start
+the monitor at step 3. The cover task reaches a timeout with a detection in flight,
+``air_done`` in the cycle after ``det_valid``, a detection dropped by a restart, a saturated
+set with a plateau pending, and a boundary with a detection in flight. The proof does not cover
+the correlator's refill after the restart at ``air_done``, which also has to fit in the 2 us,
+nor the power-rise compare, which it takes as given.

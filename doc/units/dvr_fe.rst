@@ -3,7 +3,8 @@ dvr_fe
 
 ``dvr_fe`` is the chain front end. It takes a sample set from the transceiver inputs by the
 strobe rule, flags full-scale codes, removes DC on every chain and, in narrow mode, decimates
-by 2 with a half-band filter. The result is the raw stream, which goes to AGC and detection.
+by 2 with a half-band filter. The result is the raw stream, which goes to AGC and detection
+with a clip flag per set.
 A copy of the raw stream is derotated by one NCO shared by all chains, can drop or repeat one
 set on command, and goes to sync and the window buffer as the derotated stream.
 
@@ -64,6 +65,10 @@ Ports
    * - ``raw_out``
      - out
      - ``dvr_sample_if.src``: DC-removed sets, decimated in narrow mode, not derotated
+   * - ``raw_clip``
+     - out
+     - Valid with ``raw_out``, an enabled chain had a full-scale code in the captured sets of
+       this raw set (see Sample capture)
    * - ``rot_out``
      - out
      - ``dvr_sample_if.src``: derotated sets with drops and repeats applied
@@ -94,6 +99,18 @@ strobe, and longer gaps are accepted as they come. For example, reference strobe
 An accepted set in which a chain's I or Q is -2048 or +2047 pulses that chain's ``sat_inc``
 in cycle t+3. The check is made on the codes as captured, before DC removal, so it counts
 every accepted set at 20 MS/s in both modes.
+
+The same check gives the clip flag that the AGC steps its gain on. In normal mode
+``raw_clip`` is set with raw set n when any enabled chain pulses ``sat_inc`` for accepted set
+n. In narrow mode raw set o is made from accepted sets up to 2o+1, and its flag is set when
+either accepted set 2o or 2o+1 had a full-scale code, with the sets numbered as for the
+decimator below. The flag leads the filtered samples by the filter's group delay of about 10
+raw sets, which only makes the AGC react earlier. We flag the captured codes rather than the
+raw stream because the half-band filter averages clipped peaks below full scale, and
+because DC removal moves a clipped code away from the rail on one side. When the AGC still
+looked at the decimated stream, the narrow half of ``top_e2e.interferer_dc`` clipped 691
+captured samples in the large build and the gain was never stepped down for the
+interferer.
 
 DC removal
 ----------
@@ -174,8 +191,13 @@ version did, left a held gain with a frozen estimate (for example the offset of 
 
 The snapshots are not touched by a relearn. A packet whose short training clips at the
 current gain steps the gain down and relearns on the short training itself, and its
-detection rewinds to the older snapshot, which was taken before the step. The offset of the
-transceiver model does not depend on the gain, so that value still applies.
+detection rewinds to the older snapshot, which was taken before the step. A transceiver
+offset that does not depend on the gain is then removed exactly. One that moves with the
+gain (LO leakage does) leaves the change over the steps in the packet, because the estimate
+is held from the detection on. That residual lands on the unused DC subcarrier. With the
+transceiver model's offset moving by 1 LSB per gain step, packets whose gain moved by up to
+32 steps in their short training decode bit-exact with their records in
+``top_e2e.saturation_slope`` and ``top_e2e.interferer_dc_slope``.
 
 Half-band decimator
 -------------------
@@ -271,6 +293,7 @@ Output          Normal mode  Narrow mode
 ==============  ===========  ===========
 ``sat_inc``     3            3
 ``raw_out``     4            13
+``raw_clip``    4            13
 ``rot_out``     11           20
 ==============  ===========  ===========
 
@@ -339,7 +362,8 @@ Verification
 
 The testbench ``dv/tb/fe`` drives strobes and codes cycle by cycle from ``gen.py`` and compares
 every set on both outputs bit for bit against a NumPy model of the rules on this page. It also
-checks the counter strobes and measures the figures below from the RTL outputs. The runs cover
+checks the clip flag of every raw set and the counter strobes and measures the figures below
+from the RTL outputs. The runs cover
 the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
 spacing, repeat placement, the slip handshake, the counter strobes and the derotation
 schedule. Run it with
@@ -372,8 +396,13 @@ schedule. Run it with
        every rail.
      - Last residual above 3 LSB at most 55 sets after the step, rms 0.5 to 0.8 LSB
    * - ``sat_large``, ``sat_small``
-     - Clipped model packet at 0 dBFS with chain 1 disabled, exact count per chain
-     - 17, 0, 20, 200 (large) and 61, 0 (small), as the model
+     - Clipped model packet at 0 dBFS with chain 1 disabled, exact count per chain and the
+       clip flag of every raw set
+     - 17, 0, 20, 200 (large) and 61, 0 (small), as the model, with 227 and 61 raw sets
+       flagged
+   * - ``sat_narrow``, ``sat_small_narrow``
+     - The same in narrow mode, where the flag covers both captured sets of a raw set
+     - The same counts, with 202 and 54 raw sets flagged
    * - ``rot_large``, ``rot_narrow``, ``rot_small_narrow``
      - Tone at 1.3 MHz and amplitude 1500, six frequency changes and resets. Phase error of
        every sample against the exact phase within the bound above.

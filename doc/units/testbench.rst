@@ -296,7 +296,12 @@ is.
 
 A bench can set a DC offset per chain and rail in LSB (``dc_i``, ``dc_q``, 0 by default),
 which is added to 2048 x 10^((g - 64) / 20) x before rounding and clipping, so it does not
-scale with the gain, as the offset of a real converter path would not.
+scale with the gain, as the offset of a real converter path would not. A slope per chain and
+rail (``dc_slope_i``, ``dc_slope_q``, in LSB per gain step, 0 by default) adds
+slope x (g - 64) to it, with g the gain of the set as it ramps, which is how the LO leakage of
+a real transceiver moves with its gain. ``+dc_offset=N`` sets up to N LSB on every rail and
+``+dc_slope=N`` up to N/10 LSB per step, each rail with its own sign and size from a fixed
+pattern.
 
 .. list-table::
    :header-rows: 1

@@ -73,8 +73,8 @@ mm² with its macros, inside its budget, with no negative setup slack (see Synth
 | `dvr_rx` | every unit wired, header route, per-stream LLR split, NCO sum, slip index offset | `top_e2e`, `top_reset` |
 | common blocks | RAM wrappers, FIFO, flush-aware tag queue, complex multiplier, CORDIC, reciprocal, reciprocal square root | `common_*`, `make formal` (tag queue) |
 | `dvr_regs` | APB4 register map, snapshot, counters, interrupt | `regs`, `top_reset`, `top_e2e`, `make formal` |
-| `dvr_fe` | strobe rule, DC removal with hold, rewind and relearn at a gain change, saturation count, half-band decimator, NCO from octant tables with a one-time phase jump, derotation shared by two chains per multiplier, slip | `fe` |
-| `dvr_agc_det` | power, gain steps and saturation recovery, a held gain under a continuous signal that clips at the search gain, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, coarse boundary of a falling edge hidden by the refill, packet tail, preemption monitor, loss monitor from the fine boundary | `agc_det`, `make formal` |
+| `dvr_fe` | strobe rule, DC removal with hold, rewind and relearn at a gain change, saturation count and the AGC's clip flag from the captured codes in both modes, half-band decimator, NCO from octant tables with a one-time phase jump, derotation shared by two chains per multiplier, slip | `fe` |
+| `dvr_agc_det` | power, gain steps and saturation recovery, a held gain under a continuous signal that clips at the search gain, RSSI, delay-16 detection with products shared by two chains, plateau rules, re-arm rule, on-air state in step with packet control through a detection in flight, restart at every packet end, coarse boundary of a falling edge hidden by the refill, packet tail, the tail of a lost detection to the end of its packet, preemption monitor, loss monitor from the packet's own fine boundary | `agc_det`, `make formal` |
 | `dvr_sync` | NCO at 0 from each detection, then early estimates from the running coarse sum, coarse and fine CFO through one CORDIC, fine sum at one frequency, fine correction held to header symbol 1's guard with a phase jump, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
@@ -229,6 +229,9 @@ Failing unit tests:
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.stray_small`: seed 2, whose payload CRC fails in the model and in the design, has payload byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D too with its boundary one sample earlier, which the 3 dB rules of `dvr_sync` allow. The SCO of every 3 dB packet is within the tolerance derived in the test plan (seed 2 gives 1,360 against the model's 1,336).
 - `top_e2e.mcs_small`: the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where the model gives 105, because the design places T1 one set after the model. Its first path sits on a tie of the 1-bit matched filter, whose output there is 510 in the model against a threshold of 506 (half the peak) and 482 against 514 in the design. The tie follows the constant phase of the derotated sets, not the coarse estimate. On the model's samples at its coarse estimate the rule gives the model's boundary at 12 of 32 phases and the design's at the other 20, and at the phase the design's NCO leaves at the search (0.007 of a turn from the model's) it gives the design's filter outputs and boundary. The coarse estimates differ by 32 Hz (236 Hz in the design, 268 Hz in the model) over the same span and held sum, because the model decimates with its own filter. The model's rule on the design's half-band output of the 12-bit capture gives the design's sums to within 3 Hz.
+- `top_e2e.saturation_narrow_small`: the narrow-mode packet 50 dB over the AGC target (+35 dBFS on chain 1 at the search gain) clips through three saturation steps and is detected late in its short training. It decodes, with every field as the model's but the SCO, which is -29 where the model gives 6 (tolerance 33). The model sees no clipping and has no search AGC, so it detects the packet early. With the first 100 or 110 sets of the short training replaced by noise, so that its own detection comes late, the model gives 14 and 37, so the record SCO of this 17-symbol packet follows where the detection falls. The same capture 50 dB weaker, taken without a step, gives 8 in the design.
+- `top_e2e.saturation_offset_large`: with a static DC offset of up to 40 LSB on every rail on quiet air (noise of about 2 LSB rms), the detector takes a plateau on the offset 185 cycles after the receiver is enabled. The DC estimates start from 0 with a time constant of 128 sets, and a DC component correlates perfectly at delay 16. Each detection rewinds the estimates to a snapshot from before they had converged, so more false triggers follow around the later packets (cause 1 at gain 76, and cause 4 where a packet preempts one), while every packet itself decodes. An offset that moves with the gain from 0 at the search gain passes (`saturation_slope`). Starting the estimates with the relearn of a gain change at every restart would remove the offset within a few sets, but the `fe` cases that measure the loop's settling from 0 would need an offset step of their own, and it has not been done.
+- `top_e2e.saturation_offset_small`: as `top_e2e.saturation_offset_large`.
 - `top_e2e.sco_study_large`: (outside CI) three 4-stream packets at 36 to 39 dB have SINR codes 3 below the model's on two streams, and a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design with different wrong bytes. The record SCO follows the model (see the test plan).
 - `top_e2e.sco_study_small`: (outside CI) a 2-stream MCS 7 short-guard packet of 103 bytes at 39 dB, which the model decodes, fails its CRC-32 in the design (byte 57 is 0xD0 where the model gives 0xD2), and the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2. Not looked into.
 
@@ -271,14 +274,6 @@ a test):
   build have not been run at all. Note that the small build's default points (3 to 12 dB)
   start above its AWGN crossing, so the full run needs points down to 1 dB there.
 - `make pnr` does not exist yet.
-- The DC estimates learn at whatever gain the search holds and learn afresh after every gain
-  change. `top_e2e.interferer_dc` checks the removal at the gain that its interferer holds,
-  with the transceiver model's offset, which does not depend on the gain. An offset that
-  moves with the gain is run only in the `fe` bench (`relearn`).
-- In narrow mode the AGC looks for full-scale codes in the decimated sets, where the
-  half-band filter hides most clipping. The narrow half of `top_e2e.interferer_dc` clips 691
-  samples with 13 gain changes and still decodes, but the gain is not stepped down for the
-  clipping interferer as it is in normal mode. Not changed.
 
 Model:
 - The model counts its derotation phase from the first sample of a capture, while the front
@@ -345,13 +340,13 @@ Other weaknesses:
   so every data window takes 2 more samples of the 8-sample guard. The model also fails the
   packet on its own parity with the boundary moved 2 samples earlier. The top-level harness
   plays every narrow-mode wave on the model's parity, so no case checks the other one.
-- A fine boundary of the old packet that arrives while a preempting detection is in flight
-  (from its decision to its `det_valid`) starts the new packet's loss monitor before the new
-  packet's own boundary. Packet control ignores `signal_loss` before the boundary, and the
-  monitor pulses once per packet, so a loss seen that early would hide a later one. No test
-  reaches this.
-- The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
-  because the `agc_det` bench never withholds record space.
+- In a trial of `top_e2e.preempt_loss` with the stronger packet's signal lost while the
+  preempted one was still on air under it, the preempted packet's end, which nothing
+  follows, gave a false detection on the correlator's transient after it (cause 1, large
+  build). The case now lets the preempted packet end under the stronger one.
+- In narrow mode the AGC steps on clipping of the 20 MS/s codes but raises the gain by the
+  law on the decimated power, so a signal with most of its power outside the narrow band
+  could be raised back into clipping. No case has such a signal.
 - `make sweep` runs `mcs_full` (128 one-stream packets per build) outside CI. It passes in both
   builds, every payload bit-exact and every record within its tolerance, since the harness
   starts every narrow-mode wave on the decimation phase that the model takes. Only that phase
