@@ -22,11 +22,6 @@ module dvr_deint
   localparam int WORD_W = MAX_BPSC * LLR_W;
   localparam int SC_W = $clog2(NUM_DATA_SC);
   localparam int OUT_DEPTH = 8;
-  // The demapper can still hold four subcarriers of a flushed tag, which
-  // reach us within four cycles in which the input is not held. We drop the
-  // tag for twice as long.
-  localparam int DRAIN_CYCLES = 8;
-  localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   typedef struct packed {
     modulation_e         modulation;
@@ -67,8 +62,6 @@ module dvr_deint
   logic         [      TAG_W-1:0]                          discard_tag;
   logic                                                    discard_now;
   logic                                                    discard_match;
-  logic         [MAX_PACKETS-1:0][ DRAIN_W-1:0]            drain_left;
-  logic                                                    drain_now;
   logic                                                    flush_incoming;
   logic                                                    flush_filling;
   logic                                                    accept;
@@ -86,16 +79,16 @@ module dvr_deint
   logic         [            1:0][  ADDR_W-1:0]            rd_addr;
   logic         [            1:0][MAX_BPSC-1:0][LLR_W-1:0] rd_data;
 
-  // Input gate. Subcarriers of a flushed symbol are taken and dropped, and so
-  // are those of a flushed tag that were still on their way at the flush.
+  // Input gate. Subcarriers of a flushed symbol are taken and dropped, and a
+  // subcarrier of the tag in the cycle of its flush is taken even into a full
+  // buffer, because the demapper drops it from its output at that edge.
   assign discard_match = discard_active && (llr.tag == discard_tag);
-  assign drain_now = drain_left[llr.tag] != '0;
-  assign discard_now = discard_match || drain_now;
   assign flush_incoming = pkt.flush_valid && (pkt.flush_tag == llr.tag);
+  assign discard_now = discard_match || flush_incoming;
   assign flush_filling = pkt.flush_valid && (fill_sc != '0) && (pkt.flush_tag == block_tag);
   assign llr.ready = discard_now || !buffer_full[fill_index];
   assign accept = llr.valid && llr.ready;
-  assign write = accept && !discard_now && !flush_incoming && !flush_filling;
+  assign write = accept && !discard_now && !flush_filling;
   assign commit = write && llr.last;
 
   // Block framing at the first subcarrier of a symbol
@@ -137,10 +130,6 @@ module dvr_deint
         discard_tag <= pkt.flush_tag;
       end else if (accept && discard_match && llr.last) begin
         discard_active <= 1'b0;
-      end else if (accept && drain_now && !discard_match) begin
-        // A late subcarrier of a flushed tag, the rest of its symbol goes too
-        discard_active <= !llr.last;
-        discard_tag <= llr.tag;
       end else if (llr.valid && discard_active && !discard_match) begin
         discard_active <= 1'b0;
       end else if (pkt.param_valid && pkt.param_tag == discard_tag && !(accept && discard_match)) begin
@@ -149,21 +138,6 @@ module dvr_deint
         discard_active <= 1'b0;
       end
       if (pkt.flush_valid && pkt.flush_tag == block_tag) block_open <= 1'b0;
-    end
-  end
-
-  // Drain window of every flushed tag, counted in cycles the input is not held
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < MAX_PACKETS; t++) begin
-      if (!rst_n) begin
-        drain_left[t] <= '0;
-      end else if (pkt.flush_valid && pkt.flush_tag == TAG_W'(t)) begin
-        drain_left[t] <= DRAIN_W'(DRAIN_CYCLES);
-      end else if (pkt.param_valid && pkt.param_tag == TAG_W'(t)) begin
-        drain_left[t] <= '0;
-      end else if (drain_left[t] != '0 && !(llr.valid && !llr.ready)) begin
-        drain_left[t] <= drain_left[t] - 1'b1;
-      end
     end
   end
 

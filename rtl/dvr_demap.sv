@@ -2,13 +2,15 @@
 // +-1, +-3, ...), the piecewise-linear bit metrics are formed on I and Q, and
 // each metric is weighted by the SINR times a per-modulation gain, rounded and
 // saturated to 5 bits. One subcarrier enters per cycle into a four-stage
-// pipeline whose empty stages fill up while the output is held.
+// pipeline whose empty stages fill up while the output is held. A flush drops
+// the subcarriers of its tag from every stage.
 module dvr_demap
   import dvr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
+    dvr_pkt_if.unit pkt,
     dvr_soft_if.dst soft_in,
     dvr_llr_if.src  llr_out
 );
@@ -68,6 +70,13 @@ module dvr_demap
   assign enable_y = !valid_y || enable_metric;
   assign soft_in.ready = rst_n && enable_y;
 
+  // Entries of a flushed tag, wherever they are
+  logic flush_in;
+  logic flush_y;
+  logic flush_metric;
+  logic flush_scaled;
+  logic flush_out;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_y <= 1'b0;
@@ -75,10 +84,16 @@ module dvr_demap
       valid_scaled <= 1'b0;
       llr_out.valid <= 1'b0;
     end else begin
-      if (enable_y) valid_y <= soft_in.valid;
-      if (enable_metric) valid_metric <= valid_y;
-      if (enable_scaled) valid_scaled <= valid_metric;
-      if (enable_out) llr_out.valid <= valid_scaled;
+      if (enable_y) valid_y <= soft_in.valid && !flush_in;
+      else if (flush_y) valid_y <= 1'b0;
+      if (enable_metric) valid_metric <= valid_y && !flush_y;
+      else if (flush_metric) valid_metric <= 1'b0;
+      if (enable_scaled) valid_scaled <= valid_metric && !flush_metric;
+      else if (flush_scaled) valid_scaled <= 1'b0;
+
+      // The output entry may still be taken in the cycle of its flush
+      if (enable_out) llr_out.valid <= valid_scaled && !flush_scaled;
+      else if (flush_out) llr_out.valid <= 1'b0;
     end
   end
 
@@ -119,6 +134,14 @@ module dvr_demap
   logic signed [Y_W-1:0] y_im;
   logic [RAW_WEIGHT_W-1:0] raw_weight;
   side_t side_y;
+  side_t side_metric;
+  side_t side_scaled;
+
+  assign flush_in = pkt.flush_valid && soft_in.tag == pkt.flush_tag;
+  assign flush_y = pkt.flush_valid && side_y.tag == pkt.flush_tag;
+  assign flush_metric = pkt.flush_valid && side_metric.tag == pkt.flush_tag;
+  assign flush_scaled = pkt.flush_valid && side_scaled.tag == pkt.flush_tag;
+  assign flush_out = pkt.flush_valid && llr_out.tag == pkt.flush_tag;
 
   always_ff @(posedge clk) begin
     if (enable_y) begin
@@ -168,7 +191,6 @@ module dvr_demap
 
   logic signed [Y_W-1:0] metric[MAX_BPSC];
   logic [WEIGHT_W-1:0] weight;
-  side_t side_metric;
 
   always_ff @(posedge clk) begin
     if (enable_metric) begin
@@ -180,8 +202,7 @@ module dvr_demap
 
   // Stage 3: weighting and rounding
   logic signed [PRODUCT_W-1:0] product[MAX_BPSC];
-  logic signed [SCALED_W-1:0] scaled[MAX_BPSC];
-  side_t side_scaled;
+  logic signed [ SCALED_W-1:0] scaled [MAX_BPSC];
 
   always_comb begin
     for (int k = 0; k < MAX_BPSC; k++) begin

@@ -537,6 +537,7 @@ module dvr_rx
   dvr_demap u_demap (
       .clk    (clk),
       .rst_n  (rst_n),
+      .pkt    (pkt),
       .soft_in(soft_symbols),
       .llr_out(llr)
   );

@@ -160,7 +160,6 @@ module dvr_deint_formal
         assert (dut.fill_sc == source_sc || dut.fill_sc == '0);
         if (dut.fill_sc != '0) begin
           assert (!dut.discard_active && dut.block_tag == symbol_tag);
-          assert (dut.drain_left[dut.block_tag] == '0);
           assert (dut.buffer_info[dut.fill_index].modulation == symbol_modulation);
         end
         if (symbol_going && dut.fill_sc == '0) begin

@@ -44,10 +44,12 @@ def block(rng, items, expect, tag, stream, nbpsc, rate, n_symbols, flushed=False
 
 
 def late_flushes(rng, items, expect, packet):
-    """Flushes that find nothing of their tag in the buffer, followed by the first
-    subcarriers of that tag that the demapper still held. They arrive back to
-    back and must be dropped like the rest of a cut symbol."""
-    for stream, mcs, late in ((0, None, 2), (0, None, 4), (1, 5, 3), (0, 2, 1)):
+    """Flushes that find nothing of their tag in the buffer while the first
+    subcarrier of a new symbol of that tag waits on the input, as the
+    demapper's output can hold it in the cycle of the flush. It must be taken
+    and dropped. The demapper drops whatever else it holds of the tag, so
+    nothing more of it comes."""
+    for stream, mcs in ((0, None), (0, None), (1, 5), (0, 2)):
         tag = packet % TAGS
         dropped = []
         items.append("B %d" % len(expect))
@@ -58,7 +60,7 @@ def late_flushes(rng, items, expect, packet):
             items.append("P %d %d %d" % (tag, mcs, 2))
             block(rng, dropped, expect, tag, stream, entry.nbpsc, entry.rate, 2, True, "L")
         items.append("F %d" % tag)
-        items.extend(dropped[:late])
+        items.append(dropped[0])
         packet += 1
 
         tag = packet % TAGS

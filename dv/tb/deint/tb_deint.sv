@@ -248,9 +248,18 @@ module tb_deint;
     llr.last  <= 1'bx;
   endtask
 
+  task automatic drive_subcarrier(int index);
+    llr.valid <= 1'b1;
+    llr.tag <= TAG_W'(items[index].tag);
+    llr.stream <= STREAM_W'(items[index].stream);
+    llr.modulation <= modulation_e'(items[index].nbpsc);
+    llr.last <= items[index].last != 0;
+    for (int b = 0; b < MAX_BPSC; b++) llr.data[b] <= LLR_W'(items[index].value[b]);
+  endtask
+
   // Next item: a packet mark, a parameter broadcast, a flush or a subcarrier.
-  // Late subcarriers are those the demapper still held at a flush, and they
-  // come without input stalls, as the demapper's pipeline delivers them.
+  // A late subcarrier comes in the cycle of the flush before it, as the
+  // demapper's output can still hold one of the flushed tag then.
   task automatic drive();
     pkt.param_valid <= 1'b0;
     pkt.flush_valid <= 1'b0;
@@ -275,15 +284,11 @@ module tb_deint;
       flushed_tag = items[next_item].tag;
       after_flush = 0;
       next_item++;
+      if (next_item < items.size() && items[next_item].is_late) drive_subcarrier(next_item);
     end else if (next_item < items.size() && (items[next_item].is_late || $urandom_range(
             999
         ) >= in_stall_permille)) begin
-      llr.valid <= 1'b1;
-      llr.tag <= TAG_W'(items[next_item].tag);
-      llr.stream <= STREAM_W'(items[next_item].stream);
-      llr.modulation <= modulation_e'(items[next_item].nbpsc);
-      llr.last <= items[next_item].last != 0;
-      for (int b = 0; b < MAX_BPSC; b++) llr.data[b] <= LLR_W'(items[next_item].value[b]);
+      drive_subcarrier(next_item);
     end else begin
       idle();
     end

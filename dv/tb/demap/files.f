@@ -1,4 +1,5 @@
 rtl/dvr_pkg.sv
+rtl/dvr_pkt_if.sv
 rtl/dvr_soft_if.sv
 rtl/dvr_llr_if.sv
 rtl/dvr_demap.sv
