@@ -318,6 +318,45 @@ module dvr_rx_harness
     return FLUSH_PAYLOAD;
   endfunction
 
+  // Where a closed packet's record shows it was flushed
+  function automatic flush_point_e flush_point_of(dvr_record record);
+    if (record.cause == int'(CAUSE_ACQ_TIMEOUT)) return FLUSH_ACQUISITION;
+    if (record.cause == int'(CAUSE_HDR_CRC) || record.cause == int'(CAUSE_UNSUPPORTED))
+      return FLUSH_HEADER;
+    if (record.hdr_crc_ok == 0) return FLUSH_ACQUISITION;
+    if (record.data_syms == 0) return FLUSH_TRAINING;
+    return FLUSH_PAYLOAD;
+  endfunction
+
+  function automatic string flush_name(flush_point_e point);
+    case (point)
+      FLUSH_ACQUISITION: return "acquisition";
+      FLUSH_HEADER: return "header";
+      FLUSH_TRAINING: return "training";
+      default: return "payload";
+    endcase
+  endfunction
+
+  // Flush point that the case asks for, or "" when it asks for none or it matches
+  function automatic string flush_missed(dvr_packet packet, int index);
+    dvr_expect_packet want;
+    string got;
+    if (index >= scoreboard.expected.size()) return "";
+    want = scoreboard.expected[index];
+    if (!want.has_flush) return "";
+    got = packet.record.cause == int'(CAUSE_NONE) ? "none" :
+        flush_name(flush_point_of(packet.record));
+    if (got == want.flush) return "";
+    return $sformatf(
+        "flushed at %s (cause %0d, HDR_CRC_OK %0d, DATA_SYMS %0d), expected %s",
+        got,
+        packet.record.cause,
+        packet.record.hdr_crc_ok,
+        packet.record.data_syms,
+        want.flush
+    );
+  endfunction
+
   function automatic void sample_record(dvr_packet packet, int index);
     dvr_record record;
     dvr_expect_packet want;
@@ -343,12 +382,7 @@ module dvr_rx_harness
     saturated = 0;
 
     // Where the packet was flushed
-    if (record.cause == int'(CAUSE_ACQ_TIMEOUT)) cover_flush = FLUSH_ACQUISITION;
-    else if (record.cause == int'(CAUSE_HDR_CRC) || record.cause == int'(CAUSE_UNSUPPORTED))
-      cover_flush = FLUSH_HEADER;
-    else if (record.hdr_crc_ok == 0) cover_flush = FLUSH_ACQUISITION;
-    else if (record.data_syms == 0) cover_flush = FLUSH_TRAINING;
-    else cover_flush = FLUSH_PAYLOAD;
+    cover_flush = flush_point_of(record);
     if (record.cause != int'(CAUSE_NONE)) flushes_cover.sample();
 
     if (record.cause == int'(CAUSE_PREEMPTED) && want != null && next != null) begin
@@ -580,6 +614,11 @@ module dvr_rx_harness
                 sample_record(packet, index);
                 tally(packet.record);
                 problem = gain_seen(packet.record, packet.first_cycle, gain_before);
+                if (problem != "") begin
+                  extra++;
+                  $display("MISMATCH packet %0d: %s", index, problem);
+                end
+                problem = flush_missed(packet, index);
                 if (problem != "") begin
                   extra++;
                   $display("MISMATCH packet %0d: %s", index, problem);

@@ -243,6 +243,10 @@ package dvr_tb_pkg;
     // payload.size() of them are compared, the rest were decoded from noise.
     bit has_reach = 0;
     int reach;
+
+    // Where the record must show the packet was closed, as the harness names it
+    bit has_flush = 0;
+    string flush;
   endclass
 
   // Sample sets of wave.txt, held as re/im pairs per chain
@@ -421,6 +425,9 @@ package dvr_tb_pkg;
           end else if (key == "reach") begin
             if ($sscanf(line, "reach %d", packet.reach) != 1) return {"bad reach at ", where()};
             packet.has_reach = 1;
+          end else if (key == "flush") begin
+            if ($sscanf(line, "flush %s", packet.flush) != 1) return {"bad flush at ", where()};
+            packet.has_flush = 1;
           end else begin
             break;
           end

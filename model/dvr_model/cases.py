@@ -551,6 +551,7 @@ class Expected:
     air: tuple = None
     truncated: tuple = None
     reach: int = None
+    flush: str = None
 
 
 def receiver_available():
@@ -672,6 +673,8 @@ def write_expect(path, expected, lost=None):
             lines.append(f"truncated {e.truncated[0]} {e.truncated[1]}")
         if e.reach is not None:
             lines.append(f"reach {e.reach}")
+        if e.flush is not None:
+            lines.append(f"flush {e.flush}")
         lines.append(f"payload {len(e.payload)}")
         for offset in range(0, len(e.payload), 32):
             lines.append(e.payload[offset:offset + 32].hex().upper())

@@ -387,18 +387,52 @@ def sco_study(chains, streams, draws=50):
     return entries
 
 
+def training_flush(case, expected):
+    """adjust function that wants the first record closed in the stream training.
+
+    The close must come at least 10 samples after the header result and before
+    the first data window, so that the record carries the header and no data
+    symbol, and the model's close must keep that margin on both sides.
+    """
+    from dvr_model import rx
+    sent = case.sent[0]
+    scale = 2 if case.narrow else 1
+    config = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
+                         chain_mask=case.chain_mask, narrow=case.narrow)
+    close = next(iter(rx.receive(case.samples, config))).end
+    header_ready = (sent.start + sent.info.offsets["training"] - 1 +
+                    scale * round(rx.HEADER_DELAY_CYCLES / (CYCLES_PER_SAMPLE * scale)))
+    data = sent.start + sent.info.offsets["data"]
+    if not header_ready + 10 * scale <= close <= data - 10 * scale:
+        raise ValueError(f"the close at sample {close} is not in the stream training "
+                         f"between the header result at {header_ready} and the data at {data}")
+    if expected[0].result[1] != 1 or expected[0].n_sym != 0:
+        raise ValueError(f"the model's first record is {expected[0].result} with "
+                         f"{expected[0].n_sym} data symbols")
+    expected[0].flush = "training"
+
+
 def preempt_phases(chains, streams):
     # A packet 10 dB stronger arrives 20 samples into the long training, the
     # header and the stream training of a two-stream packet. The preempt case
     # places the arrival at a fraction of the payload, which is negative here.
+    # These closes all come before the header result, so their records carry
+    # no header. The last arrival, in narrow mode 60 samples into the stream
+    # training, closes after the header result and before the first data
+    # window, and its record must show the stream training.
     length, mcs, nss = 300, 2, 2
     total = tx.packet_samples(length, mcs, nss)
     data = phy.PREAMBLE_LEN + phy.n_ltf(nss) * phy.SYM_LONG
-    arrivals = (phy.STF_LEN, phy.STF_LEN + phy.LTF_LEN, phy.PREAMBLE_LEN)
-    return [dict(name="preempt", seed=1190 + i, causes=[4, 0], redraw=3,
-                 settings=["rise=10", f"at={(arrival + 20 - data) / (total - data):.6f}", f"mcs={mcs}",
-                           f"length={length}", f"nss={nss}"])
-            for i, arrival in enumerate(arrivals)]
+    arrivals = (phy.STF_LEN + 20, phy.STF_LEN + phy.LTF_LEN + 20, phy.PREAMBLE_LEN + 20)
+    entries = [dict(name="preempt", seed=1190 + i, causes=[4, 0], redraw=3,
+                    settings=["rise=10", f"at={(arrival - data) / (total - data):.6f}", f"mcs={mcs}",
+                              f"length={length}", f"nss={nss}"])
+               for i, arrival in enumerate(arrivals)]
+    arrival = phy.PREAMBLE_LEN + 60
+    entries.append(dict(name="preempt", seed=1193, causes=[4, 0], redraw=3, adjust=training_flush,
+                        settings=["rise=10", f"at={(arrival - data) / (total - data):.6f}",
+                                  f"mcs={mcs}", f"length={length}", f"nss={nss}", "narrow=1"]))
+    return entries
 
 
 def reset(chains, streams):
