@@ -17,7 +17,9 @@ faults of the specification's rules. Tracing the packet after a preemption in th
 pass gave E1 to E3. Checking the model against the true clock offset after late detections
 gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
 model. A2 was a limit of the fine search's reach. Tracing the coarse span of a narrow-mode
-packet gave V3, a fault of the model. The table keeps the result. Top-level cases are named
+packet gave V3, a fault of the model. Reading the flush path of the demapper and the
+deinterleaver gave D1, and tracing the stream-training flush and the detector's small-build
+coverage gave D2 and D3, gaps of the tests. The table keeps the result. Top-level cases are named
 by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too. All
 of them are part of the test suite.
 
@@ -713,6 +715,43 @@ of them are part of the test suite.
      - fixed, narrow_mcs7_long_small failed at byte 291 before the harness change and at
        byte 3,992 before the decoder change, and passes with both. ``make latency`` passes
        in both builds
+   * - D1
+     - A packet is flushed while subcarriers of its tag wait in the demapper and the
+       demapper's output is held, for example behind another tag's subcarrier for a stream
+       whose deinterleaver is full. Each deinterleaver counted the 8-cycle drop window of F6
+       in the cycles its own input was idle, so the window could end before the subcarriers
+       came out, and a late one then opened a symbol that the next packet ran into. In the
+       demap bench's ``flush`` case, run on the demapper before the fix, a subcarrier of tag 1
+       left 27 cycles after its flush.
+     - high
+     - The demapper takes the flush and clears every stage that holds the tag, and a
+       subcarrier of the tag on the deinterleaver's input in the flush cycle is taken and
+       dropped there even into a full buffer. The drain window is gone, so no cycle count
+       decides the drop. The demapper checker's ``a_flush_dropped`` assertion holds that
+       nothing of a flushed tag leaves afterwards.
+     - demap.flush (output held 9 to 40 cycles after each flush); deint.late_flush;
+       ``make formal`` (dvr_deint); top_e2e.preempt_phases, preempt and preempt_estimate
+       (both builds)
+     - demap.flush failed before the fix and passes. The deinterleaver proof, its cover task
+       and its planted fault give what they should, and the top-level cases pass
+   * - D2
+     - ``preempt_phases`` was meant to abort a packet in its stream training, but its arrival
+       20 samples into the stream training of a two-stream packet is detected 65 samples
+       later, 85 samples into the 160-sample training and before the header result, 207
+       samples after the last header sample. The record rightly carries no header, so the
+       harness counted the flush in acquisition and ``flushes.point.training`` was never hit.
+       In normal mode with one or two streams the header result always comes after the stream
+       training, so no such arrival can give a record with the header and no data symbol.
+     - low
+     - A fourth arrival, in narrow mode, where the header result comes 103 samples after the
+       header and the training lasts 160 samples, comes 60 samples into the training. The
+       model closes it 126 samples after the header (124 in the large build) with HDR_CRC_OK
+       1 and DATA_SYMS 0. The generator stops unless the model's close lies at least 10
+       samples from the header result and from the data, and the harness compares the flush
+       point shown by each record with the one the case asks for.
+     - top_e2e.preempt_phases (both builds)
+     - passes in both builds with the flush point in the training, and fails when the case
+       asks for another point. ``flushes.point.training`` is hit in both builds
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -707,7 +707,8 @@ A packet closes normally when its last byte has been checked. It closes early fo
 causes below, and then its tag is flushed from every unit it has reached. A burst of the tag
 that is still in the window unit or the FFT at the flush reaches the FD buffer afterwards, so
 the buffer keeps a flushed tag closed until the fine boundary of the tag's next packet and
-drops those bursts whole.
+drops those bursts whole. The detector and the demapper drop what they hold of the tag in the
+flush cycle, so nothing of it reaches a deinterleaver afterwards.
 
 =====  ===================  ======================================================================  ==================
 Cause  Name                 Raised when                                                             Payload sent

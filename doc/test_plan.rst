@@ -300,7 +300,11 @@ model keeps, counted from the wave's first.
    * - ``preempt_phases``
      - as ``preempt`` with a 2-stream packet and the stronger packet arriving 20 samples into
        the long training, the header and the stream training, exactly two records each, the
-       first with no payload
+       first with no payload. These three close before the header result, so their first
+       records carry no header. A fourth, in narrow mode, arrives 60 samples into the stream
+       training and closes after the header result and before the first data window, so its
+       first record has HDR_CRC_OK 1 and DATA_SYMS 0, and the case fails on any other flush
+       point
      - review 3
      - exists
    * - ``preempt_estimate``

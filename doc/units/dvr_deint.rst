@@ -98,7 +98,8 @@ Ports
    * - ``llr``
      - ``dvr_llr_if.dst``
      - One data subcarrier per transfer, bit 0 in ``data[0]``. ``modulation``, ``stream`` and
-       ``tag`` must hold for a whole symbol, and ``last`` is set on subcarrier 47.
+       ``tag`` must hold for a whole symbol, and ``last`` is set on subcarrier 47. After the
+       cycle of a flush, only the rest of a symbol that the flush cut may come for its tag.
    * - ``trellis``
      - ``dvr_trellis_if.src``
      - One step per transfer, ``llr[0]`` for g0 and ``llr[1]`` for g1, zero where punctured.
@@ -139,20 +140,20 @@ next ``first``. If the flushed tag is the one being written, the partial symbol 
 any further subcarriers of that tag are accepted and dropped up to the symbol's ``last`` or
 until a subcarrier of another tag arrives.
 
-The detector withdraws a flushed tag at once, but the demapper's four stages can still hold
-subcarriers of it, and these may open a new symbol when nothing of the tag is being written.
-For example, a packet preempted just before its header is equalized leaves the first two
-header subcarriers in the demapper, which reach us in the two cycles after the flush. Every
-flush therefore opens a drain window for its tag, 8 cycles in which the input is not held.
-A subcarrier of the tag that arrives inside the window is dropped, and if it is not the last
-of its symbol, the rest of that symbol is dropped as above. The demapper delivers what it
-holds within 4 such cycles, so the window has a margin of 4.
+Nothing else of a flushed tag reaches us after the flush cycle. The detector withdraws the tag
+at once, and the demapper drops the tag's subcarriers from all four of its stages at the flush
+(see ``dvr_demap``). Only the demapper's output register can still offer one in the flush cycle
+itself, for example the first header subcarrier of a packet preempted just before its header
+was equalized. We take a subcarrier of the flushed tag in that cycle even when the fill buffer
+is full, because the demapper drops whatever it still holds of the tag at that edge, and we
+drop it together with the rest of its symbol as above. No cycle count is involved, so a demapper whose
+output is held for any time after the flush behaves the same.
 
 Since the detector never sends the rest of a cut symbol, a stream that sees no other tag
 afterwards would keep dropping that tag. A parameter broadcast for the tag therefore ends its
-drop and its drain window, because the tag is then in use again, and its data symbols only
-come after the broadcast. The source must not send a symbol of a tag while that tag's
-parameters are broadcast, which the packet timing gives.
+drop, because the tag is then in use again, and its data symbols only come after the broadcast.
+The source must not send a symbol of a tag while that tag's parameters are broadcast, which the
+packet timing gives.
 
 Verification
 ------------
@@ -165,15 +166,17 @@ or after their last symbol. A flushed packet may deliver any prefix of its steps
 testbench fails if more than 8 of its steps leave after the flush. After a reset in mid-traffic
 the testbench drops every packet not yet delivered in full and restarts at the next packet,
 parameters included. The case ``late_flush`` adds four packets flushed before any of their
-subcarriers arrived, each followed at once by 1 to 4 of its first subcarriers without input
-stalls, as the demapper would deliver them, and then a normal packet. Without the drain window
-those subcarriers opened a symbol that the next packet's subcarriers ran into, and the checker's
-``a_last_position`` assertion failed. The case ends with a stream-1 symbol cut after 20
-subcarriers, whose rest never comes, and the same tag in use again with new parameters and
-nothing of another tag in between. Before the broadcast ended the drop, the new packet lost
-its first symbol. The bound checker ``dvr_deint_chk`` holds the handshake,
-symbol length, buffer, bank and output space assertions, and the proof in ``dv/formal`` carries
-the drain counter in its induction strengthening.
+subcarriers arrived, each with the first subcarrier of a new symbol of the flushed tag on the
+input in the flush cycle, as the demapper's output can hold it, and then a normal packet. That
+subcarrier must be dropped, or it opens a symbol that the next packet's subcarriers run into
+and the checker's ``a_last_position`` assertion fails. The case ends with a stream-1 symbol cut
+after 20 subcarriers, whose rest never comes, and the same tag in use again with new
+parameters and nothing of another tag in between. Before the broadcast ended the drop, the new
+packet lost its first symbol. Subcarriers held back longer than the flush cycle are the
+demapper's to drop, and its bench checks that in the case ``flush``. The bound checker
+``dvr_deint_chk`` holds the handshake, symbol length, buffer, bank and output space
+assertions, and the proof in ``dv/formal`` shows that no subcarrier is written into a buffer
+between the first and the last read of its symbol, under any flush and output stall.
 
 .. list-table::
    :header-rows: 1
@@ -198,5 +201,5 @@ the drain counter in its induction strengthening.
      - 20% input, 30% output, a reset every 1,999 cycles
      - 4 resets, all delivered steps equal
    * - ``late_flush``
-     - 70% input except on late subcarriers, 30% output
+     - 70% input except on subcarriers in a flush cycle, 30% output
      - all 9,232 delivered steps equal

@@ -24,6 +24,9 @@ Ports
    * - ``clk``, ``rst_n``
      - in
      - Clock and synchronous active-low reset
+   * - ``pkt``
+     - in
+     - ``dvr_pkt_if.unit``: ``flush_valid`` with ``flush_tag`` only
    * - ``soft_in``
      - in
      - ``dvr_soft_if.dst``: soft symbol (``soft_t``, 1.0 = 2^12 at the unit-power
@@ -144,6 +147,22 @@ so bubbles are squeezed out while ``llr_out.ready`` is low. ``soft_in.ready`` is
 stage 1 is empty or moving. With ``llr_out.ready`` held high the throughput is one subcarrier
 per cycle and at most four subcarriers are inside the unit.
 
+Flushes
+-------
+
+A flush drops the flushed tag's subcarriers wherever they are in the unit. In the flush cycle
+each of the four stages compares its tag with ``flush_tag`` and loses its valid bit on a match,
+and a subcarrier of the tag offered on ``soft_in`` in that cycle is taken and dropped. The one
+exception is the output register. If it holds a subcarrier of the tag and ``llr_out.ready`` is
+high in the flush cycle, that subcarrier leaves, and the deinterleaver drops it there. Otherwise
+``llr_out.valid`` falls at the next edge without a transfer, which is the only case in which it
+does. Nothing of the tag leaves after the flush cycle until a new subcarrier of the tag enters,
+however long the output is held. Subcarriers of other tags keep their order.
+
+For example, four header subcarriers of tag 2 are inside while the output is held for 30
+cycles, and tag 2 is flushed in the third of those cycles. All four are dropped, and the first
+subcarrier to leave after the hold is the next one the detector sent.
+
 Special cases
 -------------
 
@@ -167,5 +186,13 @@ The case ``stalls`` drops input valid and output ready on 30% of cycles, ``strea
 neither and requires one subcarrier per cycle, and ``reset`` pulls ``rst_n`` low in
 mid-traffic. The subcarriers inside the unit at that moment are lost, ``llr_out.valid`` must
 be low from the first reset edge on, and the next subcarrier is offered in the first cycle
-after reset. ``dvr_demap_chk`` checks the output handshake, the LLR range, the zero elements,
-a legal input modulation and that at most four subcarriers are in flight.
+after reset. The case ``flush`` flushes every other tag halfway through its 192 rows. The
+output is held while up to six more rows of the tag are offered, the flush comes with the
+input idle, and the output stays held for 9 to 40 cycles after it, so the flushed subcarriers
+are still inside long after the flush. Every other flush lets the output go in the flush
+cycle. The rest of the tag's rows are not sent, and the bench fails on any subcarrier of the
+tag that leaves after its flush cycle, while every other subcarrier must match.
+``dvr_demap_chk`` checks the
+output handshake, which a flush of the waiting entry's tag may end, the LLR range, the zero
+elements, a legal input modulation, that at most four subcarriers are in flight, and that
+every output is a subcarrier of a tag still inside.

@@ -83,7 +83,7 @@ mm² with its macros, inside its budget, with no negative setup slack (see Synth
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, header symbol 0 predicted at the coarse frequency, NCO correction, slips, record figures held while the power may be lost | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, QR steps of successive subcarriers on one shared datapath by a generated frame plan, drain on a stream-count or mode change, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
 | `dvr_mimo_det` | FD-buffer reader, phase and ramp per symbol, ordered cancellation, SINR, shared cancellation scalers | `mimo` |
-| `dvr_demap` | piecewise-linear LLRs scaled by SINR | `demap` |
+| `dvr_demap` | piecewise-linear LLRs scaled by SINR, flushed tags dropped from every stage | `demap` |
 | `dvr_deint` | three-buffer deinterleaver and depuncturer | `deint`, `make formal` |
 | `dvr_viterbi` | 64-state decoder, register exchange, one step per cycle | `viterbi` |
 | `dvr_hdr` | header CRC-8, fields, support check against the snapshot, symbol count | `hdr` |
@@ -238,7 +238,6 @@ Coverage shortfalls (`make coverage`):
 - `coverage.small.dvr_mimo_det`: branches 88.0% in the small build; not looked into.
 - `cover.records.cause.packet_timeout`: the top-level scenarios never hold a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.disabled`: the top-level scenarios never clear `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
-- `cover.flushes.point.training`: the only abort in the stream training is meant to come from `top_e2e.preempt_phases`, which passes, but the last `make coverage` still counts no flush at that point in either build. Why its arrival does not land in the stream training as counted has not been looked into.
 - `cover.records.cause.internal`: since disabled chains take no FD-buffer slots and the late bursts of a flushed tag take none either, no top-level scenario ends a packet because an FD slot was not free, in either build. The `fdbuf` bench (overrun cases) and the `pkt_ctrl` bench cover the cause.
 - `cover.staging.in_flight.packets[2]`: no top-level sequence keeps more than two packets in flight, because a record enters the buffer at most 1,200 cycles after its packet leaves the air. The `pkt_ctrl` and `outbuf` benches cover three and four.
 - `cover.staging.in_flight.packets[3]`: as `cover.staging.in_flight.packets[2]`.
@@ -319,9 +318,6 @@ Other weaknesses:
   raises it again once the plan fits. Its checker allows exactly this withdrawal. A priority
   input on the FD buffer's read port would keep the usual rule that a request holds until it
   is taken.
-- The deinterleaver drops the late subcarriers of a flushed tag for 8 input cycles after the
-  flush, because the demapper can still hold up to four of them. Dropping them in the
-  demapper at the flush would not depend on a cycle count.
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire; a missing
   reset is found only through the random initial state.
 - Verilator's line coverage gives 0 to the arms of a `case` that return a constant from a
