@@ -100,9 +100,11 @@ module dvr_mimo_det
   // Signed frequency index of a data subcarrier
   function automatic logic signed [6:0] frequency_of(input logic [SC_IDX_W-1:0] subcarrier);
     int sc;
+    logic signed [6:0] frequency;
     sc = int'(subcarrier);
-    if (sc < NUM_DATA_SC / 2) return 7'(sc - 26 + int'(sc >= 5) + int'(sc >= 18));
-    return 7'(sc - 23 + int'(sc >= 30) + int'(sc >= 43));
+    if (sc < NUM_DATA_SC / 2) frequency = 7'(sc - 26 + int'(sc >= 5) + int'(sc >= 18));
+    else frequency = 7'(sc - 23 + int'(sc >= 30) + int'(sc >= 43));
+    return frequency;
   endfunction
 
   // Unit-power scale and decision thresholds at 2, 4 and 6, Q.12
@@ -421,12 +423,14 @@ module dvr_mimo_det
                                                        input logic [5:0] shift);
     logic signed [SUM_W:0] rounded;
     logic signed [SUM_W:0] limit;
+    logic signed [Z_W-1:0] result;
     rounded = (shift == 0) ? (SUM_W + 1)'(value) :
         ((SUM_W + 1)'(value) + ((SUM_W + 1)'(1) <<< (shift - 1))) >>> shift;
     limit = (SUM_W + 1)'((1 << (Z_W - 1)) - 1);
-    if (rounded > limit) return Z_W'(limit);
-    if (rounded < -limit - 1) return Z_W'(-limit - 1);
-    return Z_W'(rounded);
+    result = Z_W'(rounded);
+    if (rounded > limit) result = Z_W'(limit);
+    if (rounded < -limit - 1) result = Z_W'(-limit - 1);
+    return result;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -525,9 +529,11 @@ module dvr_mimo_det
   end
 
   function automatic logic signed [SOFT_W-1:0] saturate_soft(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'((1 << (SOFT_W - 1)) - 1)) return SOFT_W'((1 << (SOFT_W - 1)) - 1);
-    if (value < -WIDE_W'(1 << (SOFT_W - 1))) return SOFT_W'(-(1 << (SOFT_W - 1)));
-    return SOFT_W'(value);
+    logic signed [SOFT_W-1:0] result;
+    result = SOFT_W'(value);
+    if (value > WIDE_W'((1 << (SOFT_W - 1)) - 1)) result = SOFT_W'((1 << (SOFT_W - 1)) - 1);
+    if (value < -WIDE_W'(1 << (SOFT_W - 1))) result = SOFT_W'(-(1 << (SOFT_W - 1)));
+    return result;
   endfunction
 
   // Output FIFO

@@ -161,10 +161,13 @@ module dvr_mimo_det_phasor
 
   function automatic logic signed [VALUE_W-1:0] saturate(input logic signed [JOIN_SUM_W-1:0] sum);
     logic signed [JOIN_SUM_W-1:0] shifted;
+    logic signed [   VALUE_W-1:0] result;
     shifted = sum >>> 15;
-    if (shifted > JOIN_SUM_W'((1 << (VALUE_W - 1)) - 1)) return VALUE_W'((1 << (VALUE_W - 1)) - 1);
-    if (shifted < -JOIN_SUM_W'(1 << (VALUE_W - 1))) return VALUE_W'(-(1 << (VALUE_W - 1)));
-    return VALUE_W'(shifted);
+    result  = VALUE_W'(shifted);
+    if (shifted > JOIN_SUM_W'((1 << (VALUE_W - 1)) - 1))
+      result = VALUE_W'((1 << (VALUE_W - 1)) - 1);
+    if (shifted < -JOIN_SUM_W'(1 << (VALUE_W - 1))) result = VALUE_W'(-(1 << (VALUE_W - 1)));
+    return result;
   endfunction
 
   logic signed [VALUE_W-1:0] in_re;

@@ -225,9 +225,11 @@ module dvr_mimo_det_reader
   // FD bin of a data subcarrier, k mod 64
   function automatic logic [BIN_IDX_W-1:0] bin_of(input logic [SC_IDX_W-1:0] subcarrier);
     int sc;
+    logic [BIN_IDX_W-1:0] bin;
     sc = int'(subcarrier);
-    if (sc < NUM_DATA_SC / 2) return BIN_IDX_W'(sc - 26 + int'(sc >= 5) + int'(sc >= 18));
-    return BIN_IDX_W'(sc - 23 + int'(sc >= 30) + int'(sc >= 43));
+    if (sc < NUM_DATA_SC / 2) bin = BIN_IDX_W'(sc - 26 + int'(sc >= 5) + int'(sc >= 18));
+    else bin = BIN_IDX_W'(sc - 23 + int'(sc >= 30) + int'(sc >= 43));
+    return bin;
   endfunction
 
   // Reads, one per vector the FIFO can still take
