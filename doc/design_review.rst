@@ -752,6 +752,24 @@ of them are part of the test suite.
      - top_e2e.preempt_phases (both builds)
      - passes in both builds with the flush point in the training, and fails when the case
        asks for another point. ``flushes.point.training`` is hit in both builds
+   * - D3
+     - The small build's ``dvr_mimo_det`` reached 88.0% of its branches in ``make coverage``,
+       below the 90% asked for, with 11 branches missed. Two are the spill scalers' loop in
+       the row pipe, which has no iteration with two streams. Seven are the taken arms of
+       ``if`` statements that return from a function (the subcarrier's frequency and FD bin,
+       the limits of the chain sum, of the soft symbol and of the phasor), which Verilator
+       never counts, although the subcarrier arms run on every symbol. One is the mean-SINR
+       sum at a symbol's last row without an open symbol, which no input reaches.
+     - low
+     - The detector's functions set one result and override it in single-armed ``if``
+       statements, which Verilator counts. The exclusion file takes a build in parentheses,
+       and excludes the spill loop from the small build, the closed-symbol arm from both,
+       and both phasor limits, which no angle reaches, with their reasons. The chain-sum
+       limit is never reached by a test and is listed in the README.
+     - mimo (both builds, with coverage)
+     - all 28 ``mimo`` cases pass, and over them the unit has 97.7% of its branches in the
+       small build and 97.8% in the large build, where only the two arms of the chain-sum
+       limit are missed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

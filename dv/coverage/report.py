@@ -76,7 +76,11 @@ def lines_of(spec):
 
 
 def read_exclusions():
-    """Exclusions as (file, kind, source text, reason); kind is line or branch:<if|else|...>."""
+    """Exclusions as (file, kind, source text, reason); kind is line or branch:<if|else|...>.
+
+    A file may name one build in parentheses, "rtl/x.sv (small)", for code that
+    only that build's parameters leave unreachable.
+    """
     rows = []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
@@ -89,12 +93,14 @@ def read_exclusions():
                 raise Failure(f"{EXCLUSIONS.name} line {number}: want 'cover[.<build>] | bin | <name> | reason'")
         elif not re.fullmatch(r"line|branch:\w+", parts[1]):
             raise Failure(f"{EXCLUSIONS.name} line {number}: kind must be line or branch:<name>")
+        elif not re.fullmatch(r"\S+( \((large|small)\))?", parts[0]):
+            raise Failure(f"{EXCLUSIONS.name} line {number}: want 'file' or 'file (<build>)'")
         rows.append(tuple(parts) + (number,))
     return rows
 
 
-def figures(points, exclusions):
-    """Per-unit line and branch counts, with each exclusion used at least once."""
+def figures(points, exclusions, build=None):
+    """Per-unit line and branch counts of one build, with the exclusions each one used."""
     sources = {}
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
@@ -120,6 +126,9 @@ def figures(points, exclusions):
     used = defaultdict(int)
     for path, kind, source, reason, number in exclusions:
         if kind == "bin":
+            continue
+        path, _, only = path.partition(" (")
+        if only and build is not None and only.rstrip(")") != build:
             continue
         if kind == "line":
             keys = [k for k in line_hits if k[0] == path and text(*k) == source]
@@ -204,7 +213,7 @@ def main():
         if result.returncode != 0 or not merged.exists():
             raise Failure(f"verilator_coverage failed for the {build} build: {result.stderr.strip()[-400:]}")
         points = read_points(merged)
-        units, used, missed = figures(points, exclusions)
+        units, used, missed = figures(points, exclusions, build)
         for unit in UNITS:
             if unit not in units:
                 failures.append(f"coverage.{build}.{unit}: no line or branch of the unit in the data")
