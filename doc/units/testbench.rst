@@ -196,6 +196,11 @@ that need them are left out.
    * - ``reach <n>``
      - a signal-loss record may deliver up to n bytes, of which only the expected payload
        is compared, as the Interface page gives for cause 5
+   * - ``flush <point>``
+     - where the record must show the packet was closed: ``acquisition`` (no header),
+       ``header`` (cause 2 or 3), ``training`` (header and no data symbol), ``payload``, or
+       ``none`` for a packet that decodes. The harness counts any other point as a mismatch.
+       ``preempt_phases`` writes it for its stream-training arrival.
 
 After the last block the file may end with ``lost <n>``, the detections that the scenario's
 buffer rule loses for lack of record space. Such a detection leaves no record, so it has no
