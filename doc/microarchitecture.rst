@@ -288,7 +288,7 @@ streams on two chains and four on four, at 25, 30 and 35 dB SNR per chain, aroun
 PER point of MCS 7 with all streams, which lies near 35 dB with four streams. Prep gets a
 least-squares estimate with an error variance of sigma^2 / N_LTF, in ``chan_t`` at the level
 the FFT exponent gives at the AGC target (data bins at 900 LSB rms per chain) and at 6 dB
-below it, and the noise variance in its 24-bit format. In beamformed mode the channel is
+below it, and the noise variance in its mantissa and exponent format. In beamformed mode the channel is
 ``U S`` of each subcarrier's SVD with 5% of random error, as after stale feedback. The
 near-singular case sets the second column to (0.8 + 0.3j) times the first plus 0.03 of its
 own draw on every subcarrier.
@@ -583,8 +583,8 @@ implementation-loss budget, but only with a looser near-singular rule in the ben
 
 The RTL still has today's widths. A few constants of the row stage and the lanes hold only at
 ``MANT_W`` 16 and ``ENTRY_FRAC`` 6 and must be derived from the parameters when the widths
-change. In ``dvr_mimo_prep_row`` the MSE shift of ``NOISE_SHIFT + 2`` becomes
-``NOISE_SHIFT + 2 + UNBIAS_FRAC - MANT_W``, the SINR shift of 30 becomes
+change. In ``dvr_mimo_prep_row`` the MSE shift of ``E + 2`` becomes
+``E + 2 + UNBIAS_FRAC - MANT_W``, the SINR shift of 30 becomes
 ``2 x (MANT_W - 1) + NORM_FRAC - 12`` with its saturation test ``> 26`` becoming
 ``> NORM_FRAC + 14``, the 15 of the cancellation shift becomes ``MANT_W - 1`` and the filter
 shift gains ``MANT_W - CH_W``. Note that the proposed set already needs the SINR shift,

@@ -259,7 +259,7 @@ module dvr_chest
   logic [STREAM_W-1:0] out_nss;
   logic out_beamformed;
   logic out_legacy;
-  logic [NOISE_W-1:0] out_noise;
+  noise_t out_noise;
   logic [SLOT_W-1:0] pass_slot[4];
   logic smooth_on;
   logic five_taps;
@@ -453,7 +453,7 @@ module dvr_chest
   logic align_valid;
   logic noise_start;
   logic noise_valid;
-  logic [NOISE_W-1:0] noise_value;
+  noise_t noise_value;
   logic signed [NOISE_STEP_W-1:0] noise_step;
   logic [2:0] enabled_chains;
   logic [LOG_W-1:0] signal_log;

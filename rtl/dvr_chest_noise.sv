@@ -2,7 +2,9 @@
 // powers are first turned into phase-aligned sums, which take out the common
 // phase that the residual coarse CFO leaves between T1 and T2. The aligned
 // difference sum is then scaled to the noise variance per bin, once for the
-// legacy pass and again with the exponent step for the estimate pass.
+// legacy pass and again with the exponent step for the estimate pass. The
+// variance leaves as a 16-bit mantissa with an exponent, so it keeps the
+// precision of the sum at any SNR.
 module dvr_chest_noise
   import dvr_pkg::*;
 #(
@@ -25,7 +27,7 @@ module dvr_chest_noise
     input  logic        [        2:0] in_chains,
     input  logic signed [        4:0] in_step,
     output logic                      out_valid,
-    output logic        [NOISE_W-1:0] out_noise
+    output noise_t                    out_noise
 );
 
   localparam int PART_SUM_W = SUM_W + 3;
@@ -219,7 +221,11 @@ module dvr_chest_noise
   localparam int MANT_W = 16;
   localparam int LEAD_W = $clog2(SUM_W);
   localparam int TOTAL_W = 8;
-  localparam int WIDE_W = 64;
+  localparam int PRODUCT_W = 2 * MANT_W;
+  // The mantissa is the top half of m x R, which puts the exponent at 20 - t
+  localparam int EXP_OFFSET = PRODUCT_W - MANT_W + 4;
+  // Largest exponent sent, which keeps the variance under 2^28 squared LSBs
+  localparam int EXP_MAX = 12;
 
   // 2^Q / (3328 x chains), one 16-bit mantissa per chain count, since the
   // aligned sum counts the difference power twice
@@ -244,7 +250,7 @@ module dvr_chest_noise
   logic [1:0] valid_pipe;
   logic [MANT_W-1:0] mant_q;
   logic [MANT_W-1:0] recip_q;
-  logic signed [TOTAL_W-1:0] total_q;
+  logic signed [TOTAL_W-1:0] exp_q;
 
   // Both products of this block go through the first power lane of chain 0,
   // which registers them, so they come back on the next cycle
@@ -254,43 +260,45 @@ module dvr_chest_noise
   always_comb begin
     lead = '0;
     for (int i = 0; i < SUM_W; i++) if (in_sum[i]) lead = LEAD_W'(i);
-    shifted = MANT_W'((lead >= LEAD_W'(MANT_W - 1)) ? in_sum >> (lead - LEAD_W'(MANT_W - 1)) : in_sum);
+    if (lead >= LEAD_W'(MANT_W - 1)) shifted = MANT_W'(in_sum >> (lead - LEAD_W'(MANT_W - 1)));
+    else shifted = MANT_W'(in_sum << (LEAD_W'(MANT_W - 1) - lead));
   end
 
+  // Exponent 20 - t with t = Q + 2 e - r and r = lead - 15
   always_ff @(posedge clk) begin
     if (in_valid) begin
       mant_q <= shifted;
       recip_q <= recip_mant(in_chains);
-      total_q <= TOTAL_W'(recip_shift(
+      exp_q <= TOTAL_W'(EXP_OFFSET - MANT_W + 1) + TOTAL_W'(lead) - TOTAL_W'(recip_shift(
           in_chains
-      )) + TOTAL_W'(2 * in_step) -
-          ((lead >= LEAD_W'(MANT_W - 1)) ? TOTAL_W'(lead) - TOTAL_W'(MANT_W - 1) : '0);
+      )) - TOTAL_W'(2 * in_step);
     end
   end
 
   // Multiply
-  logic [2*MANT_W-1:0] product_q;
-  logic signed [TOTAL_W-1:0] total_q2;
+  logic [PRODUCT_W-1:0] product_q;
+  logic signed [TOTAL_W-1:0] exp_q2;
 
   assign product_q = mult_product;
 
   always_ff @(posedge clk) begin
-    total_q2 <= total_q;
+    exp_q2 <= exp_q;
   end
 
-  // Shift with rounding half up, saturate
-  logic [WIDE_W-1:0] scaled;
+  // Top half of the product rounded half up, which cannot carry out since
+  // m x R stays under 2^32 - 2^15. Above EXP_MAX we saturate.
+  logic [MANT_W-1:0] rounded;
 
-  always_comb begin
-    if (total_q2 > 0) begin
-      scaled = (WIDE_W'(product_q) + (WIDE_W'(1) << (total_q2 - 1))) >> total_q2;
-    end else begin
-      scaled = WIDE_W'(product_q) << (-total_q2);
-    end
-  end
+  assign rounded = MANT_W'((product_q + (PRODUCT_W'(1) << (MANT_W - 1))) >> MANT_W);
 
   always_ff @(posedge clk) begin
-    out_noise <= scaled > WIDE_W'({NOISE_W{1'b1}}) ? '1 : scaled[NOISE_W-1:0];
+    if (exp_q2 > TOTAL_W'(EXP_MAX)) begin
+      out_noise.exponent <= NOISE_EXP_W'(EXP_MAX);
+      out_noise.mantissa <= '1;
+    end else begin
+      out_noise.exponent <= NOISE_EXP_W'(exp_q2);
+      out_noise.mantissa <= rounded;
+    end
   end
 
   always_ff @(posedge clk) begin

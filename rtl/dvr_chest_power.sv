@@ -25,7 +25,7 @@ module dvr_chest_power
     output logic                           sums_pending,
     output logic                           align_valid,
     output logic                           noise_valid,
-    output logic        [     NOISE_W-1:0] noise_value,
+    output noise_t                         noise_value,
     output logic        [       LOG_W-1:0] signal_log,
     output logic        [       LOG_W-1:0] noise_log,
     output logic signed [             BIN_W:0] lane_a        [NUM_CHAINS][3],

@@ -15,7 +15,7 @@ interface dvr_chmat_if #(
   logic [TAG_W-1:0]                            tag;
   logic [STREAM_W-1:0]                         nss_m1;
   logic                                        beamformed;
-  logic [NOISE_W-1:0]                          noise_var;
+  noise_t                                      noise_var;
 
   modport src(
       output valid,

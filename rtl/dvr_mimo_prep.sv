@@ -93,7 +93,7 @@ module dvr_mimo_prep
   /* verilator lint_on UNUSEDSIGNAL */
 
   dvr_rsqrt #(
-      .IN_W(NOISE_W),
+      .IN_W(RADICAND_W),
       .IN_FRAC(0),
       .MANT_W(MANT_W),
       .EXPONENT_W(EXPO_W),
@@ -102,7 +102,7 @@ module dvr_mimo_prep
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(take),
-      .in_data(chmat.noise_var),
+      .in_data(noise_radicand(chmat.noise_var)),
       .in_user(1'b0),
       .out_valid(sigma_valid),
       .out_mant(sigma_mant),
@@ -135,8 +135,9 @@ module dvr_mimo_prep
   logic [STREAM_W-1:0] ser_pos;
   matrix_t ser_h;
   side_t ser_side;
-  logic [NOISE_W+MANT_W-1:0] sigma_prod;
+  logic [RADICAND_W+MANT_W-1:0] sigma_prod;
   logic signed [EXPO_W-1:0] ser_sigma_exp;
+  logic signed [NOISE_EXP_W-1:0] ser_noise_half;
   logic signed [ENTRY_W-1:0] sigma;
 
   always_ff @(posedge clk) begin
@@ -156,14 +157,15 @@ module dvr_mimo_prep
     if (sigma_valid) begin
       ser_h <= fifo_out.h;
       ser_side <= fifo_out.side;
-      sigma_prod <= sigma_zero ? '0 : fifo_out.side.noise_var * sigma_mant;
+      sigma_prod <= sigma_zero ? '0 : noise_radicand(fifo_out.side.noise_var) * sigma_mant;
       ser_sigma_exp <= sigma_exp;
+      ser_noise_half <= fifo_out.side.noise_var.exponent >>> 1;
     end
   end
 
   assign sigma = ENTRY_W'(saturate(
       shift_round(
-          64'(sigma_prod), MANT_W - 1 - ENTRY_FRAC - NOISE_SHIFT / 2 - int'(ser_sigma_exp)
+          64'(sigma_prod), MANT_W - 1 - ENTRY_FRAC - int'(ser_noise_half) - int'(ser_sigma_exp)
       ),
       ENTRY_W
   ));

@@ -12,8 +12,8 @@ package dvr_mimo_prep_pkg;
   localparam int MANT_W = 16;
   localparam int EXPO_W = 8;
 
-  // Noise variance LSB is 2^NOISE_SHIFT chan_t LSB squared
-  localparam int NOISE_SHIFT = 4;
+  // Radicand of the sigma 1/sqrt, the noise mantissa doubled for an odd exponent
+  localparam int RADICAND_W = NOISE_MANT_W + 1;
 
   // Slot store of one step stage
   localparam int SLOTS = 8;
@@ -37,7 +37,7 @@ package dvr_mimo_prep_pkg;
     logic                legacy;
     logic [STREAM_W-1:0] nss_m1;
     logic                beamformed;
-    logic [NOISE_W-1:0]  noise_var;
+    noise_t              noise_var;
   } side_t;
 
   // Rounded arithmetic right shift by a signed amount, negative shifts go left
@@ -52,6 +52,10 @@ package dvr_mimo_prep_pkg;
       result = (value + (64'sd1 <<< (shift - 1))) >>> shift;
     end
     return result;
+  endfunction
+
+  function automatic logic [RADICAND_W-1:0] noise_radicand(input noise_t noise);
+    return noise.exponent[0] ? {noise.mantissa, 1'b0} : {1'b0, noise.mantissa};
   endfunction
 
   function automatic logic signed [63:0] saturate(input logic signed [63:0] value, input int width);

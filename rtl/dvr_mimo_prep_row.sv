@@ -86,7 +86,9 @@ module dvr_mimo_prep_row
     r1 <= r0;
     r1_inv_square <= MANT_W'((2 * MANT_W)'(r0.body.row.inv_mant) *
                              (2 * MANT_W)'(r0.body.row.inv_mant) >> MANT_W);
-    r1_den <= (DEN_W'(r0.side.noise_var) << (NOISE_SHIFT + NORM_FRAC)) + DEN_W'(r0.body.row.resid);
+    r1_den <= DEN_W'(shift_round(
+        64'(r0.side.noise_var.mantissa), -(int'(r0.side.noise_var.exponent) + NORM_FRAC)
+    )) + DEN_W'(r0.body.row.resid);
     if (position >= EXPO_W'(MANT_W - 1))
       r1_norm_mant <= MANT_W'(r0.norm >> (position - EXPO_W'(MANT_W - 1)));
     else r1_norm_mant <= MANT_W'(r0.norm << (EXPO_W'(MANT_W - 1) - position));
@@ -97,7 +99,7 @@ module dvr_mimo_prep_row
   logic r2_valid;
   word_t r2;
   logic [DEN_W-1:0] r2_den;
-  logic [NOISE_W+MANT_W-1:0] r2_mse_raw;
+  logic [NOISE_MANT_W+MANT_W-1:0] r2_mse_raw;
   logic [MANT_W-1:0] r2_norm_mant;
   logic signed [EXPO_W-1:0] r2_norm_exp;
 
@@ -109,7 +111,7 @@ module dvr_mimo_prep_row
   always_ff @(posedge clk) begin
     r2 <= r1;
     r2_den <= r1_den;
-    r2_mse_raw <= r1.side.noise_var * r1_inv_square;
+    r2_mse_raw <= r1.side.noise_var.mantissa * r1_inv_square;
     r2_norm_mant <= r1_norm_mant;
     r2_norm_exp <= r1_norm_exp;
   end
@@ -120,7 +122,8 @@ module dvr_mimo_prep_row
 
   always_comb begin
     logic signed [63:0] mse;
-    mse = shift_round(64'(r2_mse_raw), -(2 * int'(r2.body.row.inv_exp) + NOISE_SHIFT + 2));
+    mse = shift_round(64'(r2_mse_raw),
+                      -(2 * int'(r2.body.row.inv_exp) + int'(r2.side.noise_var.exponent) + 2));
     if (r2.body.row.inv_mant == '0 || mse > 64'(UNBIAS_ONE)) mse = 64'(UNBIAS_ONE);
     if (r2.side.beamformed) unbias = UNBIAS_ONE;
     else if (64'(UNBIAS_ONE) - mse < 64'(UNBIAS_MIN)) unbias = UNBIAS_MIN;

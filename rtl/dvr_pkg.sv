@@ -35,8 +35,10 @@ package dvr_pkg;
   localparam int CH_W = 16;
   localparam int SOFT_W = 16;
   localparam int SINR_W = 16;
-  // Noise variance in units of 16 chan_t LSB squared
-  localparam int NOISE_W = 24;
+  // Noise variance as mantissa x 2^exponent chan_t LSB squared
+  localparam int NOISE_MANT_W = 16;
+  localparam int NOISE_EXP_W = 7;
+  localparam int NOISE_W = NOISE_MANT_W + NOISE_EXP_W;
   localparam int PHASE_W = 16;
   localparam int FREQ_W = 24;
   localparam int LLR_W = 5;
@@ -149,6 +151,11 @@ package dvr_pkg;
     logic signed [CH_W-1:0] re;
     logic signed [CH_W-1:0] im;
   } chan_t;
+
+  typedef struct packed {
+    logic signed [NOISE_EXP_W-1:0] exponent;
+    logic [NOISE_MANT_W-1:0]       mantissa;
+  } noise_t;
 
   typedef struct packed {
     logic signed [SOFT_W-1:0] re;

@@ -112,12 +112,18 @@ Noise variance
 ~~~~~~~~~~~~~~
 
 The noise variance per bin is D2 / (4 x 52 x N_c), where N_c is the number of enabled chains.
-It leaves as a 24-bit value (``NOISE_W``) whose LSB is 16 squared ``chan_t`` LSBs, the format
-prep expects.
-We compute it without a divider. ``D2`` is cut to a 16-bit mantissa ``m`` by dropping
-``r`` low bits (r = 0 when D2 < 2^16), and then::
+It leaves as a 16-bit mantissa M and a signed 7-bit exponent E (``noise_t``, 23 bits, exponent
+in the upper bits), and stands for M x 2^E squared ``chan_t`` LSBs, the format prep expects.
+A fixed LSB would not do, because the estimate pass at 40 dB sends a variance of a few squared
+LSBs, where one LSB is a tenth of the value. The mantissa keeps the precision of ``D2`` at any
+level.
 
-   noise_var = min((m R + 2^(t-1)) >> t, 2^24 - 1),   t = Q + 2 e - r
+We compute it without a divider. ``D2`` is normalized to a 16-bit mantissa ``m`` by its
+leading one at bit position ``l``, dropping ``l - 15`` low bits or shifting left by
+``15 - l`` when ``l`` is below 15. Then::
+
+   M = (m R + 2^15) >> 16
+   E = l + 5 - Q - 2 e
 
 where e is the exponent step below and R and Q depend on N_c.
 
@@ -130,15 +136,20 @@ N_c         R        Q
 4           40330    29
 ==========  =======  ====
 
+R is 2^Q / (3328 N_c) rounded, so ``m R`` lies between 2^30 and 2^32 - 2^15 and the rounding of
+M never carries out. M therefore lies between 20,165 and 53,772 unless ``D2`` is 0, which gives
+M = 0, taken by prep as no noise.
+
 The legacy beats use e = 0. The estimate pass uses e = exponent of the training slots minus
 exponent of T1, which is 1 under the scaling rule of the FFT, so the noise variance drops by
-a factor 4 with the bins it describes. A negative t shifts left instead. The estimate pass
-reuses ``D2`` of the sum pass and does not repeat the alignment.
+a factor 4 with the bins it describes. The estimate pass reuses ``D2`` of the sum pass and
+does not repeat the alignment.
 
-The output saturates at 268,435,440 squared LSBs, a noise level of 16,384 LSB rms. The FFT
-exponent keeps the rms T1 bin at or below 8192 LSB, so even a packet of pure noise stays 6 dB
-under the limit. For example, a packet at 5 dB SNR with T1 bins at 4,000 LSB rms has a noise
-variance near 5,000,000 squared LSBs, which is sent as about 316,000.
+An exponent above 12 is sent as M = 65,535 and E = 12, just under 2^28 squared LSBs, a noise
+level of 16,384 LSB rms. The FFT exponent keeps the rms T1 bin at or below 8192 LSB, so even a
+packet of pure noise stays 6 dB under the limit. For example, a packet at 5 dB SNR with T1 bins
+at 4,000 LSB rms has a noise variance near 5,000,000 squared LSBs, which is sent with E = 7 and
+M near 39,000. The lowest exponent, -54, comes with a step of 15, so E always fits its 7 bits.
 
 SNR and smoothing choice
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -452,7 +463,7 @@ every packet it counts the 104 reads of the sum pass and checks that ``snr_valid
 exactly 40 cycles after the last of them, together with the first read request of the legacy
 pass. It also reports the latency figures above for each kernel. The ``lowsnr`` cases use
 strong bins (4,000 to 5,000 LSB rms) at 3 to 7 dB SNR, and ``gen.py`` keeps only packets whose
-legacy noise variance is above 65,535, so the upper byte of ``noise_var`` is always in use.
+legacy noise variance is at least 2^20 squared LSBs, so the exponent runs above 4.
 
 Results of ``python3 dv/run_tests.py chest``:
 

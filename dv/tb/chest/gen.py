@@ -28,8 +28,8 @@ SHIFT_QUARTER = [s // 4 for s in phy.STREAM_SHIFTS]
 KERNELS = {1: [1, 2, 1], 2: [1, 2, 2, 2, 1]}
 WEIGHT_RECIP = {3: 21845, 4: 16384, 5: 13107, 7: 9362, 8: 8192}
 SMOOTH_TOLERANCE = 2.0
-NOISE_MAX = 2**24 - 1
-NOISE_MAX_16 = 2**16 - 1
+NOISE_EXP_MAX = 12
+NOISE_MAX = 0xFFFF * 2.0**NOISE_EXP_MAX
 
 
 def options(args):
@@ -45,19 +45,19 @@ def sat16(x):
 
 
 def noise_rule(total, chains, step):
+    """Noise variance code, exponent in bits 22:16 and mantissa in bits 15:0."""
     lead = max(total.bit_length() - 1, 0)
-    if lead >= 15:
-        mant, norm = total >> (lead - 15), lead - 15
-    else:
-        mant, norm = total, 0
+    mant = total >> (lead - 15) if lead >= 15 else total << (15 - lead)
     recip, shift = RECIP[chains]
-    shift_total = shift + 2 * step - norm
-    product = mant * recip
-    if shift_total > 0:
-        value = (product + (1 << (shift_total - 1))) >> shift_total
-    else:
-        value = product << -shift_total
-    return min(value, NOISE_MAX)
+    exponent = lead + 5 - shift - 2 * step
+    if exponent > NOISE_EXP_MAX:
+        return (NOISE_EXP_MAX << 16) | 0xFFFF
+    return ((exponent & 0x7F) << 16) | ((mant * recip + (1 << 15)) >> 16)
+
+
+def noise_value(code):
+    exponent = (code >> 16) & 0x7F
+    return (code & 0xFFFF) * 2.0 ** (exponent - 128 if exponent & 0x40 else exponent)
 
 
 def align_rule(diff_total, add_total, cross_total):
@@ -300,18 +300,18 @@ def main():
         nc = len(enabled)
         noise_legacy = noise_rule(diff_total, nc, 0)
         noise_mimo = noise_rule(diff_total, nc, e2 - e1)
-        # low-SNR packets must overflow a 16-bit noise variance
-        if case == "lowsnr" and noise_legacy <= NOISE_MAX_16:
+        # low-SNR packets must reach the exponents above 4
+        if case == "lowsnr" and noise_value(noise_legacy) < 2**20:
             continue
         snr_log = log2_rule(add_total) - log2_rule(diff_total) - 32
         snr_q4 = (snr_log * 385 + 128) >> 8
         kernel = 0 if snr_log >= db_to_log(smooth_snr) else 1 if snr_log >= db_to_log(smooth_snr - 10) else 2
         assert kernel == kernel_model, f"log rule picks {kernel}, model {kernel_model} at {model.snr_db:.2f} dB"
         assert abs(snr_q4 / 16 - model.snr_db) < 0.3, "SNR rule"
-        legacy_ref = min(model.noise_var / 16, NOISE_MAX)
-        assert abs(noise_legacy - legacy_ref) <= 0.5 + legacy_ref * 2 ** -14, "noise rule"
-        mimo_ref = model.noise_var / 4 ** (e2 - e1) / 16
-        assert abs(noise_mimo - min(mimo_ref, NOISE_MAX)) <= 0.5 + mimo_ref * 2 ** -14, "noise step rule"
+        for code, ref, rule in ((noise_legacy, model.noise_var, "noise rule"),
+                                (noise_mimo, model.noise_var / 4 ** (e2 - e1), "noise step rule")):
+            half = noise_value((code & ~0xFFFF) | 1) / 2
+            assert abs(noise_value(code) - min(ref, NOISE_MAX)) <= half + ref * 2 ** -14, rule
 
         legacy_re, legacy_im = complex_rule(np.array([t1, t2]), [[1, 1]], 1)
         rows = [phy.P_MATRIX[s][: phy.n_ltf(nss)] for s in range(nss)]

@@ -11,9 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "model"))
 from dvr_model import mimo, phy  # noqa: E402
 
 NUM_SC = 48
-NOISE_SHIFT = 4
-NOISE_MAX = 2**24 - 1
-NOISE_MAX_16 = 2**16 - 1
+NOISE_EXP_MAX = 12
 CH_MAX = 2**15 - 1
 SYMBOLS = 2
 HDR_SYMBOLS = 2
@@ -89,6 +87,25 @@ def channel(rng, kind, n_rx, n_ss, beamformed):
     return quantize(H)
 
 
+def noise_code(var, low):
+    """Noise variance code and the variance it stands for, exponent in bits 22:16.
+
+    low takes the exponent one lower, so the mantissa lies under 2^15 as the chest's often do.
+    """
+    exponent = int(np.floor(np.log2(var))) - 15 - int(low)
+    mant = int(round(var / 2.0**exponent))
+    if mant >> 16:
+        mant, exponent = mant >> 1, exponent + 1
+    if exponent > NOISE_EXP_MAX:
+        mant, exponent = 0xFFFF, NOISE_EXP_MAX
+    return ((exponent & 0x7F) << 16) | mant, mant * 2.0**exponent
+
+
+def noise_value(code):
+    exponent = (code >> 16) & 0x7F
+    return (code & 0xFFFF) * 2.0 ** (exponent - 128 if exponent & 0x40 else exponent)
+
+
 def prep(H, var, beamformed):
     return mimo.prep_beamformed(H, var) if beamformed else mimo.prep_basic(H, var)
 
@@ -150,13 +167,13 @@ def main():
             H = channel(rng, kind, n_rx, n_ss, beamformed)
             snr_db = rng.uniform(snr_low, snr_high)
             signal = np.mean(np.sum(np.abs(H) ** 2, axis=2))
-            nv = int(np.clip(round(signal / 10 ** (snr_db / 10) / 2**NOISE_SHIFT), 1, NOISE_MAX))
+            nv, var = noise_code(signal / 10 ** (snr_db / 10), pkt % 2)
             if snr_high < 10:
-                # a low-SNR case is only useful past the range of a 16-bit noise variance
-                assert nv > NOISE_MAX_16, f"noise variance {nv} fits 16 bits"
+                # a low-SNR case is only useful with the noise exponents above 4
+                assert var >= 2**20, f"noise variance {var} is under 2^20"
             H_legacy = channel(rng, "random", n_rx, 1, False) if header else None
         drawn.append((H, H_legacy, nv))
-        var = nv * 2**NOISE_SHIFT
+        var = noise_value(nv)
 
         # passes: the legacy one-stream estimate for the header, then the MIMO rows
         passes = []

@@ -20,7 +20,7 @@ from gen_recip_rom import recip_seeds, rsqrt_seeds  # noqa: E402
 
 RECIP_ROM = np.array(recip_seeds(), dtype=np.int64)
 RSQRT_ROM = np.array(rsqrt_seeds(), dtype=np.int64)
-NOISE_SHIFT = 4
+NOISE_EXP_MAX = 12
 CH_W = 16
 SINR_W = 16
 CANCEL_FRAC = 10
@@ -100,6 +100,30 @@ def recip(x, in_w, in_frac, mant_w, expo_w):
     return round_mant(seed * t_two, mant_w, expo, x == 0, expo_w)
 
 
+def noise_fields(code):
+    """Mantissa and exponent of noise variance codes, exponent in bits 22:16."""
+    code = np.asarray(code, dtype=np.int64)
+    exponent = (code >> 16) & 0x7F
+    return code & 0xFFFF, np.where(exponent & 0x40, exponent - 128, exponent)
+
+
+def noise_codes(var):
+    """Codes of variances in squared chan_t LSBs, mantissas in [2^15, 2^16)."""
+    var = np.asarray(var, dtype=float)
+    exponent = np.floor(np.log2(var)).astype(np.int64) - 15
+    mant = np.round(var / 2.0**exponent).astype(np.int64)
+    carry = mant >> 16
+    mant, exponent = mant >> carry, exponent + carry
+    over = exponent > NOISE_EXP_MAX
+    mant, exponent = np.where(over, 0xFFFF, mant), np.where(over, NOISE_EXP_MAX, exponent)
+    return ((exponent & 0x7F) << 16) | mant
+
+
+def noise_variance(code):
+    mant, exponent = noise_fields(code)
+    return mant * 2.0**exponent
+
+
 def square(value, w):
     return (value * value) & ((1 << w.norm_w) - 1)
 
@@ -135,13 +159,14 @@ def prep_fixed(H, nv, beamformed, w=Widths()):
     n, n_rx, n_ss = H.shape
     rows = n_rx + n_ss
     ef, nf, m = w.entry_frac, 2 * w.entry_frac, w.mant_w
-    nv = np.asarray(nv, dtype=np.int64)
+    nv_mant, nv_exp = noise_fields(nv)
     idx = np.arange(n)
 
-    # Sigma and the column words
-    s_mant, s_exp = rsqrt(nv, 24, 0, m, w.expo_w)
-    prod = np.where(nv == 0, 0, nv * s_mant)
-    sigma = saturate(shift_round(prod, m - 1 - ef - NOISE_SHIFT // 2 - s_exp), w.entry_w)
+    # Sigma and the column words. An odd exponent doubles the radicand.
+    radicand = nv_mant << (nv_exp & 1)
+    s_mant, s_exp = rsqrt(radicand, 17, 0, m, w.expo_w)
+    prod = np.where(radicand == 0, 0, radicand * s_mant)
+    sigma = saturate(shift_round(prod, m - 1 - ef - (nv_exp >> 1) - s_exp), w.entry_w)
     cols = np.zeros((n, n_ss, rows, 2), dtype=np.int64)
     cols[:, :, :n_rx, 0] = wrap(np.transpose(H.real, (0, 2, 1)).astype(np.int64) << ef, w.entry_w)
     cols[:, :, :n_rx, 1] = wrap(np.transpose(H.imag, (0, 2, 1)).astype(np.int64) << ef, w.entry_w)
@@ -197,11 +222,11 @@ def prep_fixed(H, nv, beamformed, w=Widths()):
     for i, (pivot, pnorm, inv_mant, inv_exp, q) in enumerate(steps):
         position = msb(pnorm)
         inv_square = ((inv_mant * inv_mant) >> m) & ((1 << m) - 1)
-        den = ((nv << (NOISE_SHIFT + nf)) + resid[:, i]) & ((1 << (w.norm_w + 1)) - 1)
+        den = (shift_round(nv_mant, -(nv_exp + nf)) + resid[:, i]) & ((1 << (w.norm_w + 1)) - 1)
         norm_mant = np.where(position >= m - 1, pnorm >> np.maximum(position - m + 1, 0),
                              pnorm << np.maximum(m - 1 - position, 0)) & ((1 << m) - 1)
         one = 1 << UNBIAS_FRAC
-        mse = shift_round(nv * inv_square, -(2 * inv_exp + NOISE_SHIFT + 2 + UNBIAS_FRAC - m))
+        mse = shift_round(nv_mant * inv_square, -(2 * inv_exp + nv_exp + 2 + UNBIAS_FRAC - m))
         mse = np.where((inv_mant == 0) | (mse > one), one, mse)
         unbias = one if beamformed else np.where(one - mse < one >> 6, one >> 6, one - mse)
         g_mant, g_exp = recip(np.broadcast_to(unbias, (n,)), 17, UNBIAS_FRAC, m, w.expo_w)
@@ -362,7 +387,7 @@ def draw(rng, n, kind, snr_db, level, count):
         Hq = np.round(H + np.sqrt(var / n_ltf / 2) * noise)
         truth.append(H)
         est.append(np.clip(Hq.real, -32768, 32767) + 1j * np.clip(Hq.imag, -32768, 32767))
-        codes.append(np.full(len(H), max(1, round(var / 16))))
+        codes.append(np.full(len(H), noise_codes(var)))
     return np.concatenate(truth), np.concatenate(est), np.concatenate(codes)
 
 
@@ -413,7 +438,7 @@ def scenarios(draws, level=LEVEL, snrs=SNRS):
     for n, kind in CASES:
         for snr in snrs:
             truth, est, codes = draw(rng, n, kind, snr, level, draws)
-            var = codes * 16.0
+            var = noise_variance(codes)
             ref = (mimo.prep_beamformed if kind == "beamformed" else mimo.prep_basic)(est, var)
             out.append(((n, kind, snr), truth, est, codes, ref, mse(ref, truth, var)))
     return out
@@ -428,7 +453,7 @@ def loss(scenario, w):
     """
     (_, kind, _), truth, est, codes, ref, base = scenario
     coef, _ = prep_fixed(est, codes, kind == "beamformed", w)
-    extra = extra_error(coef, ref, truth, codes * 16.0)
+    extra = extra_error(coef, ref, truth, noise_variance(codes))
     db = 10 * np.log10(1 + extra / base)[base <= 10 ** (-MIN_SINR / 10)]
     return np.mean(db), np.percentile(db, 99)
 
@@ -447,7 +472,7 @@ def expo_needed(w):
     nf = 2 * w.entry_frac
     lead = np.arange(w.norm_w + 1)
     inv = ((nf - lead[:-1] + ((lead[:-1] ^ nf) & 1)) >> 1) - 1
-    sigma = ((-lead[:24] + (lead[:24] & 1)) >> 1) - 1
+    sigma = ((-lead[:17] + (lead[:17] & 1)) >> 1) - 1
     unbias = 15 - np.arange(10, 17)
     den = nf - 1 - lead
     # a mantissa that rounds up to 2 raises its exponent, and so does the gain's normalization
