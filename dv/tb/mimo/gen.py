@@ -90,9 +90,9 @@ def channel(rng, kind, n_rx, n_ss, beamformed):
 def noise_code(var, low):
     """Noise variance code and the variance it stands for, exponent in bits 22:16.
 
-    low takes the exponent one lower, so the mantissa lies under 2^15 as the chest's often do.
+    low takes the exponent one higher, so the mantissa lies under 2^15 as the chest's often do.
     """
-    exponent = int(np.floor(np.log2(var))) - 15 - int(low)
+    exponent = int(np.floor(np.log2(var))) - 15 + int(low)
     mant = int(round(var / 2.0**exponent))
     if mant >> 16:
         mant, exponent = mant >> 1, exponent + 1
