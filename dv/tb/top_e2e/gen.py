@@ -371,12 +371,13 @@ def mcs_streams(chains, streams):
     return entries
 
 
-def sco_study(chains, streams, draws=50):
+def sco_study(chains, streams, draws=50, counts=None, picks=None):
     # Short packets as in mcs_streams at 30 to 40 dB with the clock offset spread
-    # over +-40 ppm, for the record SCO against the true offset (outside CI)
+    # over +-40 ppm, for the record SCO against the true offset (outside CI).
+    # counts and picks take some stream counts and draws only.
     entries = []
-    for nss in range(1, streams + 1):
-        for draw in range(draws):
+    for nss in counts or range(1, streams + 1):
+        for draw in picks or range(draws):
             mcs = draw % 8
             sco = -40 + 80 * draw / (draws - 1)
             entry = single(1300 + 100 * nss + draw, mcs, 100 + mcs % 4, sgi=(mcs + nss) % 2,
@@ -385,6 +386,18 @@ def sco_study(chains, streams, draws=50):
             entry["causes"] = "model"
             entries.append(entry)
     return entries
+
+
+def sco_part(chains, streams, nss=1):
+    # Twelve of the study's draws with one stream count, evenly spread over its
+    # clock offsets, which also covers every MCS and most SNR points
+    return sco_study(chains, streams, counts=[nss], picks=[round(i * 49 / 11) for i in range(12)])
+
+
+def sco_draw(chains, streams, nss=2, draw=31):
+    # One draw of the study on its own. The default is the two-stream MCS 7 packet
+    # at 39 dB that the former 64-step Viterbi window lost.
+    return sco_study(chains, streams, counts=[nss], picks=[draw])
 
 
 def preempt_phases(chains, streams):
@@ -463,6 +476,8 @@ SCENARIOS = {
     "mcs_streams": mcs_streams,
     "preempt_phases": preempt_phases,
     "sco_study": sco_study,
+    "sco_part": sco_part,
+    "sco_draw": sco_draw,
     "one_chain": one_chain,
     "chain_mask": chain_mask,
     "preempt_estimate": preempt_estimate,
@@ -476,7 +491,7 @@ def main():
     name = opts.get("scenario")
     if name not in SCENARIOS:
         raise SystemExit(f"unknown scenario {name}; scenarios: {', '.join(SCENARIOS)}")
-    options = {"mask": int(opts["mask"], 0)} if "mask" in opts else {}
+    options = {key: int(opts[key], 0) for key in ("mask", "nss", "draw") if key in opts}
     cases.write_sequence(out, SCENARIOS[name](chains, streams, **options), chains, streams)
     if name == "reset":
         traffic = [dict(name="burst", seed=902, settings=["count=3", "gap=200", "length=600",
