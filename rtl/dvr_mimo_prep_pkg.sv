@@ -58,6 +58,18 @@ package dvr_mimo_prep_pkg;
     return noise.exponent[0] ? {noise.mantissa, 1'b0} : {1'b0, noise.mantissa};
   endfunction
 
+  // value x 2^E of a noise variance, shifted right by shift and rounded
+  /* verilator lint_off UNUSEDSIGNAL */  // the mantissa is in value already
+  function automatic logic signed [63:0] noise_shift(input logic signed [63:0] value,
+                                                     input noise_t noise, input int shift);
+    return shift_round(value, shift - int'(noise.exponent));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic signed [63:0] noise_norm(input noise_t noise);
+    return noise_shift(64'(noise.mantissa), noise, -NORM_FRAC);
+  endfunction
+
   function automatic logic signed [63:0] saturate(input logic signed [63:0] value, input int width);
     logic signed [63:0] top;
     top = (64'sd1 <<< (width - 1)) - 1;

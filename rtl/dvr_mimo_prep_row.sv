@@ -86,9 +86,7 @@ module dvr_mimo_prep_row
     r1 <= r0;
     r1_inv_square <= MANT_W'((2 * MANT_W)'(r0.body.row.inv_mant) *
                              (2 * MANT_W)'(r0.body.row.inv_mant) >> MANT_W);
-    r1_den <= DEN_W'(shift_round(
-        64'(r0.side.noise_var.mantissa), -(int'(r0.side.noise_var.exponent) + NORM_FRAC)
-    )) + DEN_W'(r0.body.row.resid);
+    r1_den <= DEN_W'(noise_norm(r0.side.noise_var)) + DEN_W'(r0.body.row.resid);
     if (position >= EXPO_W'(MANT_W - 1))
       r1_norm_mant <= MANT_W'(r0.norm >> (position - EXPO_W'(MANT_W - 1)));
     else r1_norm_mant <= MANT_W'(r0.norm << (EXPO_W'(MANT_W - 1) - position));
@@ -122,8 +120,7 @@ module dvr_mimo_prep_row
 
   always_comb begin
     logic signed [63:0] mse;
-    mse = shift_round(64'(r2_mse_raw),
-                      -(2 * int'(r2.body.row.inv_exp) + int'(r2.side.noise_var.exponent) + 2));
+    mse = noise_shift(64'(r2_mse_raw), r2.side.noise_var, -(2 * int'(r2.body.row.inv_exp) + 2));
     if (r2.body.row.inv_mant == '0 || mse > 64'(UNBIAS_ONE)) mse = 64'(UNBIAS_ONE);
     if (r2.side.beamformed) unbias = UNBIAS_ONE;
     else if (64'(UNBIAS_ONE) - mse < 64'(UNBIAS_MIN)) unbias = UNBIAS_MIN;
