@@ -5,10 +5,11 @@ Before design work started, the architecture was reviewed against the requiremen
 reviewers who had no part in it. They worked concrete cases through it step by step and
 recomputed its budgets, and every fault they could show was fixed in the architecture. A
 second review of the revised plan found two more cases (S1 and S2 below), a code review of
-the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F14.
+the landed units found three more (C1 to C3), and the failing top-level cases gave F1 to F15.
 In F1 to F3, F8 and F13 the model and the design had not followed one rule, F4, F6, F7, F9,
-F10 and F12 were faults of the design, F11 was both, F5 is the precision of the noise
-variance between the chest and prep, and F14 was a fault of the testbench and of the design. The reworked prep
+F10 and F12 were faults of the design, F11 was both, F5 was the precision of the noise
+variance between the chest and prep, F14 was a fault of the testbench and of the design, and
+F15 was a fault of the design that the decoder change of F14 had already removed. The reworked prep
 and chest were read against the rates, the flushes and the latency chain by a reviewer who had
 not written them, which gave P1 to P3. The checkers of the folded prep gave P4. Lifting the
 exclusions of the detector's re-arm proof gave R1, and the same work raised R2. A1 was a
@@ -236,18 +237,28 @@ of them are part of the test suite.
    * - F5
      - Two streams, MCS 2, narrow mode at 40 dB (``top_e2e.mcs_streams``, small build):
        stream 1 reports an SINR code of 139 where the model gives 142. The record follows
-       the SINR rule of the Interface page. The difference comes from the noise variance
-       that the chest sends to prep, whose LSB is 16 squared ``chan_t`` LSBs. The legacy
-       value is 10 where the model's is 7.0 in the same units, about 40% above it from the
-       design's own rounding noise at 40 dB. The estimate pass takes a quarter of it for
-       the training exponent, and 2.5 is rounded to 3 against the model's 1.75. Given 3,
-       the model's prep returns 139.1, and given 2.5 it returns 140.4.
+       the SINR rule of the Interface page. The difference came from the noise variance
+       that the chest sent to prep, whose LSB was 16 squared ``chan_t`` LSBs. The legacy
+       value was 10 where the model's is 7.0 in the same units, about 40% above it from the
+       design's own rounding noise at 40 dB. The estimate pass took a quarter of it for
+       the training exponent, and 2.5 was rounded to 3 against the model's 1.75. Given 3,
+       the model's prep returns 139.1, and given 2.5 it returns 140.4. The same rounding
+       put three 4-stream packets of the SCO study (large build, 36 to 39 dB) 3 codes under
+       the model on two streams.
      - medium
-     - Open. A noise variance with a finer LSB (or a mantissa and exponent) between the
-       chest and prep would keep the estimate pass to the precision of the legacy sum. It
-       changes both units and ``NOISE_W``, and the prep is being reworked.
-     - top_e2e.mcs_streams (small build)
-     - open, the case stays listed under Known issues
+     - The noise variance goes from the chest to prep as a 16-bit mantissa with a signed
+       7-bit exponent (``noise_t``), so it keeps the precision of the aligned sum at any
+       level. The chest sends the rounded top half of its product ``m R`` with the
+       exponent, and prep takes a 17-bit radicand for sigma and shifts the MSE and the
+       denominator of the row stage by the exponent.
+     - chest (the noise rule against the model on every packet), mimo and ``make quant``
+       (rows bit-exact); top_e2e.mcs_streams, sco_part (both builds) and ``extra.py
+       sco_study``
+     - fixed. chest, mimo and ``make quant`` pass, with all 53,667 rows bit-exact. In the SCO
+       study the design minus the model now runs from -2 to +1 codes where the large build
+       had three packets at -3, and mcs_streams and sco_part pass in both builds but the
+       record SCO of sco_part2_small (see Known issues). The mcs_streams packet of this row
+       no longer fails before the change either, on today's stimulus
    * - F9
      - BPSK packets at +-40 ppm and +-200 kHz follow each other. At a detection the NCO kept
        the previous packet's frequency until the coarse update, which lands within about 3
@@ -713,6 +724,22 @@ of them are part of the test suite.
      - fixed, narrow_mcs7_long_small failed at byte 291 before the harness change and at
        byte 3,992 before the decoder change, and passes with both. ``make latency`` passes
        in both builds
+   * - F15
+     - SCO study, small build: a 2-stream MCS 7 short-guard packet of 103 bytes at 39 dB
+       failed its CRC-32 (byte 57 was 0xD0 where the model gives 0xD2), and the model
+       decodes it. The FFT bins, the channel estimate and the rows follow the model to
+       within the 12-bit quantization of the input (bins 0.3% rms, estimate 0.4% rms and
+       0.9% on the worst subcarrier). On two subcarriers the model's soft symbol of the
+       stream detected first lies close to a 64-QAM boundary (0.023 against 0, and 0.283
+       against 0.309), and the design's estimate puts it on the other side. The stream
+       detected after it is then cancelled with the wrong decision and carries saturated
+       wrong LLRs at SINRs near 1,500. The model's decoder with full traceback or a 96-step
+       window decodes the design's LLRs, and a 64-step window gives the design's byte 57.
+     - high
+     - None beyond F14, whose 96-step window decodes the packet.
+     - top_e2e.sco_draw (both builds) and sco_part2_small, which hold the draw
+     - fixed. sco_draw_small fails on a copy of the tree with a 64-step window (byte 57 is
+       0xD0) and passes with 96 steps, and sco_draw_large passes
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -393,7 +393,7 @@ same row format, so it shows what the row format alone costs.
      - 0.003 / 0.039
      - 0.008 / 0.090
      - 0.000 / 0.002
-     - 0.069 / 1.003
+     - 0.069 / 1.002
    * - ``MANT_W`` 15
      - AGC target
      - 0.000 / 0.003
@@ -422,7 +422,7 @@ same row format, so it shows what the row format alone costs.
      - AGC target
      - 0.005 / 0.071
      - 0.000 / 0.003
-     - 0.012 / 0.124
+     - 0.012 / 0.125
      - 0.013 / 0.171
      - 0.000 / 0.002
      - 0.166 / 2.649
@@ -438,7 +438,7 @@ same row format, so it shows what the row format alone costs.
      - 6 dB lower
      - 0.000 / 0.003
      - 0.000 / 0.002
-     - 0.001 / 0.005
+     - 0.001 / 0.006
      - 0.001 / 0.006
      - 0.000 / 0.002
      - 0.006 / 0.085
@@ -470,10 +470,13 @@ prep's share. One bit less in either exceeds the 0.05 dB limit there, with 0.082
 ``ENTRY_FRAC`` 3 with ``MANT_W`` 14 and 0.064 dB for ``ENTRY_FRAC`` 4 with ``MANT_W`` 13.
 
 Above the operating point the rounding weighs more, as the table below shows for 40 dB. On
-multipath the mean loss of all three sets stays at or below 0.013 dB, and only the loss-budget
-set exceeds 0.1 dB at the 99th percentile (0.129 dB, 6 dB below the AGC target). On the
-near-singular channels the mean loss grows to 0.031 dB at today's widths, 0.071 dB with the
-proposed set and 0.296 dB with the loss-budget set, 6 dB below the AGC target.
+multipath the mean loss of all three sets stays at or below 0.011 dB, and only the loss-budget
+set exceeds 0.1 dB at the 99th percentile (0.113 dB, 6 dB below the AGC target). On the
+near-singular channels the mean loss grows to 0.021 dB at today's widths, 0.052 dB with the
+proposed set and 0.224 dB with the loss-budget set, 6 dB below the AGC target. These figures
+come with the noise variance as a mantissa and exponent. With the former LSB of 16 squared
+``chan_t`` LSBs the variance itself was coarse there, and the same three figures were 0.031,
+0.071 and 0.296 dB.
 
 .. list-table:: SINR loss at 40 dB in dB, mean / 99th percentile
    :header-rows: 1
@@ -491,18 +494,18 @@ proposed set and 0.296 dB with the loss-budget set, 6 dB below the AGC target.
      - AGC target
      - 0.001 / 0.010
      - 0.000 / 0.005
-     - 0.006 / 0.069
+     - 0.006 / 0.068
      - 0.003 / 0.015
      - 0.000 / 0.004
-     - 0.014 / 0.177
+     - 0.013 / 0.171
    * - Today
      - 6 dB lower
-     - 0.002 / 0.012
-     - 0.001 / 0.006
-     - 0.010 / 0.141
-     - 0.004 / 0.018
-     - 0.001 / 0.004
-     - 0.031 / 0.433
+     - 0.001 / 0.010
+     - 0.000 / 0.005
+     - 0.007 / 0.101
+     - 0.003 / 0.016
+     - 0.000 / 0.003
+     - 0.021 / 0.294
    * - Proposed
      - AGC target
      - 0.001 / 0.010
@@ -510,42 +513,44 @@ proposed set and 0.296 dB with the loss-budget set, 6 dB below the AGC target.
      - 0.007 / 0.090
      - 0.004 / 0.016
      - 0.000 / 0.004
-     - 0.022 / 0.311
+     - 0.021 / 0.306
    * - Proposed
      - 6 dB lower
-     - 0.002 / 0.012
-     - 0.001 / 0.006
-     - 0.016 / 0.248
-     - 0.005 / 0.027
-     - 0.001 / 0.004
-     - 0.071 / 1.069
+     - 0.001 / 0.010
+     - 0.001 / 0.005
+     - 0.011 / 0.171
+     - 0.005 / 0.022
+     - 0.000 / 0.004
+     - 0.052 / 0.747
    * - Loss budget only
      - AGC target
      - 0.003 / 0.017
      - 0.001 / 0.005
-     - 0.046 / 1.092
-     - 0.008 / 0.058
-     - 0.001 / 0.004
-     - 0.146 / 2.262
+     - 0.046 / 1.070
+     - 0.007 / 0.057
+     - 0.000 / 0.004
+     - 0.142 / 2.221
    * - Loss budget only
      - 6 dB lower
-     - 0.004 / 0.026
-     - 0.001 / 0.006
-     - 0.093 / 1.996
-     - 0.013 / 0.129
+     - 0.003 / 0.023
+     - 0.001 / 0.005
+     - 0.061 / 1.356
+     - 0.011 / 0.113
      - 0.001 / 0.004
-     - 0.296 / 4.004
+     - 0.224 / 3.212
 
 The near-singular channels set the limit, because there the rounding of the projections is
 multiplied by the large cancellation terms. The bench's near-singular band, two columns
 parallel to within 10^-3, binds hardest. Its soft-symbol rule (0.05 x (1 + ``|Re| + |Im|``),
 see the Verification section of ``dvr_mimo_det``) is met at today's widths with the worst
-error at 0.91 of the limit over the 28 cases. With ``MANT_W`` 15, and so ``q`` in Q1.14, the
-copy of the RTL fails it in four large-build cases, and in three with ``ENTRY_FRAC`` 5 as well.
-The loss-budget set fails it in nine. ``ENTRY_FRAC`` 5 alone passes every case, with the worst
-error at 0.86 of the limit (``ENTRY_FRAC`` 4 alone at 0.96). ``quant.py check`` gives these
-shares from the integer rows with the detector in floating point, and the copies of the RTL
-failed exactly the cases it predicted.
+error at 0.91 of the limit over the 28 cases. ``quant.py check`` gives these shares from the
+integer rows with the detector in floating point. With ``MANT_W`` 15, and so ``q`` in Q1.14,
+it puts three cases over the limit, and the loss-budget set nine. ``ENTRY_FRAC`` 5 alone
+passes every case, with the worst error at 0.87 of the limit, and ``ENTRY_FRAC`` 4 alone
+reaches 1.00 in one case. On the bench's stimulus from before the noise variance took a
+mantissa and exponent, when the check gave 0.86 and 0.96 for these two, copies of the RTL at
+``MANT_W`` 15 failed four large-build cases (three with ``ENTRY_FRAC`` 5 as well) and the
+loss-budget copy nine, exactly the cases the check predicted then.
 
 We therefore propose the widths below. The mantissa stays at 16 bits and the entries and norms
 lose one bit of fraction each, which costs nothing measurable on multipath and at most 0.006

@@ -258,7 +258,18 @@ model keeps, counted from the wave's first.
      - packets of 100 to 103 bytes with every MCS and 2 to NUM_STREAMS streams at 40 dB, the
        guard and the mode alternating, bit-exact
      - modes
-     - exists; fails, see below
+     - exists
+   * - ``sco_part``
+     - 12 draws of the SCO study below for each stream count, evenly spread over its clock
+       offsets (draws 0, 4, 9, 13, 18, 22, 27, 31, 36, 40, 45 and 49), which covers every MCS
+       and SNRs of 30 to 40 dB, every record field against the model
+     - records, clock offset
+     - exists
+   * - ``sco_draw``
+     - draw 31 of the 2-stream SCO study, an MCS 7 short-guard packet of 103 bytes at 39 dB
+       that the former 64-step Viterbi window lost (review row F15)
+     - decoder window
+     - exists
    * - ``order``
      - a false trigger and a weak packet that time out, each detected while the previous
        packet drains, records in detection order, normal and narrow mode
@@ -506,6 +517,10 @@ The top-level cases that fail on the design fail for these reasons:
   sample later the model gives 140, which the design's 144 matches. A packet of four data
   symbols moves its record SCO by about 2 ppm per sample of boundary, so the case passes or
   fails on the tie.
+- ``sco_part`` (small build, ``sco_part2_small``): draw 13, the 2-stream MCS 5 packet at 32 dB,
+  reports an SCO of -64 where the model gives 2, because the design places T1 one sample
+  after the model on a step of the path rules, as given under Record SCO against the true
+  offset.
 
 Record SCO against the true offset
 ----------------------------------
@@ -595,13 +610,22 @@ coarse span for its acquisition. One packet lies more than 2 ppm from the model,
 MCS 5 packet of the small build (-61 against 2, about 4 ppm), where the run before gave a
 3-stream MCS 4 packet of the large build (87 against 35) as well. Before the model derotated
 T1 and T2 with the coarse estimate alone, 9 of 50 packets with three and with four streams
-were more than 2 ppm apart. The run also shows three 4-stream packets at 36 to 39 dB whose
-SINR codes are 3 below the model's on two streams, one 4-stream MCS 7 packet at 31 dB that
-fails its CRC-32 in the model and in the design with different wrong bytes, and a 2-stream
-MCS 7 short-guard packet of the small build at 39 dB that the model decodes and whose payload
-fails its CRC-32 in the design (byte 57 is 0xD0 where the model gives 0xD2). The model gives
-the same SINR codes and bytes for these packets as it did before it took the detector's
-coarse span.
+were more than 2 ppm apart.
+
+The MCS 5 packet sits on a step of the path rules. On the model's samples turned by each of
+32 constant phases, the 1-bit filter gives the model's boundary at 16 of them and a boundary
+one sample later at the other 16, where the model reports -58 as the design does (-61). The
+same run showed three 4-stream packets at 36 to 39 dB whose SINR codes were 3 below the
+model's on two streams, from the coarse noise variance of review row F5, and a 2-stream MCS 7
+short-guard packet of the small build at 39 dB that the model decodes and whose payload failed
+its CRC-32 in the design (review row F15). With the noise variance as a mantissa and exponent,
+every record SINR of the study lies within 2 codes of the model, and the design minus the
+model runs from -2 to +1 codes (-3 to +1 before). The 39 dB packet decodes since the Viterbi
+window has 96 steps. One 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point
+with four streams, fails its CRC-32 in the model and in the design with different wrong bytes.
+
+``sco_part`` keeps 12 of the 50 draws per stream count in CI, and ``sco_draw`` the 39 dB
+packet on its own. Both run in both builds, and ``sco_part2_small`` holds the MCS 5 packet.
 
 Target runs
 -----------

@@ -106,6 +106,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
+| record SINR and SCO against the model, 12 short packets per stream count at 30 to 40 dB with the clock offset spread over +-40 ppm | SINR within 2 codes, SCO within the tolerance of the test plan | every field matches in both builds but one SCO of the small build (see Known issues); the 2-stream MCS 7 packet at 39 dB that a 64-step Viterbi window lost decodes | `top_e2e.sco_part`, `sco_draw` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
 | FFT latency, last sample in to last bin out | inside the 220-cycle window and FFT budget | 84 cycles | `fft` |
 | window and FFT latency, stream-training and data windows | at most 220 cycles | 215 cycles | `fft_win` |
@@ -229,9 +230,9 @@ Failing unit tests:
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.stray_small`: seed 2, whose payload CRC fails in the model and in the design, has payload byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D too with its boundary one sample earlier, which the 3 dB rules of `dvr_sync` allow. The SCO of every 3 dB packet is within the tolerance derived in the test plan (seed 2 gives 1,360 against the model's 1,336).
 - `top_e2e.mcs_small`: the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where the model gives 105, because the design places T1 one set after the model. Its first path sits on a tie of the 1-bit matched filter, whose output there is 510 in the model against a threshold of 506 (half the peak) and 482 against 514 in the design. The tie follows the constant phase of the derotated sets, not the coarse estimate. On the model's samples at its coarse estimate the rule gives the model's boundary at 12 of 32 phases and the design's at the other 20, and at the phase the design's NCO leaves at the search (0.007 of a turn from the model's) it gives the design's filter outputs and boundary. The coarse estimates differ by 32 Hz (236 Hz in the design, 268 Hz in the model) over the same span and held sum, because the model decimates with its own filter. The model's rule on the design's half-band output of the 12-bit capture gives the design's sums to within 3 Hz.
-- `top_e2e.sco_study_large`: (outside CI) three 4-stream packets at 36 to 39 dB have SINR codes 3 below the model's on two streams, and a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design with different wrong bytes. The record SCO follows the model (see the test plan).
-- `top_e2e.sco_study_small`: (outside CI) a 2-stream MCS 7 short-guard packet of 103 bytes at 39 dB, which the model decodes, fails its CRC-32 in the design (byte 57 is 0xD0 where the model gives 0xD2), and the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2. Not looked into.
-
+- `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design, with different wrong bytes (byte 22 is 0x70 where the model gives 0x50). 31 dB lies below the large build's 10% PER point of MCS 7 with four streams (34.2 dB), and the wrong bytes of a failed packet follow each receiver's own noise. The record SCO follows the model (see the test plan), and every record SINR lies within 2 codes of the model.
+- `top_e2e.sco_study_small`: (outside CI) the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2, because the design places T1 one sample after the model. Its last path sits on a step of the path rules (in the model the pair after it is 696 against a threshold of 777), and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's samples turned by each of 32 phases the rule gives the model's boundary at 16 of them, the model's own among them, and the design's boundary at the other 16, where the model reports -58 and keeps its payload. A packet of three data symbols moves its record SCO by about 60 per sample of boundary. The 2-stream MCS 7 packet at 39 dB that failed its CRC-32 here is fixed (review row F15).
+- `top_e2e.sco_part2_small`: holds the MCS 5 packet of `top_e2e.sco_study_small` (draw 13), which reports an SCO of -64 where the model gives 2, for the same reason.
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 88.5% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
@@ -271,6 +272,11 @@ a test):
   build have not been run at all. Note that the small build's default points (3 to 12 dB)
   start above its AWGN crossing, so the full run needs points down to 1 dB there.
 - `make pnr` does not exist yet.
+- The noise variance between the chest and prep became a mantissa and exponent after the last
+  runs of `make synth`, `make impl_loss`, `make coverage` and `make mutants`, whose figures in
+  this file come from the fixed-LSB format. The prep's row stage now shifts the noise
+  mantissa by its exponent, a 16-bit operand into the 51-bit denominator, which has not been
+  timed.
 - The DC estimates learn at whatever gain the search holds and learn afresh after every gain
   change. `top_e2e.interferer_dc` checks the removal at the gain that its interferer holds,
   with the transceiver model's offset, which does not depend on the gain. An offset that
@@ -284,7 +290,8 @@ Model:
 - The model counts its derotation phase from the first sample of a capture, while the front
   end clears the NCO phase at a detection and runs the early estimates until the coarse
   update. The 1-bit matched filter depends on that constant phase where its outputs sit on a
-  step of the path rules, which is the cause of `top_e2e.mcs_small` and `sync.small_tx4_30`.
+  step of the path rules, which is the cause of `top_e2e.mcs_small`, `sync.small_tx4_30`
+  and the SCO of `top_e2e.sco_study_small` and `top_e2e.sco_part2_small`.
   The model also decimates narrow mode with its own filter rather than the design's half-band,
   so narrow-mode coarse estimates differ by tens of Hz at 30 dB.
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
