@@ -232,7 +232,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.mcs_small`: the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where the model gives 105, because the design places T1 one set after the model. Its first path sits on a tie of the 1-bit matched filter, whose output there is 510 in the model against a threshold of 506 (half the peak) and 482 against 514 in the design. The tie follows the constant phase of the derotated sets, not the coarse estimate. On the model's samples at its coarse estimate the rule gives the model's boundary at 12 of 32 phases and the design's at the other 20, and at the phase the design's NCO leaves at the search (0.007 of a turn from the model's) it gives the design's filter outputs and boundary. The coarse estimates differ by 32 Hz (236 Hz in the design, 268 Hz in the model) over the same span and held sum, because the model decimates with its own filter. The model's rule on the design's half-band output of the 12-bit capture gives the design's sums to within 3 Hz.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design, with different wrong bytes (byte 22 is 0x70 where the model gives 0x50). 31 dB lies below the large build's 10% PER point of MCS 7 with four streams (34.2 dB), and the wrong bytes of a failed packet follow each receiver's own noise. The record SCO follows the model (see the test plan), and every record SINR lies within 2 codes of the model.
 - `top_e2e.sco_study_small`: (outside CI) the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2, because the design places T1 one sample after the model. Its last path sits on a step of the path rules (in the model the pair after it is 696 against a threshold of 777), and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's samples turned by each of 32 phases the rule gives the model's boundary at 16 of them, the model's own among them, and the design's boundary at the other 16, where the model reports -58 and keeps its payload. A packet of three data symbols moves its record SCO by about 60 per sample of boundary. The 2-stream MCS 7 packet at 39 dB that failed its CRC-32 here is fixed (review row F15).
-- `top_e2e.sco_part2_small`: holds the MCS 5 packet of `top_e2e.sco_study_small` (draw 13), which reports an SCO of -64 where the model gives 2, for the same reason.
+- `top_e2e.sco_part2_small`: draw 13, the 2-stream MCS 5 packet at 32 dB, reports an SCO of -64 where the model gives 2, because the design places T1 one sample after the model on a step of the path rules that follows the constant phase of the derotated sets (see `top_e2e.sco_study_small`).
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 88.5% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
