@@ -733,11 +733,11 @@ of them are part of the test suite.
        stream detected first lies close to a 64-QAM boundary (0.023 against 0, and 0.283
        against 0.309), and the design's estimate puts it on the other side. The stream
        detected after it is then cancelled with the wrong decision and carries saturated
-       wrong LLRs at SINRs near 1,500. The model's decoder with full traceback or a 96-step
+       wrong LLRs at a post-detection SINR near 32 dB. The model's decoder with full traceback or a 96-step
        window decodes the design's LLRs, and a 64-step window gives the design's byte 57.
      - high
      - None beyond F14, whose 96-step window decodes the packet.
-     - top_e2e.sco_draw (both builds) and sco_part2_small, which hold the draw
+     - top_e2e.sco_draw (both builds), and sco_part2 holds the draw as well
      - fixed. sco_draw_small fails on a copy of the tree with a 64-step window (byte 57 is
        0xD0) and passes with 96 steps, and sco_draw_large passes
 
