@@ -106,6 +106,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
+| record SINR and SCO against the model, 12 short packets per stream count at 30 to 40 dB with the clock offset spread over +-40 ppm | SINR within 2 codes, SCO within the tolerance of the test plan | every field matches in both builds but one SCO of the small build (see Known issues); the 2-stream MCS 7 packet at 39 dB that a 64-step Viterbi window lost decodes | `top_e2e.sco_part`, `sco_draw` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
 | FFT latency, last sample in to last bin out | inside the 220-cycle window and FFT budget | 84 cycles | `fft` |
 | window and FFT latency, stream-training and data windows | at most 220 cycles | 215 cycles | `fft_win` |
@@ -232,9 +233,9 @@ Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.saturation_narrow_small`: the narrow-mode packet 50 dB over the AGC target (+35 dBFS on chain 1 at the search gain) clips through three saturation steps and is detected late in its short training. It decodes, with every field as the model's but the SCO, which is -29 where the model gives 6 (tolerance 33). The model sees no clipping and has no search AGC, so it detects the packet early. With the first 100 or 110 sets of the short training replaced by noise, so that its own detection comes late, the model gives 14 and 37, so the record SCO of this 17-symbol packet follows where the detection falls. The same capture 50 dB weaker, taken without a step, gives 8 in the design.
 - `top_e2e.saturation_offset_large`: with a static DC offset of up to 40 LSB on every rail on quiet air (noise of about 2 LSB rms), the detector takes a plateau on the offset 185 cycles after the receiver is enabled. The DC estimates start from 0 with a time constant of 128 sets, and a DC component correlates perfectly at delay 16. Each detection rewinds the estimates to a snapshot from before they had converged, so more false triggers follow around the later packets (cause 1 at gain 76, and cause 4 where a packet preempts one), while every packet itself decodes. An offset that moves with the gain from 0 at the search gain passes (`saturation_slope`). Starting the estimates with the relearn of a gain change at every restart would remove the offset within a few sets, but the `fe` cases that measure the loop's settling from 0 would need an offset step of their own, and it has not been done.
 - `top_e2e.saturation_offset_small`: as `top_e2e.saturation_offset_large`.
-- `top_e2e.sco_study_large`: (outside CI) three 4-stream packets at 36 to 39 dB have SINR codes 3 below the model's on two streams, and a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design with different wrong bytes. The record SCO follows the model (see the test plan).
-- `top_e2e.sco_study_small`: (outside CI) a 2-stream MCS 7 short-guard packet of 103 bytes at 39 dB, which the model decodes, fails its CRC-32 in the design (byte 57 is 0xD0 where the model gives 0xD2), and the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2. Not looked into.
-
+- `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design, with different wrong bytes (byte 22 is 0x70 where the model gives 0x50). 31 dB lies below the large build's 10% PER point of MCS 7 with four streams (34.2 dB), and the wrong bytes of a failed packet follow each receiver's own noise. The record SCO follows the model (see the test plan), and every record SINR lies within 2 codes of the model.
+- `top_e2e.sco_study_small`: (outside CI) the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2, because the design places T1 one sample after the model. Its last path sits on a step of the path rules (in the model the pair after it is 696 against a threshold of 777), and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's samples turned by each of 32 phases the rule gives the model's boundary at 16 of them, the model's own among them, and the design's boundary at the other 16, where the model reports -58 and keeps its payload. A packet of three data symbols moves its record SCO by about 60 per sample of boundary. The 2-stream MCS 7 packet at 39 dB that failed its CRC-32 here is fixed (review row F15).
+- `top_e2e.sco_part2_small`: draw 13, the 2-stream MCS 5 packet at 32 dB, reports an SCO of -64 where the model gives 2, because the design places T1 one sample after the model on a step of the path rules that follows the constant phase of the derotated sets (see `top_e2e.sco_study_small`).
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 88.5% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
@@ -272,12 +273,18 @@ a test):
   build have not been run at all. Note that the small build's default points (3 to 12 dB)
   start above its AWGN crossing, so the full run needs points down to 1 dB there.
 - `make pnr` does not exist yet.
+- The noise variance between the chest and prep became a mantissa and exponent after the last
+  runs of `make synth`, `make impl_loss`, `make coverage` and `make mutants`, whose figures in
+  this file come from the fixed-LSB format. The prep's row stage now shifts the noise
+  mantissa by its exponent, a 16-bit operand into the 51-bit denominator, which has not been
+  timed.
 
 Model:
 - The model counts its derotation phase from the first sample of a capture, while the front
   end clears the NCO phase at a detection and runs the early estimates until the coarse
   update. The 1-bit matched filter depends on that constant phase where its outputs sit on a
-  step of the path rules, which is the cause of `top_e2e.mcs_small` and `sync.small_tx4_30`.
+  step of the path rules, which is the cause of `top_e2e.mcs_small`, `sync.small_tx4_30`
+  and the SCO of `top_e2e.sco_study_small` and `top_e2e.sco_part2_small`.
   The model also decimates narrow mode with its own filter rather than the design's half-band,
   so narrow-mode coarse estimates differ by tens of Hz at 30 dB.
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
