@@ -618,27 +618,46 @@ module dvr_chest
     if (noise_valid) out_noise <= noise_value;
   end
 
-  // Cover removal, one add or subtract per stream and chain on every response
+  // Cover removal, one add or subtract per stream and chain on every response.
+  // The sum starts from the rounding term of the division by N_LTF, and the
+  // last read of a position stores the scaled estimate in place of the sum,
+  // which keeps the scaling off the path into the smoothing rotators.
   typedef logic signed [ACC_W-1:0] acc_t;
 
   acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_re;
   acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_im;
+  acc_t round_half;
+
+  assign round_half = (ACC_W'(1) << ltf_shift) >>> 1;
+
+  // Divide by N_LTF and saturate
+  function automatic acc_t scale_entry(input acc_t value, input logic [1:0] shift);
+    acc_t shifted;
+    shifted = value >>> shift;
+    if (shifted > ACC_W'(2 ** (CH_W - 1) - 1)) return ACC_W'(2 ** (CH_W - 1) - 1);
+    if (shifted < -ACC_W'(2 ** (CH_W - 1))) return -ACC_W'(2 ** (CH_W - 1));
+    return shifted;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (response.valid && response.fetch && !response.sum) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          logic signed [ACC_W-1:0] base_re;
-          logic signed [ACC_W-1:0] base_im;
-          base_re = response.read == '0 ? '0 : acc_re[s][c];
-          base_im = response.read == '0 ? '0 : acc_im[s][c];
+          acc_t base_re;
+          acc_t base_im;
+          acc_t next_re;
+          acc_t next_im;
+          base_re = response.read == '0 ? round_half : acc_re[s][c];
+          base_im = response.read == '0 ? round_half : acc_im[s][c];
           if (COVER_NEGATIVE[s][response.read] ^ LTF_NEGATIVE[response.bin]) begin
-            acc_re[s][c] <= base_re - ACC_W'(response_data[c].re);
-            acc_im[s][c] <= base_im - ACC_W'(response_data[c].im);
+            next_re = base_re - ACC_W'(response_data[c].re);
+            next_im = base_im - ACC_W'(response_data[c].im);
           end else begin
-            acc_re[s][c] <= base_re + ACC_W'(response_data[c].re);
-            acc_im[s][c] <= base_im + ACC_W'(response_data[c].im);
+            next_re = base_re + ACC_W'(response_data[c].re);
+            next_im = base_im + ACC_W'(response_data[c].im);
           end
+          acc_re[s][c] <= response.last ? scale_entry(next_re, ltf_shift) : next_re;
+          acc_im[s][c] <= response.last ? scale_entry(next_im, ltf_shift) : next_im;
         end
       end
     end
@@ -673,24 +692,15 @@ module dvr_chest
     end
   end
 
-  // Divide by N_LTF with rounding half up, saturate, drop unused streams
-  function automatic logic signed [CH_W-1:0] scale_entry(input logic signed [ACC_W-1:0] value,
-                                                         input logic [1:0] shift);
-    logic signed [ACC_W:0] rounded;
-    rounded = ((ACC_W + 1)'(value) + ((ACC_W + 1)'(1) <<< shift >>> 1)) >>> shift;
-    if (rounded > (ACC_W + 1)'(2 ** (CH_W - 1) - 1)) return CH_W'(2 ** (CH_W - 1) - 1);
-    if (rounded < -(ACC_W + 1)'(2 ** (CH_W - 1))) return CH_W'(-(2 ** (CH_W - 1)));
-    return CH_W'(rounded);
-  endfunction
-
+  // Streams above N_ss carry zero
   matrix_t estimate;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (STREAM_W'(s) <= out_nss) begin
-          estimate[s][c].re = scale_entry(acc_re[s][c], ltf_shift);
-          estimate[s][c].im = scale_entry(acc_im[s][c], ltf_shift);
+          estimate[s][c].re = CH_W'(acc_re[s][c]);
+          estimate[s][c].im = CH_W'(acc_im[s][c]);
         end else begin
           estimate[s][c] = '0;
         end
