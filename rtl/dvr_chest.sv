@@ -36,7 +36,13 @@ module dvr_chest
   localparam int TAGS = 1 << TAG_W;
   localparam int POSITIONS = NUM_USED_SC;
   localparam int POS_W = $clog2(POSITIONS);
-  localparam int ACC_W = BIN_W + 3;
+  // Training slots of the largest packet of the build, and slots read per
+  // position, which include T1 and T2
+  localparam int TRAIN_MAX = NUM_STREAMS > 2 ? 4 : NUM_STREAMS;
+  localparam int TRAIN_W = TRAIN_MAX > 1 ? $clog2(TRAIN_MAX) : 1;
+  localparam int PASS_SLOTS = TRAIN_MAX > 2 ? TRAIN_MAX : 2;
+  localparam int PASS_W = $clog2(PASS_SLOTS);
+  localparam int ACC_W = BIN_W + 1 + PASS_W;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
   // A smoothed one-stream beat returns its queue place eight cycles after its
@@ -142,19 +148,19 @@ module dvr_chest
   logic [SLOT_W-1:0] t2_slot[TAGS];
   logic [EXP_W-1:0] t1_exponent[TAGS];
   logic [EXP_W-1:0] train_exponent[TAGS];
-  logic [3:0] train_have[TAGS];
-  logic [SLOT_W-1:0] train_slot[TAGS][4];
+  logic [TRAIN_MAX-1:0] train_have[TAGS];
+  logic [SLOT_W-1:0] train_slot[TAGS][TRAIN_MAX];
   logic [STREAM_W-1:0] nss_of[TAGS];
   logic [TAGS-1:0] beamformed_of;
 
   logic [SLOT_W-1:0] done_slot;
   sym_kind_e done_kind;
-  logic [1:0] done_index;
+  logic [TRAIN_W-1:0] done_index;
   logic [EXP_W-1:0] done_exponent;
   logic finish;
 
   assign done_exponent = fd_done.data[EXP_W-1:0];
-  assign done_index = fd_done.data[SLIP_W+EXP_W+:2];
+  assign done_index = fd_done.data[SLIP_W+EXP_W+:TRAIN_W];
   assign done_kind = sym_kind_e'(fd_done.data[SYM_W+SLIP_W+EXP_W+:3]);
   assign done_slot = fd_done.data[TAG_W+3+SYM_W+SLIP_W+EXP_W+:SLOT_W];
 
@@ -170,7 +176,7 @@ module dvr_chest
           case (done_kind)
             SYM_T1: have_t1[t] <= 1'b1;
             SYM_T2: have_t2[t] <= 1'b1;
-            SYM_TRAIN: train_have[t][done_index[1:0]] <= 1'b1;
+            SYM_TRAIN: train_have[t][done_index] <= 1'b1;
             default: ;
           endcase
         end
@@ -196,7 +202,7 @@ module dvr_chest
           end
           SYM_T2:  t2_slot[t] <= done_slot;
           SYM_TRAIN: begin
-            train_slot[t][done_index[1:0]] <= done_slot;
+            train_slot[t][done_index] <= done_slot;
             train_exponent[t] <= done_exponent;
           end
           default: ;
@@ -260,7 +266,7 @@ module dvr_chest
   logic out_beamformed;
   logic out_legacy;
   logic [NOISE_W-1:0] out_noise;
-  logic [SLOT_W-1:0] pass_slot[4];
+  logic [SLOT_W-1:0] pass_slot[PASS_SLOTS];
   logic smooth_on;
   logic five_taps;
   logic smooth_valid;
@@ -311,7 +317,7 @@ module dvr_chest
       (smoothing ? walk_final : issue_pos == POS_W'(POSITIONS - 1));
 
   assign fd.req_valid = issuing && !issue_virtual;
-  assign fd.req_slot = pass_slot[issue_read];
+  assign fd.req_slot = pass_slot[PASS_W'(issue_read)];
   assign fd.req_bin = smoothing ? walk_bin : POS_BIN[issue_pos];
   assign fd.req_release = !sum_pass &&
       (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
@@ -476,11 +482,11 @@ module dvr_chest
   assign noise_step = state == ST_ALIGNED ? '0 :
       NOISE_STEP_W'(train_exponent[current]) - NOISE_STEP_W'(t1_exponent[current]);
 
-  function automatic logic [3:0] ltf_mask(input logic [STREAM_W-1:0] nss_m1);
+  function automatic logic [TRAIN_MAX-1:0] ltf_mask(input logic [STREAM_W-1:0] nss_m1);
     case (nss_m1)
-      2'd0: return 4'b0001;
-      2'd1: return 4'b0011;
-      default: return 4'b1111;
+      2'd0: return TRAIN_MAX'(4'b0001);
+      2'd1: return TRAIN_MAX'(4'b0011);
+      default: return TRAIN_MAX'(4'b1111);
     endcase
   endfunction
 
@@ -605,7 +611,7 @@ module dvr_chest
         out_legacy <= 1'b0;
         smooth_on <= !beamformed_of[current] && smooth_kernel != KERNEL_NONE;
         five_taps <= smooth_kernel == KERNEL_FIVE;
-        for (int n = 0; n < 4; n++) pass_slot[n] <= train_slot[current][n];
+        for (int n = 0; n < TRAIN_MAX; n++) pass_slot[n] <= train_slot[current][n];
       end
       default: ;
     endcase
