@@ -19,6 +19,7 @@ module dvr_chest
            dvr_event_if.dst                                     fd_done,
            dvr_pkt_if.unit                                      pkt,
            dvr_fdrd_if.reader                                   fd,
+    output logic                                                fd_priority,
            dvr_chmat_if.src                                     chmat,
     output logic                                                pilot_valid,
     output logic              [            1:0]                 pilot_index,
@@ -291,9 +292,9 @@ module dvr_chest
 
   // Read issue. A step that makes a beat waits at its last read for a place
   // in the output queue. Steps past the last subcarrier read nothing. A
-  // smoothing step's last read that another reader holds off is withdrawn
-  // once its plan stops fitting, because a later grant would land it on
-  // rotator cycles already taken, and it is raised again when the plan fits.
+  // smoothing step's last read is raised once its rotator plan fits. It asks
+  // the FD buffer for priority when the plan would not fit a cycle later,
+  // because a later grant would land it on rotator cycles already taken.
   logic [POS_W-1:0] issue_pos;
   logic [1:0] issue_read;
   logic issue_virtual;
@@ -305,6 +306,7 @@ module dvr_chest
   logic [CREDIT_W-1:0] credits;
   logic out_fire;
   logic plan_ready;
+  logic plan_can_wait;
   logic plan_fire;
 
   assign issue_virtual = smoothing && !walk_present;
@@ -321,6 +323,7 @@ module dvr_chest
   assign fd.req_bin = smoothing ? walk_bin : POS_BIN[issue_pos];
   assign fd.req_release = !sum_pass &&
       (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
+  assign fd_priority = fd.req_valid && smoothing && issue_last_read && !plan_can_wait;
   assign issue_fire = issuing && (issue_virtual || fd.req_ready);
   assign plan_fire = smoothing && issue_fire && issue_last_read;
 
@@ -731,6 +734,7 @@ module dvr_chest
       .plan_produce(walk_produce),
       .plan_relaxed(walk_beat < POS_W'(NUM_PILOT_SC - 1)),
       .plan_ready(plan_ready),
+      .plan_can_wait(plan_can_wait),
       .rotate_use(rotate_use),
       .rotate_a(rotate_a),
       .rotate_b(rotate_b),

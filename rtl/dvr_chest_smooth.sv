@@ -4,7 +4,8 @@
 // following cycles. A producing step then sums and scales one mean row per
 // cycle, rotates it back when the rotators are free, and the beat leaves once
 // every row is in. The reads are paced by plan_ready, which keeps a
-// reservation of the rotator cycles.
+// reservation of the rotator cycles, and plan_can_wait tells whether a read
+// may still be granted a cycle late.
 module dvr_chest_smooth
   import dvr_pkg::*;
 #(
@@ -23,6 +24,7 @@ module dvr_chest_smooth
     input  logic                                    plan_produce,
     input  logic                                    plan_relaxed,
     output logic                                    plan_ready,
+    output logic                                    plan_can_wait,
     input  logic                                    in_valid,
     input  logic                                    in_present,
     input  logic                                    in_restart,
@@ -141,6 +143,10 @@ module dvr_chest_smooth
   end
 
   assign plan_ready = hold == '0 && (reserved & (plan_mask << LANDING)) == '0;
+
+  // A read granted a cycle late lands a cycle late, and nothing else is
+  // planned while it waits, so its plan then meets the reservations shifted by one
+  assign plan_can_wait = ((reserved >> 1) & (plan_mask << LANDING)) == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin

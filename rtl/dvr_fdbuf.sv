@@ -3,7 +3,8 @@
 // tag, kind and index, or takes the lowest free slot, and the slot completes
 // once every enabled chain has landed. Readers named by the symbol kind own a
 // completed slot until each of them releases it, and one round-robin read
-// per cycle serves the chest, tracker and detector ports.
+// per cycle serves the chest, tracker and detector ports, with a chest read
+// that asks for priority granted at once.
 module dvr_fdbuf
   import dvr_pkg::*;
 #(
@@ -18,6 +19,7 @@ module dvr_fdbuf
     input  logic              [NUM_CHAINS-1:0]             chain_mask,
            dvr_bin_if.dst                                  spectrum      [PIPES],
            dvr_fdrd_if.buffer                              chest_rd,
+    input  logic                                           chest_priority,
            dvr_fdrd_if.buffer                              track_rd,
            dvr_fdrd_if.buffer                              det_rd,
            dvr_pkt_if.unit                                 pkt,
@@ -244,7 +246,11 @@ module dvr_fdbuf
     end
   end
 
-  // Read arbitration, round robin after the last grant
+  // Read arbitration, round robin after the last grant. A chest request with
+  // chest_priority is granted at once and takes the chest's turn early, so the
+  // round robin then passes over the chest once. The chest asks for it at most
+  // once between two of its reads granted in turn, which keeps the wait of
+  // the other ports to three cycles.
   logic [READERS-1:0] req_valid;
   logic [READERS-1:0] req_release;
   logic [SLOT_W-1:0] req_slot[READERS];
@@ -253,6 +259,9 @@ module dvr_fdbuf
   logic [$clog2(READERS)-1:0] last_grant;
   logic [$clog2(READERS)-1:0] grant_index;
   logic read_fire;
+  logic urgent;
+  logic early;
+  logic chest_ahead;
 
   assign req_valid = {det_rd.req_valid, track_rd.req_valid, chest_rd.req_valid};
   assign req_release = {det_rd.req_release, track_rd.req_release, chest_rd.req_release};
@@ -263,27 +272,43 @@ module dvr_fdbuf
   assign req_bin[TRACK] = track_rd.req_bin;
   assign req_bin[DET] = det_rd.req_bin;
 
+  logic [READERS-1:0] turn_valid;
   logic [READERS-1:0] above_last;
   logic [READERS-1:0] candidates;
+  logic [READERS-1:0] turn_grant;
 
   always_comb begin
+    turn_valid = req_valid;
+    if (chest_ahead && (req_valid & ~READERS'(1 << CHEST)) != '0) turn_valid[CHEST] = 1'b0;
     above_last = ~((READERS'(2) << last_grant) - READERS'(1));
-    candidates = (req_valid & above_last) != '0 ? req_valid & above_last : req_valid;
-    grant = candidates & ~(candidates - READERS'(1));
+    candidates = (turn_valid & above_last) != '0 ? turn_valid & above_last : turn_valid;
+    turn_grant = candidates & ~(candidates - READERS'(1));
+    grant = urgent ? READERS'(1 << CHEST) : turn_grant;
     grant_index = '0;
     for (int r = 0; r < READERS; r++) begin
       if (grant[r]) grant_index = $clog2(READERS)'(r);
     end
   end
 
+  assign urgent = chest_priority && chest_rd.req_valid;
+  assign early = urgent && !turn_grant[CHEST];
   assign read_fire = |grant;
   assign chest_rd.req_ready = grant[CHEST];
   assign track_rd.req_ready = grant[TRACK];
   assign det_rd.req_ready = grant[DET];
 
+  // The chest is port 0, so a grant at or below the last one has come round
+  // past the chest's place and ends its early turn.
   always_ff @(posedge clk) begin
-    if (!rst_n) last_grant <= $clog2(READERS)'(READERS - 1);
-    else if (read_fire) last_grant <= grant_index;
+    if (!rst_n) begin
+      last_grant  <= $clog2(READERS)'(READERS - 1);
+      chest_ahead <= 1'b0;
+    end else if (early) begin
+      chest_ahead <= 1'b1;
+    end else if (read_fire) begin
+      last_grant <= grant_index;
+      if (grant_index <= last_grant) chest_ahead <= 1'b0;
+    end
   end
 
   // Release by the granted reader

@@ -23,6 +23,7 @@ module dvr_chest_chk
     input logic [2:0]           req_slot,
     input logic [BIN_IDX_W-1:0] req_bin,
     input logic                 req_release,
+    input logic                 req_priority,
     input logic                 rsp_valid,
     input logic                 context_fetch,
 
@@ -64,13 +65,13 @@ module dvr_chest_chk
   assert property (chmat_valid && !chmat_ready && !abort |=> chmat_valid &&
                    $stable({chmat_pilot, chmat_last, chmat_legacy, chmat_subcarrier, chmat_tag,
                             chmat_nss_m1, chmat_noise_var}));
-  // The last read of a smoothing step is withdrawn when the FD buffer grants
-  // another reader and the step's rotator plan no longer fits. It comes back
-  // once the plan fits, and the buffer keeps nothing of a refused request.
   a_request_hold :
   assert property (req_valid && !req_ready && !abort |=>
-                   (req_valid && $stable({req_slot, req_bin, req_release})) ||
-                   (!req_valid && smooth_last_read && !plan_ready));
+                   req_valid && $stable({req_slot, req_bin, req_release}));
+
+  // Only the planned last read of a smoothing step asks for priority
+  a_priority_planned :
+  assert property (req_priority |-> req_valid && smooth_last_read && plan_ready);
 
   // Responses line up with the requests we made
   a_response_aligned :
@@ -179,6 +180,7 @@ bind dvr_chest dvr_chest_chk #(
     .req_slot(fd.req_slot),
     .req_bin(fd.req_bin),
     .req_release(fd.req_release),
+    .req_priority(fd_priority),
     .rsp_valid(fd.rsp_valid),
     .context_fetch(context_pipe[1].valid && context_pipe[1].fetch),
     .queue_push(queue_push),

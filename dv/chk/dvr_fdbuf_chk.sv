@@ -31,6 +31,7 @@ module dvr_fdbuf_chk
     input logic [READERS-1:0] req_valid,
     input logic [READERS-1:0] req_release,
     input logic [READERS-1:0] grant,
+    input logic chest_priority,
     input logic [SLOT_W-1:0] req_slot[READERS],
     input logic [READERS-1:0] rsp_valid,
 
@@ -131,6 +132,20 @@ module dvr_fdbuf_chk
   a_grant_requested :
   assert property ((grant & ~req_valid) == '0);
 
+  // A chest read with priority is granted at once. The chest asks for it at
+  // most once between two of its reads granted in turn.
+  logic chest_in_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) chest_in_turn <= 1'b1;
+    else if (grant[0]) chest_in_turn <= !chest_priority;
+  end
+
+  a_priority_granted :
+  assert property (chest_priority && req_valid[0] |-> grant[0]);
+  a_priority_spaced :
+  assert property (chest_priority && req_valid[0] |-> chest_in_turn);
+
   for (genvar r = 0; r < READERS; r++) begin : g_reader
     a_read_owned :
     assert property (grant[r] |-> slot_full[req_slot[r]] && owners[req_slot[r]][r]);
@@ -139,14 +154,17 @@ module dvr_fdbuf_chk
     a_no_stray_response :
     assert property (rsp_valid[r] |-> $past(grant[r], 2));
 
-    // Round robin serves a waiting reader within READERS - 1 cycles
+    // Round robin serves a waiting reader within three cycles. The chest's
+    // reads in turn can wait four, because its early turns are made up.
+    localparam int WAIT_LIMIT = r == 0 ? 4 : 3;
+
     int waited;
     always_ff @(posedge clk) begin
       if (!rst_n || !req_valid[r] || grant[r]) waited <= 0;
       else waited <= waited + 1;
     end
     a_no_starvation :
-    assert property (req_valid[r] |-> waited < READERS);
+    assert property (req_valid[r] |-> waited <= WAIT_LIMIT);
   end
 
 endmodule
@@ -174,6 +192,7 @@ bind dvr_fdbuf dvr_fdbuf_chk #(
     .req_valid(req_valid),
     .req_release(req_release),
     .grant(grant),
+    .chest_priority(chest_priority),
     .req_slot(req_slot),
     .rsp_valid({det_rd.rsp_valid, track_rd.rsp_valid, chest_rd.rsp_valid}),
     .flush_valid(pkt.flush_valid),

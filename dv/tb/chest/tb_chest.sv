@@ -63,6 +63,7 @@ module tb_chest;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("contend=%d", contend_percent));
+    contend_last = $test$plusargs("contend_last");
     fd = $fopen({outdir, "/stim.txt"}, "r");
     if (fd == 0) fail("no stim.txt");
     count = $fscanf(fd, "%d %d", num_packets, mask_value);
@@ -116,6 +117,7 @@ module tb_chest;
   logic [TAG_W-1:0] snr_tag;
   logic signed [11:0] snr_db;
   logic [1:0] smooth_kernel;
+  logic chest_priority;
 
   dvr_bin_if spectrum[PIPES] ();
   dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
@@ -142,6 +144,7 @@ module tb_chest;
       .chain_mask(chain_mask),
       .spectrum(spectrum),
       .chest_rd(chest_rd),
+      .chest_priority(chest_priority),
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
@@ -165,6 +168,7 @@ module tb_chest;
       .fd_done(done),
       .pkt(pkt),
       .fd(chest_rd),
+      .fd_priority(chest_priority),
       .chmat(chmat),
       .pilot_valid(pilot_valid),
       .pilot_index(pilot_index),
@@ -179,7 +183,11 @@ module tb_chest;
   );
 
   // With +contend=N the tracker and detector ports each read a held header
-  // slot on about N% of the cycles, so that the chest waits for its grants
+  // slot on about N% of the cycles, so that the chest waits for its grants.
+  // With +contend_last both also ask whenever the last read of a smoothing
+  // step asks for priority, that is when its rotator plan would not fit a
+  // cycle later.
+  bit contend_last;
   int contend_slot = -1;
   logic [1:0] other_valid = '0;
   logic [BIN_IDX_W-1:0] other_bin[2];
@@ -205,9 +213,24 @@ module tb_chest;
       if (contend_slot < 0) begin
         other_valid[r] = 1'b0;
       end else if (!other_valid[r] || other_granted[r]) begin
-        other_valid[r] = $urandom_range(0, 99) < contend_percent;
+        other_valid[r] = $urandom_range(0, 99) < contend_percent ||
+            (contend_last && chest_priority);
         other_bin[r] = BIN_IDX_W'($urandom_range(0, FFT_SIZE - 1));
       end
+    end
+  end
+
+  // Smoothing last reads that waited for a grant, that asked for priority,
+  // and that took priority over another port
+  int last_read_waits = 0;
+  int priority_reads = 0;
+  int priority_contended = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && chest_rd.req_valid && dut.smoothing && dut.issue_last_read) begin
+      if (!chest_rd.req_ready) last_read_waits++;
+      if (chest_priority) priority_reads++;
+      if (chest_priority && (track_rd.req_valid || det_rd.req_valid)) priority_contended++;
     end
   end
 
@@ -414,7 +437,7 @@ module tb_chest;
     #1 rst_n = 1'b1;
     repeat (5) @(posedge clk);
     #1;
-    if (contend_percent > 0) begin
+    if (contend_percent > 0 || contend_last) begin
       send_symbol(0, 0, SYM_HDR, 7, 0);
       while (contend_slot < 0) begin
         @(posedge clk);
@@ -471,6 +494,11 @@ module tb_chest;
         fail($sformatf("packet %0d left %0d slots held", p, SLOTS - free_count));
     end
     if (snr_checked != num_packets) fail("SNR reports missing");
+    if (contend_percent > 0 || contend_last)
+      $display("smoothing last reads: %0d cycles waiting, %0d with priority, %0d of them over another port",
+               last_read_waits, priority_reads, priority_contended);
+    if (contend_last && (priority_contended == 0 || priority_contended != priority_reads))
+      fail("a priority read of the chest met no other port");
     $display("packets %0d, matrices checked %0d, pilots %0d, kernels none %0d, 3-tap %0d, 5-tap %0d",
              num_packets, checked_matrices, pilots_seen, kernel_count[0], kernel_count[1],
              kernel_count[2]);

@@ -74,6 +74,16 @@ module tb_fdbuf;
   logic [SLOT_W:0] free_count;
   logic slot_available;
 
+  // With +priority=N the chest reader asks for priority on about N% of its
+  // reads, at most once between two reads granted in turn, as the chest does
+  int priority_percent = 0;
+  logic chest_priority = 1'b0;
+  bit chest_in_turn = 1'b1;
+  int priority_reads = 0;
+  int priority_contended = 0;
+
+  initial void'($value$plusargs("priority=%d", priority_percent));
+
   dvr_bin_if spectrum[PIPES] ();
   dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
   dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) track_rd ();
@@ -91,6 +101,7 @@ module tb_fdbuf;
       .chain_mask(chain_mask),
       .spectrum(spectrum),
       .chest_rd(chest_rd),
+      .chest_priority(chest_priority),
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
@@ -416,9 +427,17 @@ module tb_fdbuf;
           rd_slot[r] = SLOT_W'(slot);
           rd_bin[r] = BIN_IDX_W'(order[j]);
           rd_release[r] = j == count - 1;
+          if (r == 0 && priority_percent > 0)
+            chest_priority = chest_in_turn && $urandom_range(0, 99) < priority_percent;
           forever begin
             @(negedge clk);
+            if (r == 0 && chest_priority && !rd_ready[r]) fail("priority read not granted at once");
             if (rd_ready[r]) break;
+          end
+          if (r == 0) begin
+            chest_in_turn = !chest_priority;
+            if (chest_priority) priority_reads++;
+            if (chest_priority && (rd_valid[1] || rd_valid[2])) priority_contended++;
           end
           expect_symbol[r].push_back(n);
           expect_bin[r].push_back(order[j]);
@@ -426,6 +445,7 @@ module tb_fdbuf;
           @(posedge clk);
           #1;
           rd_valid[r] = 1'b0;
+          if (r == 0) chest_priority = 1'b0;
           if ($urandom_range(0, 3) == 0) begin
             repeat ($urandom_range(1, 3)) @(posedge clk);
             #1;
@@ -501,6 +521,11 @@ module tb_fdbuf;
       fail("responses missing");
     if (case_name == "overrun" && overrun_events == 0) fail("no overrun event");
     if (case_name == "flush" && flushes == 0) fail("no flush");
+    if (priority_percent > 0) begin
+      $display("priority reads %0d, %0d of them while another reader asked", priority_reads,
+               priority_contended);
+      if (priority_contended == 0) fail("no priority read met another reader");
+    end
     $display("symbols %0d, bins checked %0d, reads %0d, flushes %0d, overruns %0d, peak held %0d",
              num_symbols, bins_checked, reads_issued, flushes, overrun_events, peak_held);
     $display("longest wait for a grant: chest %0d, tracker %0d, detector %0d cycles", max_wait[0],
