@@ -17,7 +17,9 @@ faults of the specification's rules. Tracing the packet after a preemption in th
 pass gave E1 to E3. Checking the model against the true clock offset after late detections
 gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
 model. A2 was a limit of the fine search's reach. Tracing the coarse span of a narrow-mode
-packet gave V3, a fault of the model. The table keeps the result. Top-level cases are named
+packet gave V3, a fault of the model. The chest's own synthesis gave U1, a second look at E3
+gave U2, and the store sizes of the small build gave U3, all three in the design. The table
+keeps the result. Top-level cases are named
 by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too. All
 of them are part of the test suite.
 
@@ -667,7 +669,7 @@ of them are part of the test suite.
        the tracker and detector ports each read on 40% of the cycles;
        contend_smooth_small failed on the assertion before); top_e2e.preempt_estimate (small
        build)
-     - closed
+     - closed, and the withdrawal itself was removed by U2
    * - A2
      - One chain at 3 dB, packet 1 of ``sync.one_late130_3``, detected 143 sets into the
        short training. The coarse boundary came 18 sets late, so T2 sat 2 positions into the
@@ -713,6 +715,51 @@ of them are part of the test suite.
      - fixed, narrow_mcs7_long_small failed at byte 291 before the harness change and at
        byte 3,992 before the decoder change, and passes with both. ``make latency`` passes
        in both builds
+   * - U1
+     - Unit synthesis of ``dvr_chest`` at the large-build parameters: the worst setup path
+       ran from the training shift (``ltf_shift``) through the rounding and saturation of
+       the cover removal, the smoothing rotator's input sum, a multiplier of the shared bank
+       and the rotator's output sum into a smoothed row, 15.3 ns of the 16.7 ns period
+       (slack 1.18 ns). The whole builds had their worst path there too (1.19 ns and
+       1.22 ns).
+     - medium
+     - The cover sum of a subcarrier starts from the rounding term 2^s0 >> 1, and its last
+       read writes the shifted and saturated estimate in place of the sum, so the estimate
+       leaves a register. The arithmetic and the latency are unchanged (22 and 92 cycles to
+       the 4th pilot, 40 cycles from the last sum read to the SNR report).
+     - chest (every case, bit-exact against the integer rules); ``make synth
+       SYN_TOPS=dvr_chest``
+     - closed, worst setup slack of the unit 3.91 ns at the slow corner; the whole builds have not
+       been synthesized again
+   * - U2
+     - The withdrawal of E3: when the FD buffer granted another reader while the last read
+       of a smoothing step waited, and the step's plan would no longer fit, the chest
+       dropped its request, against the rule that a raised request holds until it is taken.
+     - low
+     - The FD buffer has a ``chest_priority`` input. The chest sets it with a last read
+       whose plan fits now but would not fit a cycle later, and the buffer grants that read
+       at once as the chest's turn taken early. The round robin then passes over the chest
+       once, so the tracker and the detector wait at most three cycles and the chest's other
+       reads four. The chest no longer withdraws a read, and its checker is back to the
+       plain rule.
+     - chest (contend_last_large, contend_last_small and contend_last_lowsnr_large, in which
+       the tracker and detector ports ask in every cycle in which the chest asks for
+       priority, and the three ``contend`` cases); with the buffer's priority input tied
+       low, all three ``contend_last`` cases fail on ``a_request_hold``. fdbuf
+       (priority_large and priority_small, in which the chest reader asks for priority on
+       30 % of its reads, with ``a_priority_granted`` and the new wait bounds of
+       ``a_no_starvation``)
+     - closed
+   * - U3
+     - In the small build the chest kept four training slots and their flags per tag and
+       19-bit cover sums, sized for four streams.
+     - low
+     - The training records hold at most N_LTF of the build (4, or ``NUM_STREAMS`` up to
+       two) and the cover sums 17 + log2 of the largest sum's terms (two or four) bits. The
+       small build's records take 112 bits instead of 144 and its sums 144 instead of 152.
+     - chest (random_small, smooth_small, lowsnr_small, contend_smooth_small and
+       contend_last_small); ``make lint``
+     - closed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -78,8 +78,14 @@ s0 = 0, 1, 2 for N_LTF = 1, 2, 4::
 
    H[s] = sat16((L[k] sum_n P[s][n] Y_n + (2^s0 >> 1)) >> s0)
 
-Only additions and subtractions are used, and the sum needs 19 bits. With one to four streams
-the result is exact, since there is no other rounding.
+Only additions and subtractions are used. The sum needs 19 bits with four training symbols and
+18 with two, which covers T1 + T2 of the legacy estimate as well. With one to four streams the
+result is exact, since there is no other rounding.
+
+In the design the sum of a subcarrier starts from the rounding term 2^s0 >> 1 at its first
+read, and its last read writes the shifted and saturated result in place of the sum. The
+estimate therefore leaves a register, and the scaling stays off the path through the smoothing
+rotators, which was the longest path of the unit when the scaling followed the accumulators.
 
 Phase alignment
 ~~~~~~~~~~~~~~~
@@ -291,6 +297,17 @@ are read up to that cycle. These rules give the smallest step spacings below, in
 one landing to the next. The reads need N_LTF cycles per step in any case, and the output
 queue adds the 2 x N_ss pacing of data beats.
 
+Once raised, the last read holds until the FD buffer takes it, like every other read. A read
+that is granted a cycle late lands a cycle late, and its plan then has to fit one cycle
+further on. With two streams that can fail, because a producing step holds the rotators at
+L and L + 3, and a later step can fit its raw row into the gap between them where a cycle
+later it would meet the mean row. A last read whose plan fits now but would not fit a cycle
+later therefore raises ``fd_priority``, and the FD buffer grants it in the same cycle (see
+``dvr_fdbuf``). With three and four streams the reserved cycles leave no gap that a later
+step fits, and in the bench only two-stream passes ask. Since only last reads ask and a
+two-stream step has two reads, the chest asks at most once between two of its reads granted
+in turn, which is what the FD buffer requires.
+
 =========  ======  ===============  ==================  =================
 N_ss       N_LTF   Step, no beat    Step with a beat    Beat spacing
 =========  ======  ===============  ==================  =================
@@ -352,10 +369,11 @@ Smoothing window       N_s rows of 5 entries of N_c x 2 x 17   2,720 (680)
 Raw hold               N_s - 1 rows of N_c x 2 x 16            384 (64)
 Mean rows              N_s - 1 rows of N_c x 2 x 18            432 (72)
 Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
-Cover accumulators     N_s x N_c x 2 x 19                      608 (152)
+Cover accumulators     N_s x N_c x 2 x 19 (18 with N_s = 2)    608 (144)
 Output queue           5 beats of N_s x N_c x 2 x 16 + 6       2,590 (670)
-Slot records           per tag: T1, T2, four training slots,   144 (144)
-                       exponents, N_ss, beamformed
+Slot records           per tag: T1, T2, the training slots     144 (112)
+                       (4, or N_s up to two), exponents,
+                       N_ss, beamformed
 =====================  ======================================  ================
 
 Latency
@@ -390,13 +408,15 @@ none with two.
 Synthesis
 ---------
 
-At the large-build parameters (``make synth SYN_TOPS=dvr_chest``) the unit takes 140,115
-cells, 24,704 of them buffers, and 1.77 mm2, with 9,608 flops and no memory macro. The
-smoothing takes 48,677 cells, the multiplier bank 40,286, the power sums with the noise block
-and the logarithm 19,268, the output queue 13,027, and the rest of the unit 18,857. Setup
-slack at the slow corner is 1.05 ns, on the path from the rounding of the cover removal
-through the multiplier bank into a smoothed row, and hold slack at the fast corner is
-0.10 ns.
+At the large-build parameters (``make synth SYN_TOPS=dvr_chest``) the unit takes 116,741
+cells as synthesized and 124,534 as timed, 8,734 of them buffers, and 1.40 mm2, with 9,608
+flops and no memory macro. The smoothing takes 37,837 cells, the multiplier bank 30,777, the
+power sums with the noise block and the logarithm 17,612, the output queue 11,993, and the
+rest of the unit 18,522. Setup slack at the slow corner is 3.91 ns, on the path from the
+stream count of the pass through the row selection of the smoothing, a multiplier of the bank
+and the rotator's output sum into a smoothed row. Hold slack at the fast corner is 0.10 ns.
+The same target gave 1.18 ns before the scaling moved ahead of the accumulators, on the path
+from the training shift through the scaling into the rotators.
 
 Ports
 -----
@@ -410,6 +430,7 @@ Port                     Type                             Meaning
 ``fd_done``              ``dvr_event_if.dst``             slot completions from ``dvr_fdbuf``
 ``pkt``                  ``dvr_pkt_if.unit``              parameters and flushes
 ``fd``                   ``dvr_fdrd_if.reader``           chest port of the FD buffer
+``fd_priority``          out                              the read on ``fd`` must be granted now
 ``chmat``                ``dvr_chmat_if.src``             channel matrices to prep
 ``pilot_valid``          out                              a pilot beat was handed over on ``chmat``
 ``pilot_index``          out, 2 bits                      pilot p
@@ -427,9 +448,11 @@ Verification
 ------------
 
 ``dv/chk/dvr_chest_chk.sv`` is bound to the unit. It checks valid/ready stability on
-``chmat`` and on the read port, that every response lines up with a request we made, that
-the output queue never overflows, the pilot-first order and ``last`` flag of every pass, and
-that data beats are at least 2 x N_ss cycles apart. For the smoothing it checks that every
+``chmat`` and on the read port, where a raised read holds with its slot, bin and release until
+it is taken. It also checks that only the planned last read of a smoothing step asks for
+priority, that every response lines up with a request we made, that the output queue never
+overflows, the pilot-first order and ``last`` flag of every pass, and that data beats are at
+least 2 x N_ss cycles apart. For the smoothing it checks that every
 step lands exactly three cycles after its last read was planned, that the rotators take one
 row per cycle, that a landing finds the raw hold drained and the window no longer read, and
 that a mean row is never overwritten while it waits for the rotators. For the multiplier bank
@@ -454,21 +477,33 @@ pass. It also reports the latency figures above for each kernel. The ``lowsnr`` 
 strong bins (4,000 to 5,000 LSB rms) at 3 to 7 dB SNR, and ``gen.py`` keeps only packets whose
 legacy noise variance is above 65,535, so the upper byte of ``noise_var`` is always in use.
 
+In the ``contend`` cases the tracker and detector ports read a held header slot on 40 % of the
+cycles, so that the chest waits for its grants. In the ``contend_last`` cases both ports also
+ask in every cycle in which a read of the chest asks for priority, so that every such read
+meets two other requests. The bench counts these reads and fails if there is none, or if one
+of them met no other request.
+
 Results of ``python3 dv/run_tests.py chest``:
 
-=================  ===========  ========  ==========================  ====================  ============
-Case               Build        Packets   Kernels none / 3 / 5        Data cadence          Smoothing
-                                                                      (cycles, by N_ss)     error (LSB)
-=================  ===========  ========  ==========================  ====================  ============
-random_large       4 x 4        24        12 / 9 / 3                  2, 4, 6, 8            1.43
-mask_large         3 of 4 x 4   24        15 / 4 / 5                  2, 4, 6, 8            1.28
-smooth_large       4 x 4        16        4 / 10 / 2                  2, 4, 6, 8            1.37
-stall_large        4 x 4        24        12 / 9 / 3                  at least 2, 4, 6, 8   1.43
-random_small       2 x 2        24        12 / 5 / 7                  2, 4                  1.43
-smooth_small       2 x 2        16        4 / 10 / 2                  2, 4                  1.29
-lowsnr_large       4 x 4        16        0 / 3 / 13                  2, 4, 6, 8            1.33
-lowsnr_small       2 x 2        16        0 / 3 / 13                  2, 4                  1.20
-=================  ===========  ========  ==========================  ====================  ============
+=========================  ===========  ========  ==========================  ====================  ============
+Case                       Build        Packets   Kernels none / 3 / 5        Data cadence          Smoothing
+                                                                              (cycles, by N_ss)     error (LSB)
+=========================  ===========  ========  ==========================  ====================  ============
+random_large               4 x 4        24        12 / 9 / 3                  2, 4, 6, 8            1.43
+mask_large                 3 of 4 x 4   24        15 / 4 / 5                  2, 4, 6, 8            1.28
+smooth_large               4 x 4        16        4 / 10 / 2                  2, 4, 6, 8            1.37
+stall_large                4 x 4        24        12 / 9 / 3                  at least 2, 4, 6, 8   1.43
+random_small               2 x 2        24        12 / 5 / 7                  2, 4                  1.43
+smooth_small               2 x 2        16        4 / 10 / 2                  2, 4                  1.29
+lowsnr_large               4 x 4        16        0 / 3 / 13                  2, 4, 6, 8            1.33
+lowsnr_small               2 x 2        16        0 / 3 / 13                  2, 4                  1.20
+contend_smooth_large       4 x 4        16        4 / 10 / 2                  at least 2, 4, 6, 8   1.37
+contend_smooth_small       2 x 2        16        4 / 10 / 2                  at least 2, 4         1.29
+contend_lowsnr_large       4 x 4        16        0 / 3 / 13                  at least 2, 4, 6, 8   1.33
+contend_last_large         4 x 4        16        4 / 10 / 2                  at least 2, 4, 6, 8   1.37
+contend_last_small         2 x 2        16        4 / 10 / 2                  at least 2, 4         1.29
+contend_last_lowsnr_large  4 x 4        16        0 / 3 / 13                  at least 2, 4, 6, 8   1.33
+=========================  ===========  ========  ==========================  ====================  ============
 
 The cadence is the measured spacing of data beats for N_ss = 1 to 4, and ``stall_large`` holds
 ``chmat.ready`` low 40 % of the time. The smoothing error is the largest difference, per part,

@@ -87,16 +87,29 @@ Reading
 
 There is one RAM read per cycle, and it returns the requested bin of every chain. The three
 ports (chest, tracker, detector) are served round robin, starting after the port granted
-last. ``req_ready`` is combinational from the three ``req_valid`` inputs. Data returns on
-``rsp_valid`` exactly two cycles after the handshake, in request order, and the bins of
-disabled chains read as zero.
+last. ``req_ready`` is combinational from the three ``req_valid`` inputs and
+``chest_priority``. Data returns on ``rsp_valid`` exactly two cycles after the handshake, in
+request order, and the bins of disabled chains read as zero. A port that raises
+``req_valid`` holds it, with its slot, bin and release, until it is granted.
 
-Round robin bounds the wait of a port that holds ``req_valid`` to two cycles, so every port
-gets at least one read in three cycles however busy the others are. In the worst symbol
-(four streams, short guard, 216 cycles) the detector needs 48 reads and the tracker 4, which
-take at most 144 and 12 cycles even at a third of the read rate. The chest reads 104 bins per
-pass on T1 and T2 and 52 x N_LTF on the training, and it only uses the cycles the others
-leave.
+The chest sets ``chest_priority`` with a read that must be granted in the cycle it is raised,
+which is the last read of a smoothing step whose rotator plan would not fit a cycle later (see
+``dvr_chest``). Such a read is granted at once, whatever the round robin would pick. It counts
+as the chest's turn taken early. Unless the chest was next in turn anyway, the pointer stays
+where it is, and while another port asks, the round robin passes over the chest until it has
+come round past the chest's place. The chest may ask for priority at most once between two of
+its reads granted in turn. It keeps to that, because only the last read of a step with at
+least two reads asks.
+
+Without priority reads, round robin bounds the wait of a port that holds ``req_valid`` to two
+cycles. With them, the tracker and the detector wait at most three cycles and the chest's reads
+in turn at most four. For example, after a grant to the tracker, a detector read, a chest read
+in turn and a priority read of the chest can all come before the tracker's next grant. The
+tracker and the detector thus get at least one read in four cycles however busy the others
+are. In the worst symbol (four streams, short guard, 216 cycles) the detector needs 48 reads
+and the tracker 4, which take at most 192 and 16 cycles even at a quarter of the read rate.
+The chest reads 104 bins per pass on T1 and T2 and 52 x N_LTF on the training, and apart from
+its priority reads it only uses the cycles the others leave.
 
 Ports
 -----
@@ -108,6 +121,7 @@ Port                   Type                         Meaning
 ``chain_mask``         in, ``NUM_CHAINS`` bits      enabled chains from the snapshot
 ``spectrum``           ``dvr_bin_if.dst`` array     one per FFT pipeline
 ``chest_rd``           ``dvr_fdrd_if.buffer``       chest read port
+``chest_priority``     in                           the chest's read must be granted now
 ``track_rd``           ``dvr_fdrd_if.buffer``       tracker read port
 ``det_rd``             ``dvr_fdrd_if.buffer``       detector read port
 ``pkt``                ``dvr_pkt_if.unit``          flushes
@@ -130,8 +144,10 @@ one state and that ``free_count`` counts the free ones, that bins are only writt
 slot that is filling or being taken, that two pipelines never take the same slot, that an
 overrun only happens with no slot to spare, that a held slot stays held until its last owner
 releases it or its tag is flushed, that every read and release comes from an owner of a held
-slot, that at most one port is granted, that data returns two cycles after the grant and that
-no port waits more than two cycles.
+slot, that at most one port is granted, that data returns two cycles after the grant, that a
+priority read is granted at once, that the chest asks for priority at most once between two of
+its reads granted in turn, and that no port waits longer than the bounds above (three cycles,
+four for the chest).
 
 The checker also asserts that a burst of a disabled chain never writes, takes a slot or
 raises an overrun.
@@ -148,7 +164,10 @@ event per burst of an enabled chain with its tag, kind and index, and no change 
 slots. With ``+all_bursts`` the disabled chains send their bursts too, with random bins, as
 the window unit does. The ``*_mask_*`` cases and ``flush_mask`` and ``overrun_mask`` run that
 way, and all five failed before disabled bursts were dropped (assertion ``a_write_not_held``,
-an overrun with slots to spare, or slots lost).
+an overrun with slots to spare, or slots lost). In the ``priority`` cases the chest reader
+asks for priority on 30 % of its reads, at most once between two reads granted in turn. The
+bench fails a priority read that is not granted in the cycle it is raised, and fails the case
+if no priority read met a request of another reader.
 
 The proof in ``dv/formal`` lets disabled chains send bursts as well.
 

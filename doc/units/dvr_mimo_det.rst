@@ -58,8 +58,9 @@ The symbol kind decides how a vector is detected:
 Stream count and MCS are stored per tag from ``pkt.param_valid``. Header symbols ignore them,
 so a parameter broadcast that arrives before the header does no harm.
 
-With the core ready, the FD buffer grants at least one read every three cycles however busy
-the other ports are. That keeps up with two or more streams. With one stream (and the header)
+With the core ready, the FD buffer grants at least one read every four cycles however busy
+the other ports are. That keeps up with four streams, and with two or three the 48 reads of a
+symbol still take at most 192 cycles of the 216-cycle symbol. With one stream (and the header)
 the core needs a read every cycle, which it gets whenever the chest and the tracker leave
 the buffer alone.
 

@@ -14,7 +14,7 @@ of the unit, which gives an angle and a magnitude per pilot. We subtract the pre
 and ramp from the angles and fit a common phase and a slope, with the pilot magnitudes as
 weights. The loop then updates its phase, frequency, drift and rate. Every other product of
 the unit goes through one shared real multiplier, and the three reciprocals through one
-``dvr_recip``. A symbol takes at most 62 cycles from its last bin to the detector output,
+``dvr_recip``. A symbol takes at most 63 cycles from its last bin to the detector output,
 against a symbol period of at least 216 cycles, so one symbol in work is enough.
 
 Ports
@@ -289,11 +289,12 @@ soon as its bins arrive, and the four sums are complete 18 cycles later in the l
 (10 in the small one). The CORDIC takes pilot 0 in the cycle of the last sum and returns
 pilot 3 19 cycles later. The weights and sums take 3 cycles, the reciprocal 7, and the two
 divisions, the gain products and the update 8, which gives 60 cycles in all for the large
-build and 52 for the small one. The FD buffer arbitrates round robin among three readers, so
-each read can wait up to 2 cycles. In the large build only the wait of the first read adds to
-the latency, because the later reads arrive faster than the multiplier takes them, so a
-symbol takes at most 62 cycles against the budget of 64. In the small build every wait can
-add, at most 8 in all. The bench measured 60 and 52 cycles with the detector stand-in reading
+build and 52 for the small one. The FD buffer arbitrates round robin among three readers, and
+with a priority read of the chest (see ``dvr_fdbuf``) each read can wait up to 3 cycles. In
+the large build only the wait of the first read adds to the latency, because the later reads
+arrive no slower than the multiplier takes them, so a symbol takes at most 63 cycles against
+the budget of 64. In the small build every wait can add, at most 12 in all, which also gives
+at most 64. The bench measured 60 and 52 cycles with the detector stand-in reading
 the buffer at the same time.
 One symbol is in work at a time, and the queue holds 8 symbols, as many as the FD buffer has
 slots.

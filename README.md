@@ -78,7 +78,7 @@ mm² with its macros, inside its budget, with no negative setup slack (see Synth
 | `dvr_sync` | NCO at 0 from each detection, then early estimates from the running coarse sum, coarse and fine CFO through one CORDIC, fine sum at one frequency, fine correction held to header symbol 1's guard with a phase jump, fine-correlation products shared by two chains, 1-bit matched filter boundary with first- and last-path rules, energy bound, acquisition timeout | `sync` |
 | `dvr_fft_win` | window buffer, symbol timer, placement, exponent, slips, overrun, data-window events | `fft_win` |
 | `dvr_fft` | radix-2^3 SDF pipeline, block scaling, overflow | `fft` |
-| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports, overrun, bursts of disabled chains and of flushed tags dropped | `fdbuf`, `make formal` |
+| `dvr_fdbuf` | 8 slots per chain, ownership, three read ports with a priority read for the chest, overrun, bursts of disabled chains and of flushed tags dropped | `fdbuf`, `make formal` |
 | `dvr_chest` | legacy estimate, phase-aligned noise variance and SNR, cover removal, row-serial smoothing by SNR on one bank of three multipliers per chain, pilots first, legacy flag | `chest` |
 | `dvr_track` | pilot phase and SCO ramp on one complex multiplier, one shared multiplier and one reciprocal, second-order loop with its first data step from the MIMO epoch, header symbol 0 predicted at the coarse frequency, NCO correction, slips, record figures held while the power may be lost | `track` |
 | `dvr_mimo_prep`, `dvr_coef_store` | sorted MMSE QR and D^-2 M^H sized from `NUM_CHAINS` and `NUM_STREAMS`, QR steps of successive subcarriers on one shared datapath by a generated frame plan, drain on a stream-count or mode change, legacy flag with every subcarrier, row count restarted at every pass | `mimo` |
@@ -111,7 +111,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | window and FFT latency, stream-training and data windows | at most 220 cycles | 215 cycles | `fft_win` |
 | front-end latency | at most 30 cycles | 11 cycles (20 in narrow mode) | `fe` |
 | chest latency, last training slot to the 4th pilot | at most 32 cycles, 96 with smoothing | 22, or 92 with the five-tap kernel | `chest` |
-| tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 60 cycles, at most 62 with FD-buffer arbitration | `track` |
+| tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 60 cycles, at most 63 with FD-buffer arbitration | `track` |
 | detector latency, complete slot with its phase to first soft symbol | at most 24 cycles | 20 cycles (21 to 24 with stalls and flushes) | `mimo` |
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
 | prep's SINR loss against the floating-point prep, 50 ns multipath at 25 to 35 dB, both builds and modes | within the prep's 0.1 dB share of the 1.0 dB implementation-loss budget | at most 0.001 dB mean and 0.005 dB 99th percentile at today's widths, with the integer model bit-exact on all 28 `mimo` cases; narrower widths are proposed in the Microarchitecture page | `make quant` |
@@ -124,9 +124,9 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.8% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`) in the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed); the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`) in the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed); the four rows of the removed QR step stage left the table, and `M032` left it when the chest's training records were sized by `NUM_STREAMS`, which removed its line | `make mutants`, `make equiv` |
 | size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,420,144 cells timed with buffers (1,314,795 synthesized), 22.84 mm² with 73 macros | `make synth` |
-| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest` | `make synth` |
+| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest`, before the chest's path was shortened (see Synthesis) | `make synth` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -202,8 +202,11 @@ lists its multipliers one by one.
 | `dvr_hdr` | 1 | 1,030 | 0.01 | none | 2 | once per header | 13.38 |
 
 The worst setup path in both builds runs from the chest's training-exponent shift through its
-smoothing rotator. The prep takes 40 of the large build's 73 macros, because its column and
-row stores are 64 words deep and up to 493 bits wide.
+smoothing rotator. The chest now stores its scaled estimate at the last read of a subcarrier,
+which takes the scaling off that path, and its own synthesis (`make synth
+SYN_TOPS=dvr_chest`) gives 3.91 ns of setup slack at the slow corner where it gave 1.18 ns.
+The whole builds have not been synthesized since. The prep takes 40 of the large build's 73
+macros, because its column and row stores are 64 words deep and up to 493 bits wide.
 
 ## Layout
 
@@ -306,19 +309,11 @@ Model:
   record comparison is not affected.
 
 Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
-- `M032`: waived in the table. The mutant selects a bit beyond the 2-bit index, which slang
-  rejects. Verilator writes the same entry and a four-state simulator would drop the write,
-  so it can be neither killed nor proved.
 - `M005`, `M034` and `M037` are proved equivalent for the small build's parameters only.
 - M041 and M042 were added by hand during the chest rework rather than drawn by the script.
   M051 to M060 were drawn over the folded prep, the chest, the tracker and the detector.
 
 Other weaknesses:
-- When the FD buffer grants another reader while the chest's last read of a smoothing step
-  waits, and the step's rotator plan no longer fits, the chest withdraws the request and
-  raises it again once the plan fits. Its checker allows exactly this withdrawal. A priority
-  input on the FD buffer's read port would keep the usual rule that a request holds until it
-  is taken.
 - The deinterleaver drops the late subcarriers of a flushed tag for 8 input cycles after the
   flush, because the demapper can still hold up to four of them. Dropping them in the
   demapper at the flush would not depend on a cycle count.
@@ -365,5 +360,7 @@ Other weaknesses:
   with one stream, three products per cycle in the decision loop).
 - The detector's 48-entry output FIFO (about 18,000 cells) and the acquisition's fine-sum
   history (64 x 64 bits, about 23,000 cells) are held in flops.
-- The chest's per-tag training-slot records and cover accumulators keep their four-stream
-  size in the small build.
+- A priority read of the chest lets the tracker and the detector wait up to three cycles for
+  an FD-buffer grant instead of two. The `track` and `mimo` benches run the FD buffer with a
+  chest model that never asks for priority, so their latency figures with arbitration do not
+  include it. In the `chest` bench only two-stream passes ask, 12 to 36 times per 16 packets.
