@@ -19,9 +19,8 @@ gave V1, a fault of the model, and the long sweep gave V2, a gap between the ben
 model. A2 was a limit of the fine search's reach. Tracing the coarse span of a narrow-mode
 packet gave V3, a fault of the model. The chest's own synthesis gave U1, a second look at E3
 gave U2, and the store sizes of the small build gave U3, all three in the design. The table
-keeps the result. Top-level cases are named
-by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too. All
-of them are part of the test suite.
+keeps the result. Top-level cases are named by their ``top_e2e`` scenario, and where a unit
+bench covers the case it is named too. All of them are part of the test suite.
 
 .. list-table::
    :header-rows: 1
@@ -729,8 +728,8 @@ of them are part of the test suite.
        the 4th pilot, 40 cycles from the last sum read to the SNR report).
      - chest (every case, bit-exact against the integer rules); ``make synth
        SYN_TOPS=dvr_chest``
-     - closed, worst setup slack of the unit 3.91 ns at the slow corner; the whole builds have not
-       been synthesized again
+     - closed, worst setup slack of the unit 3.91 ns at the slow corner. The whole builds
+       have not been synthesized again
    * - U2
      - The withdrawal of E3: when the FD buffer granted another reader while the last read
        of a smoothing step waited, and the step's plan would no longer fit, the chest
@@ -758,7 +757,7 @@ of them are part of the test suite.
        two) and the cover sums 17 + log2 of the largest sum's terms (two or four) bits. The
        small build's records take 112 bits instead of 144 and its sums 144 instead of 152.
      - chest (random_small, smooth_small, lowsnr_small, contend_smooth_small and
-       contend_last_small); ``make lint``
+       contend_last_small); ``make lint-large lint-small``
      - closed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
