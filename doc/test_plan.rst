@@ -192,13 +192,14 @@ Unit tests
    * - fdbuf
      - ``dvr_fdbuf``
      - slot ownership, three readers with random release order, flush, bursts of a flushed
-       tag that still come after the flush, overrun, both builds
+       tag that still come after the flush, overrun, priority reads of the chest, both builds
      - exists
    * - chest
      - ``dvr_chest``
      - legacy estimate, noise variance, SNR, cover removal, smoothing choice and output,
        pilot-first order and cadence, the cycle of the SNR report after the sum pass,
-       estimates while the tracker and detector ports compete for the FD buffer
+       estimates while the tracker and detector ports compete for the FD buffer, also in every
+       cycle in which the chest asks for priority
      - exists
    * - track
      - ``dvr_track``
