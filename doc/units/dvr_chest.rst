@@ -417,6 +417,9 @@ stream count of the pass through the row selection of the smoothing, a multiplie
 and the rotator's output sum into a smoothed row. Hold slack at the fast corner is 0.10 ns.
 The same target gave 1.18 ns before the scaling moved ahead of the accumulators, on the path
 from the training shift through the scaling into the rotators.
+At the small-build parameters (the same target with ``SYN_PARAMS_dvr_chest="NUM_CHAINS 2
+NUM_STREAMS 2"``) the unit takes 53,934 cells as synthesized, 0.61 mm2 and 3,461 flops, and
+its setup slack at the slow corner is 4.40 ns on the same kind of path.
 
 Ports
 -----
