@@ -19,6 +19,7 @@ module dvr_chest
            dvr_event_if.dst                                     fd_done,
            dvr_pkt_if.unit                                      pkt,
            dvr_fdrd_if.reader                                   fd,
+    output logic                                                fd_priority,
            dvr_chmat_if.src                                     chmat,
     output logic                                                pilot_valid,
     output logic              [            1:0]                 pilot_index,
@@ -36,7 +37,13 @@ module dvr_chest
   localparam int TAGS = 1 << TAG_W;
   localparam int POSITIONS = NUM_USED_SC;
   localparam int POS_W = $clog2(POSITIONS);
-  localparam int ACC_W = BIN_W + 3;
+  // Training slots of the largest packet of the build, and slots read per
+  // position, which include T1 and T2
+  localparam int TRAIN_MAX = NUM_STREAMS > 2 ? 4 : NUM_STREAMS;
+  localparam int TRAIN_W = TRAIN_MAX > 1 ? $clog2(TRAIN_MAX) : 1;
+  localparam int PASS_SLOTS = TRAIN_MAX > 2 ? TRAIN_MAX : 2;
+  localparam int PASS_W = $clog2(PASS_SLOTS);
+  localparam int ACC_W = BIN_W + 1 + PASS_W;
   localparam int SUM_W = 42;
   localparam int LOG_W = $clog2(SUM_W) + 6;
   // A smoothed one-stream beat returns its queue place eight cycles after its
@@ -142,19 +149,19 @@ module dvr_chest
   logic [SLOT_W-1:0] t2_slot[TAGS];
   logic [EXP_W-1:0] t1_exponent[TAGS];
   logic [EXP_W-1:0] train_exponent[TAGS];
-  logic [3:0] train_have[TAGS];
-  logic [SLOT_W-1:0] train_slot[TAGS][4];
+  logic [TRAIN_MAX-1:0] train_have[TAGS];
+  logic [SLOT_W-1:0] train_slot[TAGS][TRAIN_MAX];
   logic [STREAM_W-1:0] nss_of[TAGS];
   logic [TAGS-1:0] beamformed_of;
 
   logic [SLOT_W-1:0] done_slot;
   sym_kind_e done_kind;
-  logic [1:0] done_index;
+  logic [TRAIN_W-1:0] done_index;
   logic [EXP_W-1:0] done_exponent;
   logic finish;
 
   assign done_exponent = fd_done.data[EXP_W-1:0];
-  assign done_index = fd_done.data[SLIP_W+EXP_W+:2];
+  assign done_index = fd_done.data[SLIP_W+EXP_W+:TRAIN_W];
   assign done_kind = sym_kind_e'(fd_done.data[SYM_W+SLIP_W+EXP_W+:3]);
   assign done_slot = fd_done.data[TAG_W+3+SYM_W+SLIP_W+EXP_W+:SLOT_W];
 
@@ -170,7 +177,7 @@ module dvr_chest
           case (done_kind)
             SYM_T1: have_t1[t] <= 1'b1;
             SYM_T2: have_t2[t] <= 1'b1;
-            SYM_TRAIN: train_have[t][done_index[1:0]] <= 1'b1;
+            SYM_TRAIN: train_have[t][done_index] <= 1'b1;
             default: ;
           endcase
         end
@@ -196,7 +203,7 @@ module dvr_chest
           end
           SYM_T2:  t2_slot[t] <= done_slot;
           SYM_TRAIN: begin
-            train_slot[t][done_index[1:0]] <= done_slot;
+            train_slot[t][done_index] <= done_slot;
             train_exponent[t] <= done_exponent;
           end
           default: ;
@@ -260,7 +267,7 @@ module dvr_chest
   logic out_beamformed;
   logic out_legacy;
   noise_t out_noise;
-  logic [SLOT_W-1:0] pass_slot[4];
+  logic [SLOT_W-1:0] pass_slot[PASS_SLOTS];
   logic smooth_on;
   logic five_taps;
   logic smooth_valid;
@@ -285,9 +292,9 @@ module dvr_chest
 
   // Read issue. A step that makes a beat waits at its last read for a place
   // in the output queue. Steps past the last subcarrier read nothing. A
-  // smoothing step's last read that another reader holds off is withdrawn
-  // once its plan stops fitting, because a later grant would land it on
-  // rotator cycles already taken, and it is raised again when the plan fits.
+  // smoothing step's last read is raised once its rotator plan fits. It asks
+  // the FD buffer for priority when the plan would not fit a cycle later,
+  // because a later grant would land it on rotator cycles already taken.
   logic [POS_W-1:0] issue_pos;
   logic [1:0] issue_read;
   logic issue_virtual;
@@ -299,6 +306,7 @@ module dvr_chest
   logic [CREDIT_W-1:0] credits;
   logic out_fire;
   logic plan_ready;
+  logic plan_can_wait;
   logic plan_fire;
 
   assign issue_virtual = smoothing && !walk_present;
@@ -311,10 +319,11 @@ module dvr_chest
       (smoothing ? walk_final : issue_pos == POS_W'(POSITIONS - 1));
 
   assign fd.req_valid = issuing && !issue_virtual;
-  assign fd.req_slot = pass_slot[issue_read];
+  assign fd.req_slot = pass_slot[PASS_W'(issue_read)];
   assign fd.req_bin = smoothing ? walk_bin : POS_BIN[issue_pos];
   assign fd.req_release = !sum_pass &&
       (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
+  assign fd_priority = fd.req_valid && smoothing && issue_last_read && !plan_can_wait;
   assign issue_fire = issuing && (issue_virtual || fd.req_ready);
   assign plan_fire = smoothing && issue_fire && issue_last_read;
 
@@ -476,11 +485,11 @@ module dvr_chest
   assign noise_step = state == ST_ALIGNED ? '0 :
       NOISE_STEP_W'(train_exponent[current]) - NOISE_STEP_W'(t1_exponent[current]);
 
-  function automatic logic [3:0] ltf_mask(input logic [STREAM_W-1:0] nss_m1);
+  function automatic logic [TRAIN_MAX-1:0] ltf_mask(input logic [STREAM_W-1:0] nss_m1);
     case (nss_m1)
-      2'd0: return 4'b0001;
-      2'd1: return 4'b0011;
-      default: return 4'b1111;
+      2'd0: return TRAIN_MAX'(4'b0001);
+      2'd1: return TRAIN_MAX'(4'b0011);
+      default: return TRAIN_MAX'(4'b1111);
     endcase
   endfunction
 
@@ -605,7 +614,7 @@ module dvr_chest
         out_legacy <= 1'b0;
         smooth_on <= !beamformed_of[current] && smooth_kernel != KERNEL_NONE;
         five_taps <= smooth_kernel == KERNEL_FIVE;
-        for (int n = 0; n < 4; n++) pass_slot[n] <= train_slot[current][n];
+        for (int n = 0; n < TRAIN_MAX; n++) pass_slot[n] <= train_slot[current][n];
       end
       default: ;
     endcase
@@ -618,27 +627,46 @@ module dvr_chest
     if (noise_valid) out_noise <= noise_value;
   end
 
-  // Cover removal, one add or subtract per stream and chain on every response
+  // Cover removal, one add or subtract per stream and chain on every response.
+  // The sum starts from the rounding term of the division by N_LTF, and the
+  // last read of a position stores the scaled estimate in place of the sum,
+  // which keeps the scaling off the path into the smoothing rotators.
   typedef logic signed [ACC_W-1:0] acc_t;
 
   acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_re;
   acc_t [NUM_STREAMS-1:0][NUM_CHAINS-1:0] acc_im;
+  acc_t round_half;
+
+  assign round_half = (ACC_W'(1) << ltf_shift) >>> 1;
+
+  // Divide by N_LTF and saturate
+  function automatic acc_t scale_entry(input acc_t value, input logic [1:0] shift);
+    acc_t shifted;
+    shifted = value >>> shift;
+    if (shifted > ACC_W'(2 ** (CH_W - 1) - 1)) return ACC_W'(2 ** (CH_W - 1) - 1);
+    if (shifted < -ACC_W'(2 ** (CH_W - 1))) return -ACC_W'(2 ** (CH_W - 1));
+    return shifted;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (response.valid && response.fetch && !response.sum) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
-          logic signed [ACC_W-1:0] base_re;
-          logic signed [ACC_W-1:0] base_im;
-          base_re = response.read == '0 ? '0 : acc_re[s][c];
-          base_im = response.read == '0 ? '0 : acc_im[s][c];
+          acc_t base_re;
+          acc_t base_im;
+          acc_t next_re;
+          acc_t next_im;
+          base_re = response.read == '0 ? round_half : acc_re[s][c];
+          base_im = response.read == '0 ? round_half : acc_im[s][c];
           if (COVER_NEGATIVE[s][response.read] ^ LTF_NEGATIVE[response.bin]) begin
-            acc_re[s][c] <= base_re - ACC_W'(response_data[c].re);
-            acc_im[s][c] <= base_im - ACC_W'(response_data[c].im);
+            next_re = base_re - ACC_W'(response_data[c].re);
+            next_im = base_im - ACC_W'(response_data[c].im);
           end else begin
-            acc_re[s][c] <= base_re + ACC_W'(response_data[c].re);
-            acc_im[s][c] <= base_im + ACC_W'(response_data[c].im);
+            next_re = base_re + ACC_W'(response_data[c].re);
+            next_im = base_im + ACC_W'(response_data[c].im);
           end
+          acc_re[s][c] <= response.last ? scale_entry(next_re, ltf_shift) : next_re;
+          acc_im[s][c] <= response.last ? scale_entry(next_im, ltf_shift) : next_im;
         end
       end
     end
@@ -673,24 +701,15 @@ module dvr_chest
     end
   end
 
-  // Divide by N_LTF with rounding half up, saturate, drop unused streams
-  function automatic logic signed [CH_W-1:0] scale_entry(input logic signed [ACC_W-1:0] value,
-                                                         input logic [1:0] shift);
-    logic signed [ACC_W:0] rounded;
-    rounded = ((ACC_W + 1)'(value) + ((ACC_W + 1)'(1) <<< shift >>> 1)) >>> shift;
-    if (rounded > (ACC_W + 1)'(2 ** (CH_W - 1) - 1)) return CH_W'(2 ** (CH_W - 1) - 1);
-    if (rounded < -(ACC_W + 1)'(2 ** (CH_W - 1))) return CH_W'(-(2 ** (CH_W - 1)));
-    return CH_W'(rounded);
-  endfunction
-
+  // Streams above N_ss carry zero
   matrix_t estimate;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
         if (STREAM_W'(s) <= out_nss) begin
-          estimate[s][c].re = scale_entry(acc_re[s][c], ltf_shift);
-          estimate[s][c].im = scale_entry(acc_im[s][c], ltf_shift);
+          estimate[s][c].re = CH_W'(acc_re[s][c]);
+          estimate[s][c].im = CH_W'(acc_im[s][c]);
         end else begin
           estimate[s][c] = '0;
         end
@@ -715,6 +734,7 @@ module dvr_chest
       .plan_produce(walk_produce),
       .plan_relaxed(walk_beat < POS_W'(NUM_PILOT_SC - 1)),
       .plan_ready(plan_ready),
+      .plan_can_wait(plan_can_wait),
       .rotate_use(rotate_use),
       .rotate_a(rotate_a),
       .rotate_b(rotate_b),
