@@ -25,7 +25,11 @@ rules on every packet:
 - payload bytes equal to the expected bytes, and no payload for causes 1 to 3. After causes
   4 to 8 any whole-word prefix up to the model's bytes is accepted, and after cause 5 the
   record may carry more whole words, up to the reach that the Interface page gives for a
-  signal-loss record, of which only the model's bytes are compared,
+  signal-loss record, of which only the model's bytes are compared. Where the model's
+  payload CRC fails with cause 0, the design's must fail too and its record is held to the
+  tolerances below, but the payload bytes are not compared, because the wrong bytes follow
+  the window and the rules let the two place it a sample apart at low SNR. Wherever the
+  model's CRC passes, the payload must be bit-exact,
 - cause, CRC flags and the whole of word 2 as the model decoded it, for every cause (0 before
   the header), and BYTES equal to the payload bytes sent,
 - DATA_SYMS equal to N_SYM for cause 0, 0 for causes 1 to 3 and within 1 of the model for

@@ -669,11 +669,15 @@ package dvr_tb_pkg;
         mismatch(index, $sformatf(
                  "%0d bytes delivered, expected %0d", packet.payload.size(), want.payload.size()));
       end
-      for (int i = 0; i < packet.payload.size() && i < want.payload.size(); i++) begin
-        if (packet.payload[i] != want.payload[i]) begin
-          mismatch(index, $sformatf(
-                   "payload byte %0d is %h, expected %h", i, packet.payload[i], want.payload[i]));
-          break;
+      // The bytes of a payload whose CRC fails in the model are not compared,
+      // because its wrong bytes follow the window that each of the two placed.
+      if (want.cause != int'(CAUSE_NONE) || want.pay_crc_ok != 0) begin
+        for (int i = 0; i < packet.payload.size() && i < want.payload.size(); i++) begin
+          if (packet.payload[i] != want.payload[i]) begin
+            mismatch(index, $sformatf(
+                     "payload byte %0d is %h, expected %h", i, packet.payload[i], want.payload[i]));
+            break;
+          end
         end
       end
 
