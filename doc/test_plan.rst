@@ -229,9 +229,14 @@ the counters. A case is named ``top_e2e.<scenario>_<build>``, for example
 ``top_e2e.order_small``. Scenarios too long for CI run with
 ``python3 dv/tb/top_e2e/extra.py SCENARIO...``, ``make sweep`` runs ``mcs_full`` and ``make latency`` runs ``latency_full``
 that way and prints the latency table. Every case runs at 30 dB in 50 ns multipath unless
-the row says otherwise. In narrow mode the harness starts each wave on an even sample count
-from the front end's last restart, so the half-band decimator keeps the samples that the
-model keeps, counted from the wave's first.
+the row says otherwise. The transceiver does not know which of every two samples the
+receiver's half-band decimator keeps, so narrow-mode waves are played on both phases. Each
+case folder names its phase (0 when the decimator keeps the wave's first sample, 1 when it
+keeps the second), the harness starts the wave that many samples after an even sample count
+from the front end's last restart, and the model decimates with the design's filter from the
+same sample. In CI scenarios the narrow-mode packets alternate between the two phases in
+order, starting with phase 0, and ``mcs_full`` and ``latency_full`` play every narrow-mode
+packet on both.
 
 .. list-table::
    :header-rows: 1
@@ -253,9 +258,10 @@ model keeps, counted from the wave's first.
    * - ``mcs``
      - 1-stream packets covering every MCS, both guards, both modes and 5 to 4,095 bytes
      - modes
-     - exists; fails in the small build, see below
+     - exists
    * - ``mcs_full``
-     - every MCS x guard x mode at 5, 100, 1,500 and 4,095 bytes, 1 stream, outside CI
+     - every MCS x guard x mode at 5, 100, 1,500 and 4,095 bytes, 1 stream, every narrow-mode
+       packet on both half-band phases, outside CI
      - modes
      - exists; fails, see below
    * - ``mcs_streams``
@@ -348,9 +354,13 @@ model keeps, counted from the wave's first.
      - exists
    * - ``narrow_mcs7_long``
      - the last two packets of ``latency_full`` in the small build (two streams, MCS 7, short
-       guard, narrow mode, one symbol and 4,095 bytes, 40 dB), bit-exact. The second follows
-       the first with no front-end restart
+       guard, narrow mode, one symbol and 4,095 bytes, 40 dB), bit-exact, on half-band phase
+       0. The second follows the first with no front-end restart
      - review F14
+     - exists
+   * - ``narrow_mcs7_long_second``
+     - the same two packets on half-band phase 1, small build
+     - review A3
      - exists
    * - ``beamformed``
      - beamformed 1- and 2-stream packets from 4 antennas at 30 dB, MCS 3 to 7, bit-exact,
@@ -366,7 +376,7 @@ model keeps, counted from the wave's first.
      - 1-stream packets with the short guard, whose first data windows lie ahead of the
        header result, one data symbol to 700 bytes, both modes
      - review 9
-     - exists
+     - exists; fails in the large build, see below
    * - ``cover_cancel``
      - 2- and NUM_STREAMS-stream 16-QAM packets on a channel with one path per antenna pair,
        delayed to undo the stream shifts and signed by the cover rows, so S1 cancels on every
@@ -493,23 +503,14 @@ the large build, whose close comes 29 samples before the SINR.
 
 The top-level cases that fail on the design fail for these reasons:
 
-- ``stray`` (small build): seed 2, whose payload CRC fails in the model and in the design,
-  has byte 68 at 0x1D where the model gives 0x4D. The model gives 0x1D as well with its
-  boundary one sample earlier, which the 3 dB rules allow, so the wrong bytes of a packet that
-  fails its CRC at 3 dB follow the window. Its SCO (1,360 against 1,336) and those of the
-  other seeds are within the 3 dB tolerance derived above, and the large build passes.
-- ``mcs`` (small build): the narrow-mode MCS 5 packet of 64 bytes reports an SCO of 144 where
-  the model gives 105, because the design places T1 one set after the model. Its 1-bit matched
-  filter sits on a tie at the first path (510 in the model against a threshold of 506, 482
-  against 514 in the design), and the tie follows the constant phase of the derotated sets. On
-  the model's samples the rule gives the model's boundary at 12 of 32 phases and the design's
-  at the other 20, at any coarse estimate from 220 to 284 Hz, and with the phase of the
-  design's NCO it gives the design's filter outputs and boundary. Both units take their
-  coarse estimate by one rule over the same products, but the model decimates with its own
-  filter, so the estimates differ by 32 Hz (236 Hz against 268 Hz). With the boundary a
-  sample later the model gives 140, which the design's 144 matches. A packet of four data
-  symbols moves its record SCO by about 2 ppm per sample of boundary, so the case passes or
-  fails on the tie.
+- ``short_guard`` (large build): the narrow-mode MCS 7 packet of 200 bytes, played on the
+  second half-band phase, reports an SCO of 44 where the model gives 8, because the design
+  places T1 one set before the model. Its first path sits on a tie of the 1-bit matched
+  filter: the output one position before the peak of 2,463 is 1,228 in the model and 1,250
+  in the design, against a threshold of 1,231.5. The peak agrees exactly and the other
+  outputs of the window within 22 counts. With its boundary a set earlier the model gives 46,
+  which the design's 44 matches. A packet of eight data symbols moves its record SCO by 2 to
+  5 ppm per sample of boundary, so the case passes or fails on the tie.
 
 Record SCO against the true offset
 ----------------------------------
@@ -933,6 +934,10 @@ show at no top-level port.
    * - ``decoded.guard``, ``decoded.width``, ``decoded.steering``
      - a packet decodes with the long and the short guard, in normal and narrow mode, basic
        and beamformed
+   * - ``decoded.decimation``
+     - a narrow-mode packet decodes with the wave started on each of the two phases of the
+       half-band decimator (``first`` when the decimator keeps the wave's first sample,
+       ``second`` when it keeps the second)
    * - ``decoded.last_keep``
      - a decoded packet's last payload beat has ``tkeep`` 0x1, 0x3, 0x7 and 0xF
    * - ``flushes.point``

@@ -4,9 +4,10 @@
 // 1-bit matched filter is searched for the 16-position window of maximum energy
 // around the expected end of T1. Inside that window the first path of T2 is the
 // earliest position at ACQ.FINE_FRACTION/16 of the peak, the last path the latest
-// pair of neighbouring positions at half the largest pair, and the boundary is
-// placed a body and a small backoff ahead of the later of the two, once the
-// filter's strongest 8 positions show more energy than noise gives.
+// pair of neighbouring positions at half the largest pair or single position at
+// half the peak, and the boundary is placed a body and a small backoff ahead of
+// the latest of them, once the filter's strongest 8 positions show more energy
+// than noise gives.
 module dvr_sync
   import dvr_pkg::*;
 #(
@@ -79,6 +80,14 @@ module dvr_sync
   localparam int LAST_FRACTION = 8;
   localparam int LAST_SPAN = 6;
   localparam int LAST_BACKOFF = 4;
+
+  // A weaker copy can miss the pair fraction when the first copy's peak is
+  // split, so a single output at half the peak up to SINGLE_SPAN after the
+  // first path counts as well. It backs off one more than a pair, which keeps
+  // the boundary from passing the first path on a sidelobe.
+  localparam int SINGLE_FRACTION = 8;
+  localparam int SINGLE_SPAN = 5;
+  localparam int SINGLE_BACKOFF = 5;
 
   // A first path lies at most this far ahead of the window peak. At 3 dB a noise
   // value further ahead can pass the fraction of the peak, while the paths of
@@ -705,10 +714,13 @@ module dvr_sync
 
   logic [MF_W+3:0] level2;
   logic [PAIR_W+3:0] pair_level2;
+  logic [MF_W+3:0] single_level2;
   logic [3:0] earliest2;
   logic [WINDOW-2:0] late_mask2;
+  logic [WINDOW-1:0] single_mask2;
   logic [3:0] earliest3;
   logic [WINDOW-2:0] late_mask3;
+  logic [WINDOW-1:0] single_mask3;
   logic [ENERGY_W-1:0] energy3;
   logic [31:0] position3;
   logic eval3;
@@ -716,6 +728,7 @@ module dvr_sync
 
   assign level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(cfg.fine_fraction);
   assign pair_level2 = (PAIR_W + 4)'(pair_peak2) * (PAIR_W + 4)'(LAST_FRACTION);
+  assign single_level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(SINGLE_FRACTION);
 
   always_comb begin
     earliest2 = '0;
@@ -723,6 +736,7 @@ module dvr_sync
       if ({line[i], 4'd0} >= level2 && 5'(i) <= 5'(peak_index2) + 5'(REACH)) earliest2 = 4'(i);
     end
     for (int k = 0; k < WINDOW - 1; k++) late_mask2[k] = {pair[k], 4'd0} >= pair_level2;
+    for (int i = 0; i < WINDOW; i++) single_mask2[i] = {line[i], 4'd0} >= single_level2;
   end
 
   always_ff @(posedge clk) begin
@@ -737,18 +751,23 @@ module dvr_sync
 
   always_ff @(posedge clk) begin
     if (eval2) begin
-      earliest3  <= earliest2;
-      late_mask3 <= late_mask2;
-      energy3    <= energy2;
-      position3  <= position2;
+      earliest3    <= earliest2;
+      late_mask3   <= late_mask2;
+      single_mask3 <= single_mask2;
+      energy3      <= energy2;
+      position3    <= position2;
     end
   end
 
   // Newest pair at the fraction that starts at most LAST_SPAN positions after
-  // the first path. The boundary lies BACKOFF before the first path or
-  // LAST_BACKOFF before the last path's first output, whichever is later.
+  // the first path, and newest single output at half the peak at most
+  // SINGLE_SPAN after it. The boundary lies BACKOFF before the first path,
+  // LAST_BACKOFF before the last pair's first output or SINGLE_BACKOFF before
+  // that single output, whichever is latest.
   logic [BACK_W-1:0] first_back;
   logic [BACK_W-1:0] last_back;
+  logic [BACK_W-1:0] single_back;
+  logic [BACK_W-1:0] path_back;
   logic [BACK_W-1:0] back3;
   logic [BACK_W-1:0] back4;
   logic [ENERGY_W-1:0] energy4;
@@ -764,7 +783,14 @@ module dvr_sync
           BACK_W'(k) + BACK_W'(1 + LAST_SPAN) >= BACK_W'(earliest3))
         last_back = BACK_W'(k) + BACK_W'(1 + LAST_BACKOFF);
     end
-    back3 = (last_back < first_back) ? last_back : first_back;
+    single_back = first_back;
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (single_mask3[i] && BACK_W'(i) <= BACK_W'(earliest3) &&
+          BACK_W'(i) + BACK_W'(SINGLE_SPAN) >= BACK_W'(earliest3))
+        single_back = BACK_W'(i) + BACK_W'(SINGLE_BACKOFF);
+    end
+    path_back = (last_back < first_back) ? last_back : first_back;
+    back3 = (single_back < path_back) ? single_back : path_back;
   end
 
   always_ff @(posedge clk) begin

@@ -70,13 +70,50 @@ Every detection sets ``nco_freq`` to 0, and the tracker's part of the NCO freque
 at the same time, so that a packet never sees the previous packet's frequency. The NCO phase is
 reset by the same pulse. From the first set after the detection until the coarse estimate,
 every set also sends the detector's running coarse sum (``early_corr_re``, ``early_corr_im``)
-through the CORDIC, and its angle sets ``nco_freq`` as an early estimate, about 8 sets later.
+through the CORDIC, and its angle sets ``nco_freq`` as an early estimate.
 The running sum is the one the coarse estimate will take at the falling edge, so the last
 early estimate differs from the coarse one only by the products of its last few sets, and the
 sets of T1 that the coarse update can miss are turned at nearly the right frequency. Early
 estimates come without ``nco_update``, so no record carries one. The CORDIC takes an input at
 most every other cycle, and a coarse correlation that arrives right after an early input waits
 one cycle.
+
+The phase of the derotated sets follows from these events, and the search and the legacy
+estimate depend on it, because the 1-bit filter is sensitive to the constant phase of the
+sets. With d the detection set (``det_index``) and n_f the falling edge (``coarse_index`` +
+15), all in raw sets, set k is derotated with the phase P_k, where P is 0 at the reset set and
+P_{k+1} = P_k + f_k. The frequency f_k that steps set k is 0 up to the first early estimate,
+then the early estimate of set k (the angle of the coarse sum up to the product of the set
+given below, held sum included, over 2 pi x 16), and from the coarse update on the coarse
+estimate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Event
+     - Normal mode
+     - Narrow mode
+   * - Set with phase 0
+     - d + 5
+     - d + 3
+   * - First set stepped by an early estimate
+     - d + 14
+     - d + 8
+   * - Last product in the early sum that steps set k
+     - k - 29
+     - k - 23
+   * - First set stepped by the coarse estimate
+     - n_f + 13
+     - n_f + 7
+
+The offsets come from the pipeline between the detector's correlator and the front end. The
+correlator's output trails the set entering the front end by 5 sets (3 in narrow mode), and an
+early sum reaches ``nco_freq`` 8 sets (4 in narrow mode) after the set that took it. We read
+them set by set from the bench's front-end stand-in in ``small_tx4_30`` and ``narrow30``. The
+reference model turns its floating-point capture by the same phase, with its early sums
+formed by the coarse rule of the ``dvr_agc_det`` page at each set, so the model and the unit
+search sets of the same constant phase, up to the rounding of the CORDIC and the NCO table.
 
 Fine timing
 -----------
@@ -101,9 +138,10 @@ a few positions of the strongest.
 
 The same window also gives the last path. The unit adds every two neighbouring outputs, and
 the last path is the later start of a pair, at most 6 positions after the first path, whose
-sum reaches half of the largest sum in the window. The boundary is placed a body (64 sets)
-ahead of the later of two points, 2 sets before the first path and 4 sets before the last
-path.
+sum reaches half of the largest sum in the window. A single output at most 5 positions after
+the first path that reaches half of the window peak counts as well. The boundary is placed a
+body (64 sets) ahead of the latest of three points, 2 sets before the first path, 4 sets
+before the last pair and 5 sets before that single output.
 
 .. list-table::
    :header-rows: 1
@@ -149,13 +187,13 @@ top-level ``mcs`` case with two chains the two references put the edge 2 sets ap
 moved the model's coarse estimate by 250 Hz, its window by a sample and its SCO from 107 to
 142.
 
-The constant phase matters in the same way. The model starts its phase at the start of the
-short training, while the front end clears it at the detection and turns the sets at the
-early estimates until the coarse update, so the searched sets of the two differ by a
-constant phase as well. In packet 2 of ``small_tx4_30`` that was 0.017 of a turn, and the
-model's rule puts that packet's boundary 6 sets ahead of T1 at 2 of 32 phases (steps of
-1/128 of a turn), one of them the model's own, and 4 ahead at every other phase, the
-front end's included.
+The constant phase matters in the same way, which is why the model follows the NCO phase
+given under Coarse frequency. While the model started its phase at the first sample of the
+capture, the searched sets of packet 2 of ``small_tx4_30`` were 0.017 of a turn from the
+unit's, and the model's rule put that packet's boundary 6 sets ahead of T1 at 2 of 32 phases
+(steps of 1/128 of a turn), one of them the model's own, and 4 ahead at every other phase,
+the front end's included. With the front end's phase the model gives 4 ahead, as the unit
+does.
 
 With four transmit antennas and the 8-sample short guard, the backoff of 4 from the last path
 leaves 4 samples of guard for the channel. We tried a backoff of 3 when the last pair lies the
@@ -165,6 +203,25 @@ copy, right at the span limit. A one-position change of the last path then moves
 by 2, and the design and the model (the NumPy rule of the bench) parted by 2 in ``tx2_10``,
 ``tx2_30``, ``tx4_10``, ``small_tx2_10`` and ``small_bf4_10``. Every rule that backs off less
 for a wider spread has such a step, so the backoff stays at 4.
+
+The single output catches a later copy that the pair rule misses because the first copy's
+peak is split. In narrow mode a copy can fall between two positions, depending on which of
+every two input samples the half-band decimator keeps. In the 2-stream, short-guard, MCS 7
+packet of 4,095 bytes in ``latency_full`` (small build), played so that the decimator keeps
+the second sample, the -4 copy gave 783 and 833 at two neighbouring positions, a pair of
+1,616, and the unshifted copy 4 positions later gave 456 and 219, a pair of 675 (0.42 of the
+largest). Without the single output no last pair was found, the boundary fell 2 sets before
+the first path, about 6.5 samples ahead of T1, and every data window took 2 more samples of
+the 8-sample guard, where the decimator's response at the half-sample phase still carries the
+previous symbol. The model failed the packet as well. The output of 456 reaches half of the
+peak, and the boundary moves 2 sets later. With a span and a backoff of 5 the single output
+never puts the boundary after the first path, so the sidelobes 3 to 5 positions after a
+single path cannot make a window late. A pair fraction of 6/16 also found that copy, but in a
+NumPy run of 10 packets per point it put 2 of 120 one-antenna windows after T1. On 20 packets
+per point from one, two and four antennas at 10 and 30 dB with two and four chains, in normal
+mode and on both narrow-mode phases (720 windows, the NumPy rule at the true end of the short
+training without offset), the single output moved 2 narrow-mode windows from 6 to 5 sets
+ahead of T1 and left the others where they were, none after T1.
 
 Searching T2 instead of T1 means every searched set was derotated with the coarse frequency
 already. The last output of the search arrives about 194 sets after the coarse boundary,
@@ -242,17 +299,22 @@ estimate. A product whose older set came before the coarse frequency took effect
 two frequencies into the sum, so the unit leaves out every product until 64 sets after the
 coarse update (plus the 3 sets by which the NCO runs ahead of the unit's count). The sum then
 has a few products fewer than 64, all at one frequency. The T1 window of the legacy estimate
-still holds those first sets.
+still holds those first sets. The model leaves out the products whose T1 set comes before the
+first set stepped by the coarse estimate, and its legacy estimate takes the sets as the NCO
+turned them.
 
 The fine correction is not applied as soon as its angle is known, which is in the middle of
 header symbol 0, because a frequency change inside a window spreads energy across the
 subcarriers. The unit holds it until the guard of header symbol 1, 216 sets after the T1
-start. T1, T2 and header symbol 0 therefore all run at the coarse frequency. With the fine
+start. T1, T2 and header symbol 0 therefore all run at the coarse frequency, apart from the
+first sets of T1 that an early coarse update can leave at the last early estimate. With the fine
 correction the NCO phase also jumps by the correction times the sets since the middle of T1
 and T2 (sample 64 from the T1 start), which is where the legacy estimate takes its phase. From
 header symbol 1 on the sets then carry the phase they would have had if coarse and fine had run
-from the legacy estimate on. The reference model derotates T1 and T2 with the coarse estimate
-alone and every later sample with both, the fine part's phase counted from sample 64 of T1. Header symbol 0 still lies 112 samples after the legacy estimate at the coarse frequency,
+from the legacy estimate on. The reference model derotates T1 and T2 with the NCO phase of the
+Coarse frequency section, which holds the coarse estimate alone, and every later sample with
+the fine estimate as well, the fine part's phase counted from sample 64 of T1. Header symbol
+0 still lies 112 samples after the legacy estimate at the coarse frequency,
 so its phase is off by 112 times the fine correction, and the tracker predicts that phase from
 ``nco_fine``. For example, a coarse estimate 3 kHz off in normal mode (a fine correction of 2,517)
 turns header symbol 0 by 0.017 of a turn, for which the tracker would otherwise move its
@@ -321,9 +383,11 @@ phase, so every frequency change reached the unit 10 sets early, and the 1-bit f
 phases than the receiver gives it. Run by hand beside ``dvr_fe`` on the same transceiver output
 (normal mode, DC estimates held) in ``small_stray_end`` and ``small_tx4_30``, the stand-in gave
 every set bit for bit as the front end, with the same timing against the raw sets. In narrow
-mode the wave is the capture after the model's half-band decimator, played at one set per 6
-cycles. ``gen.py`` gives the true T1 start, the model's matched-filter rule (the NumPy rule
-below) on the ideally derotated capture, and the model's own acquisition on the same capture.
+mode the wave is the capture after the model's decimator (the front end's half-band filter in
+floating point, phase 0), played at one set per 6 cycles. ``gen.py`` gives the true T1 start,
+the model's matched-filter rule (the NumPy rule below) on the ideally derotated capture, and
+the acquisition of the model receiver on the same capture, with the phase of the Coarse
+frequency section.
 The tolerances are:
 
 .. list-table::
@@ -454,7 +518,9 @@ the true T1 start, 17 were 1 ahead and 4 at 3 dB were on the start. With two tra
 antennas they were 2 or 3 ahead, and with four antennas or beamformed 4 ahead with four chains
 (1 of 18 was 3 ahead) and 3 to 6 ahead with two chains. Of the 79 boundaries at 10 and 30 dB,
 all but packet 2 of ``small_tx4_30`` matched the NumPy rule within 1, and the fine estimate at
-30 dB was within 91 units (0.11 kHz) of the model's. On 40 packets per point from one, two and
+30 dB was within 91 units (0.11 kHz) of the model's. Since the model turns its sets by the
+front end's NCO phase and takes the single-output rule, every ``sync`` case passes, packet 2
+of ``small_tx4_30`` included (4 sets ahead of T1 in both). On 40 packets per point from one, two and
 four antennas and beamformed, at 10 and 30 dB with two and four chains, the NumPy rule placed
 637 of 640 windows 1 to 6 sets ahead of T1. The other three were 7 and 8 ahead, from four
 antennas with two chains, where no pair after the -6 copy reached half of the largest sum.

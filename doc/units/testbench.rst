@@ -138,8 +138,8 @@ every packet sent. A folder holds three files.
 
 Here is the ``smoke`` scenario of the small build. Its ``plan.txt`` reads::
 
-    case00 1000 0 20000 0.000707107
-    case01 1000 0 20000 0.000707107
+    case00 1000 0 20000 0.000707107 0
+    case01 1000 0 20000 0.000707107 0
 
 ``case00/config.txt`` switches the receiver on with chains 0 and 1 enabled::
 
@@ -204,8 +204,10 @@ block. ``run_case`` adds n to the lost detections since the last reset, and
 ``stall_full`` scenarios write the line, and a file without it means no lost detection.
 
 A line of ``plan.txt`` holds the folder, the host's ready probability in 1/1000, a stall in
-cycles from the start of the case, the drain limit in cycles and the noise sigma of the case.
-Lines with fewer than four fields are skipped, and a plan without a case fails the test.
+cycles from the start of the case, the drain limit in cycles, the noise sigma of the case and
+the half-band phase of its wave (0 or 1, see the Test plan page). Lines with fewer than four
+fields are skipped, a phase other than 0 or 1 fails the test, and a plan without a case fails
+the test.
 
 Plans, noise and counters
 -------------------------
@@ -571,7 +573,8 @@ host takes every beat.
      - nine packets covering every MCS, both guards and both modes, from 5 to 4,095 bytes
    * - ``mcs_full``
      - ``make sweep``
-     - every MCS, guard and mode at 5, 100, 1,500 and 4,095 bytes, 128 cases. A draw that the
+     - every MCS, guard and mode at 5, 100, 1,500 and 4,095 bytes, 128 packets, every
+       narrow-mode one on both half-band phases, 192 cases in all. A draw that the
        model itself cannot decode is redrawn with another seed, up to three times, because the
        payload is compared with the model.
    * - ``short_guard``
@@ -623,7 +626,8 @@ host takes every beat.
    * - ``latency_full``
      - ``make latency``
      - as ``latency`` for every stream count from 1 to ``NUM_STREAMS``, both guards and both
-       modes, 32 cases in the large build and 16 in the small one
+       modes, every narrow-mode packet on both half-band phases, 48 cases in the large build
+       and 24 in the small one
    * - ``reset``
      - CI
      - three 600-byte packets at MCS 3, 200 samples apart, in noise with 60% ready, and a

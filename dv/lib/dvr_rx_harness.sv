@@ -100,11 +100,16 @@ module dvr_rx_harness
   );
 
   // In narrow mode the half-band decimator keeps every second set from its
-  // last restart, and the model keeps the first sample of every wave, so a
-  // wave starts on an even set count from that restart. Without this the
-  // parity of the idle air before a case picks the samples the design sees.
+  // last restart. Each case names the sample of its wave that the model keeps
+  // first (narrow_phase), so the wave starts that many sets after an even set
+  // count from the restart. Without this the parity of the idle air before a
+  // case would pick the samples the design sees.
+  int narrow_phase = 0;
+  longint restart_launched = 0;
+
   always @(posedge clk) begin
-    if (dut.u_fe.restart) xcvr.align_origin = xcvr.samples_launched;
+    if (dut.u_fe.restart) restart_launched = xcvr.samples_launched;
+    xcvr.align_origin = restart_launched + longint'(narrow_phase);
     xcvr.align_sets = dut.cfg.narrow ? 2 : 1;
   end
 
@@ -182,6 +187,7 @@ module dvr_rx_harness
   int cover_nss;
   int cover_sgi;
   int cover_narrow;
+  int cover_decimation;
   int cover_bf;
   int cover_keep;
   int cover_flush;
@@ -212,6 +218,7 @@ module dvr_rx_harness
     streams: coverpoint cover_nss {bins nss[] = {[1 : NUM_STREAMS]};}
     guard: coverpoint cover_sgi {bins long_guard = {0}; bins short_guard = {1};}
     width: coverpoint cover_narrow {bins normal = {0}; bins narrow = {1};}
+    decimation: coverpoint cover_decimation {bins first = {0}; bins second = {1};}
     steering: coverpoint cover_bf {bins basic = {0}; bins beamformed = {1};}
     last_keep: coverpoint cover_keep {
       bins keep_1 = {1};
@@ -335,6 +342,7 @@ module dvr_rx_harness
       cover_nss = record.nss;
       cover_sgi = record.sgi;
       cover_narrow = want != null ? want.narrow : -1;
+      cover_decimation = cover_narrow == 1 ? narrow_phase : -1;
       cover_bf = record.bf;
       cover_keep = packet.payload.size() == 0 ? 0 : 4'hF >> (3 - (packet.payload.size() + 3) % 4);
       decoded_cover.sample();
@@ -695,9 +703,9 @@ module dvr_rx_harness
   // Runs every case folder of a plan.txt in order, then checks the counters.
   // A line holds the folder, the host's ready probability in 1/1000, a stall
   // in cycles from the start of the case, the drain limit in cycles and
-  // optionally the noise sigma of the case. The transceiver plays that noise
-  // between and after the captures, because exact zeros never reach a real
-  // receiver.
+  // optionally the noise sigma of the case and the narrow-mode phase of its
+  // wave. The transceiver plays that noise between and after the captures,
+  // because exact zeros never reach a real receiver.
   task automatic run_plan(input string dir, output int mismatches);
     int fd;
     string line;
@@ -715,10 +723,14 @@ module dvr_rx_harness
       int drain;
       int case_mismatches;
       real sigma;
+      int phase;
       int fields;
-      fields = $sscanf(line, "%s %d %d %d %f", folder, ready, stall, drain, sigma);
+      fields = $sscanf(line, "%s %d %d %d %f %d", folder, ready, stall, drain, sigma, phase);
       if (fields < 4) continue;
-      if (fields == 5) xcvr.idle_sigma = sigma;
+      if (fields >= 5) xcvr.idle_sigma = sigma;
+      narrow_phase = fields == 6 ? phase : 0;
+      if (narrow_phase != 0 && narrow_phase != 1)
+        test_fail($sformatf("%s/plan.txt: phase %0d of %s is not 0 or 1", dir, phase, folder));
       count++;
       host.set_backpressure(ready, 32'(count));
       host.stall(stall);

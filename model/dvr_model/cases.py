@@ -33,13 +33,15 @@ GAIN_MAX = 127
 
 # Keys every case takes. Units are ns for delay_spread, Hz for cfo, ppm for sco,
 # dBFS for level (mean received power per chain), dB against the noise for snr
-# and the *_inr keys, and samples for gap. scrambler 0 draws a seed, mask 0
+# and the *_inr keys, and samples for gap. phase is the input sample that the
+# narrow-mode decimator keeps first, 0 or 1, which the bench plays. scrambler 0 draws a seed, mask 0
 # enables every chain, and streams is the receiver's stream limit. The sample
 # clock offset runs on across the whole capture, so later packets arrive
 # earlier by the accumulated drift.
 COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, snr=30.0,
               delay_spread=50.0, cfo=0.0, sco=0.0, level=-30.0, gap=400, scrambler=0,
-              mask=0, streams=4, channel="multipath", clip=0, band=12, depth=0.05, paired=0)
+              mask=0, streams=4, channel="multipath", clip=0, band=12, depth=0.05, paired=0,
+              phase=0)
 
 EXTRA = {
     "single": dict(tone_inr=None, tone_freq=1e6, interferer_inr=None, interferer_freq=0.0),
@@ -83,6 +85,7 @@ class Case:
     chain_mask: int
     narrow: bool
     registers: list = field(default_factory=list)
+    phase: int = 0
 
 
 def parse_settings(name, settings):
@@ -220,7 +223,7 @@ def _finish(opts, capture, sent):
     mask = _mask(opts)
     narrow = bool(opts["narrow"])
     case = Case(samples=capture, sent=sent, n_chains=opts["n_rx"], n_streams=opts["streams"],
-                chain_mask=mask, narrow=narrow)
+                chain_mask=mask, narrow=narrow, phase=opts["phase"] if narrow else 0)
 
     # ENABLE resets to 0, so every case switches the receiver on
     ctrl = CTRL_ENABLE | (CTRL_NARROW if narrow else 0) | (mask << CTRL_CHAIN_MASK_LSB)
@@ -409,13 +412,13 @@ def _detection_index(opts, capture):
     raw = capture[chains]
     scale = 1
     if opts["narrow"]:
-        raw = sync.decimate(raw)
+        raw = sync.decimate(raw, opts["phase"])
         scale = 2
     cfg = sync.SyncConfig()
     metric, _ = sync.delay_correlation(raw, cfg.corr_length)
     power = sync.moving_power(raw, cfg.corr_length)
     detection = sync.next_detection(sync.plateaus(metric, power, cfg), 0, cfg)
-    return None if detection is None else detection.index * scale
+    return None if detection is None else detection.index * scale + (opts["phase"] if opts["narrow"] else 0)
 
 
 def case_stray_trigger(opts, rng):
@@ -597,7 +600,7 @@ def expected_from_receiver(case, traceback_depth=None):
     """
     from . import rx
     cfg = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
-                      chain_mask=case.chain_mask, narrow=case.narrow,
+                      chain_mask=case.chain_mask, narrow=case.narrow, phase=case.phase,
                       traceback_depth=traceback_depth)
     out = []
     for result in rx.receive(case.samples, cfg):
@@ -714,12 +717,13 @@ def write_case(name, seed, out, settings=None, use_receiver=None):
 def write_plan(path, rows):
     """plan.txt for the top-level benches: one case folder per line with its host setup.
 
-    Each row is (folder, ready_permille, stall_cycles, drain_cycles, noise_sigma),
-    where noise_sigma is the idle noise per real dimension that the
-    transceiver model plays between and after the captures.
+    Each row is (folder, ready_permille, stall_cycles, drain_cycles, noise_sigma,
+    phase), where noise_sigma is the idle noise per real dimension that the
+    transceiver model plays between and after the captures, and phase the
+    input sample that the narrow-mode decimator must keep first.
     """
-    lines = [f"{folder} {ready} {stall} {drain} {sigma:.6g}"
-             for folder, ready, stall, drain, sigma in rows]
+    lines = [f"{folder} {ready} {stall} {drain} {sigma:.6g} {phase}"
+             for folder, ready, stall, drain, sigma, phase in rows]
     Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -784,7 +788,7 @@ def write_sequence(out, entries, chains, streams):
         opts = parse_settings(entry["name"], settings)
         sigma = float(np.sqrt(_noise_power(opts) / 2))
         rows.append((folder, entry.get("ready", 1000), entry.get("stall", 0),
-                     entry.get("drain", 20000), sigma))
+                     entry.get("drain", 20000), sigma, case.phase))
     write_plan(out / "plan.txt", rows)
     return rows
 

@@ -25,6 +25,8 @@ class RxConfig:
     n_streams: int = 4
     chain_mask: int = 0xF
     narrow: bool = False
+    # Input sample of the capture that the half-band decimator keeps first (0 or 1)
+    phase: int = 0
     acquisition: sync.SyncConfig = field(default_factory=sync.SyncConfig)
     # Payload decoding with full traceback, or a sliding window of this many steps
     traceback_depth: int = None
@@ -55,6 +57,7 @@ class PacketResult:
     detected: int = 0
     end: int = 0
     reach: int = None
+    acq: object = None
 
 
 def _enabled_chains(samples, cfg):
@@ -113,12 +116,16 @@ class _Packet:
         lo = max(acq.stf_end - phy.STF_LEN, 0)
         self.origin = lo
 
-        # T1 and T2 see the coarse estimate only. Every later sample also carries
-        # the fine one, with its phase taken from the middle of T1 and T2 where the
-        # legacy estimate has its phase, which is what the design's NCO phase jump
-        # and its prediction of header symbol 0 amount to.
+        # T1 and T2 are turned as the front end turns them, from the detection
+        # through the early estimates to the coarse one. Every later sample also
+        # carries the fine estimate, with its phase taken from the middle of T1
+        # and T2 where the legacy estimate has its phase, which is what the
+        # design's NCO phase jump and its prediction of header symbol 0 amount to.
         self.fine_join = sync.fine_join(acq)
-        self.samples = sync.rotate(samples[:, lo:], acq.coarse_cfo, lo)
+        if acq.nco is None:
+            self.samples = sync.rotate(samples[:, lo:], acq.coarse_cfo, lo)
+        else:
+            self.samples = samples[:, lo:] * np.exp(-2j * np.pi * acq.nco[lo:])
         n = np.arange(self.samples.shape[1]) + lo
         ahead = np.where(n >= acq.t1_start + 2 * phy.FFT_SIZE, n - sync.fine_phase_origin(acq), 0)
         self.samples = self.samples * np.exp(-2j * np.pi * acq.fine_cfo * ahead)
@@ -236,6 +243,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     result = PacketResult(start=int(start) * scale, cause=CAUSE_NONE)
     result.rssi = _rssi(raw, chains, acq.stf_end)
     packet = _Packet(raw, acq, cfg.acquisition, scale)
+    result.acq = acq
     stop, stop_cause, onset = close or (raw.shape[1], CAUSE_SIGNAL_LOST, raw.shape[1])
 
     def closed(window_start):
@@ -402,7 +410,7 @@ def receive(samples, cfg=None):
     raw = samples[chains]
     scale = 1
     if cfg.narrow:
-        raw = sync.decimate(raw)
+        raw = sync.decimate(raw, cfg.phase)
         scale = 2
     scfg = cfg.acquisition
     metric, products = sync.delay_correlation(raw, scfg.corr_length)
@@ -422,9 +430,10 @@ def receive(samples, cfg=None):
         if gain != before[0]:
             restart = sync.detection_restart(detection, cfg.narrow)
 
+        sums = sync.coarse_sums(raw, metric, products, detection, scfg, cfg.narrow, *before)
         coarse = sync.coarse_estimate(raw, metric, products, detection, scfg, cfg.narrow, *before)
         acq = sync.acquire(raw, detection, metric, products, scfg,
-                           None if coarse is None else coarse[1])
+                           None if coarse is None else coarse[1], sums, cfg.narrow)
         timeout = detection.index + scfg.window
         if acq is not None and acq.t1_start > timeout:
             acq = None
@@ -470,4 +479,11 @@ def receive(samples, cfg=None):
             found = sync.plateaus(metric, power, scfg)
         armed = max(closed + rearm, detection.index + 1)
         detection = sync.next_detection(found, armed, scfg)
+
+    # decimated set o is input sample 2 o + phase
+    if cfg.narrow:
+        for result in results:
+            result.start += cfg.phase
+            result.detected += cfg.phase
+            result.end += cfg.phase
     return results

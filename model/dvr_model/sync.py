@@ -3,8 +3,6 @@
 from dataclasses import dataclass
 
 import numpy as np
-from scipy.signal import firwin
-
 from . import phy
 
 DELAY = phy.STF_PERIOD
@@ -67,6 +65,11 @@ class SyncConfig:
     last_span: int = 6
     backoff_first: int = 2
     backoff_last: int = 4
+    # a single later output at the fraction, nearer the first path, backs the
+    # window off by one more than a pair
+    single_fraction: int = 8
+    single_span: int = 5
+    backoff_single: int = 5
 
     # T2 is present when the rms of the filter over bound_span positions, summed
     # over chains, reaches bound_rms[chains - 1] somewhere in the search
@@ -106,25 +109,38 @@ class Acquisition:
     last_path: int
     coarse_cfo: float
     fine_cfo: float
+    # NCO phase in turns for every set of the capture up to the fine correction
+    nco: np.ndarray = None
 
     @property
     def cfo(self):
         return self.coarse_cfo + self.fine_cfo
 
 
-def halfband_taps(count=47):
-    """Windowed-sinc half-band filter with every other tap off the centre at zero."""
-    taps = firwin(count, 0.5, window=("kaiser", 8.0))
-    offset = np.arange(count) - count // 2
-    taps[(offset % 2 == 0) & (offset != 0)] = 0.0
-    return taps / taps.sum()
+# Odd-offset taps of the front end's half-band decimator, in units of 2^-16, for
+# offsets 1, 3, ..., 19 from the centre tap of 1/2
+HALFBAND_ODD = (20728, -6564, 3550, -2163, 1351, -830, 487, -265, 128, -56)
 
 
-def decimate(samples):
-    """Half-band filter and keep every second sample, with no net delay."""
+def halfband_taps():
+    """The 39 taps of the front end's half-band filter, with zeros at even offsets."""
+    centre = 2 * len(HALFBAND_ODD) - 1
+    taps = np.zeros(2 * centre + 1)
+    taps[centre] = 0.5
+    for j, value in enumerate(HALFBAND_ODD):
+        taps[centre - 2 * j - 1] = taps[centre + 2 * j + 1] = value / 2.0 ** 16
+    return taps
+
+
+def decimate(samples, phase=0):
+    """Half-band filter and keep every second sample from sample phase, with no net delay.
+
+    phase 0 keeps the first sample of the capture, as the front end does when the
+    capture starts on an even input count from its restart, and phase 1 the second.
+    """
     taps = halfband_taps()
     filtered = np.array([np.convolve(x, taps, mode="same") for x in samples])
-    return filtered[:, ::2]
+    return filtered[:, phase::2]
 
 
 def delay_correlation(samples, length):
@@ -311,19 +327,17 @@ def detection_restart(detection, narrow=False):
     return detection.index + (RESTART_DELAY_NARROW if narrow else RESTART_DELAY)
 
 
-def coarse_estimate(samples, metric, products, detection, cfg, narrow=False, gain=SEARCH_GAIN,
-                    restart=None):
-    """(falling-edge sample, coarse CFO) of a detection, or None without a falling edge.
+def coarse_sums(samples, metric, products, detection, cfg, narrow=False, gain=SEARCH_GAIN,
+                restart=None):
+    """(falling-edge sample, first product of the span, held sum) of a detection, or None.
 
-    The record of a packet that closes during acquisition carries this estimate
-    from the falling edge on. gain is the gain index in force at the detection
-    and restart the correlator's last restart before it, None for none.
+    gain is the gain index in force at the detection and restart the
+    correlator's last restart before it, None for none.
 
     A detection that steps the gain restarts the correlator, and the falling
     edge is the first ready set of the refilled correlation below half the
-    detection's level. The estimate sums the products from the settled gain up
-    to 16 sets before the edge, at most COARSE_SPAN of them, and adds the sum
-    the correlator held at the restart, scaled back by the gain step.
+    detection's level. The span starts at the settled gain, and the sum the
+    correlator held at the restart comes scaled back by the gain step.
     """
     step = detection_gain(samples, detection, cfg) - gain
     earlier = 0.0
@@ -344,9 +358,67 @@ def coarse_estimate(samples, metric, products, detection, cfg, narrow=False, gai
     fall = ready + int(below[0])
     if fall - detection.plateau_start > cfg.max_plateau:
         return None
-    last = fall - cfg.corr_length // 2 + 1
-    total = np.sum(products[max(first, last - COARSE_SPAN):last]) + earlier
+    return fall, first, earlier
+
+
+def span_sum(products, first, earlier, end):
+    """The coarse sum up to product end - 1, at most COARSE_SPAN products, and the held sum."""
+    lo = max(first, end - COARSE_SPAN)
+    return (np.sum(products[lo:end]) if end > lo else 0.0) + earlier
+
+
+def coarse_estimate(samples, metric, products, detection, cfg, narrow=False, gain=SEARCH_GAIN,
+                    restart=None):
+    """(falling-edge sample, coarse CFO) of a detection, or None without a falling edge.
+
+    The record of a packet that closes during acquisition carries this estimate
+    from the falling edge on. The estimate sums the products from the settled
+    gain up to 16 sets before the edge (see coarse_sums) and adds the held sum.
+    """
+    sums = coarse_sums(samples, metric, products, detection, cfg, narrow, gain, restart)
+    if sums is None:
+        return None
+    fall, first, earlier = sums
+    total = span_sum(products, first, earlier, fall - cfg.corr_length // 2 + 1)
     return fall, float(np.angle(total) / (2 * np.pi * DELAY))
+
+
+# NCO events in sets, at 20 MS/s and in narrow mode. The set NCO_RESET after the
+# detection set takes phase 0. From the next set on, each set's early sum (the
+# coarse sum as if the falling edge were that set's) steps the phase from
+# EARLY_LAG sets later, and the coarse estimate steps it from COARSE_LAG sets
+# after the falling edge.
+NCO_RESET = (5, 3)
+EARLY_LAG = (8, 4)
+COARSE_LAG = (13, 7)
+# The correlator's output trails the set entering the front end by this many sets
+CORR_LAG = (5, 3)
+
+
+def nco_phase(products, detection, sums, coarse, size, cfg, narrow=False):
+    """NCO phase in turns for every set of the capture, as the front end turns the packet.
+
+    The phase is 0 at the set NCO_RESET after the detection and runs on at the
+    early estimates until the coarse update (see NCO_RESET). Sets before the
+    reset are given phase 0.
+    """
+    mode = int(narrow)
+    fall, first, earlier = sums
+    reset = detection.index + NCO_RESET[mode]
+    update = fall + COARSE_LAG[mode]
+    freq = np.zeros(size)
+    freq[min(update, size):] = coarse
+    csum = np.concatenate([[0], np.cumsum(products)])
+    for step in range(reset + 1 + EARLY_LAG[mode], min(update, size)):
+        taken = step - EARLY_LAG[mode]
+        end = taken - CORR_LAG[mode] - cfg.corr_length // 2 + 1
+        lo = max(first, end - COARSE_SPAN)
+        total = (csum[end] - csum[lo] if end > lo else 0.0) + earlier
+        freq[step] = np.angle(total) / (2 * np.pi * DELAY) if total != 0 else 0.0
+    phase = np.zeros(size)
+    if reset < size - 1:
+        phase[reset + 1:] = np.cumsum(freq[reset:size - 1])
+    return phase
 
 
 def coarse_cfo(products, stf_end, detection):
@@ -424,7 +496,8 @@ def fine_timing(samples, stf_end, cfg):
 
     Returns (window start, first path, last path). The legacy cyclic shifts put
     copies of T2 up to 6 samples ahead of the unshifted one, so the window backs
-    off from the last significant pair of outputs as well as from the first path.
+    off from the last significant pair of outputs, and from the last single
+    output at half the peak, as well as from the first path.
     """
     half = cfg.search_half_width
     first = stf_end + phy.LTF_GI + phy.FFT_SIZE - cfg.search_lead
@@ -453,38 +526,58 @@ def fine_timing(samples, stf_end, cfg):
     if late.size:
         latest = int(late[-1])
         anchor = max(anchor, latest - cfg.backoff_last)
+    position = np.arange(window.size) - earliest
+    single = np.flatnonzero((16 * window >= cfg.single_fraction * peak)
+                            & (position >= 0) & (position <= cfg.single_span))
+    if single.size:
+        anchor = max(anchor, int(single[-1]) - cfg.backoff_single)
+        latest = max(latest, int(single[-1]))
 
     base = first + best - phy.FFT_SIZE
     return base + anchor, base + earliest, base + latest
 
 
-def fine_cfo(samples, t1_start):
-    """Residual offset in cycles per sample from the T1/T2 correlation."""
+def fine_cfo(samples, t1_start, skip=0):
+    """Residual offset in cycles per sample from the T1/T2 correlation.
+
+    The first skip products are left out, because their T1 sets were turned
+    before the coarse update.
+    """
     t1 = samples[:, t1_start:t1_start + phy.FFT_SIZE]
     t2 = samples[:, t1_start + phy.FFT_SIZE:t1_start + 2 * phy.FFT_SIZE]
-    return float(np.angle(np.sum(t2 * np.conj(t1))) / (2 * np.pi * phy.FFT_SIZE))
+    skip = min(max(skip, 0), phy.FFT_SIZE - 1)
+    return float(np.angle(np.sum(t2[:, skip:] * np.conj(t1[:, skip:]))) / (2 * np.pi * phy.FFT_SIZE))
 
 
-def acquire(samples, detection, metric, products, cfg, coarse=None):
+def acquire(samples, detection, metric, products, cfg, coarse=None, sums=None, narrow=False):
     """Coarse boundary, both CFO stages and fine timing; None on an acquisition timeout.
 
     coarse is the detector's coarse CFO (see coarse_estimate), or None to sum the
     products up to the falling edge as if the detection had restarted the correlator.
+    With the detector's sums (see coarse_sums) the sets are turned as the front
+    end turns them (see nco_phase), and otherwise at the coarse CFO from the
+    first sample of the capture.
     """
     stf_end = falling_edge(metric, detection, cfg)
     if stf_end is None:
         return None
     if coarse is None:
         coarse = coarse_cfo(products, stf_end, detection)
+    if sums is None:
+        phase = np.arange(samples.shape[1]) * coarse
+        skip = 0
+    else:
+        phase = nco_phase(products, detection, sums, coarse, samples.shape[1], cfg, narrow)
+        skip = sums[0] + COARSE_LAG[int(narrow)]
 
     lo = max(stf_end - phy.STF_LEN, 0)
     hi = min(samples.shape[1], stf_end + phy.LTF_LEN + 2 * cfg.search_half_width + 64)
-    segment = rotate(samples[:, lo:hi], coarse, lo)
+    segment = samples[:, lo:hi] * np.exp(-2j * np.pi * phase[lo:hi])
     timing = fine_timing(segment, stf_end - lo, cfg)
     if timing is None:
         return None
     t1_start, first_path, last_path = (value + lo for value in timing)
     if t1_start + 2 * phy.FFT_SIZE > hi:
         return None
-    fine = fine_cfo(segment, t1_start - lo)
-    return Acquisition(stf_end, t1_start, first_path, last_path, coarse, fine)
+    fine = fine_cfo(segment, t1_start - lo, skip - t1_start if sums is not None else 0)
+    return Acquisition(stf_end, t1_start, first_path, last_path, coarse, fine, phase)

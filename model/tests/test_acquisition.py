@@ -163,10 +163,10 @@ def test_long_training_sees_the_coarse_estimate_only(narrow, monkeypatch):
 
     acq = seen["acq"]
     raw = sync.decimate(case.samples) if narrow else case.samples
-    coarse = sync.rotate(raw, acq.coarse_cfo)
+    coarse = raw * np.exp(-2j * np.pi * acq.nco)
     t1 = phy.ofdm_demod(coarse[:, acq.t1_start:acq.t1_start + phy.FFT_SIZE])
     t2 = phy.ofdm_demod(coarse[:, acq.t1_start + phy.FFT_SIZE:acq.t1_start + 2 * phy.FFT_SIZE])
-    both = sync.rotate(raw, acq.cfo)
+    both = coarse * np.exp(-2j * np.pi * acq.fine_cfo * np.arange(raw.shape[1]))
 
     # The coarse estimate leaves little for the fine one at 30 dB, but the two
     # derotations must still differ far beyond the tolerance of the checks below
@@ -180,9 +180,48 @@ def test_long_training_sees_the_coarse_estimate_only(narrow, monkeypatch):
     packet = rx._Packet(raw, acq, cfg.acquisition)
     start = acq.t1_start + 2 * phy.FFT_SIZE
     n = np.arange(start, start + 200)
-    turn = acq.coarse_cfo * n + acq.fine_cfo * (n - acq.t1_start - phy.FFT_SIZE)
+    turn = acq.nco[n] + acq.fine_cfo * (n - acq.t1_start - phy.FFT_SIZE)
     np.testing.assert_allclose(packet.samples[:, n - packet.origin],
                                raw[:, n] * np.exp(-2j * np.pi * turn), atol=1e-9)
+
+
+@pytest.mark.parametrize("narrow", [0, 1])
+def test_nco_runs_from_the_detection_through_the_early_estimates(narrow, monkeypatch):
+    # The phase is 0 at a fixed set after the detection, each early estimate is
+    # the angle of the coarse sum as it stood a fixed number of sets before, and
+    # the coarse estimate takes over a fixed number of sets after the edge
+    seen = {}
+
+    def acquire(*args):
+        seen["args"] = args
+        seen["acq"] = found = sync_acquire(*args)
+        return found
+
+    sync_acquire = rx.sync.acquire
+    monkeypatch.setattr(rx.sync, "acquire", acquire)
+    case = cases.build("single", 5, ["mcs=2", "length=60", "cfo=90e3", f"narrow={narrow}",
+                                     "n_rx=2"])
+    cfg = rx.RxConfig(n_chains=2, n_streams=2, chain_mask=3, narrow=bool(narrow))
+    assert rx.receive(case.samples, cfg)[0].cause == rx.CAUSE_NONE
+    _, detection, _, products, scfg, coarse, sums, _ = seen["args"]
+    acq = seen["acq"]
+    fall, first, earlier = sums
+    reset = detection.index + (3 if narrow else 5)
+    update = fall + (7 if narrow else 13)
+    steps = np.diff(acq.nco)
+
+    assert acq.nco[reset] == 0.0
+    assert np.all(steps[reset:reset + (5 if narrow else 9)] == 0.0)
+    np.testing.assert_allclose(steps[update:update + 300], coarse, rtol=1e-12)
+    for step in (update - 20, update - 1):
+        end = step - (4 if narrow else 8) - (3 if narrow else 5) - 15
+        want = np.angle(np.sum(products[max(first, end - 128):end]) + earlier) / (2 * np.pi * 16)
+        assert steps[step] == pytest.approx(want, rel=1e-12)
+
+    # every set the search takes was turned at the coarse estimate, within a
+    # few hundred hertz of the early estimates before it
+    fs = phy.FS_NARROW if narrow else phy.FS
+    assert abs(steps[update - 1] - coarse) * fs < 2e3
 
 
 def late_acquisitions(monkeypatch, chains, draws, left):
@@ -223,3 +262,28 @@ def test_late_detect_record_sco(monkeypatch):
     [(acq, record)] = late_acquisitions(monkeypatch, 4, [1071], 40)
     assert abs(acq.coarse_cfo * phy.FS) < 2.5e3
     assert abs(record.sco) <= cases.record_sco(2.0)
+
+
+def test_decimator_is_the_front_end_half_band():
+    # The 39 taps of the Front end page, with its ripple, DC gain and rejection
+    taps = sync.halfband_taps()
+    assert taps.size == 39 and taps[19] == 0.5
+    assert np.all(taps[19 + np.arange(2, 20, 2)] == 0) and np.all(taps == taps[::-1])
+    freqs = np.linspace(0, 10e6, 2001)
+    response = np.abs(np.exp(-2j * np.pi * np.outer(freqs / phy.FS, np.arange(39))) @ taps)
+    gain = 20 * np.log10(response)
+    assert gain[0] == pytest.approx(-0.005, abs=0.001)
+    passband = gain[freqs <= 4.0625e6]
+    assert passband.max() - passband.min() <= 0.0095
+    assert gain[freqs >= 5.9375e6].max() <= -65.2
+
+
+@pytest.mark.parametrize("phase", [0, 1])
+def test_decimator_keeps_the_named_phase(phase):
+    # An impulse on input sample 2 m + phase leaves the centre tap at output m
+    samples = np.zeros((1, 200), complex)
+    samples[0, 100 + phase] = 1.0
+    out = sync.decimate(samples, phase)
+    assert out.shape == (1, 100)
+    assert out[0, 50] == pytest.approx(0.5)
+    np.testing.assert_allclose(np.delete(out[0], 50), 0.0, atol=1e-15)

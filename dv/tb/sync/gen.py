@@ -84,17 +84,17 @@ def bound_level(capture, start):
     return float(np.sqrt(span.max() / cfg.bound_span)) / cfg.bound_rms[capture.shape[0] - 1]
 
 
-def model_acquisition(capture, starts):
-    """The model's acquisition of the packet at each start, or None."""
-    cfg = sync.SyncConfig()
-    metric, products = sync.delay_correlation(capture, cfg.corr_length)
-    power = sync.moving_power(capture, cfg.corr_length)
-    found = sync.plateaus(metric, power, cfg)
+def model_acquisition(capture, starts, chains, narrow):
+    """The model receiver's acquisition of the packet at each start, or None.
+
+    capture is at 20 MS/s and starts at the processing rate.
+    """
+    cfg = rx.RxConfig(n_chains=chains, n_streams=4, chain_mask=(1 << chains) - 1, narrow=narrow)
+    found = [r.acq for r in rx.receive(capture, cfg) if r.acq is not None]
     out = []
     for start in starts:
-        detection = sync.next_detection(found, start - 50, cfg)
-        acq = None if detection is None else sync.acquire(capture, detection, metric, products, cfg)
-        out.append(acq)
+        near = [acq for acq in found if 0 <= acq.stf_end - start < phy.STF_LEN + 64]
+        out.append(near[0] if near else None)
     return out
 
 
@@ -218,6 +218,7 @@ def main(argv):
     # The bench feeds the processing rate, so narrow captures go through the model's decimator
     scale = 1
     fs = phy.FS
+    full_rate = capture
     if narrow:
         capture = sync.decimate(capture)
         scale = 2
@@ -232,7 +233,8 @@ def main(argv):
                                                                            FINE_TOLERANCE[snr])
     coarse_tolerance = int(round(widen * coarse_hz / fs * 2 ** 24))
     fine_tolerance = int(round(widen * fine_hz / fs * 2 ** 24))
-    acquisitions = model_acquisition(capture, [start // scale for start, _, _ in packets])
+    acquisitions = model_acquisition(full_rate, [start // scale for start, _, _ in packets], chains,
+                                     narrow)
 
     lines = [f"chains {chains}", f"narrow {int(narrow)}",
              f"timeout {TIMEOUT}", f"checks {int(snr >= 10 and not late)} {timeout_after}", f"cfo {cfo}",

@@ -194,18 +194,22 @@ def latency_full(chains, streams):
     return latency(chains, streams, full=True)
 
 
-def narrow_mcs7_long(chains, streams):
-    # The last two packets of latency_full with their seeds and redraws. The
-    # second follows the first with no front-end restart between them, so the
-    # harness alone keeps its half-band parity on the model's.
+def narrow_mcs7_long(chains, streams, phase=0):
+    # The last two packets of latency_full with their seeds and redraws, on one
+    # half-band phase. The second follows the first with no front-end restart
+    # between them, so the harness alone keeps the phase that the model takes.
     rows = list(latency_rows(streams, full=True))
     entries = []
     for length in (one_symbol_length(streams), LENGTH_MAX):
         index = rows.index((streams, 1, 1, length))
-        entry = single(800 + index, 7, length, 1, 1, streams, ["snr=40"])
+        entry = single(800 + index, 7, length, 1, 1, streams, ["snr=40", f"phase={phase}"])
         entry["redraw"] = 5
         entries.append(entry)
     return entries
+
+
+def narrow_mcs7_long_second(chains, streams):
+    return narrow_mcs7_long(chains, streams, phase=1)
 
 
 def high_snr(chains, streams):
@@ -442,6 +446,7 @@ SCENARIOS = {
     "latency": latency,
     "latency_full": latency_full,
     "narrow_mcs7_long": narrow_mcs7_long,
+    "narrow_mcs7_long_second": narrow_mcs7_long_second,
     "high_snr": high_snr,
     "reset": reset,
     "stall_full": stall_full,
@@ -469,6 +474,27 @@ SCENARIOS = {
 }
 
 
+# Scenarios outside CI that play every narrow-mode entry on both half-band phases.
+# The others alternate the phase over their narrow-mode entries.
+BOTH_PHASES = {"mcs_full", "latency_full"}
+
+
+def narrow_phases(entries, both):
+    """The entries with the half-band phase of each narrow-mode one set."""
+    out = []
+    count = 0
+    for entry in entries:
+        settings = entry.get("settings", [])
+        if "narrow=1" not in settings or any(item.startswith("phase=") for item in settings):
+            out.append(entry)
+            continue
+        phases = (0, 1) if both else (count % 2,)
+        count += 1
+        for phase in phases:
+            out.append(dict(entry, settings=settings + [f"phase={phase}"]))
+    return out
+
+
 def main():
     out = Path(sys.argv[1])
     opts = cases.bench_options(sys.argv[2:])
@@ -477,7 +503,8 @@ def main():
     if name not in SCENARIOS:
         raise SystemExit(f"unknown scenario {name}; scenarios: {', '.join(SCENARIOS)}")
     options = {"mask": int(opts["mask"], 0)} if "mask" in opts else {}
-    cases.write_sequence(out, SCENARIOS[name](chains, streams, **options), chains, streams)
+    entries = narrow_phases(SCENARIOS[name](chains, streams, **options), name in BOTH_PHASES)
+    cases.write_sequence(out, entries, chains, streams)
     if name == "reset":
         traffic = [dict(name="burst", seed=902, settings=["count=3", "gap=200", "length=600",
                                                           "mcs=3"])]

@@ -109,7 +109,7 @@ def main():
         opts_of_case = cases.parse_settings(case_name, settings)
         noise = channel.db_to_power(opts_of_case["level"] - opts_of_case["snr"])
         sigma = float(np.sqrt(noise / 2))
-        rows.append((folder, 1000, 0, 0, sigma))
+        rows.append((folder, 1000, 0, 0, sigma, case.phase))
     cases.write_plan(out / "plan.txt", rows)
     (out / "sent.json").write_text(json.dumps(summary, indent=1) + "\n")
 
