@@ -17,7 +17,10 @@ faults of the specification's rules. Tracing the packet after a preemption in th
 pass gave E1 to E3. Checking the model against the true clock offset after late detections
 gave V1, a fault of the model, and the long sweep gave V2, a gap between the bench and the
 model. A2 was a limit of the fine search's reach. Tracing the coarse span of a narrow-mode
-packet gave V3, a fault of the model. The table keeps the result. Top-level cases are named
+packet gave V3, a fault of the model. Following the front end's NCO and decimator in the
+model gave V4 and V5, playing narrow mode on both decimator phases gave A3, a limit of the
+path rules, and a 3 dB packet whose payload CRC fails in the model and in the design gave
+B1, a gap in the scoreboard's rules. The table keeps the result. Top-level cases are named
 by their ``top_e2e`` scenario, and where a unit bench covers the case it is named too. All
 of them are part of the test suite.
 
@@ -713,6 +716,73 @@ of them are part of the test suite.
      - fixed, narrow_mcs7_long_small failed at byte 291 before the harness change and at
        byte 3,992 before the decoder change, and passes with both. ``make latency`` passes
        in both builds
+
+   * - V4
+     - Packet 2 of ``sync.small_tx4_30`` (2 chains, 4 transmit shifts, 30 dB) was placed 4
+       sets ahead of T1, where the model's acquisition placed it 6 ahead. The narrow-mode MCS
+       5 packet of top_e2e.mcs (small build) reported an SCO of 144 where the model gave 105.
+       The model turned its capture at the coarse CFO from the first sample, while the front
+       end clears the NCO phase at a detection and runs the early estimates until the coarse
+       update. The searched sets then differed by a constant phase (0.017 of a turn in the
+       first packet), and the 1-bit filter's path rules sat on a step that follows it.
+     - low
+     - The ``dvr_sync`` page gives the NCO phase set by set: phase 0 at set ``det_index`` +
+       5 (+ 3 in narrow mode), early estimates from the detector's coarse sum up to set k -
+       29 (k - 23) from set ``det_index`` + 14 (+ 8), the coarse estimate from n_f + 13
+       (n_f + 7), as read from the bench's front-end stand-in. The model turns its capture by
+       that phase for the search, the legacy estimate and the packet, and leaves the T1 sets
+       before the coarse update out of its fine sum. The ``sync`` bench takes the model
+       receiver's acquisition.
+     - sync (every case); model test
+       test_nco_runs_from_the_detection_through_the_early_estimates; top_e2e.mcs,
+       stray, late_detect and mcs_streams (both builds)
+     - fixed, small_tx4_30 and the small build of mcs pass, and every other ``sync`` case
+       and the top-level cases named pass as well
+   * - V5
+     - Narrow-mode coarse estimates of the model and the design differed by tens of hertz at
+       30 dB (236 Hz in the design and 268 Hz in the model for the MCS 5 packet of top_e2e.mcs,
+       small build), because the model decimated with its own 47-tap filter. The harness
+       started every narrow-mode wave on the phase of the half-band that the model takes, so
+       the other phase, which the transceiver can equally give, was never played.
+     - medium
+     - The model decimates with the front end's 39 taps in floating point, from the sample
+       that each case names. Every case folder carries its phase, the harness starts the wave
+       on it, CI scenarios alternate the phase over their narrow-mode packets, ``make sweep``
+       and ``make latency`` play every narrow-mode packet on both, and the cover point
+       ``decoded.decimation`` counts decoded packets on each phase.
+     - top_e2e.mcs, short_guard, mcs_streams and saturation (both builds, both phases),
+       narrow_mcs7_long_second_small; model tests test_decimator_is_the_front_end_half_band
+       and test_decimator_keeps_the_named_phase
+     - fixed. The large build of short_guard now fails on a tie of its first path on the
+       second phase (listed in the README)
+   * - A3
+     - latency_full, small build: the 2-stream, short-guard, narrow-mode MCS 7 packet of
+       4,095 bytes, played on the second half-band phase, failed its payload CRC in the model
+       and in the design. The -4 copy of T2 fell between two positions (783 and 833), and the
+       unshifted copy's pair (675) stayed under half of the largest pair (1,616), so no last
+       path was found. The boundary lay 2 sets before the first path, and every data window
+       took 2 more samples of the 8-sample guard.
+     - high
+     - A single output at half the window peak, at most 5 positions after the first path,
+       counts as a last path with a backoff of 5, in the specification, the model and
+       ``dvr_sync``. The boundary never passes the first path on it. In a NumPy run over 720
+       windows it moved 2 narrow-mode windows from 6 to 5 sets ahead of T1 and no other.
+     - top_e2e.narrow_mcs7_long_second_small (new, the same packets as narrow_mcs7_long on
+       the second phase); sync (every case)
+     - fixed, narrow_mcs7_long_second_small and narrow_mcs7_long_small pass, and the model
+       decodes the packet on both phases
+   * - B1
+     - ``top_e2e.stray_small``, seed 2: a 3 dB packet whose payload CRC fails in the model and
+       in the design had byte 68 at 0x1D where the model gave 0x4D. The model gives 0x1D as
+       well with its boundary one sample earlier, which the 3 dB rules of ``dvr_sync`` allow,
+       so the wrong bytes follow the window.
+     - low
+     - Where the model's payload CRC fails with cause 0, the design's must fail too and its
+       record is held to the record tolerances, but the payload bytes are not compared
+       (Test plan, Checks in every top-level test). Payloads stay bit-exact wherever the
+       model's CRC passes.
+     - top_e2e.stray (both builds)
+     - fixed, stray_small passes
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
