@@ -768,9 +768,10 @@ of them are part of the test suite.
        ``dvr_sync``. The boundary never passes the first path on it. In a NumPy run over 720
        windows it moved 2 narrow-mode windows from 6 to 5 sets ahead of T1 and no other.
      - top_e2e.narrow_mcs7_long_second_small (new, the same packets as narrow_mcs7_long on
-       the second phase); sync (every case)
-     - fixed, narrow_mcs7_long_second_small and narrow_mcs7_long_small pass, and the model
-       decodes the packet on both phases
+       the second phase); sync (every case); ``make latency``
+     - fixed, narrow_mcs7_long_second_small and narrow_mcs7_long_small pass, the model
+       decodes the packet on both phases, and ``make latency`` passes in both builds with
+       every narrow-mode packet on both phases (598 to 868 cycles)
    * - B1
      - ``top_e2e.stray_small``, seed 2: a 3 dB packet whose payload CRC fails in the model and
        in the design had byte 68 at 0x1D where the model gave 0x4D. The model gives 0x1D as

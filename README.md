@@ -96,7 +96,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, one to four streams, both guards, normal and narrow, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us) with the 96-step Viterbi window, every point within 20 us, and both builds pass every payload and record field | `make latency` |
+| last sample to last payload byte, one to four streams, both guards, normal and narrow (on both half-band phases), short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us) with the 96-step Viterbi window, every point within 20 us, and both builds pass every payload and record field | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; one record field off in the small build (see Known issues) | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 856 cycles (14.3 us) with the 96-step Viterbi window | `top_e2e.max_packet` |
