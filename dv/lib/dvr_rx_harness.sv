@@ -110,7 +110,7 @@ module dvr_rx_harness
   always @(posedge clk) begin
     if (dut.u_fe.restart) restart_launched = xcvr.samples_launched;
     xcvr.align_origin = restart_launched + longint'(narrow_phase);
-    xcvr.align_sets = dut.cfg.narrow ? 2 : 1;
+    xcvr.align_sets   = dut.cfg.narrow ? 2 : 1;
   end
 
   dvr_axis_host host (
