@@ -751,10 +751,11 @@ of them are part of the test suite.
        and ``make latency`` play every narrow-mode packet on both, and the cover point
        ``decoded.decimation`` counts decoded packets on each phase.
      - top_e2e.mcs, short_guard, mcs_streams and saturation (both builds, both phases),
-       narrow_mcs7_long_second_small; model tests test_decimator_is_the_front_end_half_band
+       narrow_mcs7_long_second_small, mcs_full (``make sweep``); model tests test_decimator_is_the_front_end_half_band
        and test_decimator_keeps_the_named_phase
-     - fixed. The large build of short_guard now fails on a tie of its first path on the
-       second phase (listed in the README)
+     - fixed, ``make sweep`` passes in both builds with 192 cases each. The large build of
+       short_guard now fails on a tie of its first path on the second phase (listed in the
+       README)
    * - A3
      - latency_full, small build: the 2-stream, short-guard, narrow-mode MCS 7 packet of
        4,095 bytes, played on the second half-band phase, failed its payload CRC in the model

@@ -338,9 +338,9 @@ Other weaknesses:
   reaches this.
 - The tail that follows a lost detection is exercised only by `top_e2e.stall_full_large`,
   because the `agc_det` bench never withholds record space.
-- `make sweep` runs `mcs_full` outside CI, now 192 cases per build with every narrow-mode
-  packet on both half-band phases. It passed in both builds when it played the first phase
-  only.
+- `make sweep` runs `mcs_full` (192 one-stream cases per build, every narrow-mode packet on
+  both half-band phases) outside CI. It passes in both builds, every payload bit-exact and
+  every record within its tolerance.
 - With two-stream short packets the design's SCO can lie more than 2 ppm from the model's
   (3 of 28 random draws before the fine-boundary rule was shared, none in the suite).
 - Some multipliers still work on fewer than half of the cycles at the top rate, each for a
