@@ -263,7 +263,7 @@ packet on both.
      - every MCS x guard x mode at 5, 100, 1,500 and 4,095 bytes, 1 stream, every narrow-mode
        packet on both half-band phases, outside CI
      - modes
-     - exists; fails, see below
+     - exists
    * - ``mcs_streams``
      - packets of 100 to 103 bytes with every MCS and 2 to NUM_STREAMS streams at 40 dB, the
        guard and the mode alternating, bit-exact
