@@ -118,7 +118,7 @@ def unit_slacks(work, name, check, corner):
     body = text[part.end() :]
     found = {}
     for line in body.split("\n"):
-        match = re.match(r"^(\S+)\s+(-?[\d.]+)\s*$", line)
+        match = re.match(r"^(\S+)\s+(-?[\d.]+)(\s+\S+ -> \S+)?\s*$", line)
         if not match:
             break
         found[match.group(1).replace("\\", "")] = float(match.group(2))

@@ -42,6 +42,8 @@ foreach {check corner delay} {setup slow max setup fast max hold slow min hold f
 # Worst setup endpoint at the slow corner and worst hold endpoint at the fast
 # corner of each instance below the top, for hierarchical netlists
 if { [info exists ::env(DVR_STA_UNITS)] && $::env(DVR_STA_UNITS) } {
+  set tight_limit 3e-9
+  set tight [dict create]
   foreach {check corner delay} {setup slow max hold fast min} {
     set worst [dict create]
     set paths [find_timing_paths -path_delay $delay -scenes $corner \
@@ -53,13 +55,37 @@ if { [info exists ::env(DVR_STA_UNITS)] && $::env(DVR_STA_UNITS) } {
         set unit "(outputs)"
       }
       set slack [$path_end slack]
-      if { ![dict exists $worst $unit] || $slack < [dict get $worst $unit] } {
-        dict set worst $unit $slack
+      set start [get_full_name [get_property $path_end startpoint]]
+      if { ![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0] } {
+        dict set worst $unit [list $slack $start $pin]
+      }
+      if { $check eq "setup" && $slack < $tight_limit } {
+        set key [list [regsub -all {\[\d+\]} $start {[*]}] [regsub -all {\[\d+\]} $pin {[*]}]]
+        set count 1
+        if { [dict exists $tight $key] } {
+          lassign [dict get $tight $key] worst_slack count
+          set slack [expr {min($slack, $worst_slack)}]
+          incr count
+        }
+        dict set tight $key [list $slack $count]
       }
     }
     puts "$check per unit, $corner corner, [llength $paths] endpoints"
-    dict for {unit slack} $worst {
-      puts [format "%-40s %8.3f" $unit [expr {$slack * 1e9}]]
+    dict for {unit found} $worst {
+      lassign $found slack start end
+      puts [format "%-40s %8.3f %s -> %s" $unit [expr {$slack * 1e9}] $start $end]
     }
+  }
+
+  # Setup endpoints under 3 ns at the slow corner, grouped by start and end
+  # register with their bit indices dropped
+  set rows {}
+  dict for {key found} $tight {
+    lappend rows [list {*}$found {*}$key]
+  }
+  puts "setup under 3 ns, slow corner, [llength $rows] register pairs"
+  foreach row [lsort -real -index 0 $rows] {
+    lassign $row slack count start end
+    puts [format "%8.3f %6d  %s -> %s" [expr {$slack * 1e9}] $count $start $end]
   }
 }
