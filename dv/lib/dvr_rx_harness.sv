@@ -103,10 +103,14 @@ module dvr_rx_harness
   // last restart, and the model keeps the first sample of every wave, so a
   // wave starts on an even set count from that restart. Without this the
   // parity of the idle air before a case picks the samples the design sees.
+  // The synthesized netlist (DVR_GATE) hides the restart and the mode, so
+  // gate-level runs play normal mode only.
+`ifndef DVR_GATE
   always @(posedge clk) begin
     if (dut.u_fe.restart) xcvr.align_origin = xcvr.samples_launched;
     xcvr.align_sets = dut.cfg.narrow ? 2 : 1;
   end
+`endif
 
   dvr_axis_host host (
       .clk   (clk),
@@ -419,6 +423,7 @@ module dvr_rx_harness
   // Packets reserved and records handed to the output buffer, less those written
   int reserved_count = 0;
   int record_count = 0;
+`ifndef DVR_GATE
   always @(posedge clk) begin
     if (!rst_n) begin
       reserved_count <= 0;
@@ -433,6 +438,7 @@ module dvr_rx_harness
       end
     end
   end
+`endif
 
   // Record time base: cycle 0 is the first cycle out of reset, and the
   // transceiver cycle count at that point is kept for detection times

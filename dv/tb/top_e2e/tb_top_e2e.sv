@@ -34,6 +34,9 @@ module tb_top_e2e
 
   initial foreach (dc_sum[c, rail]) dc_sum[c][rail] = 0;
 
+  // The synthesized netlist (DVR_GATE) has no raw samples to watch, so
+  // interferer_dc fails there for lack of sets.
+`ifndef DVR_GATE
   always @(posedge harness.clk) begin
     if (harness.dut.rf_gain != dc_gain_seen || harness.dut.dc_busy) begin
       dc_since <= 0;
@@ -50,6 +53,7 @@ module tb_top_e2e
     end
     dc_gain_seen <= harness.dut.rf_gain;
   end
+`endif
 
   task automatic check_dc_removed(ref int mismatches);
     if (dc_sets < DC_MIN_SETS) begin
