@@ -159,14 +159,16 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }; \
 	echo "synth: $* timed in $$(( $$(date +%s) - start )) s"
 
-# Gate-level runs of a netlist from make synth, outside CI: one top_e2e
-# scenario in Verilator and the reset from an unknown state in Icarus
+# Gate-level runs of a netlist from make synth, outside CI: the reset from an
+# unknown state in Icarus and unit benches on their units' netlists in
+# Verilator. GATE_STEPS=e2e runs a top_e2e scenario on the whole netlist.
 GATE_TOP ?= dvr_rx_small
+GATE_STEPS ?= reset unit:viterbi unit:fft
 GATE_SCENARIO ?= smoke
 .PHONY: gate
 gate:
 	python3 dv/gate/run_gate.py --work $(SYN_WORK) --build $(abspath $(BUILD))/gate --top $(GATE_TOP) \
-	  --scenario $(GATE_SCENARIO) --jobs $(JOBS)
+	  --scenario $(GATE_SCENARIO) --jobs $(JOBS) $(GATE_STEPS)
 
 # Target runs below resume from earlier logs with TARGET_REUSE=passed, or only print with all
 TARGET_REUSE ?=

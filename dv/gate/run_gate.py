@@ -52,30 +52,24 @@ def sram_models(netlist):
     for path in files:
         if not path.is_file():
             raise GateError(f"missing SRAM model {path}")
-    return macros, files
+    return files
 
 
-def flat_netlist(netlist, macros, work):
-    """The netlist flattened onto the cell functions of the PDK's Liberty, for
-    Verilator, which cannot read the user primitives of the cells' own models."""
-    library = Path(os.environ["PDK_ROOT"]) / PLATFORM / "libs.ref"
-    cells = library / "sg13g2_stdcell" / "lib" / "sg13g2_stdcell_typ_1p20V_25C.lib"
-    boxes = [library / "sg13g2_sram" / "lib" / f"{macro}_typ_1p20V_25C.lib" for macro in macros]
-    flat = work / "netlist_flat.v"
-    script = "; ".join(
-        [f"read_liberty -ignore_miss_func {cells}"]
-        + [f"read_liberty -lib {box}" for box in boxes]
-        + [f"read_verilog {netlist}", "hierarchy -check -top dvr_rx", "flatten", "hierarchy -top dvr_rx",
-           f"write_verilog -noattr {flat}"]
-    )
-    seconds = run(["yosys", "-q", "-p", script], work / "flatten.log", 3600)
-    return flat, seconds
+def cell_models(work):
+    """Models of the standard cells from the functions in the PDK's Liberty,
+    for Verilator, which cannot read the user primitives of the cells' own
+    Verilog models."""
+    library = Path(os.environ["PDK_ROOT"]) / PLATFORM / "libs.ref" / "sg13g2_stdcell" / "lib"
+    models = work / "sg13g2_cells.v"
+    script = f"read_liberty -ignore_miss_func {library / 'sg13g2_stdcell_typ_1p20V_25C.lib'}; write_verilog -noattr {models}"
+    run(["yosys", "-q", "-p", script], work / "cells.log", 600)
+    return models
 
 
-def e2e(args, netlist, macros, models, work):
+def e2e(args, netlist, models, work):
     chains, streams = PARAMETERS[args.top]
     work.mkdir(exist_ok=True)
-    flat, flatten_seconds = flat_netlist(netlist, macros, work)
+    cells = cell_models(work)
     obj = work / "obj"
     build = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -83,7 +77,7 @@ def e2e(args, netlist, macros, models, work):
         "--output-split", "20000", "--output-split-cfuncs", "500", "-DDVR_GATE", "-DFUNCTIONAL",
         "--Mdir", obj, "--top-module", "tb_top_e2e", "-o", "sim",
         f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}",
-        "-f", GATE / "gate_e2e.f", flat, *models,
+        "-MAKEFLAGS", "OPT_FAST=-O1", "-f", GATE / "gate_e2e.f", cells, netlist, *models,
     ]
     build_seconds = run(["/usr/bin/time", "-f", "peak memory %M kB", *build], work / "build.log", 4 * 3600)
 
@@ -95,7 +89,7 @@ def e2e(args, netlist, macros, models, work):
     sim_seconds = run([obj / "sim", f"+outdir={case}", "+verilator+rand+reset+2", "+verilator+seed+1",
                        *("+" + setting for setting in settings)], log, 4 * 3600)
     passed(log)
-    return f"flattened in {flatten_seconds:.0f} s, built in {build_seconds:.0f} s, ran in {sim_seconds:.0f} s"
+    return f"built in {build_seconds:.0f} s, ran in {sim_seconds:.0f} s"
 
 
 def reset(args, netlist, models, work):
@@ -113,6 +107,104 @@ def reset(args, netlist, models, work):
     return f"built in {build_seconds:.0f} s, ran in {sim_seconds:.0f} s"
 
 
+MODULE = re.compile(r"^module (\S+)\(", re.M)
+INSTANCE = re.compile(r"^  (\S+) (\\\S+ |\S+) \($", re.M)
+
+
+def netlist_modules(netlist):
+    """Module name -> text of every module of a netlist."""
+    text = netlist.read_text()
+    starts = [(match.group(1), match.start()) for match in MODULE.finditer(text)]
+    modules = {}
+    for index, (name, start) in enumerate(starts):
+        end = text.index("endmodule", start) + len("endmodule")
+        modules[name] = text[start:end] + "\n"
+    return modules
+
+
+def unit_netlist(modules, unit, work):
+    """The netlist of the first variant of a unit that the top places, with
+    everything below it, and a wrapper with the unit's own RTL ports."""
+    top = modules["dvr_rx"]
+    kinds = [kind for kind, _ in INSTANCE.findall(top) if re.fullmatch(rf"{unit}__\d+", kind)]
+    if not kinds:
+        raise GateError(f"the netlist places no {unit}")
+    root = kinds[0]
+    order = []
+    pending = [root]
+    while pending:
+        name = pending.pop()
+        if name in order:
+            continue
+        order.append(name)
+        pending += [kind for kind, _ in INSTANCE.findall(modules[name]) if kind in modules]
+    part = work / f"{root}.v"
+    part.write_text("".join(modules[name] for name in order))
+
+    # RTL header up to the end of the port list, then the netlist inside
+    rtl = (ROOT / "rtl" / f"{unit}.sv").read_text()
+    header = re.search(rf"^module {unit}\b.*?^\);\n", rtl, re.M | re.S)
+    ports = re.search(r"\((.*?)\);", modules[root], re.S).group(1).replace("\n", " ").split(",")
+    connections = []
+    for port in (port.strip() for port in ports):
+        signal = port.lstrip("\\")
+        connections.append(f"      .{port}{' ' if port.startswith(chr(92)) else ''}({signal})")
+    wrapper = work / f"{unit}_gate.sv"
+    wrapper.write_text(f"// {unit} on its netlist {root}, written by run_gate.py\n" + header.group(0)
+                       + f"\n  {root} u_netlist (\n" + ",\n".join(connections) + "\n  );\n\nendmodule\n")
+    return [wrapper, part]
+
+
+def unit_bench(args, netlist, models, work, unit_tb):
+    """Cases of a unit bench on the unit's netlist. Cases that set parameters
+    are left out, because the netlist keeps those of its build."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests
+
+    tb = ROOT / "dv" / "tb" / unit_tb
+    unit = "dvr_" + unit_tb
+    work.mkdir(exist_ok=True)
+    files = unit_netlist(netlist_modules(netlist), unit, work)
+    cells = cell_models(work)
+
+    # The bench's packages, interfaces and its own files, without RTL or checkers
+    listed = [line.strip() for line in (tb / "files.f").read_text().splitlines() if line.strip()]
+    kept = [name for name in listed if not name.startswith(("rtl/", "dv/chk/")) or name.endswith(("_pkg.sv", "_if.sv"))]
+    obj = work / "obj"
+    build = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "--x-assign", "unique", "--x-initial", "unique", "-j", str(args.jobs), "-DFUNCTIONAL",
+        "--output-split", "20000", "--output-split-cfuncs", "500", "-MAKEFLAGS", "OPT_FAST=-O1",
+        "--Mdir", obj, "--top-module", f"tb_{unit_tb}", "-o", "sim",
+        *kept, cells, *files, *models,
+    ]
+    build_seconds = run(["/usr/bin/time", "-f", "peak memory %M kB", *build], work / "build.log", 3600)
+    cases = [case for case in run_tests.cases_of(tb) if not case[1]]
+    if args.cases:
+        cases = [case for case in cases if case[0].split(".", 1)[1] in args.cases.split(",")]
+    if not cases:
+        raise GateError(f"no case of {unit_tb} runs without parameters")
+    failed = []
+    for name, _, settings in cases:
+        case = work / name
+        case.mkdir(exist_ok=True)
+        gen = tb / "gen.py"
+        try:
+            if gen.exists():
+                run([sys.executable, gen, case, *(setting[1:] for setting in settings)], case / "gen.log", 900)
+            log = case / "log.txt"
+            run([obj / "sim", f"+outdir={case}", "+verilator+rand+reset+2", "+verilator+seed+1", *settings], log,
+                3600)
+            passed(log)
+            print(f"PASS  {name}", flush=True)
+        except GateError as error:
+            print(f"FAIL  {name}: {error}", flush=True)
+            failed.append(name)
+    if failed:
+        raise GateError(f"{len(failed)} of {len(cases)} cases failed: {' '.join(failed)}")
+    return f"built in {build_seconds:.0f} s, {len(cases)} cases passed"
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", type=Path, required=True, help="work folder of make synth")
@@ -120,7 +212,9 @@ def main():
     parser.add_argument("--top", default="dvr_rx_small", choices=sorted(PARAMETERS))
     parser.add_argument("--scenario", default="smoke")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("steps", nargs="*", default=["e2e", "reset"])
+    parser.add_argument("--cases", help="cases of a unit bench separated by commas, all by default")
+    parser.add_argument("steps", nargs="*", default=["reset", "unit:viterbi", "unit:fft"],
+                        help="e2e, reset, or unit:NAME for the bench dv/tb/NAME")
     args = parser.parse_args()
 
     netlist = args.work / "results" / PLATFORM / args.top / "base" / "1_2_yosys.v"
@@ -132,7 +226,7 @@ def main():
 
     failures = 0
     try:
-        macros, models = sram_models(netlist)
+        models = sram_models(netlist)
         ports = re.search(r"^\s*input\s+\[(\d+):0\]\s+adc_valid;", netlist.read_text(), re.M)
         if not ports or int(ports.group(1)) + 1 != PARAMETERS[args.top][0]:
             raise GateError(f"adc_valid of {netlist} does not match {args.top}")
@@ -142,8 +236,11 @@ def main():
     for step in args.steps:
         try:
             if step == "e2e":
-                figures = e2e(args, netlist, macros, models, work / "e2e")
+                figures = e2e(args, netlist, models, work / "e2e")
                 name = f"top_e2e.{args.scenario}"
+            elif step.startswith("unit:"):
+                name = step
+                figures = unit_bench(args, netlist, models, work / step.replace(":", "_"), step[5:])
             elif step == "reset":
                 figures = reset(args, netlist, models, work / "reset")
                 name = "reset from X"
