@@ -150,6 +150,7 @@ make lint test elab coverage formal mutants equiv
 | `make quant` | runs the `mimo` cases, compares every coefficient row with the integer model of prep (`dv/tb/mimo/quant.py`) and prints the SINR loss of each word width against the floating-point prep (`QUANT_CHANNELS` channels per case, outside CI) |
 | `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets with their packet counts (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement (outside CI) |
 | `make synth` | synthesis in IHP SG13G2 with the OpenROAD flow's elaboration and one Yosys run per unique module (`SYN_JOBS` at a time, `SYN_REUSE=1` keeps unchanged modules), then OpenSTA timing at the slow and fast corners, of both builds or, with `SYN_TOPS=units`, of every unit (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
+| `make gate` | gate-level runs of the netlist that `make synth` wrote for `GATE_TOP` (the small build by default): the reset from an all-X state in Icarus, and the `viterbi` and `fft` bench cases on their units' netlists in Verilator; `GATE_STEPS=e2e` runs the `top_e2e` scenario `GATE_SCENARIO` on the whole netlist (outside CI; needs `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
 One test or a group of tests runs with `python3 dv/run_tests.py NAME...`, where a name
@@ -163,32 +164,38 @@ the OpenROAD flow with the `ihp-sg13g2` platform, Python 3.11 with NumPy, SciPy 
 `make synth` takes both builds whole through the OpenROAD flow's elaboration and one Yosys
 run per unique module, then times each netlist with OpenSTA at the slow and fast corners. It
 runs by hand, not in CI. Every module keeps its hierarchy and multipliers are Booth-mapped.
-The figures below come from one run of `make synth` on an eight-core machine shared with
-test runs: the large build took 10 minutes of synthesis and 24 of timing, the small build 5
-and 8. "Timed" counts the netlist after the timing step has removed ABC's few buffers and
-rebuffered for fanout, slew and capacitance. Every hold miss is at an SRAM macro input and is
-left to the hold repair after clock tree synthesis.
+The figures below come from one run of `make synth` with `SYN_JOBS=2`, one build after the
+other, on an eight-core machine that other runs loaded heavily at the time (load average 25
+to 60). The small build took 13 minutes of synthesis and 31 of timing, the large build 42
+and 36. "Timed" counts the netlist after
+the timing step has removed ABC's few buffers and rebuffered for fanout, slew and
+capacitance, and the area is that of the synthesized netlist. The worst hold miss of every unit is at an SRAM macro input, the units
+without macros have none, and the misses are left to the hold repair after clock tree
+synthesis.
 
 | build | cells | without buffers | timed, with buffers | area (mm²) | flops | SRAM macros | multipliers | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
-| large | 1,314,795 | 1,311,911 | 1,420,144 | 22.84 | 139,890 | 73: 48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16 | 262 | 1.19 / 9.28 | -0.67 / -0.24 |
-| small | 765,466 | 763,975 | 827,558 | 13.29 | 88,410 | 34: 17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16 | 146 | 1.22 / 9.33 | -0.67 / -0.24 |
+| large | 1,379,285 | 1,376,401 | 1,489,448 | 23.67 | 148,287 | 73: 48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16 | 262 | 1.19 / 9.28 | -0.67 / -0.24 |
+| small | 796,855 | 795,364 | 861,355 | 13.70 | 92,647 | 34: 17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16 | 146 | 1.22 / 9.33 | -0.67 / -0.24 |
 
 The budget of the large build is 2.0 million cells with buffers and 25 mm² with its macros.
-The units of the large build from the same run, with their multipliers and the share of
-cycles on which those work at the top rate (four streams, MCS 7, short guard). Each unit page
-lists its multipliers one by one.
+With the buffers that timing adds, the large build comes to 25.22 mm² (1.50 mm² of them
+buffers) and the small one to 14.60 mm².
+The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
+64-step window, to 69,663. The units of the large build from the same run are listed below,
+with their multipliers and the share of cycles on which those work at the top rate (four
+streams, MCS 7, short guard). Each unit page lists its multipliers one by one.
 
 | unit | instances | cells, each | area, each (mm²) | SRAM macros, each | multipliers, each | busy at the top rate | worst setup slack, slow (ns) |
 |---|---|---|---|---|---|---|---|
-| `dvr_mimo_prep` | 1 | 393,690 | 7.25 | 40 x 2P 64x32 | 88 | two product lanes 6 of 8 cycles, pivot scaler every cycle, reciprocal square root 4 of 8; the input's sigma product 1 of 8 | 4.49 |
+| `dvr_mimo_prep` | 1 | 393,625 | 7.25 | 40 x 2P 64x32 | 88 | two product lanes 6 of 8 cycles, pivot scaler every cycle, reciprocal square root 4 of 8; the input's sigma product 1 of 8 | 4.62 |
 | `dvr_chest` | 1 | 116,269 | 1.40 | none | 12 | 6 of 8 cycles in the smoothing, every cycle in the sum pass | 1.19 |
-| `dvr_mimo_det` | 1 | 101,321 | 1.31 | none | 46 | filter and rotation 89%, cancellation scalers 67%, decision-loop products 44%, phasor 22% | 7.84 |
-| `dvr_sync` | 1 | 79,578 | 1.34 | 3 x 2P 64x32 | 17 | delay-64 products 2/3, once-per-set products 1/3 | 8.02 |
-| `dvr_fe` | 1 | 64,503 | 0.82 | none | 24 | derotation 2/3, half-band idle in normal mode (5/6 in narrow mode) | 11.94 |
+| `dvr_mimo_det` | 1 | 102,006 | 1.31 | none | 46 | filter and rotation 89%, cancellation scalers 67%, decision-loop products 44%, phasor 22% | 7.93 |
+| `dvr_sync` | 1 | 79,710 | 1.34 | 3 x 2P 64x32 | 17 | delay-64 products 2/3, once-per-set products 1/3 | 8.09 |
+| `dvr_viterbi` | 4 | 69,663 | 0.83 | none | 0 | | 11.92 |
+| `dvr_fe` | 1 | 66,336 | 0.84 | none | 24 | derotation 2/3, half-band idle in normal mode (5/6 in narrow mode) | 11.94 |
 | `dvr_track` | 1 | 61,734 | 0.82 | none | 9 | under 2% each, sized by the 64-cycle latency, not the rate | 6.23 |
-| `dvr_viterbi` | 4 | 54,182 | 0.63 | none | 0 | | 11.94 |
-| `dvr_agc_det` | 1 | 43,150 | 1.12 | 2 x 2P 256x32, 5 x 2P 64x32 | 23 | delay products and powers 2/3, normalization squarer every cycle, once-per-set products 1/3 | 7.14 |
+| `dvr_agc_det` | 1 | 43,188 | 1.12 | 2 x 2P 256x32, 5 x 2P 64x32 | 23 | delay products and powers 2/3, normalization squarer every cycle, once-per-set products 1/3 | 6.85 |
 | `dvr_fft` | 2 | 32,518 | 0.43 | none | 4 | twiddle product 128 of 216 cycles per symbol | 9.98 |
 | `dvr_deint` | 4 | 24,837 | 0.40 | none | 4 | small index products | 11.61 |
 | `dvr_fft_win` | 1 | 16,879 | 0.63 | 4 x 2P 256x32 | 8 | level pass, 32 samples twice per packet | 11.00 |
@@ -196,14 +203,37 @@ lists its multipliers one by one.
 | `dvr_pkt_ctrl` | 1 | 10,470 | 0.17 | none | 0 | | 8.70 |
 | `dvr_outbuf` | 1 | 10,171 | 1.09 | 6 x 2P 1024x16 | 0 | | 8.86 |
 | `dvr_regs` | 1 | 5,977 | 0.09 | none | 0 | | 10.95 |
-| `dvr_fdbuf` | 1 | 5,204 | 0.68 | 4 x 2P 512x32 | 0 | | 9.70 |
+| `dvr_fdbuf` | 1 | 5,169 | 0.68 | 4 x 2P 512x32 | 0 | | 9.70 |
 | `dvr_payload` | 1 | 2,982 | 0.04 | none | 0 | | 12.39 |
 | `dvr_coef_store` | 1 | 2,651 | 0.93 | 9 x 2P 256x32 | 0 | | 11.00 |
 | `dvr_hdr` | 1 | 1,030 | 0.01 | none | 2 | once per header | 13.38 |
 
 The worst setup path in both builds runs from the chest's training-exponent shift through its
-smoothing rotator. The prep takes 40 of the large build's 73 macros, because its column and
-row stores are 64 words deep and up to 493 bits wide.
+smoothing rotator. In the large build the same shift also starts the chest's only other paths
+under 3 ns (2.40 ns, into the smoothing window), and no other unit has a path under 4.6 ns.
+The prep takes 40 of the large build's 73 macros, because its column and row stores are 64
+words deep and up to 493 bits wide.
+
+### Gate level
+
+`make gate` takes the netlist that `make synth` wrote for one build (`GATE_TOP`, the small
+build by default) and stops with a message if it is missing. The SRAM macros are simulated
+with the functional view of the PDK's own Verilog models, read where the PDK keeps them.
+Verilator cannot read the user primitives of the PDK's cell models, so for Verilator the
+cells are modelled from the functions in the PDK's Liberty file (Yosys `read_liberty`). The
+figures below are from the small build's netlist of the run above.
+
+| step (`GATE_STEPS`) | simulator | what runs | result |
+|---|---|---|---|
+| `reset` | Icarus 13, PDK cell models, `-gno-specify` | the whole netlist from an all-X start (`dv/gate/tb_gate_reset.sv`): 8 cycles of reset, 200 idle cycles with random sample strobes, a read of `STATUS` and 200 more cycles. In every cycle after the first edge `m_axis_tvalid`, `pready`, `pslverr`, `irq` and `rf_gain` must be known, with `m_axis_tvalid` and `irq` low, `pready` equal to `rst_n` and `rf_gain` at 64 | passed: the outputs were unknown before the first edge, and the 409 checked cycles had no error; the build took 36 minutes and about 4.8 GB, the run 3 minutes |
+| `unit:viterbi` | Verilator | every `viterbi` bench case that sets no parameter, on the netlist of `dvr_viterbi` | 9 of 9 cases passed, every decoded bit against the model, built in 5.9 minutes |
+| `unit:fft` | Verilator | every `fft` bench case that sets no parameter, on the netlist of `dvr_fft` | 9 of 9 cases passed (against NumPy, as in `make test`), built in 3.4 minutes |
+| `e2e` | Verilator | the `top_e2e` scenario `GATE_SCENARIO` (smoke) on the whole netlist, with the harness built with `DVR_GATE`, which leaves out its probes inside `dvr_rx` | not run to the end, see Known issues |
+
+The interface has no separate gain strobe, so `rf_gain` is checked alone. The unit benches
+keep their own drivers and checks and drop only the bound checkers, which look inside the
+RTL. A unit wrapper that `dv/gate/run_gate.py` writes into the build folder gives the netlist
+the unit's RTL ports.
 
 ## Layout
 
@@ -248,9 +278,16 @@ Coverage shortfalls (`make coverage`):
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
-- `make synth` has not been run since the Viterbi window went from 64 to 96 steps, which adds
-  2,048 survivor flops with their multiplexers to each decoder (8,192 in the large build). The
-  cell counts, areas and slacks in this file are from the 64-step window.
+- The large build's timed netlist, with the 113,047 buffers that the timing step adds for
+  fanout, slew and capacitance before placement, comes to 25.22 mm² with its macros, 0.22 mm²
+  over the 25 mm² budget (`make synth`). The synthesized netlist is 23.67 mm², and the
+  1,489,448 timed cells are within the 2.0 million.
+- `make gate` has not run `top_e2e` on a whole netlist (`GATE_STEPS=e2e`). On the shared
+  machine, Verilator's lint of the small build's netlist alone held 6.6 GB and had not
+  finished when it was stopped after 19 minutes (7.5 CPU minutes), and a Yosys flattening of
+  that netlist had reached 11 GB when it was stopped, which left no room beside the timing
+  run of the large build. The `viterbi` and `fft` benches run on their units' netlists
+  instead, and the reset from X runs on the whole netlist in Icarus.
 - Hold slack is negative at SRAM macro inputs in both builds (-0.67 ns at the slow corner,
   -0.24 ns at the fast one, `make synth`), left to the hold repair after clock tree synthesis.
   `dvr_mimo_prep_qr` has about 660 lines of logic, a little over the 600 at which a module
