@@ -103,15 +103,19 @@ module dvr_rx_harness
   // last restart. Each case names the sample of its wave that the model keeps
   // first (narrow_phase), so the wave starts that many sets after an even set
   // count from the restart. Without this the parity of the idle air before a
-  // case would pick the samples the design sees.
+  // case would pick the samples the design sees. The synthesized netlist
+  // (DVR_GATE) hides the restart and the mode, so gate-level runs play normal
+  // mode only.
   int narrow_phase = 0;
   longint restart_launched = 0;
 
+`ifndef DVR_GATE
   always @(posedge clk) begin
     if (dut.u_fe.restart) restart_launched = xcvr.samples_launched;
     xcvr.align_origin = restart_launched + longint'(narrow_phase);
     xcvr.align_sets   = dut.cfg.narrow ? 2 : 1;
   end
+`endif
 
   dvr_axis_host host (
       .clk   (clk),
@@ -461,6 +465,7 @@ module dvr_rx_harness
   // Packets reserved and records handed to the output buffer, less those written
   int reserved_count = 0;
   int record_count = 0;
+`ifndef DVR_GATE
   always @(posedge clk) begin
     if (!rst_n) begin
       reserved_count <= 0;
@@ -475,6 +480,7 @@ module dvr_rx_harness
       end
     end
   end
+`endif
 
   // Record time base: cycle 0 is the first cycle out of reset, and the
   // transceiver cycle count at that point is kept for detection times

@@ -42,6 +42,9 @@ module tb_top_e2e
     foreach (dc_sum[mode, c, rail]) dc_sum[mode][c][rail] = 0;
   end
 
+  // The synthesized netlist (DVR_GATE) has no raw samples to watch, so
+  // interferer_dc fails there for lack of sets.
+`ifndef DVR_GATE
   always @(posedge harness.clk) begin
     int mode;
     mode = int'(harness.dut.cfg.narrow);
@@ -61,6 +64,7 @@ module tb_top_e2e
     end
     dc_gain_seen <= harness.dut.rf_gain;
   end
+`endif
 
   // The offset is given at gain 64 with its slope per gain step, and the mean
   // gain of the measured sets shows where the offset stood
