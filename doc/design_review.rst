@@ -874,9 +874,11 @@ too. All of them are part of the test suite.
        offset that only moves with the gain, 0 at the search gain, passes
        (saturation_slope).
      - medium
-     - None yet. Starting the estimates with the relearn of a gain change at every restart
-       would remove the offset within a few sets, and the ``fe`` cases that measure the
-       loop's settling from 0 would then need an offset step of their own.
+     - None yet. A fast start of the estimates after every restart, rewinds only to
+       snapshots taken since it and a detector that ignores the first 16 sets after the
+       enable made the case pass, but gave a false detection in the narrow-mode half of
+       back_to_back_small, where a packet arrives 45 sets after a mode change and the
+       first snapshot still carries about 0.26 LSB rms of estimate noise.
      - top_e2e.saturation_offset (both builds)
      - open, listed in the README
    * - F15

@@ -403,7 +403,7 @@ packet on both.
      - 1-stream packets with the short guard, whose first data windows lie ahead of the
        header result, one data symbol to 700 bytes, both modes
      - review 9
-     - exists; fails in the large build, see below
+     - exists; the second-phase run fails in the large build, see below
    * - ``cover_cancel``
      - 2- and NUM_STREAMS-stream 16-QAM packets on a channel with one path per antenna pair,
        delayed to undo the stream shifts and signed by the cover rows, so S1 cancels on every
@@ -569,8 +569,8 @@ The top-level cases that fail on the design fail for these reasons:
 - ``saturation_offset``: the static offset on quiet air qualifies a plateau 185 cycles after
   the receiver is enabled, before the DC estimates, which start from 0, have removed it.
   Every packet decodes, but the false triggers give records that the model does not.
-- ``short_guard`` (large build): the narrow-mode MCS 7 packet of 200 bytes, played on the
-  second half-band phase, reports an SCO of 44 where the model gives 8, because the design
+- ``short_guard`` (large build, ``short_guard_second_large``, every narrow-mode packet on the
+  second half-band phase): the narrow-mode MCS 7 packet of 200 bytes reports an SCO of 44 where the model gives 8, because the design
   places T1 one set before the model. Its first path sits on a tie of the 1-bit matched
   filter: the output one position before the peak of 2,463 is 1,228 in the model and 1,250
   in the design, against a threshold of 1,231.5. The peak agrees exactly and the other

@@ -579,8 +579,12 @@ SCENARIOS = {
 BOTH_PHASES = {"mcs_full", "latency_full"}
 
 
-def narrow_phases(entries, both):
-    """The entries with the half-band phase of each narrow-mode one set."""
+def narrow_phases(entries, both, only=None):
+    """The entries with the half-band phase of each narrow-mode one set.
+
+    Narrow-mode entries alternate between the two phases, take both with both,
+    or take phase only where it is given.
+    """
     out = []
     count = 0
     for entry in entries:
@@ -588,7 +592,7 @@ def narrow_phases(entries, both):
         if "narrow=1" not in settings or any(item.startswith("phase=") for item in settings):
             out.append(entry)
             continue
-        phases = (0, 1) if both else (count % 2,)
+        phases = (0, 1) if both else (count % 2,) if only is None else (only,)
         count += 1
         for phase in phases:
             out.append(dict(entry, settings=settings + [f"phase={phase}"]))
@@ -605,7 +609,8 @@ def main():
     options = {key: int(opts[key], 0) for key in ("mask", "nss", "draw") if key in opts}
     if "arrival" in opts:
         options["arrival"] = int(opts["arrival"])
-    entries = narrow_phases(SCENARIOS[name](chains, streams, **options), name in BOTH_PHASES)
+    only = int(opts["phase"]) if "phase" in opts else None
+    entries = narrow_phases(SCENARIOS[name](chains, streams, **options), name in BOTH_PHASES, only)
     cases.write_sequence(out, entries, chains, streams)
     if name == "reset":
         traffic = [dict(name="burst", seed=902, settings=["count=3", "gap=200", "length=600",

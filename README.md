@@ -260,16 +260,16 @@ fail the run.
 
 Failing top-level tests (`top_e2e`, both builds where named):
 - `top_e2e.saturation_narrow_small`: the narrow-mode packet 50 dB over the AGC target (+35 dBFS on chain 1 at the search gain) clips through three saturation steps and is detected late in its short training. It decodes, with every field as the model's but the SCO, which is -29 where the model gives 6 (tolerance 33). The model sees no clipping and has no search AGC, so it detects the packet early. With the first 100 or 110 sets of the short training replaced by noise, so that its own detection comes late, the model gives 14 and 37, so the record SCO of this 17-symbol packet follows where the detection falls. The same capture 50 dB weaker, taken without a step, gives 8 in the design.
-- `top_e2e.saturation_offset_large`: with a static DC offset of up to 40 LSB on every rail on quiet air (noise of about 2 LSB rms), the detector takes a plateau on the offset 185 cycles after the receiver is enabled. The DC estimates start from 0 with a time constant of 128 sets, and a DC component correlates perfectly at delay 16. Each detection rewinds the estimates to a snapshot from before they had converged, so more false triggers follow around the later packets (cause 1 at gain 76, and cause 4 where a packet preempts one), while every packet itself decodes. An offset that moves with the gain from 0 at the search gain passes (`saturation_slope`). Starting the estimates with the relearn of a gain change at every restart would remove the offset within a few sets, but the `fe` cases that measure the loop's settling from 0 would need an offset step of their own, and it has not been done.
+- `top_e2e.saturation_offset_large`: with a static DC offset of up to 40 LSB on every rail on quiet air (noise of about 2 LSB rms), the detector takes a plateau on the offset 185 cycles after the receiver is enabled. The DC estimates start from 0 with a time constant of 128 sets, and a DC component correlates perfectly at delay 16. Each detection rewinds the estimates to a snapshot from before they had converged, so more false triggers follow around the later packets (cause 1 at gain 76, and cause 4 where a packet preempts one), while every packet itself decodes. An offset that moves with the gain from 0 at the search gain passes (`saturation_slope`). A fast start of the estimates as a running mean after every restart, with rewinds only to snapshots taken since that restart, was tried together with a detector that ignores the first 16 sets after the enable (the receiver's copy of the gain resets to 0 where the AGC's resets to 64, so the top level sees a gain change at the enable). Both changes were needed, and with them the case passed in both builds, but the narrow-mode case of `top_e2e.back_to_back_small`, which passes today, gave a false detection (cause 1 at gain 97) after its sixth packet. A packet there arrives 45 sets after a mode change, and a snapshot 32 sets after the change carries about 0.26 LSB rms of estimate noise, which on 1.45 LSB rms of noise is enough to correlate at delay 16. That change is not in the design.
 - `top_e2e.saturation_offset_small`: as `top_e2e.saturation_offset_large`.
-- `top_e2e.short_guard_large`: the narrow-mode MCS 7 packet of 200 bytes, played on the
-  second half-band phase, reports an SCO of 44 where the model gives 8, because the design
+- `top_e2e.short_guard_second_large`: the `short_guard` sequence with every narrow-mode
+  packet played on the second half-band phase. Its MCS 7 packet of 200 bytes reports an SCO of 44 where the model gives 8, because the design
   places T1 one set before the model. Its first path sits on a tie of the 1-bit matched
   filter: the output one position before the peak of 2,463 is 1,228 in the model and 1,250
   in the design, against a threshold of 1,231.5 (half the peak). The peak agrees exactly and
   the other outputs of the window within 22 counts, a few sign flips of the 1-bit filter's
   inputs between the model's floating-point samples and the design's 12-bit ones. With its
-  boundary a set earlier the model gives 46. On the first phase, where the case ran before,
+  boundary a set earlier the model gives 46. On the first phase, which `short_guard_large` plays,
   the model gives 43 and the tie does not arise.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design, with different wrong bytes (byte 22 is 0x70 where the model gives 0x50). 31 dB lies below the large build's 10% PER point of MCS 7 with four streams (34.2 dB), and the wrong bytes of a failed packet follow each receiver's own noise. The record SCO follows the model (see the test plan), and every record SINR lies within 2 codes of the model.
 - `top_e2e.sco_study_small`: (outside CI) the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2, because the design places T1 one sample after the model. Its last path sits on a step of the path rules (in the model the pair after it is 696 against a threshold of 777), and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's samples turned by each of 32 phases the rule gives the model's boundary at 16 of them, the model's own among them, and the design's boundary at the other 16, where the model reports -58 and keeps its payload. A packet of three data symbols moves its record SCO by about 60 per sample of boundary. The 2-stream MCS 7 packet at 39 dB that failed its CRC-32 here is fixed (review row F15).
