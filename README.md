@@ -63,8 +63,9 @@ acquisition, the channel estimator, the tracker and the detector share their mul
 across chains, phases or cycles, and the prep runs the QR steps of successive subcarriers on
 one shared datapath (one reciprocal square root, one pivot scaler, two product lanes) on a
 fixed plan within the 2 x N_ss cycle frame, bit-exact with the earlier step stages. Both
-builds go through synthesis whole, and the large build comes to 1.42 million cells and 22.8
-mm² with its macros, inside its budget, with no negative setup slack (see Synthesis).
+builds go through synthesis whole, and the large build comes to 1.49 million cells with the
+buffers of timing and 23.7 mm² with its macros as synthesized, with no negative setup slack
+(see Synthesis).
 
 | part | state | checked by |
 |---|---|---|
@@ -127,7 +128,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`) in the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed); the four rows of the removed QR step stage left the table, and `M032` left it when the chest's training records were sized by `NUM_STREAMS`, which removed its line | `make mutants`, `make equiv` |
-| size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,420,144 cells timed with buffers (1,314,795 synthesized), 22.84 mm² with 73 macros | `make synth` |
+| size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,489,448 cells timed with buffers (1,379,285 synthesized), 23.67 mm² with 73 macros as synthesized and 25.22 mm² with the buffers of timing (see Known issues) | `make synth` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest`, before the chest's path was shortened (see Synthesis) | `make synth` |
 ## Build and test
 
