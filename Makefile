@@ -159,6 +159,36 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }; \
 	echo "synth: $* timed in $$(( $$(date +%s) - start )) s"
 
+# Unit by unit layout with the OpenROAD flow in FLOW_HOME through routing and the final
+# report, one unit at a time, run by hand and not in CI. PNR_PARAMS_<unit> gives a unit's
+# parameters and PNR_SETTINGS_<unit> its floorplan settings.
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_UNITS ?= dvr_outbuf
+PNR_JOBS ?= 2
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+  WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_JOBS) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+  VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_SETTINGS_$*)
+PNR_PARAMS_dvr_fdbuf = NUM_CHAINS 4
+PNR_PARAMS_dvr_coef_store = NUM_STREAMS 4
+PNR_PARAMS_dvr_fft_win = NUM_CHAINS 4
+PNR_PARAMS_dvr_agc_det = NUM_CHAINS 4
+PNR_PARAMS_dvr_pkt_ctrl = NUM_CHAINS 4 NUM_STREAMS 4
+PNR_PARAMS_dvr_regs = NUM_CHAINS 4 NUM_STREAMS 4
+PNR_PARAMS_dvr_hdr = NUM_STREAMS 4
+PNR_PARAMS_dvr_payload = NUM_STREAMS 4
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 pnr/report.py --work $(PNR_WORK) --units $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow"; exit 1; }
+	@mkdir -p $(PNR_WORK)
+	@echo "$(strip $(PNR_PARAMS_$*) $(PNR_SETTINGS_$*))" > $(PNR_WORK)/$*.params
+	@start=$$(date +%s); \
+	$(PNR_FLOW) finish > $(PNR_WORK)/$*.log 2>&1 || { tail -n 30 $(PNR_WORK)/$*.log; exit 1; }; \
+	echo "pnr: $* laid out in $$(( $$(date +%s) - start )) s"
+
 # Target runs below resume from earlier logs with TARGET_REUSE=passed, or only print with all
 TARGET_REUSE ?=
 TARGET_FLAGS = --build $(BUILD)/targets --jobs $(JOBS) $(if $(TARGET_REUSE),--reuse $(TARGET_REUSE))
