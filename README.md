@@ -150,6 +150,7 @@ make lint test elab coverage formal mutants equiv
 | `make quant` | runs the `mimo` cases, compares every coefficient row with the integer model of prep (`dv/tb/mimo/quant.py`) and prints the SINR loss of each word width against the floating-point prep (`QUANT_CHANNELS` channels per case, outside CI) |
 | `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets with their packet counts (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement (outside CI) |
 | `make synth` | synthesis in IHP SG13G2 with the OpenROAD flow's elaboration and one Yosys run per unique module (`SYN_JOBS` at a time, `SYN_REUSE=1` keeps unchanged modules), then OpenSTA timing at the slow and fast corners, of both builds or, with `SYN_TOPS=units`, of every unit (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
+| `make pnr` | layout of the units in `PNR_UNITS` (`dvr_outbuf` by default), one after another, with the OpenROAD flow from synthesis through detailed routing, fill and the final report, then their figures from `pnr/report.py`; fails on a missing report, an unparsed line, an unrouted net, a router DRC violation or negative slack (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
 One test or a group of tests runs with `python3 dv/run_tests.py NAME...`, where a name
@@ -205,6 +206,58 @@ The worst setup path in both builds runs from the chest's training-exponent shif
 smoothing rotator. The prep takes 40 of the large build's 73 macros, because its column and
 row stores are 64 words deep and up to 493 bits wide.
 
+## Place and route
+
+`make pnr` lays out units one at a time with the stock OpenROAD flow in `FLOW_HOME`
+(platform `ihp-sg13g2`), from synthesis through detailed routing, fill and the final
+report, for example `make pnr PNR_UNITS="dvr_outbuf dvr_fdbuf"`. It runs by hand, not in
+CI, on `PNR_JOBS` cores (2 by default). Every unit uses the one template `pnr/config.mk`,
+which takes the sources, SRAM macros and synthesis settings of `make synth` from
+`syn/config.mk`, so a unit's netlist is the one `make synth` gives. A unit's parameters come
+from `PNR_PARAMS_<unit>` in the Makefile (the large build's sizes) and any floorplan setting
+of its own from `PNR_SETTINGS_<unit>`.
+
+Every run is timed with the SDC of `make synth` at 60 MHz. Inputs arrive between 2 % and 20 %
+of the period after the clock edge, and outputs must settle 20 % of the period before the
+next edge and hold until that edge. There are no timing exceptions. Timing is repaired at the slow
+(1.08 V, 125 °C) and fast (1.32 V, -40 °C) corners, and hold is repaired after clock tree
+synthesis with a margin of 0.2 ns, which covers the SRAM macro inputs.
+
+The floorplan differs from the flow's defaults in a few places:
+
+- The core is sized for 50 % utilization with the macros counted, and sits 20 um inside the
+  die to leave room for the power ring.
+- `pnr/macros.tcl` places the macros in two rows, along the lower and the upper core edge,
+  with a 10 um placement blockage around each. Every pin of these macros is on one edge,
+  so the lower row is mirrored and both rows face the logic between them. The unit's pins
+  go on the left and right die edges. In an earlier run of `dvr_outbuf` the flow's own macro
+  placer stacked the macros in columns with 40 um channels between them, which left no room
+  for the pins' tie cells and wires, and global routing stopped with 2,967 overflows over
+  the macros.
+- `pnr/pdn.tcl` is the platform's grid with Metal5 stripes (2 um wide, 20 um pitch) across
+  every macro. They join the macros' Metal4 supply pins, `VDD!` and `VDDARRAY!` to VDD and
+  `VSS!` to VSS, and reach the TopMetal1 stripes of the core grid.
+- The floorplan's timing repair is replaced by removing synthesis buffers
+  (`REMOVE_ABC_BUFFERS`). Resets and enables are still unbuffered there, and the repair
+  sized gates against their wire-load delays for thousands of iterations without gain.
+  Buffering is done after placement.
+
+`pnr/report.py` reads each unit's final report (`6_report.json` and its cell table), the last
+violation count of the detailed router, checked against the router's DRC report, and the
+file that `pnr/final.tcl` writes from the flow's final-report hook, with the worst setup and
+hold slack of each corner and the number of signal nets without a wire. It fails on a missing
+file or section and on any line it cannot parse. Cells exclude fill cells and macros, and
+the area includes the macros. The run time is the sum of the flow's step times.
+
+| unit | parameters | result |
+|---|---|---|
+| `dvr_outbuf` | defaults of the large build (2,048-word ring, six 2P 1024x16 macros) | still running at the time of writing, after 75 minutes. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and 1.15 mm² with the macros in a 2.16 mm² core (53 %). Worst slack over both corners after clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets without overflow. The detailed router reached zero violations in its sixth iteration, and the flow then found 17 antenna violations and was repairing them and routing again |
+
+The other units have not been laid out yet. Their macro rows need floorplan settings of their
+own: two 685 um macros of `dvr_fdbuf` side by side, or five 703 um macros of
+`dvr_coef_store`, are wider than the square core that 50 % utilization gives, and
+`pnr/macros.tcl` stops on a row that does not fit.
+
 ## Layout
 
 | folder | contents |
@@ -215,6 +268,7 @@ row stores are 64 words deep and up to 493 bits wide.
 | `doc/` | the specification in reStructuredText, `doc/interface.rst` for ports and registers |
 | `sw/` | the register header for software and its generator |
 | `syn/` | the OpenROAD flow configuration, SDC, per-module synthesis driver, timing script and report script of `make synth` |
+| `pnr/` | the layout configuration of `make pnr`, its macro placement, power grid, final-report hook and report script |
 
 ## Known issues
 
@@ -270,7 +324,11 @@ a test):
   dB, so this shows no gross loss rather than the target. The multipath channel and the large
   build have not been run at all. Note that the small build's default points (3 to 12 dB)
   start above its AWGN crossing, so the full run needs points down to 1 dB there.
-- `make pnr` does not exist yet.
+- `make pnr` has not yet taken a unit through to the end. The run of `dvr_outbuf` with the
+  two-row macro floorplan reached detailed routing with every net globally routed without
+  overflow and positive setup and hold slack after clock tree synthesis, and was still
+  routing when these figures were written (see Place and route). The other units have not
+  been run.
 - The DC estimates learn at whatever gain the search holds and learn afresh after every gain
   change. `top_e2e.interferer_dc` checks the removal at the gain that its interferer holds,
   with the transceiver model's offset, which does not depend on the gain. An offset that
