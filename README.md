@@ -251,7 +251,7 @@ the area includes the macros. The run time is the sum of the flow's step times.
 
 | unit | parameters | result |
 |---|---|---|
-| `dvr_outbuf` | defaults of the large build (2,048-word ring, six 2P 1024x16 macros) | still running at the time of writing, after 75 minutes. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and 1.15 mm² with the macros in a 2.16 mm² core (53 %). Worst slack over both corners after clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets without overflow. The detailed router reached zero violations in its sixth iteration, and the flow then found 17 antenna violations and was repairing them and routing again |
+| `dvr_outbuf` | defaults of the large build (2,048-word ring, six 2P 1024x16 macros) | still running at the time of writing, after 85 minutes. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and 1.15 mm² with the macros in a 2.16 mm² core (53 %). Worst slack over both corners after clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets without overflow. The detailed router reached zero violations in its sixth iteration. The flow then found 17 antenna violations, repaired them and routed again to zero violations, found 3 more and was in its second antenna repair and routing pass, so fill and the final report with the per-corner slack had not run |
 
 The other units have not been laid out yet. Their macro rows need floorplan settings of their
 own: two 685 um macros of `dvr_fdbuf` side by side, or five 703 um macros of
