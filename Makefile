@@ -169,11 +169,14 @@ DETECT_PACKETS ?= 1000
 detect:
 	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(DETECT_PACKETS) detect
 
-# PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB, outside CI
+# PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB,
+# outside CI. Every finished simulation is appended to dv/tb/top_targets/offsets_results.tsv, and
+# a run skips what the file holds for the same sources.
 OFFSET_PACKETS ?= 100
+OFFSET_FLAGS ?= --builds small large
 .PHONY: offsets
 offsets:
-	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(OFFSET_PACKETS) offsets
+	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(OFFSET_PACKETS) $(OFFSET_FLAGS) offsets
 
 # PER of the design and the model for MCS 7 with all streams, loss at 10% PER against 1.0 dB, outside CI
 IMPL_PACKETS ?= 400
