@@ -176,7 +176,7 @@ OFFSET_PACKETS ?= 100
 OFFSET_FLAGS ?= --builds small large
 .PHONY: offsets
 offsets:
-	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(OFFSET_PACKETS) $(OFFSET_FLAGS) offsets
+	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) $(OFFSET_FLAGS) --packets $(OFFSET_PACKETS) offsets
 
 # PER of the design and the model for MCS 7 with all streams, loss at 10% PER against 1.0 dB, outside CI
 IMPL_PACKETS ?= 400
