@@ -293,6 +293,9 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--units", default=",".join(UNIT_TESTS),
                         help="comma-separated units, for example dvr_fft,dvr_viterbi")
+    parser.add_argument("--files", default="",
+                        help="comma-separated RTL file names that limit the units' files, "
+                             "for example dvr_mimo_prep_qr.sv")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--append", action="store_true")
     parser.add_argument("--dry-run", action="store_true", help="print the rows and write nothing")
@@ -318,8 +321,9 @@ def main():
     pool = {"control": [], "data": []}
     text_of = {}
     unit_of = {}
+    only = {f for f in re.split(r"[,\s]+", args.files) if f}
     for unit in units:
-        files = unit_files(unit)
+        files = [path for path in unit_files(unit) if not only or path.name in only]
         if not files:
             sys.exit(f"{unit}: no RTL file to mutate")
         for path in files:
