@@ -633,6 +633,15 @@ a few packets. ``--reuse passed`` resumes an interrupted run and ``--reuse all``
 tables again from the logs. ``--builds``, ``--snr`` and, for the offsets run, ``--channels``
 limit a run to part of its points. Each target exits non-zero when it is missed.
 
+The offsets run keeps its counts in ``dv/tb/top_targets/offsets_results.tsv``, which is
+committed. Each simulation of 4 packets appends one row as it ends (build, channel, setting,
+SNR, first packet, packets, ``ok`` or ``failed``, packet errors) together with a digest of the
+RTL, checkers, harness, model and bench sources. A run skips every simulation that the file
+holds for the digest of the current sources and ignores rows of other digests, so it resumes
+where it stopped, and ``--reuse all`` prints the tables from the file alone. A failed
+simulation is kept as ``failed`` and leaves its point not evaluated until the sources change.
+With ``--snr`` the run takes those points for every setting and skips the scan.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 50 26 8
@@ -658,14 +667,18 @@ limit a run to part of its points. Each target exits non-zero when it is missed.
      - detected fraction on ``per_chain`` draws at least 0.99
      - exists
    * - ``make offsets``
-     - 4,095-byte MCS 0 packets at zero offsets and at each of the four combinations of
-       +-200 kHz and +-40 ppm, on a line-of-sight channel (AWGN) and on 50 ns multipath,
-       ``OFFSET_PACKETS`` per point (100 by default) at -3, 0, 1, 2, 3 and 6 dB in the large
-       build and 3, 6, 7, 8, 9 and 12 dB in the small one. Packet n of every offset is drawn
-       from the same seed with the model's ``paired`` option, so it has the same payload,
-       channel and noise as packet n at zero offsets.
-     - SNR at 10% PER, interpolated on log PER, at most 0.5 dB above zero offsets on the
-       same channel, for each combination
+     - 4,095-byte MCS 0 packets, one stream, at zero offsets and at each of the four
+       combinations of +-200 kHz and +-40 ppm, on 50 ns multipath in the small build and then
+       the large one (AWGN with ``--channels los``). Packet n of every offset is drawn from the
+       same seed with the model's ``paired`` option, so it has the same payload, channel and
+       noise as packet n at zero offsets. Each setting first gets a short scan of 8 packets per
+       point, in 2 dB steps from 6 dB (small) or 1 dB (large) until two points 1 dB apart
+       straddle 10% PER. Its full points are then the three 1 dB apart around the scan's
+       crossing, with ``OFFSET_PACKETS`` packets each (100 by default), and one more below or
+       above while they do not straddle 10% PER. A scan point's 8 packets are the first 8 of a
+       full point at the same SNR.
+     - SNR at 10% PER, interpolated on log PER over the full points, at most 0.5 dB above zero
+       offsets on the same channel, for each combination
      - exists
    * - ``make impl_loss``
      - 200-byte MCS 7 packets with ``NUM_STREAMS`` streams, 50 ns multipath, CFO -72.9 kHz and

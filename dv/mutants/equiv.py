@@ -18,8 +18,8 @@ from draw import ROOT, TABLE, read_table
 from run import locate
 
 # Proof plan per row. A row runs on its module with the default parameters
-# unless it lists parameter sets, which are the smallest instances that hold
-# the line, or the sets a line idle at the defaults is used with. A masked
+# unless it lists parameter sets, which are both builds' parameters for a line
+# that depends on them, or the sets a line idle at the defaults is used with. A masked
 # register may differ between the copies wherever its mask register is 0 (bit
 # for bit, or one mask bit for a whole entry). An invariant names registers in
 # braces and must hold from the first reset on. Arrays become plain registers
@@ -27,12 +27,13 @@ from run import locate
 # A pruned row compares only the register bits that can reach an output, and a
 # row may give itself more time per parameter set than the default.
 SMALL = {"NUM_CHAINS": 2, "NUM_STREAMS": 2}
+LARGE = {"NUM_CHAINS": 4, "NUM_STREAMS": 4}
 PLANS = {
-    "M005": {"params": [SMALL]},
+    "M005": {"params": [SMALL, LARGE]},
     "M015": {"params": [{}, {"DELAY": 2}, {"DELAY": 1}]},
     "M023": {"masked": [("buffer_drop", "buffer_full")]},
-    "M034": {"params": [SMALL]},
-    "M037": {"params": [SMALL],
+    "M034": {"params": [SMALL, LARGE]},
+    "M037": {"params": [SMALL, LARGE],
              "masked": [(f"entry_fields[{e}]", f"header_seen[{e}]") for e in range(4)],
              "invariants": ["({header_good} & ~{header_seen}) == '0"], "memories": True},
     "M056": {"prune": True, "timeout": 1200},

@@ -309,7 +309,6 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
 - `M032`: waived in the table. The mutant selects a bit beyond the 2-bit index, which slang
   rejects. Verilator writes the same entry and a four-state simulator would drop the write,
   so it can be neither killed nor proved.
-- `M005`, `M034` and `M037` are proved equivalent for the small build's parameters only.
 - M041 and M042 were added by hand during the chest rework rather than drawn by the script.
   M051 to M060 were drawn over the folded prep, the chest, the tracker and the detector.
 
