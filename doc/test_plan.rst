@@ -99,7 +99,8 @@ Unit tests
    * - common_ram
      - RAM wrappers
      - read-after-write behaviour of ``dvr_ram_1p`` and ``dvr_ram_2p`` at several widths and
-       depths, with and without output register
+       depths, with and without output register, and the read data across resets, with reads
+       issued in reset and in the first cycle after it
      - exists
    * - common_fifo
      - ``dvr_fifo``

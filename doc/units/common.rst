@@ -75,6 +75,11 @@ and the new word is seen by the next read. For example, with address 5 holding `
 that writes ``B`` to 5 and reads 5 returns ``A``, and a read of 5 in the next cycle returns
 ``B``.
 
+A reset leaves the arrays as they are. With ``OUT_REG`` it also drops a read issued while
+``rst_n`` is low, so the read data keeps the word of the last read before the reset. Without
+``OUT_REG`` the read data comes straight from the array, which has no reset, and such a read
+goes through as at any other time.
+
 Macro build
 ~~~~~~~~~~~
 
@@ -456,7 +461,8 @@ the arithmetic blocks come from NumPy in the bench's ``gen.py``.
    * - ``common_ram``
      - Random reads and writes on both wrappers against a shadow array, in phases with 4,
        32 and all addresses so that reads and writes of one address often meet, with and
-       without ``OUT_REG``, including the hold of the read data between reads
+       without ``OUT_REG``, including the hold of the read data between reads and across
+       resets, with reads issued in reset and in the first cycle after it
    * - ``common_fifo``
      - Random push and pop with stalls in fill, drain and streaming phases, random flushes,
        a scoreboard of the data order, ``count``, ``full``, ``empty`` and ``out_valid`` every

@@ -80,6 +80,7 @@ module tb_common_ram #(
   int checks_2p = 0;
   int checks_1p = 0;
   int collisions = 0;
+  int checks_reset = 0;
   int errors = 0;
 
   always @(posedge clk) begin
@@ -102,6 +103,85 @@ module tb_common_ram #(
     errors++;
     $display("TEST FAILED: %s at cycle %0d", what, cycle);
     $fatal(1);
+  endtask
+
+  // Read data of both wrappers against one expected word
+  task automatic expect_read(logic [WIDTH-1:0] word, string when);
+    if (rd_data !== word) fail($sformatf("2-port read %h %s, expected %h", rd_data, when, word));
+    if (rdata !== word) fail($sformatf("1-port read %h %s, expected %h", rdata, when, word));
+    checks_reset++;
+  endtask
+
+  task automatic idle();
+    wr_en = 1'b0;
+    rd_en = 1'b0;
+    en = 1'b0;
+    we = 1'b0;
+  endtask
+
+  task automatic write_both(int where, logic [WIDTH-1:0] word);
+    idle();
+    wr_en = 1'b1;
+    wr_addr = ADDR_W'(where);
+    wr_data = word;
+    en = 1'b1;
+    we = 1'b1;
+    addr = ADDR_W'(where);
+    wdata = word;
+  endtask
+
+  task automatic read_both(int where);
+    idle();
+    rd_en = 1'b1;
+    rd_addr = ADDR_W'(where);
+    en = 1'b1;
+    addr = ADDR_W'(where);
+  endtask
+
+  // Resets between reads. The arrays keep their words. With OUT_REG a read
+  // issued in reset never reaches the read data, without it the read goes
+  // through as at any other time.
+  task automatic reset_phase();
+    logic [WIDTH-1:0] word_a;
+    logic [WIDTH-1:0] word_b;
+    word_a = WIDTH'({$urandom, $urandom});
+    word_b = ~word_a;
+
+    @(negedge clk);
+    write_both(0, word_a);
+    @(negedge clk);
+    write_both(1, word_b);
+    @(negedge clk);
+    read_both(0);
+    @(negedge clk);
+    idle();
+    repeat (LATENCY) @(negedge clk);
+    expect_read(word_a, "before the reset");
+
+    // Reads of B in every reset cycle
+    rst_n = 1'b0;
+    read_both(1);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    idle();
+    repeat (4) begin
+      expect_read(OUT_REG ? word_a : word_b, "after reads in reset");
+      @(negedge clk);
+    end
+
+    // Reset without traffic, then a read of A in the first cycle after it
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    read_both(0);
+    for (int k = 0; k < LATENCY; k++) begin
+      @(negedge clk);
+      idle();
+      if (k < LATENCY - 1) expect_read(OUT_REG ? word_a : word_b, "while the first read is on");
+    end
+    expect_read(word_a, "from the first read after the reset");
+    @(negedge clk);
+    expect_read(word_a, "held after the first read");
   endtask
 
   initial begin
@@ -172,9 +252,12 @@ module tb_common_ram #(
       end
     end
 
-    $display("2-port checks %0d (%0d same-address cycles), 1-port checks %0d", checks_2p,
-             collisions, checks_1p);
-    if (errors != 0 || checks_2p < NUM_CYCLES / 4 || checks_1p < NUM_CYCLES / 4 || collisions < 100) begin
+    reset_phase();
+
+    $display("2-port checks %0d (%0d same-address cycles), 1-port checks %0d, %0d around resets",
+             checks_2p, collisions, checks_1p, checks_reset);
+    if (errors != 0 || checks_2p < NUM_CYCLES / 4 || checks_1p < NUM_CYCLES / 4 || collisions < 100
+        || checks_reset != 6 + LATENCY) begin
       $display("TEST FAILED: too few checks or errors");
       $fatal(1);
     end
