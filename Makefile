@@ -81,7 +81,7 @@ mutants:
 	  $(if $(strip $(EQUIV_IDS)),--equivalent $(EQUIV_IDS))
 
 # Survivors proved equivalent to the original RTL
-EQUIV_IDS ?= M002 M003 M005 M015 M023 M033 M034 M037 M056 M057
+EQUIV_IDS ?= M002 M003 M005 M015 M023 M033 M034 M037 M056 M057 M067
 .PHONY: equiv
 equiv:
 	python3 dv/mutants/equiv.py --work $(BUILD)/equiv $(EQUIV_IDS)

@@ -124,7 +124,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.8% (small); every unit at or above 90% but `dvr_rx` lines (88.5%) and the small build's `dvr_mimo_det` branches (88.0%), listed below |  `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two waived | 42 of 53 killed, 10 proved equivalent, 1 waived (`M032`) in the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed); the four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two waived | 52 of 65 killed, 11 proved equivalent, 2 waived (`M032`, `M063`). The first 53 rows come from the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed). The 12 rows `M061` to `M072` were run on their own (`run.py --ids`): 10 killed, `M068` only by the RAM reset check added for it, `M067` proved equivalent, `M063` waived. `M005`, `M034` and `M037` were proved again with both builds' parameters. The four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
 | size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,420,144 cells timed with buffers (1,314,795 synthesized), 22.84 mm² with 73 macros | `make synth` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest` | `make synth` |
 ## Build and test
@@ -309,8 +309,15 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
 - `M032`: waived in the table. The mutant selects a bit beyond the 2-bit index, which slang
   rejects. Verilator writes the same entry and a four-state simulator would drop the write,
   so it can be neither killed nor proved.
+- `M063`: waived in the table. The mutant widens the prep QR lanes' step select past the
+  2-bit step, which slang rejects. Verilator reads the missing bits as 0 and picks the same
+  entry. The equivalence proof holds with the large build's parameters, and with the small
+  build's it fails in the reset cycle from an arbitrary state, so it is not proved.
 - M041 and M042 were added by hand during the chest rework rather than drawn by the script.
   M051 to M060 were drawn over the folded prep, the chest, the tracker and the detector.
+  M061 to M064 were drawn over the rewritten prep QR datapath alone, and M065 to M072 over
+  the units that had no row (the common blocks, `dvr_coef_store`, `dvr_fft_win` and
+  `dvr_outbuf`).
 
 Other weaknesses:
 - When the FD buffer grants another reader while the chest's last read of a smoothing step
