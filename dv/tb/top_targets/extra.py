@@ -423,6 +423,8 @@ def offsets_point_set(args, runner, b, link, settings):
     """Scan, full points and loss of one build on one channel; returns the misses."""
     # Scan rounds over every setting still searching
     scans = {s: {} for s in settings}
+    scan_errors = {s: {} for s in settings}
+    unfinished = {}
     centres = {}
     next_snr = {s: None if args.snr else float(SCAN_START[b]) for s in settings}
     for _ in range(SCAN_ROUNDS):
@@ -434,10 +436,11 @@ def offsets_point_set(args, runner, b, link, settings):
         for _, _, s, snr, _ in wanted:
             counts = runner.point(b, link, s, snr, SCAN_PACKETS)
             if counts is None:
-                print(f"  {s[0]}: scan point {snr:g} dB not evaluated")
+                unfinished[s] = snr
                 next_snr[s] = None
                 continue
             scans[s][snr] = counts[1] / counts[0]
+            scan_errors[s][snr] = counts
             next_snr[s] = scan_next(scans[s])
             if next_snr[s] is None:
                 crossing = snr_at([(x, scans[s][x], 0) for x in sorted(scans[s])], PER_POINT)
@@ -463,9 +466,11 @@ def offsets_point_set(args, runner, b, link, settings):
         label = s[0]
         print(f"  {label}")
         if scans[s]:
-            print("    scan PER " + ", ".join(f"{scans[s][x]:.2f} at {x:g} dB" for x in sorted(scans[s])))
+            print("    scan errors " + ", ".join(f"{scan_errors[s][x][1]} of {scan_errors[s][x][0]} at "
+                                          f"{x:g} dB" for x in sorted(scans[s])))
         if s not in full:
-            print(f"    the scan did not find {PER_POINT:.0%} PER")
+            print(f"    scan point {unfinished[s]:g} dB not evaluated" if s in unfinished else
+                  f"    the scan did not find {PER_POINT:.0%} PER in {SCAN_ROUNDS} points")
             failed += 1
             continue
         curve_rows = []
