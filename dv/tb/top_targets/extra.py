@@ -446,8 +446,9 @@ def offsets_point_set(args, runner, b, link, settings):
                 crossing = snr_at([(x, scans[s][x], 0) for x in sorted(scans[s])], PER_POINT)
                 centres[s] = float(round(crossing))
 
-    # Three full points around each scan crossing, one more while they do not straddle 10% PER
-    full = {s: [centres[s] - 1, centres[s], centres[s] + 1] for s in centres}
+    # Three full points around each scan crossing, one more while they do not straddle 10% PER,
+    # zero offsets first because every loss needs them
+    full = {s: [centres[s] - 1, centres[s], centres[s] + 1] for s in settings if s in centres}
     if args.snr:
         full = {s: floats(args.snr) for s in settings}
     for extension in range(EXTEND_ROUNDS + 1):
@@ -477,7 +478,11 @@ def offsets_point_set(args, runner, b, link, settings):
         for snr in full[s]:
             counts = runner.point(b, link, s, snr, args.packets)
             if counts is None:
-                print(f"    {snr:6.1f} dB  not evaluated")
+                done = [runner.results.rows.get((b, link, s[0], snr, first))
+                        for first, _ in chunks(args.packets, OFFSET_CHUNK)]
+                done = [row for row in done if row and row[1] == "ok"]
+                print(f"    {snr:6.1f} dB  not evaluated, {sum(r[0] for r in done)} of {args.packets} "
+                      f"packets so far with {sum(r[2] for r in done)} errors")
                 continue
             print(f"    {snr:6.1f} dB  {counts[0]:4} packets  {counts[1]:4} errors  "
                   f"PER {counts[1] / counts[0]:5.3f}")
