@@ -102,7 +102,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws 951 of 1,000 (large) and 907 (small), where the model detects 952 and 907 of the same captures | `make detect` |
-| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK packets, AWGN and 50 ns multipath, paired draws | at most 0.5 dB | reduced run only: small build on AWGN, 39 paired packets per point at 1, 2 and 3 dB, 585 packets. Zero offsets reach 10% PER at 2.15 dB and the four combinations lose -0.13 to 0.09 dB. Multipath, the large build and 100 packets per point were not run (see Known issues) | `make offsets` (as `extra.py --builds small --channels los --snr 1,2,3 --packets 39 offsets`) |
+| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, one stream, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, paired draws, both builds | at most 0.5 dB | not measured yet, run in part only (504 packets): small build on multipath, the scans of all five settings and the full points of +200 kHz with +40 ppm (12, 3 and 3 errors in 100 packets at 6, 7 and 8 dB, 10% PER at 6.13 dB) and of +200 kHz with -40 ppm at 6 dB (12 errors in 100). Zero offsets, which every loss needs, and the large build have no full point yet (see Known issues). As information, an earlier reduced run on AWGN (small build, 39 paired packets per point at 1, 2 and 3 dB) put zero offsets at 10% PER at 2.15 dB and the four combinations -0.13 to 0.09 dB from it | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
 | implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
@@ -148,7 +148,7 @@ make lint test elab coverage formal mutants equiv
 | `make latency` | last sample to last payload byte for one to four streams, both guards, normal and narrow mode, short and 4,095-byte packets, printed against 20 us (outside CI) |
 | `make sweep` | the long top-level sweep over MCS, guards, modes and lengths (outside CI) |
 | `make quant` | runs the `mimo` cases, compares every coefficient row with the integer model of prep (`dv/tb/mimo/quant.py`) and prints the SINR loss of each word width against the floating-point prep (`QUANT_CHANNELS` channels per case, outside CI) |
-| `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets with their packet counts (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement (outside CI) |
+| `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets with their packet counts (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement (outside CI); `make offsets` appends its counts to `dv/tb/top_targets/offsets_results.tsv` and resumes from them, and `OFFSET_FLAGS` picks builds and channels |
 | `make synth` | synthesis in IHP SG13G2 with the OpenROAD flow's elaboration and one Yosys run per unique module (`SYN_JOBS` at a time, `SYN_REUSE=1` keeps unchanged modules), then OpenSTA timing at the slow and fast corners, of both builds or, with `SYN_TOPS=units`, of every unit (outside CI; needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
@@ -260,16 +260,21 @@ a test):
   fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700
   cells of the prep's 393,000 in its synthesis alone, and the mantissa only with a looser
   near-singular rule in the `mimo` bench.
-- Offset tolerance (`make offsets`) has been run in part only. The full run takes 12,000
-  packets of 4,095 bytes (two builds, two channels, five offset settings, six SNR points, 100
-  packets each), about 105 core-hours at the 24 s per packet measured in the small build and
-  about 40 s per packet expected in the large one. The reduced run took the small build on
-  AWGN alone, with zero offsets and the four combinations at 1, 2 and 3 dB and 39 paired
-  packets per point. Every combination lies within 0.5 dB of zero offsets there (-0.13 to
-  0.09 dB), but at 39 packets one packet more or less at 2 dB moves a crossing by 0.1 to 0.15
-  dB, so this shows no gross loss rather than the target. The multipath channel and the large
-  build have not been run at all. Note that the small build's default points (3 to 12 dB)
-  start above its AWGN crossing, so the full run needs points down to 1 dB there.
+- Offset tolerance (`make offsets`) has been run in part only, and no loss figure exists yet.
+  The run is on 50 ns multipath, the small build first and then the large one. Each of the
+  five settings gets a scan of 8 packets per point and then 100 packets at three points 1 dB
+  apart around the scan's crossing, about 1,650 packets per build. That is about 10
+  core-hours in the small build at the 21 s per packet of the first simulations of this run
+  (43 s while the machine was heavily loaded) and about 18 in the large one at the 40 s per
+  packet expected. So far 126 simulations of 4 packets have run, all in the small build. They
+  cover the scans (17 points, 136 packets), the three full points of +200 kHz with +40 ppm
+  and the 6 dB point of +200 kHz with -40 ppm. Of the 300 full packets of each setting, zero
+  offsets have 16, +200 kHz with -40 ppm 116, -200 kHz with +40 ppm 16 and -200 kHz with -40
+  ppm 24, and the large build has not been run. The scan put the full points of zero offsets
+  at 7, 8 and 9 dB, above the 6.13 dB at which the first combination reaches 10% PER, so the
+  run adds a point at 6 dB if zero offsets show at most 10% PER at 7 dB. The counts are kept
+  in `dv/tb/top_targets/offsets_results.tsv`, from which `make offsets` resumes. The AWGN
+  figures of the earlier reduced run are information only.
 - `make pnr` does not exist yet.
 - The DC estimates learn at whatever gain the search holds and learn afresh after every gain
   change. `top_e2e.interferer_dc` checks the removal at the gain that its interferer holds,
