@@ -102,7 +102,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws 951 of 1,000 (large) and 907 (small), where the model detects 952 and 907 of the same captures | `make detect` |
-| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, one stream, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, paired draws, both builds | at most 0.5 dB | not measured yet, run in part only (568 packets): small build on multipath, the scans of all five settings and the full points of +200 kHz with +40 ppm (12, 3 and 3 errors in 100 packets at 6, 7 and 8 dB, 10% PER at 6.13 dB) and of +200 kHz with -40 ppm at 6 dB (12 errors in 100) and 64 of the 100 at 7 dB (2 errors so far). Zero offsets, which every loss needs, and the large build have no full point yet (see Known issues). As information, an earlier reduced run on AWGN (small build, 39 paired packets per point at 1, 2 and 3 dB) put zero offsets at 10% PER at 2.15 dB and the four combinations -0.13 to 0.09 dB from it | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
+| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, one stream, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, paired draws, both builds | at most 0.5 dB | not measured yet, run in part only (568 packets): small build on multipath, the scans of all five settings and the full points of +200 kHz with +40 ppm (12, 3 and 3 errors in 100 packets at 6, 7 and 8 dB, 10% PER at 6.13 dB) and of +200 kHz with -40 ppm at 6 dB (12 errors in 100) and 72 of the 100 at 7 dB (2 errors so far). Zero offsets, which every loss needs, and the large build have no full point yet (see Known issues). As information, an earlier reduced run on AWGN (small build, 39 paired packets per point at 1, 2 and 3 dB) put zero offsets at 10% PER at 2.15 dB and the four combinations -0.13 to 0.09 dB from it | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
 | implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
