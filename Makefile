@@ -81,7 +81,7 @@ mutants:
 	  $(if $(strip $(EQUIV_IDS)),--equivalent $(EQUIV_IDS))
 
 # Survivors proved equivalent to the original RTL
-EQUIV_IDS ?= M002 M003 M005 M015 M023 M033 M034 M037 M056 M057
+EQUIV_IDS ?= M002 M003 M005 M015 M023 M033 M034 M037 M056 M057 M067
 .PHONY: equiv
 equiv:
 	python3 dv/mutants/equiv.py --work $(BUILD)/equiv $(EQUIV_IDS)
@@ -210,11 +210,14 @@ DETECT_PACKETS ?= 1000
 detect:
 	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(DETECT_PACKETS) detect
 
-# PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB, outside CI
+# PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB,
+# outside CI. Every finished simulation is appended to dv/tb/top_targets/offsets_results.tsv, and
+# a run skips what the file holds for the same sources.
 OFFSET_PACKETS ?= 100
+OFFSET_FLAGS ?= --builds small large
 .PHONY: offsets
 offsets:
-	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(OFFSET_PACKETS) offsets
+	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) $(OFFSET_FLAGS) --packets $(OFFSET_PACKETS) offsets
 
 # PER of the design and the model for MCS 7 with all streams, loss at 10% PER against 1.0 dB, outside CI
 IMPL_PACKETS ?= 400
