@@ -412,6 +412,13 @@ Surviving mutants (deliberate test bugs in `dv/mutants/mutants.tsv`):
   `dvr_outbuf`).
 
 Other weaknesses:
+- The `fdbuf` bench counts a different number of checked bins from run to run at the same
+  seed, so its random stimulus depends on something besides the seed. Every run passes, but a
+  failure could not be replayed exactly.
+- The receiver's copy of the gain index resets to 0 where the AGC's resets to 64, so the top
+  level sees a gain change at the enable and the DC estimates hold for the first 16 sets.
+- The deinterleaver's `ready` now depends through the flush tag compare on the flush port,
+  and through the demapper's enables that reaches the detector's FIFO pop in the same cycle.
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire; a missing
   reset is found only through the random initial state.
 - Verilator's line coverage gives 0 to the arms of a `case` that return a constant from a
