@@ -557,11 +557,6 @@ the large build, whose close comes 29 samples before the SINR.
 
 The top-level cases that fail on the design fail for these reasons:
 
-- ``sco_part`` (small build, ``sco_part2_small``): draw 13, the 2-stream MCS 5 packet at 32 dB,
-  reports an SCO of -64 where the model gives 2, because the design places T1 one sample
-  after the model on a step of the path rules, as given under Record SCO against the true
-  offset.
-
 - ``saturation_narrow`` (small build): the packet 50 dB over the target clips through three
   saturation steps and is detected late in its short training, and its record SCO is -29
   where the model gives 6. The model, which has no search AGC, detects it early, and with its
@@ -682,7 +677,8 @@ window has 96 steps. One 4-stream MCS 7 packet at 31 dB, below the large build's
 with four streams, fails its CRC-32 in the model and in the design with different wrong bytes.
 
 ``sco_part`` keeps 12 of the 50 draws per stream count in CI, and ``sco_draw`` the 39 dB
-packet on its own. Both run in both builds, and ``sco_part2_small`` holds the MCS 5 packet.
+packet on its own. Both run in both builds, and ``sco_part2_small`` holds the MCS 5 packet at 32 dB, which passes
+since the model turns its capture by the front end's NCO phase.
 
 Target runs
 -----------

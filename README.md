@@ -327,8 +327,7 @@ Failing top-level tests (`top_e2e`, both builds where named):
   boundary a set earlier the model gives 46. On the first phase, which `short_guard_large` plays,
   the model gives 43 and the tie does not arise.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB fails its CRC-32 in the model and in the design, with different wrong bytes (byte 22 is 0x70 where the model gives 0x50). 31 dB lies below the large build's 10% PER point of MCS 7 with four streams (34.2 dB), and the wrong bytes of a failed packet follow each receiver's own noise. The record SCO follows the model (see the test plan), and every record SINR lies within 2 codes of the model.
-- `top_e2e.sco_study_small`: (outside CI) the 2-stream MCS 5 packet at 32 dB reports an SCO of -61 where the model gives 2, because the design places T1 one sample after the model. Its last path sits on a step of the path rules (in the model the pair after it is 696 against a threshold of 777), and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's samples turned by each of 32 phases the rule gives the model's boundary at 16 of them, the model's own among them, and the design's boundary at the other 16, where the model reports -58 and keeps its payload. A packet of three data symbols moves its record SCO by about 60 per sample of boundary. The 2-stream MCS 7 packet at 39 dB that failed its CRC-32 here is fixed (review row F15).
-- `top_e2e.sco_part2_small`: draw 13, the 2-stream MCS 5 packet at 32 dB, reports an SCO of -64 where the model gives 2, because the design places T1 one sample after the model on a step of the path rules that follows the constant phase of the derotated sets (see `top_e2e.sco_study_small`).
+- `top_e2e.sco_study_small`: (outside CI, not rerun since the model follows the front end's NCO phase) the 2-stream MCS 5 packet at 32 dB reported an SCO of -61 where the model gave 2, because the design places T1 one sample after the model. Its last path sits on a step of the path rules (in the model the pair after it is 696 against a threshold of 777), and the 1-bit filter makes that step depend on the constant phase of the derotated sets. On the model's samples turned by each of 32 phases the rule gives the model's boundary at 16 of them, the model's own among them, and the design's boundary at the other 16, where the model reports -58 and keeps its payload. A packet of three data symbols moves its record SCO by about 60 per sample of boundary. The 2-stream MCS 7 packet at 39 dB that failed its CRC-32 here is fixed (review row F15). The same draw (13) runs in `top_e2e.sco_part2_small`, which passes since the model turns its capture by the front end's NCO phase (review row V4).
 
 Coverage shortfalls (`make coverage`):
 - `coverage.dvr_rx`: lines 88.5% in both builds. The three missed lines are the return arms of `ltf_count` in `dvr_pkg`, which Verilator counts as 0 although every stream count runs (see Other weaknesses).
