@@ -99,7 +99,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 |---|---|---|---|
 | last sample to last payload byte, one to four streams, both guards, normal and narrow (on both half-band phases), short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us) with the 96-step Viterbi window, every point within 20 us, and both builds pass every payload and record field | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
-| payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run; one record field off in the small build (see Known issues) | `top_e2e.mcs_streams` |
+| payloads, every MCS with two to four streams at 40 dB | bit-exact | bit-exact in every case run, every record field within its tolerance in both builds | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 856 cycles (14.3 us) with the 96-step Viterbi window | `top_e2e.max_packet` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
@@ -108,7 +108,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
-| record SINR and SCO against the model, 12 short packets per stream count at 30 to 40 dB with the clock offset spread over +-40 ppm | SINR within 2 codes, SCO within the tolerance of the test plan | every field matches in both builds but one SCO of the small build (see Known issues); the 2-stream MCS 7 packet at 39 dB that a 64-step Viterbi window lost decodes | `top_e2e.sco_part`, `sco_draw` |
+| record SINR and SCO against the model, 12 short packets per stream count at 30 to 40 dB with the clock offset spread over +-40 ppm | SINR within 2 codes, SCO within the tolerance of the test plan | every field matches in both builds; the 2-stream MCS 7 packet at 39 dB that a 64-step Viterbi window lost decodes | `top_e2e.sco_part`, `sco_draw` |
 | FFT error, rms per burst | at most 2 LSB | 0.28 to 0.46 LSB, worst burst 0.57 LSB | `fft` |
 | FFT latency, last sample in to last bin out | inside the 220-cycle window and FFT budget | 84 cycles | `fft` |
 | window and FFT latency, stream-training and data windows | at most 220 cycles | 215 cycles | `fft_win` |
