@@ -124,12 +124,12 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | channel matrix cadence into prep | one subcarrier per 2 x N_ss cycles | exactly 2, 4, 6, 8 cycles for 1 to 4 streams | `chest` |
 | Viterbi final traceback | at most 150 cycles | 101 cycles with the design's 96-step window, 69 with 64 steps | `viterbi` |
 | Viterbi input stalls at one step per cycle, 10,000 steps | none | none at rates 1/2, 2/3, 3/4 | `viterbi` |
-| line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.3% of branches (large), 98.3% and 96.8% (small); every unit at or above 90% but `dvr_rx` lines (88.5%), listed below, and the small build's `dvr_mimo_det` branches (88.0%), which reach 97.7% over the small build's `mimo` cases since (figures of `dv/coverage/report.py` on those cases alone, `make coverage` not rerun) |  `make coverage` |
+| line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small); every unit at or above 90% but `dvr_rx` lines (88.5%), listed below | `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two waived | 52 of 64 killed, 11 proved equivalent, 1 waived (`M063`). The first 52 rows come from the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed), where `M032` was waived as well; it left the table when the chest's training records were sized by `NUM_STREAMS`, which removed its line. The 12 rows `M061` to `M072` were run on their own (`run.py --ids`): 10 killed, `M068` only by the RAM reset check added for it, `M067` proved equivalent, `M063` waived. `M005`, `M034` and `M037` were proved again with both builds' parameters. The four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
-| size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,489,448 cells timed with buffers (1,379,285 synthesized), 23.67 mm² with 73 macros as synthesized and 25.22 mm² with the buffers of timing (see Known issues) | `make synth` |
-| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 1.19 ns worst (large), 1.22 ns (small), both in `dvr_chest`, before the chest's path was shortened (see Synthesis) | `make synth` |
+| size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,488,611 cells timed with buffers (1,378,442 synthesized), 23.66 mm² with 73 macros as synthesized and 25.20 mm² with the buffers of timing (see Known issues) | `make synth` |
+| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns worst at the slow corner in the large build on the final tree, in `dvr_chest`, with no register pair under 3 ns; the small build gave 1.22 ns, in `dvr_chest` before its path was shortened, and was not synthesized again (see Synthesis) | `make synth` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -171,7 +171,10 @@ runs by hand, not in CI. Every module keeps its hierarchy and multipliers are Bo
 The figures below come from one run of `make synth` with `SYN_JOBS=2`, one build after the
 other, on an eight-core machine that other runs loaded heavily at the time (load average 25
 to 60). The small build took 13 minutes of synthesis and 31 of timing, the large build 42
-and 36. "Timed" counts the netlist after
+and 36. The large build was synthesized once more on the final tree with `SYN_REUSE=1` (25
+minutes of synthesis, 29 of timing), and its row below is from that run, while the small
+build's row and the unit table are from the first run, before the chest's shorter path and
+the noise variance's new format. "Timed" counts the netlist after
 the timing step has removed ABC's few buffers and rebuffered for fanout, slew and
 capacitance, and the area is that of the synthesized netlist. The worst hold miss of every unit is at an SRAM macro input, the units
 without macros have none, and the misses are left to the hold repair after clock tree
@@ -179,11 +182,11 @@ synthesis.
 
 | build | cells | without buffers | timed, with buffers | area (mm²) | flops | SRAM macros | multipliers | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
-| large | 1,379,285 | 1,376,401 | 1,489,448 | 23.67 | 148,287 | 73: 48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16 | 262 | 1.19 / 9.28 | -0.67 / -0.24 |
+| large | 1,378,442 | 1,375,560 | 1,488,611 | 23.66 | 148,185 | 73: 48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16 | 262 | 3.57 / 9.28 | -0.67 / -0.24 |
 | small | 796,855 | 795,364 | 861,355 | 13.70 | 92,647 | 34: 17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16 | 146 | 1.22 / 9.33 | -0.67 / -0.24 |
 
 The budget of the large build is 2.0 million cells with buffers and 25 mm² with its macros.
-With the buffers that timing adds, the large build comes to 25.22 mm² (1.50 mm² of them
+With the buffers that timing adds, the large build comes to 25.20 mm² (1.50 mm² of them
 buffers) and the small one to 14.60 mm².
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
 64-step window, to 69,663. The units of the large build from the same run are listed below,
@@ -217,8 +220,9 @@ smoothing rotator. In the large build the same shift also starts the chest's onl
 under 3 ns (2.40 ns, into the smoothing window), and no other unit has a path under 4.6 ns.
 The chest now stores its scaled estimate at the last read of a subcarrier, which takes the
 scaling off those paths, and its own synthesis (`make synth SYN_TOPS=dvr_chest`) gives 3.91
-ns of setup slack at the slow corner where it gave 1.18 ns. The whole builds have not been
-synthesized since. The prep takes 40 of the large build's 73 macros, because its column and
+ns of setup slack at the slow corner where it gave 1.18 ns. In the large build on the final
+tree the worst setup path runs from the chest's step count into the smoothing rows with 3.57
+ns, no register pair has less than 3 ns, and the prep follows with 4.57 ns. The prep takes 40 of the large build's 73 macros, because its column and
 row stores are 64 words deep and up to 493 bits wide.
 
 ### Gate level
@@ -342,10 +346,10 @@ Coverage shortfalls (`make coverage`):
 
 Missed targets and unfinished work, measured by the target named (outside CI unless named as
 a test):
-- The large build's timed netlist, with the 113,047 buffers that the timing step adds for
-  fanout, slew and capacitance before placement, comes to 25.22 mm² with its macros, 0.22 mm²
-  over the 25 mm² budget (`make synth`). The synthesized netlist is 23.67 mm², and the
-  1,489,448 timed cells are within the 2.0 million.
+- The large build's timed netlist, with the 113,051 buffers that the timing step adds for
+  fanout, slew and capacitance before placement, comes to 25.20 mm² with its macros, 0.20 mm²
+  over the 25 mm² budget (`make synth`). The synthesized netlist is 23.66 mm², and the
+  1,488,611 timed cells are within the 2.0 million.
 - `make gate` has not run `top_e2e` on a whole netlist (`GATE_STEPS=e2e`). On the shared
   machine, Verilator's lint of the small build's netlist alone held 6.6 GB and had not
   finished when it was stopped after 19 minutes (7.5 CPU minutes), and a Yosys flattening of
