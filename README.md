@@ -129,7 +129,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, or at most two waived | 52 of 64 killed, 11 proved equivalent, 1 waived (`M063`). The first 52 rows come from the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed), where `M032` was waived as well; it left the table when the chest's training records were sized by `NUM_STREAMS`, which removed its line. The 12 rows `M061` to `M072` were run on their own (`run.py --ids`): 10 killed, `M068` only by the RAM reset check added for it, `M067` proved equivalent, `M063` waived. `M005`, `M034` and `M037` were proved again with both builds' parameters. The four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
 | size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,488,611 cells timed with buffers (1,378,442 synthesized), 23.66 mm² with 73 macros as synthesized and 25.20 mm² with the buffers of timing (see Known issues) | `make synth` |
-| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns worst at the slow corner in the large build on the final tree, in `dvr_chest`, with no register pair under 3 ns; the small build gave 1.22 ns, in `dvr_chest` before its path was shortened, and was not synthesized again (see Synthesis) | `make synth` |
+| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns worst at the slow corner (large) and 4.42 ns (small), both in `dvr_chest`, with no register pair under 3 ns in either build; 9.28 and 9.33 ns at the fast corner | `make synth` |
 ## Build and test
 
 The test command, which CI runs after installing SciPy and pytest:
@@ -171,10 +171,10 @@ runs by hand, not in CI. Every module keeps its hierarchy and multipliers are Bo
 The figures below come from one run of `make synth` with `SYN_JOBS=2`, one build after the
 other, on an eight-core machine that other runs loaded heavily at the time (load average 25
 to 60). The small build took 13 minutes of synthesis and 31 of timing, the large build 42
-and 36. The large build was synthesized once more on the final tree with `SYN_REUSE=1` (25
-minutes of synthesis, 29 of timing), and its row below is from that run, while the small
-build's row and the unit table are from the first run, before the chest's shorter path and
-the noise variance's new format. "Timed" counts the netlist after
+and 36. Both builds were synthesized once more on the final tree with `SYN_REUSE=1` (the
+large build 25 minutes of synthesis and 29 of timing, the small one 13 and 13), and the two
+rows below are from those runs, while the unit table is from the first run of the large
+build, before the chest's shorter path and the noise variance's new format. "Timed" counts the netlist after
 the timing step has removed ABC's few buffers and rebuffered for fanout, slew and
 capacitance, and the area is that of the synthesized netlist. The worst hold miss of every unit is at an SRAM macro input, the units
 without macros have none, and the misses are left to the hold repair after clock tree
@@ -183,11 +183,11 @@ synthesis.
 | build | cells | without buffers | timed, with buffers | area (mm²) | flops | SRAM macros | multipliers | setup slack, slow / fast (ns) | hold slack, slow / fast (ns) |
 |---|---|---|---|---|---|---|---|---|---|
 | large | 1,378,442 | 1,375,560 | 1,488,611 | 23.66 | 148,185 | 73: 48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16 | 262 | 3.57 / 9.28 | -0.67 / -0.24 |
-| small | 796,855 | 795,364 | 861,355 | 13.70 | 92,647 | 34: 17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16 | 146 | 1.22 / 9.33 | -0.67 / -0.24 |
+| small | 796,365 | 794,876 | 860,766 | 13.69 | 92,540 | 34: 17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16 | 146 | 4.42 / 9.33 | -0.67 / -0.24 |
 
 The budget of the large build is 2.0 million cells with buffers and 25 mm² with its macros.
 With the buffers that timing adds, the large build comes to 25.20 mm² (1.50 mm² of them
-buffers) and the small one to 14.60 mm².
+buffers) and the small one to 14.59 mm².
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
 64-step window, to 69,663. The units of the large build from the same run are listed below,
 with their multipliers and the share of cycles on which those work at the top rate (four
@@ -222,7 +222,8 @@ The chest now stores its scaled estimate at the last read of a subcarrier, which
 scaling off those paths, and its own synthesis (`make synth SYN_TOPS=dvr_chest`) gives 3.91
 ns of setup slack at the slow corner where it gave 1.18 ns. In the large build on the final
 tree the worst setup path runs from the chest's step count into the smoothing rows with 3.57
-ns, no register pair has less than 3 ns, and the prep follows with 4.57 ns. The prep takes 40 of the large build's 73 macros, because its column and
+ns, no register pair has less than 3 ns, and the prep follows with 4.57 ns. In the small build
+the worst path takes the same route with 4.42 ns, and no register pair has less than 3 ns. The prep takes 40 of the large build's 73 macros, because its column and
 row stores are 64 words deep and up to 493 bits wide.
 
 ### Gate level
