@@ -215,16 +215,16 @@ streams, MCS 7, short guard). Each unit page lists its multipliers one by one.
 | `dvr_coef_store` | 1 | 2,651 | 0.93 | 9 x 2P 256x32 | 0 | | 11.00 |
 | `dvr_hdr` | 1 | 1,030 | 0.01 | none | 2 | once per header | 13.38 |
 
-The worst setup path in both builds runs from the chest's training-exponent shift through its
-smoothing rotator. In the large build the same shift also starts the chest's only other paths
-under 3 ns (2.40 ns, into the smoothing window), and no other unit has a path under 4.6 ns.
-The chest now stores its scaled estimate at the last read of a subcarrier, which takes the
-scaling off those paths, and its own synthesis (`make synth SYN_TOPS=dvr_chest`) gives 3.91
-ns of setup slack at the slow corner where it gave 1.18 ns. In the large build on the final
-tree the worst setup path runs from the chest's step count into the smoothing rows with 3.57
-ns, no register pair has less than 3 ns, and the prep follows with 4.57 ns. In the small build
-the worst path takes the same route with 4.42 ns, and no register pair has less than 3 ns. The prep takes 40 of the large build's 73 macros, because its column and
-row stores are 64 words deep and up to 493 bits wide.
+In the first run the worst setup path of both builds ran from the chest's training-exponent
+shift through its smoothing rotator (1.19 ns), and in the large build the same shift also
+started the chest's only other paths under 3 ns (2.40 ns, into the smoothing window). The
+chest now stores its scaled estimate at the last read of a subcarrier, which takes the scaling
+off those paths, and its own synthesis (`make synth SYN_TOPS=dvr_chest`) gives 3.91 ns where
+it gave 1.18 ns. On the final tree the worst path of both builds runs from the chest's step
+count into the smoothing rows, with 3.57 ns in the large build and 4.42 ns in the small one,
+no register pair has less than 3 ns, and in the large build the prep follows with 4.57 ns.
+The prep takes 40 of the large build's 73 macros, because its column and row stores are 64
+words deep and up to 493 bits wide.
 
 ### Gate level
 
