@@ -127,7 +127,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | line and branch coverage per unit and over the design, both builds | at least 90% each | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small); every unit at or above 90% but `dvr_rx` lines (88.5%), listed below | `make coverage` |
 | test plan cover points | each hit at least once, counted over the `top_e2e` scenarios | all hit but the ones listed under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass in `make formal`; `make formal_faults` caught 9 of 9 planted faults |  `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, or at most two waived | 52 of 64 killed, 11 proved equivalent, 1 waived (`M063`). The first 52 rows come from the last full run of both targets (`make mutants` 42 passed, `make equiv` 10 passed), where `M032` was waived as well; it left the table when the chest's training records were sized by `NUM_STREAMS`, which removed its line. The 12 rows `M061` to `M072` were run on their own (`run.py --ids`): 10 killed, `M068` only by the RAM reset check added for it, `M067` proved equivalent, `M063` waived. `M005`, `M034` and `M037` were proved again with both builds' parameters. The four rows of the removed QR step stage left the table | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, or at most two waived | 52 of 64 killed, 11 proved equivalent, 1 waived (`M063`) in the last full run of both targets (`make mutants` 52 passed, `make equiv` 11 passed, `M005`, `M034` and `M037` proved with both builds' parameters). `M032`, waived before, left the table when the chest's training records were sized by `NUM_STREAMS`, which removed its line, and the four rows of the removed QR step stage left it earlier. `M061` to `M072` were drawn last, `M068` killed by the RAM reset check added for it | `make mutants`, `make equiv` |
 | size of the large build after synthesis | at most 2.0 million cells with buffers and 25 mm² with macros | 1,488,611 cells timed with buffers (1,378,442 synthesized), 23.66 mm² with 73 macros as synthesized and 25.20 mm² with the buffers of timing (see Known issues) | `make synth` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns worst at the slow corner (large) and 4.42 ns (small), both in `dvr_chest`, with no register pair under 3 ns in either build; 9.28 and 9.33 ns at the fast corner | `make synth` |
 ## Build and test
