@@ -104,7 +104,7 @@ Measured figures, each from the bench or target named (`make test` runs the benc
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build | `top_targets.detect` |
 | the same with 1,000 packets per build, and on Rayleigh draws with a 3 dB mean as information | at least 99% | 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws 951 of 1,000 (large) and 907 (small), where the model detects 952 and 907 of the same captures | `make detect` |
-| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, one stream, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, paired draws, both builds | at most 0.5 dB | not measured yet, run in part only (568 packets): small build on multipath, the scans of all five settings and the full points of +200 kHz with +40 ppm (12, 3 and 3 errors in 100 packets at 6, 7 and 8 dB, 10% PER at 6.13 dB) and of +200 kHz with -40 ppm at 6 dB (12 errors in 100) and 72 of the 100 at 7 dB (2 errors so far). Zero offsets, which every loss needs, and the large build have no full point yet (see Known issues). As information, an earlier reduced run on AWGN (small build, 39 paired packets per point at 1, 2 and 3 dB) put zero offsets at 10% PER at 2.15 dB and the four combinations -0.13 to 0.09 dB from it | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
+| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, one stream, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, paired draws, both builds | at most 0.5 dB | not measured yet, run in part only (1,008 packets), small build on multipath, on the tree as it stood before the front-end, acquisition, chest and prep changes of the last commits, so `make offsets` on this tree starts afresh. The scans of all five settings are done. +200 kHz with +40 ppm has 12, 3 and 3 errors in 100 packets at 6, 7 and 8 dB (10% PER at 6.13 dB), +200 kHz with -40 ppm 12, 2 and 1 (6.10 dB), and -200 kHz with -40 ppm 10, 4 and 2, which needs a point at 5 dB. Zero offsets, which every loss needs, have 44 of the 100 packets at 7 dB (2 errors), -200 kHz with +40 ppm no full point, and the large build has not been run (see Known issues). As information, an earlier reduced run on AWGN (small build, 39 paired packets per point at 1, 2 and 3 dB) put zero offsets at 10% PER at 2.15 dB and the four combinations -0.13 to 0.09 dB from it | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
 | implementation loss at 10% PER, MCS 7, all streams | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 400 packets per point at 30 to 40 dB (large) and 26 to 36 dB (small) in 2 dB steps, 4,800 packets in all. With a few packets more or less per point a crossing moves by tenths of a dB. Before the 96-step Viterbi window the small build lost 1.02 dB | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
@@ -370,17 +370,17 @@ a test):
   The run is on 50 ns multipath, the small build first and then the large one. Each of the
   five settings gets a scan of 8 packets per point and then 100 packets at three points 1 dB
   apart around the scan's crossing, about 1,650 packets per build. That is about 10
-  core-hours in the small build at the 21 s per packet of the first simulations of this run
-  (43 s while the machine was heavily loaded) and about 18 in the large one at the 40 s per
-  packet expected. So far 142 simulations of 4 packets have run, all in the small build. They
-  cover the scans (17 points, 136 packets), the three full points of +200 kHz with +40 ppm
-  and the 6 dB point of +200 kHz with -40 ppm. Of the 300 full packets of each setting, zero
-  offsets have 16, +200 kHz with -40 ppm 180, -200 kHz with +40 ppm 16 and -200 kHz with -40
-  ppm 24, and the large build has not been run. The scan put the full points of zero offsets
-  at 7, 8 and 9 dB, above the 6.13 dB at which the first combination reaches 10% PER, so the
-  run adds a point at 6 dB if zero offsets show at most 10% PER at 7 dB. The counts are kept
-  in `dv/tb/top_targets/offsets_results.tsv`, from which `make offsets` resumes. The AWGN
-  figures of the earlier reduced run are information only.
+  core-hours in the small build at the 21 s per packet of the first simulations (43 s while
+  the machine was heavily loaded) and about 18 in the large one at the 40 s per packet
+  expected. So far 252 simulations of 4 packets have run, all in the small build, on the tree
+  as it stood before the last commits changed the front end, acquisition, chest and prep. The
+  results file keys every row by a digest of the sources, so `make offsets` on this tree
+  reuses none of them and starts afresh. Those rows cover the scans, the full points of both
+  +200 kHz settings and of -200 kHz with -40 ppm (see the results table), and 44 packets of
+  zero offsets at 7 dB. The scan put the full points of zero offsets at 7, 8 and 9 dB, above
+  the 6.1 dB at which both +200 kHz settings reach 10% PER, so the run adds a point at 6 dB
+  if zero offsets show at most 10% PER at 7 dB. The AWGN figures of the earlier reduced run
+  are information only.
 - `make pnr` has not yet taken a unit through to the end. The run of `dvr_outbuf` with the
   two-row macro floorplan reached detailed routing with every net globally routed without
   overflow and positive setup and hold slack after clock tree synthesis, and was still
