@@ -292,7 +292,7 @@ the area includes the macros. The run time is the sum of the flow's step times.
 
 | unit | parameters | result |
 |---|---|---|
-| `dvr_outbuf` | defaults of the large build (2,048-word ring, six 2P 1024x16 macros) | still running at the time of writing, after 85 minutes. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and 1.15 mm² with the macros in a 2.16 mm² core (53 %). Worst slack over both corners after clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets without overflow. The detailed router reached zero violations in its sixth iteration. The flow then found 17 antenna violations, repaired them and routed again to zero violations, found 3 more and was in its second antenna repair and routing pass, so fill and the final report with the per-corner slack had not run |
+| `dvr_outbuf` | defaults of the large build (2,048-word ring, six 2P 1024x16 macros) | not finished. The first run was stopped in its second antenna repair after about 90 minutes, and a second run, continued from the global route, again reached zero detailed-routing violations and 17 antenna violations and was repairing them when it was stopped with the session. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and 1.15 mm² with the macros in a 2.16 mm² core (53 %). Worst slack over both corners after clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets without overflow. The detailed router reached zero violations in its sixth iteration. The flow then found 17 antenna violations, repaired them and routed again to zero violations, found 3 more and was in its second antenna repair and routing pass when it was stopped, so fill and the final report with the per-corner slack have not run |
 
 The other units have not been laid out yet. Their macro rows need floorplan settings of their
 own: two 685 um macros of `dvr_fdbuf` side by side, or five 703 um macros of
@@ -383,14 +383,10 @@ a test):
   are information only.
 - `make pnr` has not yet taken a unit through to the end. The run of `dvr_outbuf` with the
   two-row macro floorplan reached detailed routing with every net globally routed without
-  overflow and positive setup and hold slack after clock tree synthesis, and was still
-  routing when these figures were written (see Place and route). The other units have not
-  been run.
-- The noise variance between the chest and prep became a mantissa and exponent after the last
-  runs of `make synth`, `make impl_loss`, `make coverage` and `make mutants`, whose figures in
-  this file come from the fixed-LSB format. The prep's row stage now shifts the noise
-  mantissa by its exponent, a 16-bit operand into the 51-bit denominator, which has not been
-  timed.
+  overflow and positive setup and hold slack after clock tree synthesis, and twice reached
+  zero detailed-routing violations, but each run was stopped in the antenna repairs that
+  follow, about 10 minutes of pin access per routing pass on the loaded machine (see Place
+  and route). The other units have not been run.
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
