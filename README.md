@@ -387,6 +387,11 @@ a test):
   zero detailed-routing violations, but each run was stopped in the antenna repairs that
   follow, about 10 minutes of pin access per routing pass on the loaded machine (see Place
   and route). The other units have not been run.
+- `make impl_loss` and `make detect` have not been run since the last commits changed the
+  front end, acquisition, the chest's estimate path and the noise variance's format, so their
+  figures in this file are from the earlier tree. `make latency` and `make sweep` were run on
+  the tree with the new acquisition and narrow-mode rules, before the chest, noise-variance,
+  front-end clipping and demapper changes were merged.
 
 Model:
 - The model's four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2
