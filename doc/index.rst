@@ -18,6 +18,12 @@ reaches 216 Mbit/s (240 Mbit/s with the short guard), and the small build has tw
    test_plan
 
 .. toctree::
+   :maxdepth: 2
+   :caption: Implementation
+
+   implementation
+
+.. toctree::
    :maxdepth: 1
    :caption: Unit design notes
    :glob:

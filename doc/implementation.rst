@@ -1,0 +1,392 @@
+Implementation results
+======================
+
+Both builds of the receiver are synthesized and timed whole in IHP SG13G2, the netlists are
+simulated at gate level, and layout runs unit by unit. These runs are started by hand and are
+not part of CI. How the synthesis step folds and maps the design, and how its report counts
+cells, is given in the Microarchitecture page under Synthesis.
+
+Synthesis
+---------
+
+``make synth`` takes both builds through the OpenROAD flow's elaboration and one Yosys run
+per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125 C) and fast
+(1.32 V, -40 C) corners. Every module keeps its hierarchy and multipliers are Booth-mapped.
+
+We ran ``make synth`` once with ``SYN_JOBS=2``, one build after the other, on an eight-core
+machine that other runs loaded heavily at the time (load average 25 to 60). The small build
+took 13 minutes of synthesis and 31 of timing, the large build 42 and 36. Both builds were
+then synthesized again on the final tree with ``SYN_REUSE=1``, which took 25 minutes of
+synthesis and 29 of timing for the large build and 13 and 13 for the small one. The build
+figures below are from these final runs. The unit table further down is from the first run of
+the large build, before the chest's shorter path and the new format of the noise variance.
+
+.. list-table:: Builds on the final tree
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Cells, synthesized
+     - 1,378,442
+     - 796,365
+   * - Cells without buffers
+     - 1,375,560
+     - 794,876
+   * - Cells, timed with buffers
+     - 1,488,611
+     - 860,766
+   * - Area with macros, synthesized (mm2)
+     - 23.66
+     - 13.69
+   * - Area with macros, timed with buffers (mm2)
+     - 25.20
+     - 14.59
+   * - Flops
+     - 148,185
+     - 92,540
+   * - SRAM macros
+     - 73 (48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
+     - 34 (17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
+   * - Multipliers
+     - 262
+     - 146
+   * - Setup slack, slow / fast corner (ns)
+     - 3.57 / 9.28
+     - 4.42 / 9.33
+   * - Hold slack, slow / fast corner (ns)
+     - -0.67 / -0.24
+     - -0.67 / -0.24
+
+"Timed" counts the netlist after the timing step has removed ABC's few buffers and
+rebuffered for fanout, slew and capacitance without wires, as the floorplan step of the layout
+flow does. The other counts and areas are those of the synthesized netlist.
+
+Area
+~~~~
+
+The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros after
+synthesis, counting the buffers that synthesis inserts. The large build meets it with
+1,378,442 cells and 23.66 mm2. As information, the timed netlist carries 113,051 more
+buffers from the rebuffering before placement and comes to 1,488,611 cells and 25.20 mm2,
+1.50 mm2 of it in buffers. The small build's timed netlist is 14.59 mm2.
+
+The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
+64-step window, to 69,663. The prep takes 40 of the large build's 73 macros, because its
+column and row stores are 64 words deep and up to 493 bits wide.
+
+Units
+~~~~~
+
+The units of the large build from the first run are listed below with their multipliers and
+the share of cycles on which those work at the top rate (four streams, MCS 7, short guard).
+Each unit page lists its multipliers one by one.
+
+.. list-table:: Units of the large build, first run
+   :header-rows: 1
+   :widths: 16 6 9 8 14 7 28 12
+
+   * - Unit
+     - Instances
+     - Cells, each
+     - Area, each (mm2)
+     - SRAM macros, each
+     - Multipliers, each
+     - Busy at the top rate
+     - Worst setup slack, slow (ns)
+   * - ``dvr_mimo_prep``
+     - 1
+     - 393,625
+     - 7.25
+     - 40 x 2P 64x32
+     - 88
+     - two product lanes 6 of 8 cycles, pivot scaler every cycle, reciprocal square root 4 of
+       8, the input's sigma product 1 of 8
+     - 4.62
+   * - ``dvr_chest``
+     - 1
+     - 116,269
+     - 1.40
+     - none
+     - 12
+     - 6 of 8 cycles in the smoothing, every cycle in the sum pass
+     - 1.19
+   * - ``dvr_mimo_det``
+     - 1
+     - 102,006
+     - 1.31
+     - none
+     - 46
+     - filter and rotation 89%, cancellation scalers 67%, decision-loop products 44%, phasor
+       22%
+     - 7.93
+   * - ``dvr_sync``
+     - 1
+     - 79,710
+     - 1.34
+     - 3 x 2P 64x32
+     - 17
+     - delay-64 products 2/3, once-per-set products 1/3
+     - 8.09
+   * - ``dvr_viterbi``
+     - 4
+     - 69,663
+     - 0.83
+     - none
+     - 0
+     -
+     - 11.92
+   * - ``dvr_fe``
+     - 1
+     - 66,336
+     - 0.84
+     - none
+     - 24
+     - derotation 2/3, half-band idle in normal mode (5/6 in narrow mode)
+     - 11.94
+   * - ``dvr_track``
+     - 1
+     - 61,734
+     - 0.82
+     - none
+     - 9
+     - under 2% each, sized by the 64-cycle latency, not the rate
+     - 6.23
+   * - ``dvr_agc_det``
+     - 1
+     - 43,188
+     - 1.12
+     - 2 x 2P 256x32, 5 x 2P 64x32
+     - 23
+     - delay products and powers 2/3, normalization squarer every cycle, once-per-set
+       products 1/3
+     - 6.85
+   * - ``dvr_fft``
+     - 2
+     - 32,518
+     - 0.43
+     - none
+     - 4
+     - twiddle product 128 of 216 cycles per symbol
+     - 9.98
+   * - ``dvr_deint``
+     - 4
+     - 24,837
+     - 0.40
+     - none
+     - 4
+     - small index products
+     - 11.61
+   * - ``dvr_fft_win``
+     - 1
+     - 16,879
+     - 0.63
+     - 4 x 2P 256x32
+     - 8
+     - level pass, 32 samples twice per packet
+     - 11.00
+   * - ``dvr_demap``
+     - 1
+     - 16,634
+     - 0.16
+     - none
+     - 9
+     - every soft symbol, 89%
+     - 10.60
+   * - ``dvr_pkt_ctrl``
+     - 1
+     - 10,470
+     - 0.17
+     - none
+     - 0
+     -
+     - 8.70
+   * - ``dvr_outbuf``
+     - 1
+     - 10,171
+     - 1.09
+     - 6 x 2P 1024x16
+     - 0
+     -
+     - 8.86
+   * - ``dvr_regs``
+     - 1
+     - 5,977
+     - 0.09
+     - none
+     - 0
+     -
+     - 10.95
+   * - ``dvr_fdbuf``
+     - 1
+     - 5,169
+     - 0.68
+     - 4 x 2P 512x32
+     - 0
+     -
+     - 9.70
+   * - ``dvr_payload``
+     - 1
+     - 2,982
+     - 0.04
+     - none
+     - 0
+     -
+     - 12.39
+   * - ``dvr_coef_store``
+     - 1
+     - 2,651
+     - 0.93
+     - 9 x 2P 256x32
+     - 0
+     -
+     - 11.00
+   * - ``dvr_hdr``
+     - 1
+     - 1,030
+     - 0.01
+     - none
+     - 2
+     - once per header
+     - 13.38
+
+Timing
+~~~~~~
+
+In the first run the worst setup path of both builds ran from the chest's training-exponent
+shift through its smoothing rotator (1.19 ns). In the large build the same shift also started
+the chest's only other paths under 3 ns (2.40 ns, into the smoothing window). The chest now
+stores its scaled estimate at the last read of a subcarrier, which takes the scaling off those
+paths, and its own synthesis (``make synth SYN_TOPS=dvr_chest``) gives 3.91 ns where it gave
+1.18 ns.
+
+On the final tree the worst path of both builds runs from the chest's step count into the
+smoothing rows, with 3.57 ns in the large build and 4.42 ns in the small one. No register pair
+has less than 3 ns, and in the large build the prep follows with 4.57 ns.
+
+The worst hold miss of every unit is at an SRAM macro input, and the units without macros have
+none. These misses are left to the hold repair after clock tree synthesis, which the layout
+runs do with a margin of 0.2 ns (see Place and route below).
+
+Gate level
+----------
+
+``make gate`` takes the netlist that ``make synth`` wrote for one build (``GATE_TOP``, the
+small build by default) and stops with a message if it is missing. The SRAM macros are
+simulated with the functional view of the PDK's own Verilog models. Verilator cannot read the
+user primitives of the PDK's cell models, so for Verilator the cells are modelled from the
+functions in the PDK's Liberty file (Yosys ``read_liberty``). The figures below are from the
+small build's netlist of the first synthesis run.
+
+.. list-table:: Gate-level runs of the small build
+   :header-rows: 1
+   :widths: 12 16 42 30
+
+   * - Step (``GATE_STEPS``)
+     - Simulator
+     - What runs
+     - Result
+   * - ``reset``
+     - Icarus 13, PDK cell models, ``-gno-specify``
+     - The whole netlist from an all-X start (``dv/gate/tb_gate_reset.sv``): 8 cycles of
+       reset, 200 idle cycles with random sample strobes, a read of ``STATUS`` and 200 more
+       cycles. In every cycle after the first edge ``m_axis_tvalid``, ``pready``,
+       ``pslverr``, ``irq`` and ``rf_gain`` must be known, with ``m_axis_tvalid`` and ``irq``
+       low, ``pready`` equal to ``rst_n`` and ``rf_gain`` at 64.
+     - Passed. The outputs were unknown before the first edge, and the 409 checked cycles had
+       no error. The build took 36 minutes and about 4.8 GB, the run 3 minutes.
+   * - ``unit:viterbi``
+     - Verilator
+     - Every ``viterbi`` bench case that sets no parameter, on the netlist of ``dvr_viterbi``
+     - 9 of 9 cases passed, every decoded bit against the model, built in 5.9 minutes
+   * - ``unit:fft``
+     - Verilator
+     - Every ``fft`` bench case that sets no parameter, on the netlist of ``dvr_fft``
+     - 9 of 9 cases passed (against NumPy, as in ``make test``), built in 3.4 minutes
+   * - ``e2e``
+     - Verilator
+     - The ``top_e2e`` scenario ``GATE_SCENARIO`` (smoke) on the whole netlist, with the
+       harness built with ``DVR_GATE``, which leaves out its probes inside ``dvr_rx``
+     - Not run to the end
+
+The interface has no separate gain strobe, so ``rf_gain`` is checked alone. The unit benches
+keep their own drivers and checks and drop only the bound checkers, which look inside the
+RTL. A unit wrapper that ``dv/gate/run_gate.py`` writes into the build folder gives the
+netlist the unit's RTL ports.
+
+The ``e2e`` step has not been run to the end on the shared machine. Verilator's lint of the
+small build's netlist alone held 6.6 GB and had not finished when it was stopped after 19
+minutes (7.5 CPU minutes). A Yosys flattening of that netlist had reached 11 GB when it was
+stopped, which left no room beside the timing run of the large build.
+
+Place and route
+---------------
+
+``make pnr`` lays out units one at a time with the stock OpenROAD flow in ``FLOW_HOME``
+(platform ``ihp-sg13g2``), from synthesis through detailed routing, fill and the final
+report, for example ``make pnr PNR_UNITS="dvr_outbuf dvr_fdbuf"``. It runs on ``PNR_JOBS``
+cores (2 by default). Every unit uses the one template ``syn/pnr/config.mk``, which takes the
+sources, SRAM macros and synthesis settings of ``make synth`` from ``syn/config.mk``, so a
+unit's netlist is the one ``make synth`` gives. A unit's parameters come from
+``PNR_PARAMS_<unit>`` in the Makefile (the large build's sizes) and any floorplan setting of
+its own from ``PNR_SETTINGS_<unit>``.
+
+Every run is timed with the SDC of ``make synth`` at 60 MHz. Inputs arrive between 2% and 20%
+of the period after the clock edge, and outputs must settle 20% of the period before the next
+edge and hold until that edge. There are no timing exceptions. Timing is repaired at the slow
+and fast corners, and hold is repaired after clock tree synthesis with a margin of 0.2 ns,
+which covers the SRAM macro inputs.
+
+The floorplan differs from the flow's defaults in a few places:
+
+- The core is sized for 50% utilization with the macros counted, and sits 20 um inside the
+  die to leave room for the power ring.
+- ``syn/pnr/macros.tcl`` places the macros in two rows, along the lower and the upper core
+  edge, with a 10 um placement blockage around each. Every pin of these macros is on one edge,
+  so the lower row is mirrored and both rows face the logic between them. The unit's pins go
+  on the left and right die edges. Left to itself, the flow's macro placer stacked the macros
+  of ``dvr_outbuf`` in columns with 40 um channels between them, which left no room for the
+  pins' tie cells and wires, and global routing stopped with 2,967 overflows over the macros.
+- ``syn/pnr/pdn.tcl`` is the platform's grid with Metal5 stripes (2 um wide, 20 um pitch)
+  across every macro. They join the macros' Metal4 supply pins, ``VDD!`` and ``VDDARRAY!`` to
+  VDD and ``VSS!`` to VSS, and reach the TopMetal1 stripes of the core grid.
+- The floorplan's timing repair is replaced by removing synthesis buffers
+  (``REMOVE_ABC_BUFFERS``). Resets and enables are still unbuffered at that point, and the
+  repair sized gates against their wire-load delays for thousands of iterations without gain.
+  Buffering is done after placement.
+
+``syn/pnr/report.py`` reads each unit's final report (``6_report.json`` and its cell table),
+the last violation count of the detailed router, checked against the router's DRC report, and
+the file that ``syn/pnr/final.tcl`` writes from the flow's final-report hook, with the worst
+setup and hold slack of each corner and the number of signal nets without a wire. It fails on
+a missing file or section and on any line it cannot parse. Cells exclude fill cells and
+macros, the area includes the macros, and the run time is the sum of the flow's step times.
+
+.. list-table:: Layout runs
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Unit
+     - Parameters
+     - Result
+   * - ``dvr_outbuf``
+     - defaults of the large build (2,048-word ring, six 2P 1024x16 macros)
+     - Not finished. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and
+       1.15 mm2 with the macros in a 2.16 mm2 core (53%). Worst slack over both corners after
+       clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets
+       without overflow, and zero detailed-routing violations in the sixth iteration of the
+       router.
+
+Both runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna repairs that
+follow detailed routing, at about 10 minutes of pin access per routing pass on the loaded
+machine. The first run found 17 antenna violations, repaired them and routed again to zero
+violations, found 3 more and was stopped in its second antenna repair after about 90
+minutes. A second run, continued from the global route, again reached zero detailed-routing
+violations and 17 antenna violations and was stopped while it repaired them. Fill and the
+final report with the per-corner slack have therefore not run.
+
+The other units have not been laid out yet. Their macro rows need floorplan settings of their
+own. Two 685 um macros of ``dvr_fdbuf`` side by side, or five 703 um macros of
+``dvr_coef_store``, are wider than the square core that 50% utilization gives, and
+``syn/pnr/macros.tcl`` stops on a row that does not fit.
