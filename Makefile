@@ -159,16 +159,18 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 	  { tail -n 30 $(SYN_WORK)/sta/$*.txt; exit 1; }; \
 	echo "synth: $* timed in $$(( $$(date +%s) - start )) s"
 
-# Gate-level runs of a netlist from make synth, outside CI: the reset from an
-# unknown state in Icarus and unit benches on their units' netlists in
-# Verilator. GATE_STEPS=e2e runs a top_e2e scenario on the whole netlist.
+# Gate-level runs of a netlist from make synth, outside CI: the gate bench on
+# the RTL first, then the reset from an unknown state and one top_e2e packet
+# on the whole netlist in Icarus, and unit benches on their units' netlists in
+# Verilator. GATE_CASES picks the case folders of GATE_SCENARIO, all when empty.
 GATE_TOP ?= dvr_rx_small
-GATE_STEPS ?= reset unit:viterbi unit:fft
+GATE_STEPS ?= e2e_rtl reset e2e unit:viterbi unit:fft
 GATE_SCENARIO ?= smoke
+GATE_CASES ?= case01
 .PHONY: gate
 gate:
 	python3 dv/gate/run_gate.py --work $(SYN_WORK) --build $(abspath $(BUILD))/gate --top $(GATE_TOP) \
-	  --scenario $(GATE_SCENARIO) --jobs $(JOBS) $(GATE_STEPS)
+	  --scenario $(GATE_SCENARIO) $(if $(GATE_CASES),--e2e-cases $(GATE_CASES)) --jobs $(JOBS) $(GATE_STEPS)
 
 # Unit by unit layout with the OpenROAD flow in FLOW_HOME through routing and the final
 # report, one unit at a time, run by hand and not in CI. PNR_PARAMS_<unit> gives a unit's

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Gate-level runs of a netlist from make synth: one top_e2e scenario in
-Verilator and the reset from an unknown state in Icarus."""
+"""Gate-level runs of a netlist from make synth: the reset from an unknown
+state and one top_e2e packet in Icarus, and unit benches in Verilator."""
 
 import argparse
 import os
@@ -66,30 +66,93 @@ def cell_models(work):
     return models
 
 
-def e2e(args, netlist, models, work):
+def e2e_cases(args, work):
+    """Case folders of the scenario from the model, each with its gate.txt."""
     chains, streams = PARAMETERS[args.top]
-    work.mkdir(exist_ok=True)
-    cells = cell_models(work)
+    folder = work / "cases"
+    folder.mkdir(parents=True, exist_ok=True)
+    settings = [f"scenario={args.scenario}", f"chains={chains}", f"streams={streams}"]
+    run([sys.executable, TOP_E2E / "gen.py", folder, *settings], work / "gen.log", 900)
+    listed = [line.split()[0] for line in (folder / "plan.txt").read_text().splitlines() if line.strip()]
+    names = args.e2e_cases.split(",") if args.e2e_cases else listed
+    for name in names:
+        if name not in listed:
+            raise GateError(f"scenario {args.scenario} has no case {name}")
+        run([sys.executable, GATE / "gate_case.py", folder / name], work / f"{name}_gate_case.log", 300)
+    return [folder / name for name in names]
+
+
+def e2e_run(command, cases, work, timeout):
+    """Runs the bench on every case; a case passes on its TEST PASSED line."""
+    figures = []
+    failed = []
+    for case in cases:
+        log = work / f"{case.name}.log"
+        try:
+            seconds = run([*command, f"+case={case}"], log, timeout)
+            passed(log)
+            figures.append(f"{case.name} ran in {seconds:.0f} s")
+            print(f"PASS  {case.name}: ran in {seconds:.0f} s", flush=True)
+        except GateError as error:
+            print(f"FAIL  {case.name}: {error}", flush=True)
+            failed.append(case.name)
+    if failed:
+        raise GateError(f"{len(failed)} of {len(cases)} cases failed: {' '.join(failed)}")
+    return ", ".join(figures)
+
+
+def e2e(args, netlist, models, work):
+    """One top_e2e packet on the whole netlist in Icarus. The small build's
+    reset run took 36 minutes to build and ran about 2 cycles a second, and a
+    packet takes several thousand cycles, hence the timeouts."""
+    chains, streams = PARAMETERS[args.top]
+    work.mkdir(parents=True, exist_ok=True)
+    cases = e2e_cases(args, work)
+    cells = Path(os.environ["PDK_ROOT"]) / PLATFORM / "libs.ref" / "sg13g2_stdcell" / "verilog"
+    image = work / "e2e.vvp"
+    build = ["iverilog", "-g2012", "-gno-specify", "-DFUNCTIONAL", "-DDVR_GATE", "-s", "tb_gate_e2e",
+             f"-Ptb_gate_e2e.NUM_CHAINS={chains}", f"-Ptb_gate_e2e.NUM_STREAMS={streams}", "-o", image,
+             cells / "sg13g2_stdcell.v", cells / "sg13g2_udp.v", *models, netlist, GATE / "tb_gate_e2e.sv"]
+    build_seconds = run(["/usr/bin/time", "-f", "peak memory %M kB", *build], work / "build.log", 6 * 3600)
+    runs = e2e_run(["/usr/bin/time", "-f", "peak memory %M kB", "vvp", "-n", image], cases, work, 24 * 3600)
+    return f"built in {build_seconds:.0f} s, {runs}"
+
+
+def e2e_rtl(args, work):
+    """The same bench on the RTL in Verilator, and Icarus's parse of the bench
+    against a port-only dvr_rx, which needs no netlist."""
+    chains, streams = PARAMETERS[args.top]
+    work.mkdir(parents=True, exist_ok=True)
+    cases = e2e_cases(args, work)
     obj = work / "obj"
     build = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-Wno-PINNOTFOUND", "--x-assign", "unique", "--x-initial", "unique", "-j", str(args.jobs),
-        "--output-split", "20000", "--output-split-cfuncs", "500", "-DDVR_GATE", "-DFUNCTIONAL",
-        "--Mdir", obj, "--top-module", "tb_top_e2e", "-o", "sim",
-        f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}",
-        "-MAKEFLAGS", "OPT_FAST=-O1", "-f", GATE / "gate_e2e.f", cells, netlist, *models,
+        "--x-assign", "unique", "--x-initial", "unique", "-O2", "-j", str(args.jobs),
+        "--output-split-cfuncs", "500", "--Mdir", obj, "--top-module", "tb_gate_e2e", "-o", "sim",
+        f"-GNUM_CHAINS={chains}", f"-GNUM_STREAMS={streams}", "-F", "rtl/dvr_files.f",
+        GATE / "tb_gate_e2e.sv",
     ]
-    build_seconds = run(["/usr/bin/time", "-f", "peak memory %M kB", *build], work / "build.log", 4 * 3600)
+    build_seconds = run(build, work / "build.log", 3600)
+    runs = e2e_run([obj / "sim", "+verilator+rand+reset+2", "+verilator+seed+1"], cases, work, 3600)
 
-    case = work / args.scenario
-    case.mkdir(exist_ok=True)
-    settings = [f"scenario={args.scenario}", f"chains={chains}", f"streams={streams}"]
-    run([sys.executable, TOP_E2E / "gen.py", case, *settings], work / "gen.log", 900)
-    log = case / "log.txt"
-    sim_seconds = run([obj / "sim", f"+outdir={case}", "+verilator+rand+reset+2", "+verilator+seed+1",
-                       *("+" + setting for setting in settings)], log, 4 * 3600)
-    passed(log)
-    return f"built in {build_seconds:.0f} s, ran in {sim_seconds:.0f} s"
+    # Ports of dvr_rx as the Interface page gives them, flattened as in the netlist
+    ports = [("input", 1, "clk"), ("input", 1, "rst_n"), ("input", chains, "adc_valid"),
+             ("input", 12 * chains, "adc_i"), ("input", 12 * chains, "adc_q"), ("output", 7, "rf_gain"),
+             ("input", 1, "psel"), ("input", 1, "penable"), ("input", 1, "pwrite"), ("input", 12, "paddr"),
+             ("input", 32, "pwdata"), ("input", 4, "pstrb"), ("input", 3, "pprot"),
+             ("output", 32, "prdata"), ("output", 1, "pready"), ("output", 1, "pslverr"),
+             ("output", 1, "m_axis_tvalid"), ("input", 1, "m_axis_tready"), ("output", 32, "m_axis_tdata"),
+             ("output", 4, "m_axis_tkeep"), ("output", 1, "m_axis_tuser"), ("output", 1, "m_axis_tlast"),
+             ("output", 1, "irq")]
+    declarations = [f"    {direction} wire {f'[{width - 1}:0] ' if width > 1 else ''}{name}"
+                    for direction, width, name in ports]
+    ports_only = work / "dvr_rx_ports.v"
+    ports_only.write_text("// dvr_rx ports only, written by run_gate.py\nmodule dvr_rx (\n"
+                          + ",\n".join(declarations) + "\n);\nendmodule\n")
+    run(["iverilog", "-g2012", "-DDVR_GATE", "-s", "tb_gate_e2e", f"-Ptb_gate_e2e.NUM_CHAINS={chains}",
+         f"-Ptb_gate_e2e.NUM_STREAMS={streams}", "-o", work / "parse.vvp", ports_only,
+         GATE / "tb_gate_e2e.sv"], work / "parse.log", 600)
+    return f"built in {build_seconds:.0f} s, {runs}, and Icarus compiled the bench"
 
 
 def reset(args, netlist, models, work):
@@ -207,37 +270,48 @@ def unit_bench(args, netlist, models, work, unit_tb):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--work", type=Path, required=True, help="work folder of make synth")
+    parser.add_argument("--work", type=Path, help="work folder of make synth")
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--top", default="dvr_rx_small", choices=sorted(PARAMETERS))
     parser.add_argument("--scenario", default="smoke")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cases", help="cases of a unit bench separated by commas, all by default")
-    parser.add_argument("steps", nargs="*", default=["reset", "unit:viterbi", "unit:fft"],
-                        help="e2e, reset, or unit:NAME for the bench dv/tb/NAME")
+    parser.add_argument("--e2e-cases", help="case folders of the scenario for e2e and e2e_rtl separated by "
+                        "commas, all by default")
+    parser.add_argument("steps", nargs="*",
+                        default=["e2e_rtl", "reset", "e2e", "unit:viterbi", "unit:fft"],
+                        help="e2e, e2e_rtl, reset, or unit:NAME for the bench dv/tb/NAME")
     args = parser.parse_args()
 
-    netlist = args.work / "results" / PLATFORM / args.top / "base" / "1_2_yosys.v"
-    if not netlist.is_file():
-        print(f"gate: no netlist {netlist}, run make synth SYN_TOPS={args.top} first")
-        return 1
     work = (args.build / args.top).resolve()
     work.mkdir(parents=True, exist_ok=True)
+    netlist = models = None
+    if any(step != "e2e_rtl" for step in args.steps):
+        if args.work is None:
+            print("gate: no --work folder of make synth given")
+            return 1
+        netlist = args.work / "results" / PLATFORM / args.top / "base" / "1_2_yosys.v"
+        if not netlist.is_file():
+            print(f"gate: no netlist {netlist}, run make synth SYN_TOPS={args.top} first")
+            return 1
+        try:
+            models = sram_models(netlist)
+            ports = re.search(r"^\s*input\s+\[(\d+):0\]\s+adc_valid;", netlist.read_text(), re.M)
+            if not ports or int(ports.group(1)) + 1 != PARAMETERS[args.top][0]:
+                raise GateError(f"adc_valid of {netlist} does not match {args.top}")
+        except GateError as error:
+            print(f"gate: {error}")
+            return 1
 
     failures = 0
-    try:
-        models = sram_models(netlist)
-        ports = re.search(r"^\s*input\s+\[(\d+):0\]\s+adc_valid;", netlist.read_text(), re.M)
-        if not ports or int(ports.group(1)) + 1 != PARAMETERS[args.top][0]:
-            raise GateError(f"adc_valid of {netlist} does not match {args.top}")
-    except GateError as error:
-        print(f"gate: {error}")
-        return 1
     for step in args.steps:
         try:
             if step == "e2e":
                 figures = e2e(args, netlist, models, work / "e2e")
-                name = f"top_e2e.{args.scenario}"
+                name = f"top_e2e.{args.scenario} on the netlist"
+            elif step == "e2e_rtl":
+                figures = e2e_rtl(args, work / "e2e_rtl")
+                name = f"top_e2e.{args.scenario} on the RTL"
             elif step.startswith("unit:"):
                 name = step
                 figures = unit_bench(args, netlist, models, work / step.replace(":", "_"), step[5:])
