@@ -22,6 +22,7 @@ CAUSE_HDR_CRC = 2
 CAUSE_UNSUPPORTED = 3
 CAUSE_PREEMPTED = 4
 CAUSE_SIGNAL_LOST = 5
+CAUSE_DISABLED = 7
 
 RSSI_ABSENT = -128
 
@@ -54,6 +55,7 @@ EXTRA = {
     "signal_loss": dict(at=0.5, follow=1, rest=40, lost_at=0),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
     "order": dict(after=20, stray_len=160, weak_snr=8.0, rest=100),
+    "disable": dict(off=0, past=0, rest=20, after=40, rewrite=0.0),
 }
 
 
@@ -86,6 +88,9 @@ class Case:
     narrow: bool
     registers: list = field(default_factory=list)
     phase: int = 0
+    # Register writes timed on the capture: (input sample, address, data, pending),
+    # where pending names the packet whose record must not have arrived yet, or -1
+    writes: list = field(default_factory=list)
 
 
 def parse_settings(name, settings):
@@ -226,9 +231,13 @@ def _finish(opts, capture, sent):
                 chain_mask=mask, narrow=narrow, phase=opts["phase"] if narrow else 0)
 
     # ENABLE resets to 0, so every case switches the receiver on
-    ctrl = CTRL_ENABLE | (CTRL_NARROW if narrow else 0) | (mask << CTRL_CHAIN_MASK_LSB)
-    case.registers.append((CTRL_ADDRESS, ctrl))
+    case.registers.append((CTRL_ADDRESS, _ctrl(opts)))
     return case
+
+
+def _ctrl(opts):
+    narrow = CTRL_NARROW if opts["narrow"] else 0
+    return CTRL_ENABLE | narrow | (_mask(opts) << CTRL_CHAIN_MASK_LSB)
 
 
 def _aborted_bytes(sent, start, cut):
@@ -524,7 +533,46 @@ def case_order(opts, rng):
     return _finish(opts, capture, [p[1] for p in parts])
 
 
+def case_disable(opts, rng):
+    """A packet with CTRL.ENABLE cleared part way through it, then one that decodes.
+
+    ENABLE is cleared off samples after the first packet's start, or, with past
+    set, that many samples after its last one, while it drains. It is set again
+    rest samples after the later of that write and the packet's end, and the
+    second packet starts after samples later. With rewrite set, CTRL is written
+    again with its value unchanged that fraction of the way through the second
+    packet's payload. The capture runs in normal mode, where input and
+    processing samples are the same.
+    """
+    if opts["narrow"]:
+        raise ValueError("the disable case runs in normal mode only")
+    gap = opts["gap"]
+    first, first_sent, link = _packet(opts, rng)
+    second, second_sent, _ = _packet(opts, rng, link=link)
+    end = gap + first.shape[1]
+    if opts["past"]:
+        cleared = end + opts["past"]
+    else:
+        cleared = gap + opts["off"]
+        first_sent.cause, first_sent.pay_crc_ok = CAUSE_DISABLED, 0
+    enabled = max(cleared, end) + opts["rest"]
+    start = enabled + opts["after"]
+    capture = _assemble(opts, rng, [(first, first_sent, gap), (second, second_sent, start)],
+                        start + second.shape[1] + gap)
+    case = _finish(opts, capture, [first_sent, second_sent])
+
+    ctrl = _ctrl(opts)
+    case.writes = [(cleared, CTRL_ADDRESS, ctrl & ~CTRL_ENABLE, 0 if opts["past"] else -1),
+                   (enabled, CTRL_ADDRESS, ctrl, -1)]
+    if opts["rewrite"]:
+        data = second_sent.info.offsets["data"]
+        at = start + data + int(opts["rewrite"] * (second_sent.info.n_samples - data))
+        case.writes.append((at, CTRL_ADDRESS, ctrl, -1))
+    return case
+
+
 CASES = {
+    "disable": case_disable,
     "order": case_order,
     "single": case_single,
     "burst": case_burst,
@@ -605,6 +653,30 @@ def _air(sent):
     return (sent.start, sent.start + sent.info.n_samples - 1)
 
 
+def _receiver_config(case, traceback_depth=None):
+    from . import rx
+    return rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
+                       chain_mask=case.chain_mask, narrow=case.narrow, phase=case.phase,
+                       traceback_depth=traceback_depth)
+
+
+def _expected_of(case, result):
+    """The expect.txt block of one of the model receiver's records."""
+    sent = _match(case.sent, result.start)
+    fields = _fields_of(sent) if sent else (0, 0, 0, 0, 0, 0, int(case.narrow))
+    payload = bytes(result.payload)
+    rssi = [int(v) for v in result.rssi] + [RSSI_ABSENT] * (4 - len(result.rssi))
+    sinr = [int(v) for v in result.sinr] + [0] * (4 - len(result.sinr))
+    header = phy.header_word(result.hdr) if result.hdr is not None else 0
+    return Expected(start=sent.start if sent else int(result.start), fields=fields,
+                    result=(int(result.cause), int(bool(result.hdr_crc_ok)),
+                            int(bool(result.pay_crc_ok)), len(payload)),
+                    rssi=rssi[:4], sinr=sinr[:4], cfo=int(result.cfo),
+                    sco=int(result.sco), payload=payload, source="receiver",
+                    header=header, n_sym=int(result.n_sym), slips=int(result.slips),
+                    gain=locked_gain(rssi[:4]), air=_air(sent), reach=result.reach)
+
+
 def expected_from_receiver(case, traceback_depth=None):
     """Expected records from the floating-point receiver.
 
@@ -612,25 +684,66 @@ def expected_from_receiver(case, traceback_depth=None):
     steps instead of full traceback.
     """
     from . import rx
-    cfg = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
-                      chain_mask=case.chain_mask, narrow=case.narrow, phase=case.phase,
-                      traceback_depth=traceback_depth)
-    out = []
-    for result in rx.receive(case.samples, cfg):
-        sent = _match(case.sent, result.start)
-        fields = _fields_of(sent) if sent else (0, 0, 0, 0, 0, 0, int(case.narrow))
-        payload = bytes(result.payload)
-        rssi = [int(v) for v in result.rssi] + [RSSI_ABSENT] * (4 - len(result.rssi))
-        sinr = [int(v) for v in result.sinr] + [0] * (4 - len(result.sinr))
-        header = phy.header_word(result.hdr) if result.hdr is not None else 0
-        out.append(Expected(start=sent.start if sent else int(result.start), fields=fields,
-                            result=(int(result.cause), int(bool(result.hdr_crc_ok)),
-                                    int(bool(result.pay_crc_ok)), len(payload)),
-                            rssi=rssi[:4], sinr=sinr[:4], cfo=int(result.cfo),
-                            sco=int(result.sco), payload=payload, source="receiver",
-                            header=header, n_sym=int(result.n_sym), slips=int(result.slips),
-                            gain=locked_gain(rssi[:4]), air=_air(sent), reach=result.reach))
-    return out
+    cfg = _receiver_config(case, traceback_depth)
+    return [_expected_of(case, result) for result in rx.receive(case.samples, cfg)]
+
+
+def closed_first(case, close, cause, traceback_depth=None):
+    """The model's record of the capture's first packet closed on air at input sample close.
+
+    The packet is acquired as the receiver acquires it, and the record keeps
+    what the receiver knew by the close, with the onset of the event at the
+    close itself. Before the falling edge of the short training the record has
+    no acquisition estimate, so its CFO is 0. Returns (Expected, events), where
+    events gives the samples at which the record's fields change: detection,
+    falling edge, fine join, header result, first tracker report, stream SINR,
+    the ends of the data windows and every tracker report.
+    """
+    from . import rx
+    if case.narrow:
+        raise ValueError("closed_first works in normal mode only")
+    cfg = _receiver_config(case, traceback_depth)
+    scfg = cfg.acquisition
+    chains = rx._enabled_chains(case.samples, cfg)
+    raw = case.samples[chains]
+    metric, products = sync.delay_correlation(raw, scfg.corr_length)
+    power = sync.moving_power(raw, scfg.corr_length)
+    detection = sync.next_detection(sync.plateaus(metric, power, scfg), 0, scfg)
+    if detection is None:
+        raise ValueError("the model finds no detection")
+    coarse = sync.coarse_estimate(raw, metric, products, detection, scfg)
+    sums = sync.coarse_sums(raw, metric, products, detection, scfg)
+    acq = sync.acquire(raw, detection, metric, products, scfg,
+                       None if coarse is None else coarse[1], sums)
+    if acq is None or acq.t1_start > detection.index + scfg.window:
+        raise ValueError("the model does not acquire the first packet")
+    result = rx._receive_packet(raw, acq, chains, cfg, 1, (close, cause, close))
+    result.detected = detection.index
+    if coarse is None or coarse[0] >= close:
+        result.cfo = 0
+
+    # Sample of each change, from the model's budgets
+    header_start = acq.t1_start + 2 * phy.FFT_SIZE
+    training_start = header_start + phy.HDR_LEN
+    report = rx._samples_after(rx.TRACK_DELAY_CYCLES, 1)
+    header_windows = [header_start + n * phy.SYM_LONG + phy.SYM_LONG for n in range(phy.HDR_SYMS)]
+    events = dict(detection=detection.index, falling_edge=coarse[0] if coarse else None,
+                  fine_join=sync.fine_join(acq),
+                  header=training_start - 1 + rx._samples_after(rx.HEADER_DELAY_CYCLES, 1),
+                  tracked=header_windows[0] + report,
+                  reports=[end + report for end in header_windows])
+    if result.hdr is not None:
+        fields = result.hdr
+        nss = fields["nss"]
+        gi = phy.GI_SHORT if fields["sgi"] else phy.GI_LONG
+        data_start = training_start + phy.n_ltf(nss) * phy.SYM_LONG
+        symbol = phy.FFT_SIZE + gi
+        events["sinr"] = (data_start + symbol
+                          + rx._samples_after(rx.DETECT_DELAY_CYCLES + phy.NUM_DATA * nss, 1))
+        count = phy.n_sym(fields["length"], fields["mcs"], nss)
+        events["windows"] = [data_start + i * symbol + symbol for i in range(count)]
+        events["reports"] += [end + report for end in events["windows"]]
+    return _expected_of(case, result), events
 
 
 def expected_from_transmitter(case):
@@ -717,6 +830,12 @@ def write_files(out, case, expected, lost=None):
         write_config(config, case.registers)
     elif config.exists():
         config.unlink()
+    writes = out / "writes.txt"
+    if case.writes:
+        writes.write_text("".join(f"write {sample} {address:03x} {data:08x} {pending}\n"
+                                  for sample, address, data, pending in case.writes))
+    elif writes.exists():
+        writes.unlink()
 
 
 def write_case(name, seed, out, settings=None, use_receiver=None):
