@@ -29,6 +29,9 @@ module dvr_rx_harness
   localparam int IRQ_TRUNCATED = 4;
   localparam int IRQ_LOST_DET = 5;
   localparam int IRQ_FFT_OVERFLOW = 7;
+  localparam int STATUS_ARMED = 0;
+  localparam int STATUS_ON_AIR = 1;
+  localparam int CTRL_ENABLE = 0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -225,10 +228,7 @@ module dvr_rx_harness
     decimation: coverpoint cover_decimation {bins first = {0}; bins second = {1};}
     steering: coverpoint cover_bf {bins basic = {0}; bins beamformed = {1};}
     last_keep: coverpoint cover_keep {
-      bins keep_1 = {1};
-      bins keep_3 = {3};
-      bins keep_7 = {7};
-      bins keep_f = {15};
+      bins keep_1 = {1}; bins keep_3 = {3}; bins keep_7 = {7}; bins keep_f = {15};
     }
     mcs_streams: cross mcs, streams;
   endgroup
@@ -391,7 +391,7 @@ module dvr_rx_harness
       decoded_cover.sample();
       if (saturated) sample_agc(AGC_SATURATION_RECOVERY);
     end
-    saturated = 0;
+    saturated   = 0;
 
     // Where the packet was flushed
     cover_flush = flush_point_of(record);
@@ -435,8 +435,7 @@ module dvr_rx_harness
   // Chain mask as last written over APB
   always @(posedge clk) begin
     if (!rst_n) chain_mask <= '1;
-    else if (psel && penable && pwrite && paddr == REG_CTRL && pstrb[0])
-      chain_mask <= pwdata[7:4];
+    else if (psel && penable && pwrite && paddr == REG_CTRL && pstrb[0]) chain_mask <= pwdata[7:4];
   end
 
   // Gain steps, with a step down counted as a saturation step when the
@@ -469,13 +468,13 @@ module dvr_rx_harness
   always @(posedge clk) begin
     if (!rst_n) begin
       reserved_count <= 0;
-      record_count <= 0;
+      record_count   <= 0;
     end else begin
       reserved_count <= reserved_count + int'(dut.reserve_valid) - int'(dut.written.valid);
-      record_count <= record_count + int'(dut.record_valid) - int'(dut.written.valid);
+      record_count   <= record_count + int'(dut.record_valid) - int'(dut.written.valid);
       if (dut.reserve_valid || dut.record_valid) begin
         cover_in_flight = reserved_count + int'(dut.reserve_valid) - int'(dut.written.valid);
-        cover_waiting = record_count + int'(dut.record_valid) - int'(dut.written.valid);
+        cover_waiting   = record_count + int'(dut.record_valid) - int'(dut.written.valid);
         staging_cover.sample();
       end
     end
@@ -582,6 +581,135 @@ module dvr_rx_harness
     if (record.truncated != 0) records_truncated++;
   endfunction
 
+  // Register writes timed on the wave, from a case's writes.txt, and the
+  // rules that a cleared CTRL.ENABLE must keep: the search gain on rf_gain from
+  // the second cycle after the write, detection disarmed and no packet on air
+  // while the receiver is off, and detection armed again within 2 us of the
+  // enable. The Interface page says that rf_gain follows AGC.SEARCH_GAIN "from
+  // the cycle after a write", which we read as one cycle for the write to
+  // reach the register and one for rf_gain to follow it.
+  localparam int SETTLED_CYCLES = 30;
+  localparam int REARM_CYCLES = 120;
+  localparam logic [GAIN_W-1:0] SEARCH_GAIN_RESET = GAIN_W'(SEARCH_GAIN);
+
+  bit watch_search_gain = 0;
+  int gain_off_search = 0;
+  int writes_total = 0;
+  int writes_done = 0;
+  int write_mismatches = 0;
+
+  int gain_watched = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_search_gain) gain_watched++;
+    if (rst_n && watch_search_gain && rf_gain !== SEARCH_GAIN_RESET) begin
+      if (gain_off_search == 0)
+        $display(
+            "MISMATCH disable: rf_gain %0d while the receiver is disabled, expected %0d",
+            rf_gain,
+            SEARCH_GAIN_RESET
+        );
+      gain_off_search++;
+    end
+  end
+
+  function automatic void write_problem(string what);
+    write_mismatches++;
+    $display("MISMATCH disable: %s", what);
+  endfunction
+
+  task automatic check_status(string when, bit armed, bit check_on_air);
+    logic [31:0] value;
+    apb.read(REG_STATUS, value);
+    if (value[STATUS_ARMED] != armed || (check_on_air && value[STATUS_ON_AIR]))
+      write_problem($sformatf(
+                    "STATUS %h %s, expected ARMED %0b%s",
+                    value,
+                    when,
+                    armed,
+                    check_on_air ? " and ON_AIR 0" : ""
+                    ));
+  endtask
+
+  task automatic play_writes(string path);
+    int fd;
+    string line;
+    bit enabled;
+    enabled = 1;
+    fd = $fopen(path, "r");
+    if (fd == 0) test_fail({"cannot open ", path});
+    @(posedge clk iff xcvr.play_index == 0);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      int sample;
+      logic [31:0] address;
+      logic [31:0] data;
+      int pending;
+      if ($sscanf(line, "write %d %h %h %d", sample, address, data, pending) != 4)
+        test_fail({path, ": bad line ", line});
+      while (xcvr.play_index >= 0 && xcvr.play_index < sample) @(negedge clk);
+      if (xcvr.play_index < 0)
+        test_fail($sformatf("%s: the wave ended before sample %0d", path, sample));
+
+      // A record still to come shows that its packet drains at the write
+      if (pending >= 0 && scoreboard.received > pending)
+        write_problem(
+            $sformatf(
+            "the record of packet %0d arrived before the write at sample %0d", pending, sample));
+      if (address == 32'(REG_CTRL) && !enabled && data[CTRL_ENABLE]) begin
+        check_status("before the enable", 0, 1);
+        watch_search_gain = 0;
+      end
+      apb.write(address[11:0], data);
+      $display("write %h to %h at wave sample %0d, cycle %0d", data, address, sample, xcvr.cycle);
+
+      if (address == 32'(REG_CTRL) && enabled && !data[CTRL_ENABLE]) begin
+        @(negedge clk);
+        watch_search_gain = 1;
+        wait_cycles(SETTLED_CYCLES);
+        check_status("after the disable", 0, 1);
+        enabled = 0;
+      end else if (address == 32'(REG_CTRL) && !enabled && data[CTRL_ENABLE]) begin
+        logic [31:0] value;
+        longint since;
+        since = xcvr.cycle;
+        do
+        apb.read(REG_STATUS, value);
+        while (!value[STATUS_ARMED] && xcvr.cycle - since < REARM_CYCLES);
+        if (!value[STATUS_ARMED])
+          write_problem($sformatf("detection not armed %0d cycles after the enable", REARM_CYCLES));
+        else $display("armed %0d cycles after the enable", xcvr.cycle - since);
+        enabled = 1;
+      end
+      writes_done++;
+    end
+    $fclose(fd);
+  endtask
+
+  // Rules of the Interface page for a record closed by clearing CTRL.ENABLE,
+  // checked apart from the model's figures
+  function automatic string disabled_rules(dvr_packet packet);
+    dvr_record record;
+    record = packet.record;
+    if (record.truncated != 0) return "disabled record flagged truncated";
+    if (record.pay_crc_ok != 0 || record.pay_crc_checked != 0)
+      return "disabled record with a payload CRC result";
+    if (record.bytes != packet.payload.size() || record.bytes % 4 != 0)
+      return $sformatf(
+          "disabled record says %0d bytes, %0d delivered", record.bytes, packet.payload.size()
+      );
+    if (record.hdr_crc_ok == 0) begin
+      if (record.words[2] != 0)
+        return $sformatf("header word %h without a header", record.words[2]);
+      if (packet.payload.size() != 0) return "payload without a header";
+      if (record.data_syms != 0)
+        return $sformatf("%0d data symbols without a header", record.data_syms);
+      if (record.words[5] != 0) return $sformatf("SINR %h without a header", record.words[5]);
+    end
+    return "";
+  endfunction
+
   // Plays one model case from a folder: config.txt, wave.txt and expect.txt.
   // Returns the number of mismatches once every expected packet has arrived
   // and a quiet tail has passed, or after drain_cycles past the end of the wave.
@@ -604,6 +732,18 @@ module dvr_rx_harness
                 "%s/wave.txt has %0d chains, the build has %0d", dir, wave.chains, NUM_CHAINS));
 
     gain_before = xcvr.gain_target;
+    writes_total = 0;
+    writes_done = 0;
+    write_mismatches = 0;
+    gain_off_search = 0;
+    gain_watched = 0;
+    if (file_exists({dir, "/writes.txt"})) begin
+      int fd;
+      string line;
+      fd = $fopen({dir, "/writes.txt"}, "r");
+      while ($fgets(line, fd) != 0) writes_total++;
+      $fclose(fd);
+    end
     xcvr.clear_statistics();
     clipped_before = 0;
     lost_detections += expect_file.lost;
@@ -637,6 +777,13 @@ module dvr_rx_harness
                   extra++;
                   $display("MISMATCH packet %0d: %s", index, problem);
                 end
+                if (packet.record.cause == int'(CAUSE_DISABLED)) begin
+                  problem = disabled_rules(packet);
+                  if (problem != "") begin
+                    extra++;
+                    $display("MISMATCH packet %0d: %s", index, problem);
+                  end
+                end
                 measure_latency(packet, dir, index);
               end
             end
@@ -649,6 +796,11 @@ module dvr_rx_harness
                 wave_start_cycle = xcvr.play_start_cycle;
               end
             join_none
+            if (writes_total > 0) begin
+              fork
+                play_writes({dir, "/writes.txt"});
+              join_none
+            end
             xcvr.play(wave);
             for (int i = 0; i < drain_cycles && !scoreboard.done(); i++) @(negedge clk);
             wait_cycles(tail_cycles);
@@ -660,7 +812,18 @@ module dvr_rx_harness
 
     $display("xcvr: %0d clipped samples, %0d gain changes", xcvr.total_clipped(),
              xcvr.gain_history.size());
-    mismatches = scoreboard.report({"case ", dir}) + extra;
+    watch_search_gain = 0;
+    if (writes_done != writes_total) begin
+      extra++;
+      $display("MISMATCH disable: %0d of %0d timed writes done", writes_done, writes_total);
+    end
+    if (writes_total > 0)
+      $display("rf_gain watched over %0d cycles with the receiver disabled", gain_watched);
+    if (gain_off_search > 0) begin
+      extra++;
+      $display("MISMATCH disable: rf_gain off the search gain in %0d cycles", gain_off_search);
+    end
+    mismatches = scoreboard.report({"case ", dir}) + extra + write_mismatches;
   endtask
 
   // A set launched at transceiver cycle C is taken at the edge that host

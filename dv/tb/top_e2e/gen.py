@@ -529,6 +529,69 @@ def preempt_estimate(chains, streams):
                  settings=settings + [f"at={(offset + 0.5) / payload:.6f}"])
             for offset in offsets]
 
+# Samples kept between a disabling write and every event that changes the record
+DISABLE_MARGIN = 25
+
+
+def disabled_close(point):
+    """adjust function that puts the model's record closed at the disabling write in place.
+
+    The write lands about a sample after the one it is timed on. The close must
+    keep DISABLE_MARGIN samples from every event that changes the record, and
+    fall where point wants it: in the short training before the falling edge,
+    in the long training before the fine estimate, in the header after it and
+    before the first tracker report, or in the payload after the stream SINR.
+    """
+    def adjust(case, expected):
+        close = case.writes[0][0] + 1
+        record, events = cases.closed_first(case, close, cases.CAUSE_DISABLED)
+        times = [events[key] for key in ("detection", "falling_edge", "fine_join", "header",
+                                         "tracked", "sinr") if events.get(key) is not None]
+        times += events.get("windows", []) + events["reports"]
+        near = [t for t in times if abs(close - t) < DISABLE_MARGIN]
+        if near:
+            raise ValueError(f"the close at sample {close} lies within {DISABLE_MARGIN} samples "
+                             f"of the events at {near}")
+        wanted = {
+            "short": events["detection"] < close < events["falling_edge"],
+            "long": events["falling_edge"] < close < events["fine_join"],
+            "header": events["fine_join"] < close < min(events["tracked"], events["header"]),
+            "payload": events.get("sinr") is not None and events["sinr"] < close,
+        }
+        if not wanted[point]:
+            raise ValueError(f"the close at sample {close} is not in the {point} part, "
+                             f"events {events}")
+        record.flush = "payload" if point == "payload" else "acquisition"
+        expected[0] = record
+
+    return adjust
+
+
+def disable(chains, streams):
+    # CTRL.ENABLE cleared in the short training, the long training, the header
+    # and the payload of a packet, and once after a packet's last sample while it
+    # drains, which must then decode. Each time the enable is set again after
+    # the packet has left the air, and a packet 2 us later must decode. The
+    # payload case also writes CTRL unchanged in the second packet's payload.
+    # A carrier offset of 100 kHz tells the coarse, fine and missing estimates apart.
+    # The payload close falls half way between a data window's end and the
+    # tracker's report of the symbol before, because the rate still moves by up
+    # to 4 ppm from one symbol to the next there.
+    short = ["mcs=3", "length=300", "cfo=1e5"]
+    data = phy.PREAMBLE_LEN + phy.n_ltf(2) * phy.SYM_LONG
+    payload = ["mcs=3", "length=1000", "nss=2", "cfo=1e5", "rewrite=0.5",
+               f"off={data + 20 * phy.SYM_LONG + 47}"]
+    entries = [dict(name="disable", seed=1250 + i, redraw=3, adjust=disabled_close(point),
+                    settings=short + [f"off={off}"])
+               for i, (point, off) in enumerate((("short", 120), ("long", phy.STF_LEN + 100),
+                                                 ("header", 450)))]
+    entries.append(dict(name="disable", seed=1253, redraw=3, adjust=disabled_close("payload"),
+                        settings=payload))
+    entries.append(dict(name="disable", seed=1254, redraw=3,
+                        settings=["mcs=7", "length=1500", "cfo=1e5", "past=60"]))
+    return entries
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -571,6 +634,7 @@ SCENARIOS = {
     "one_chain": one_chain,
     "chain_mask": chain_mask,
     "preempt_estimate": preempt_estimate,
+    "disable": disable,
 }
 
 
