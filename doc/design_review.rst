@@ -1011,6 +1011,20 @@ too. All of them are part of the test suite.
        model's CRC passes.
      - top_e2e.stray (both builds)
      - fixed, stray_small passes
+   * - K8
+     - No top-level case cleared ``CTRL.ENABLE`` while a packet was in the receiver, so the
+       record with cause 7, the drain of a packet past the air and the return to the search
+       after the enable were seen in the ``pkt_ctrl`` bench alone.
+     - medium
+     - ``top_e2e.disable`` clears the enable in the short training, the long training, the
+       header and the payload, and once while a packet drains, then sets it again and
+       sends a packet 2 us later. The disabled records are held to the record table of the
+       Interface page and to the model's record closed at the write, and the bench checks
+       ``STATUS``, ``rf_gain`` and the re-arm time while the receiver is off and after it.
+     - top_e2e.disable (both builds)
+     - disable_large passes. disable_small fails on the SCO of the payload close, which
+       follows a one-sample tie of the fine boundary and not the disable (Test plan, the
+       failing cases)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -514,14 +514,33 @@ packet on both.
        in the first cycle after it, no beat after it, then a packet from sequence number 0
      - reset rules
      - exists
+   * - ``disable``
+     - ``CTRL.ENABLE`` cleared over APB 120 samples into a packet's short training, 100
+       samples into its long training, in its second header symbol and half way between two
+       data windows of a 2-stream payload, and once 60 samples after a packet's last sample
+       while it drains. Each packet on air gives exactly one record with cause 7, as the
+       model gives it when closed at the write: no header, payload or SINR before the header
+       result, CFO 0 before the falling edge, the coarse estimate before the fine one, and
+       the whole words decoded before the close. The record is never truncated, BYTES equals
+       the bytes sent, and the record and its counters and ``IRQ_STATUS.ABORT`` agree. The
+       draining packet decodes with cause 0 and its record comes after the write. While the
+       receiver is off ``STATUS`` shows neither ARMED nor ON_AIR and ``rf_gain`` holds the
+       search gain from the second cycle after the write. Detection is armed within 2 us of
+       setting the enable again, and a packet 2 us later decodes bit-exact. The payload case
+       also rewrites ``CTRL`` unchanged in the next packet's payload, which must decode. Every
+       close keeps 25 samples from the events that change its record, and the packets carry
+       100 kHz of carrier offset
+     - disable rule, snapshot
+     - exists; fails in the small build, see below
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode
      - strobe rule
      - planned
    * - top_mode_change
-     - writes to ``NARROW``, ``CHAIN_MASK`` and ``ENABLE`` during the header, training and
-       payload, cause 7 for the packet on air, draining packets complete, snapshot kept
+     - writes to ``NARROW`` and ``CHAIN_MASK`` during the header, training and payload, cause
+       7 for the packet on air, draining packets complete, snapshot kept (``ENABLE`` is
+       covered by ``disable``)
      - snapshot rule
      - planned
    * - top_regs
@@ -562,6 +581,13 @@ The top-level cases that fail on the design fail for these reasons:
   where the model gives 6. The model, which has no search AGC, detects it early, and with its
   own detection moved as late it gives 14 to 37, so the record SCO of this 17-symbol packet
   follows where the detection falls.
+- ``disable`` (small build): the record of the 2-stream packet disabled in its payload
+  reports an SCO of -80 where the model gives -121. The design follows the model's SCO from
+  symbol to symbol when the model's fine boundary is moved one sample later, to within 23
+  units over ten close points. That boundary sits on a step of the path rules: turned by 32
+  constant phases, the model's capture gives a T1 start at 589 (the model's own) 16 times, at
+  590 12 times and at 591 4 times. Every other field of the record is as the Interface page
+  gives it.
 - ``saturation_offset``: the static offset on quiet air qualifies a plateau 185 cycles after
   the receiver is enabled, before the DC estimates, which start from 0, have removed it.
   Every packet decodes, but the false triggers give records that the model does not.
