@@ -304,21 +304,35 @@ small build's netlist of the first synthesis run.
      - Verilator
      - Every ``fft`` bench case that sets no parameter, on the netlist of ``dvr_fft``
      - 9 of 9 cases passed (against NumPy, as in ``make test``), built in 3.4 minutes
+   * - ``e2e_rtl``
+     - Verilator, Icarus 13
+     - ``dv/gate/tb_gate_e2e.sv`` on the RTL for each case of ``GATE_CASES``, and an Icarus
+       compile of the bench against the ports of ``dvr_rx``
+     - Passed for the smoke cases ``case00`` and ``case01`` in both builds
    * - ``e2e``
-     - Verilator
-     - The ``top_e2e`` scenario ``GATE_SCENARIO`` (smoke) on the whole netlist, with the
-       harness built with ``DVR_GATE``, which leaves out its probes inside ``dvr_rx``
-     - Not run to the end
+     - Icarus 13, PDK cell models, ``-gno-specify``
+     - One smoke packet (``GATE_CASES``, ``case01`` by default) on the whole netlist, with the
+       checks of the top-level scoreboard
+     - Not run yet
 
 The interface has no separate gain strobe, so ``rf_gain`` is checked alone. The unit benches
 keep their own drivers and checks and drop only the bound checkers, which look inside the
 RTL. A unit wrapper that ``dv/gate/run_gate.py`` writes into the build folder gives the
 netlist the unit's RTL ports.
 
-The ``e2e`` step has not been run to the end on the shared machine. Verilator's lint of the
-small build's netlist alone held 6.6 GB and had not finished when it was stopped after 19
-minutes (7.5 CPU minutes). A Yosys flattening of that netlist had reached 11 GB when it was
-stopped, which left no room beside the timing run of the large build.
+The whole-netlist packet runs in Icarus, because Verilator's lint of the small build's
+netlist alone held 6.6 GB and had not finished after 19 minutes. ``run_gate.py`` writes the
+smoke scenario with the ``top_e2e`` generator, and ``dv/gate/gate_case.py`` turns the chosen
+case into one text file for the bench. The bench resets the receiver and sends the case's
+register writes over APB4. It then plays the model's wave at one set every third cycle,
+applies ``rf_gain`` through the transceiver's 0.8 us settling ramp and 12-bit quantization,
+and takes the stream under fixed-seed backpressure. The record and the payload are compared
+with the model's values with the tolerances of the top-level scoreboard. After a quiet tail
+the bench reads the status, the counters and ``IRQ_STATUS`` back and checks that the gain
+has returned to the search gain. The same bench runs on the RTL in Verilator (``e2e_rtl``),
+so a fault of the bench shows in minutes rather than after hours of gate-level simulation.
+Noise and backpressure come from a small generator of the bench's own, so both simulators
+see exactly the same samples.
 
 Place and route
 ---------------

@@ -140,13 +140,13 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.saturation_offset_large`: a static DC offset of up to 40 LSB on quiet air gives false triggers (cause 1 at gain 76, and cause 4 where a packet preempts one), because the DC estimates start from 0 and the DC left over correlates at delay 16. Every packet decodes.
 - `top_e2e.saturation_offset_small`: as `top_e2e.saturation_offset_large`.
 - `top_e2e.short_guard_second_large`: with narrow-mode packets on the second half-band phase, the 200-byte MCS 7 packet reports an SCO of 44 where the model gives 8, because its first path sits on a tie of the 1-bit matched filter and the design places T1 one set earlier.
+- `top_e2e.disable_small`: the record SCO of the packet disabled in its payload is -80 where the model gives -121, because the fine boundary sits on a one-sample tie, with which the model follows the design within 23 units. Every rule of the disabled records holds.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 - `top_e2e.sco_study_small`: (outside CI, not rerun since the model follows the front end's NCO phase) the record SCO is -61 where the model gives 2, because the last-path rule, which depends on the phase of the derotated sets, places T1 one sample later.
 
 ### Coverage shortfalls and mutants
 - `coverage.dvr_rx`: lines 88.5% in both builds, because Verilator counts the three return arms of `ltf_count` in `dvr_pkg` as 0 although every stream count runs.
 - `cover.records.cause.packet_timeout`: no top-level scenario holds a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
-- `cover.records.cause.disabled`: no top-level scenario clears `CTRL.ENABLE` in the middle of a packet, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.internal`: no top-level scenario runs out of FD-buffer slots, because disabled chains and flushed tags take none. The `fdbuf` and `pkt_ctrl` benches cover it.
 - `cover.staging.in_flight.packets[2]`: at most two packets are in flight at the top level, because a record enters the buffer within 1,200 cycles of its packet's end. The `pkt_ctrl` and `outbuf` benches cover three and four.
 - `cover.staging.in_flight.packets[3]`: as `cover.staging.in_flight.packets[2]`.
@@ -159,7 +159,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 ### Missed targets and unfinished work
 - Offset tolerance has no loss figure. Its results file keys rows by a digest of the sources, so `make offsets` starts afresh on this tree and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - No unit has a finished layout. Both `dvr_outbuf` runs reached zero detailed-routing violations and were stopped in the antenna repairs, and the other units need floorplans of their own for their macro rows.
-- The gate-level packet (`make gate GATE_STEPS=e2e`) has not run on a whole netlist, because Verilator's lint of the small build's netlist alone held 6.6 GB and had not finished after 19 minutes on the shared machine.
+- The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) has not run on a netlist yet. Its bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the final tree, and those of `make latency` and `make sweep` before the chest, noise-variance, front-end clipping and demapper changes.
 - Hold slack before clock tree synthesis is negative at SRAM macro inputs (-0.67 ns slow, -0.24 ns fast), left to the hold repair after clock tree synthesis.
 - The prep's QR datapath (`dvr_mimo_prep_qr`) has about 660 lines of logic, a little over the 600 at which a module is split.
@@ -178,6 +178,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - After a slip insert the front end repeats a sample set one cycle after the original, which the sync unit counts but keeps out of its correlators.
 - The first sets of the T1 window can run at the last early CFO estimate, because the coarse update reaches the NCO about 3 sets after the T1 start, and the legacy estimate keeps those products.
 - A preempted packet that ends after the stronger packet's signal is lost gave a false detection (cause 1, large build) in a trial, and `top_e2e.preempt_loss` now ends it under the stronger one.
+- The gate-level packet is played at 30 dB and -26 dBFS, where the gain that the transceiver applies barely matters, so it checks the AGC's index more than the gain's effect.
+- `top_e2e.disable` runs in normal mode only, and the specification gives no time from setting the enable to detection armed (the bench allows 2 us).
 - In narrow mode the AGC steps on clipping of the 20 MS/s codes but raises the gain on the decimated power, so strong out-of-band power could be raised back into clipping. No case has such a signal.
 - With two-stream short packets the design's SCO can lie more than 2 ppm from the model's (3 of 28 random draws, none in the suite).
 - Some multipliers work on fewer than half of the cycles at the top rate, each for a reason in its unit page (front-end half-band, once-per-set products of the AGC and acquisition, the tracker, two detector groups).
