@@ -79,14 +79,16 @@ module dvr_deint
   logic         [            1:0][  ADDR_W-1:0]            rd_addr;
   logic         [            1:0][MAX_BPSC-1:0][LLR_W-1:0] rd_data;
 
-  // Input gate. Subcarriers of a flushed symbol are taken and dropped, and a
-  // subcarrier of the tag in the cycle of its flush is taken even into a full
-  // buffer, because the demapper drops it from its output at that edge.
+  // Input gate. Subcarriers of a flushed symbol are taken and dropped. The
+  // flush port stays out of ready, so that it never reaches the detector's
+  // FIFO pop through the demapper in the same cycle. A subcarrier of the tag
+  // that waits on a full buffer in the cycle of its flush is not taken, and
+  // the demapper drops it from its output at that edge instead.
   assign discard_match = discard_active && (llr.tag == discard_tag);
   assign flush_incoming = pkt.flush_valid && (pkt.flush_tag == llr.tag);
   assign discard_now = discard_match || flush_incoming;
   assign flush_filling = pkt.flush_valid && (fill_sc != '0) && (pkt.flush_tag == block_tag);
-  assign llr.ready = discard_now || !buffer_full[fill_index];
+  assign llr.ready = discard_match || !buffer_full[fill_index];
   assign accept = llr.valid && llr.ready;
   assign write = accept && !discard_now && !flush_filling;
   assign commit = write && llr.last;

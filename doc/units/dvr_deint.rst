@@ -144,10 +144,16 @@ Nothing else of a flushed tag reaches us after the flush cycle. The detector wit
 at once, and the demapper drops the tag's subcarriers from all four of its stages at the flush
 (see ``dvr_demap``). Only the demapper's output register can still offer one in the flush cycle
 itself, for example the first header subcarrier of a packet preempted just before its header
-was equalized. We take a subcarrier of the flushed tag in that cycle even when the fill buffer
-is full, because the demapper drops whatever it still holds of the tag at that edge, and we
-drop it together with the rest of its symbol as above. No cycle count is involved, so a demapper whose
-output is held for any time after the flush behaves the same.
+was equalized. If the fill buffer has room we take it and drop it together with the rest of its
+symbol as above. If the fill buffer is full we leave it, and the demapper drops it at that
+edge, as it does with whatever else it holds of the tag. No cycle count is involved, so a
+demapper whose output is held for any time after the flush behaves the same.
+
+``llr.ready`` is high when the fill buffer is free or the offered subcarrier's tag is being
+dropped. It comes from our own registers and the offered tag only, never from ``flush_valid``
+or ``flush_tag``. Through the demapper's stage enables it reaches the detector's FIFO pop in
+the same cycle, so a flush compare in it would make a combinational path from packet control
+through three units.
 
 Since the detector never sends the rest of a cut symbol, a stream that sees no other tag
 afterwards would keep dropping that tag. A parameter broadcast for the tag therefore ends its
@@ -172,11 +178,27 @@ subcarrier must be dropped, or it opens a symbol that the next packet's subcarri
 and the checker's ``a_last_position`` assertion fails. The case ends with a stream-1 symbol cut
 after 20 subcarriers, whose rest never comes, and the same tag in use again with new
 parameters and nothing of another tag in between. Before the broadcast ended the drop, the new
-packet lost its first symbol. Subcarriers held back longer than the flush cycle are the
-demapper's to drop, and its bench checks that in the case ``flush``. The bound checker
-``dvr_deint_chk`` holds the handshake, symbol length, buffer, bank and output space
-assertions, and the proof in ``dv/formal`` shows that no subcarrier is written into a buffer
-between the first and the last read of its symbol, under any flush and output stall.
+packet lost its first symbol. In ``late_flush`` the fill buffer has room at every such flush,
+so the subcarrier is taken. The case ``late_full`` runs the same packets with the output
+stalled on 80% of cycles, so the buffer is full at each of these flushes and the testbench,
+standing in for the demapper, withdraws the subcarrier after the flush cycle. It fails if no
+flush meets a full buffer. Subcarriers held back longer than the flush cycle are the
+demapper's to drop, and its bench checks that in the case ``flush``.
+
+The case ``ready_cone`` checks the rule on ``ready`` in the netlist. It elaborates
+``dvr_deint`` and ``dvr_demap`` in Yosys, maps them to gates, and walks back from ``llr.ready``
+and ``soft_in.ready`` through logic to the unit inputs, stopping at registers and synchronous
+memory reads. The case fails if ``pkt.flush_valid`` or ``pkt.flush_tag`` lies in either cone,
+if a cone misses the input it must hold (``llr.tag`` and ``llr_out.ready``), or if Yosys does
+not run, and then runs the ``stream`` packets. Because the demapper's ``soft_in.ready`` depends
+on nothing but its own registers and ``llr_out.ready``, the two cones together show that no
+flush input reaches the detector's pop in the same cycle.
+
+The bound checker ``dvr_deint_chk`` holds the handshake, symbol length, buffer, bank and
+output space assertions. A waiting input subcarrier may go away only in the cycle of its tag's
+flush. The proof in ``dv/formal`` shows that no subcarrier is written into a buffer between the
+first and the last read of its symbol, under any flush and output stall, with a source that
+may drop a waiting subcarrier when its tag is flushed.
 
 .. list-table::
    :header-rows: 1
@@ -202,4 +224,11 @@ between the first and the last read of its symbol, under any flush and output st
      - 4 resets, all delivered steps equal
    * - ``late_flush``
      - 70% input except on subcarriers in a flush cycle, 30% output
-     - all 9,232 delivered steps equal
+     - all 9,232 delivered steps equal, the 4 flush-cycle subcarriers taken and dropped
+   * - ``late_full``
+     - none on input, 80% output
+     - all 8,913 delivered steps equal, the 4 flush-cycle subcarriers left to the demapper
+   * - ``ready_cone``
+     - none, plus the no-idle-cycle check
+     - no flush input in either ``ready`` cone (``llr.tag`` for ``llr.ready``,
+       ``llr_out.ready`` and ``rst_n`` for ``soft_in.ready``), all steps equal

@@ -147,6 +147,11 @@ so bubbles are squeezed out while ``llr_out.ready`` is low. ``soft_in.ready`` is
 stage 1 is empty or moving. With ``llr_out.ready`` held high the throughput is one subcarrier
 per cycle and at most four subcarriers are inside the unit.
 
+``soft_in.ready`` is combinational from ``llr_out.ready`` and our valid bits alone, and it
+drives the detector's FIFO pop in the same cycle. The flush therefore only acts on the valid
+bits at the edge, and the deinterleaver keeps it out of ``llr_out.ready`` as well. The case
+``ready_cone`` of the ``deint`` bench checks both cones in the netlist.
+
 Flushes
 -------
 
@@ -156,7 +161,8 @@ and a subcarrier of the tag offered on ``soft_in`` in that cycle is taken and dr
 exception is the output register. If it holds a subcarrier of the tag and ``llr_out.ready`` is
 high in the flush cycle, that subcarrier leaves, and the deinterleaver drops it there. Otherwise
 ``llr_out.valid`` falls at the next edge without a transfer, which is the only case in which it
-does. Nothing of the tag leaves after the flush cycle until a new subcarrier of the tag enters,
+does. This happens, for example, when the deinterleaver's fill buffer is full in the flush
+cycle. Nothing of the tag leaves after the flush cycle until a new subcarrier of the tag enters,
 however long the output is held. Subcarriers of other tags keep their order.
 
 For example, four header subcarriers of tag 2 are inside while the output is held for 30

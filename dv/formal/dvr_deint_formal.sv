@@ -61,7 +61,7 @@ module dvr_deint_formal
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    held_valid <= rst_n && llr.valid && !llr.ready;
+    held_valid <= rst_n && llr.valid && !llr.ready && !(pkt.flush_valid && pkt.flush_tag == llr.tag);
     held_tag <= llr.tag;
     held_stream <= llr.stream;
     held_modulation <= llr.modulation;
@@ -69,8 +69,8 @@ module dvr_deint_formal
     else if (llr.valid && llr.ready) source_sc <= llr.last ? '0 : source_sc + 1'b1;
   end
 
-  // The source holds a symbol's fields, keeps a word it offered, sends a valid
-  // modulation and a stream the large build has
+  // The source holds a symbol's fields, keeps a word it offered until taken or
+  // flushed, sends a valid modulation and a stream the large build has
   logic symbol_going;
   logic [TAG_W-1:0] symbol_tag;
   logic [STREAM_W-1:0] symbol_stream;

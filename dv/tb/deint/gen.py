@@ -92,6 +92,11 @@ def main():
     outdir = Path(sys.argv[1])
     options = dict(arg.split("=", 1) for arg in sys.argv[2:] if "=" in arg)
     outdir.mkdir(parents=True, exist_ok=True)
+    if options.get("cone") == "1":
+        sys.path.insert(0, str(Path(__file__).resolve().parent))
+        import ready_cone
+        if ready_cone.check(outdir / "cone") != 0:
+            sys.exit(1)
     rng = np.random.default_rng(2024)
     items = []
     expect = []

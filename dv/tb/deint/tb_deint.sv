@@ -69,6 +69,10 @@ module tb_deint;
   int resets = 0;
   int lost = 0;
   int delivered_flushed = 0;
+  bit late_offered = 0;
+  int late_taken = 0;
+  int late_dropped = 0;
+  bit late_full;
   int latency_min = 1 << 30;
   int latency_max = 0;
 
@@ -89,6 +93,7 @@ module tb_deint;
     if (!$value$plusargs("out_stall=%d", out_stall_permille)) out_stall_permille = 0;
     if (!$value$plusargs("check_rate=%d", check_rate)) check_rate = 0;
     if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
+    late_full = $test$plusargs("late_full");
 
     fd = $fopen({dir, "/items.txt"}, "r");
     if (fd == 0) fail("cannot open items.txt");
@@ -163,6 +168,10 @@ module tb_deint;
     $display("%0d steps match the model, %0d blocks ended, %0d resets", checked - skipped - lost,
              blocks, resets);
     $display("flushed blocks: %0d steps delivered, %0d dropped", delivered_flushed, skipped);
+    $display("subcarriers in the cycle of their flush: %0d taken, %0d left to the demapper",
+             late_taken, late_dropped);
+    if (late_full && late_dropped == 0)
+      fail("no flush met a subcarrier of its tag at a full buffer");
     $display("first symbol's last subcarrier to the block's first step: %0d..%0d cycles",
              latency_min, latency_max);
     if (check_rate != 0)
@@ -259,11 +268,19 @@ module tb_deint;
 
   // Next item: a packet mark, a parameter broadcast, a flush or a subcarrier.
   // A late subcarrier comes in the cycle of the flush before it, as the
-  // demapper's output can still hold one of the flushed tag then.
+  // demapper's output can still hold one of the flushed tag then. If the
+  // deinterleaver does not take it in that cycle, the demapper drops it.
   task automatic drive();
+    bit offered;
+    offered = late_offered;
+    late_offered = 0;
     pkt.param_valid <= 1'b0;
     pkt.flush_valid <= 1'b0;
-    if (llr.valid && !llr.ready) begin
+    if (offered && llr.valid && !llr.ready) begin
+      late_dropped++;
+      next_item++;
+      idle();
+    end else if (llr.valid && !llr.ready) begin
       // hold
     end else if (next_item < items.size() && items[next_item].is_mark) begin
       idle();
@@ -284,7 +301,10 @@ module tb_deint;
       flushed_tag = items[next_item].tag;
       after_flush = 0;
       next_item++;
-      if (next_item < items.size() && items[next_item].is_late) drive_subcarrier(next_item);
+      if (next_item < items.size() && items[next_item].is_late) begin
+        drive_subcarrier(next_item);
+        late_offered = 1;
+      end
     end else if (next_item < items.size() && (items[next_item].is_late || $urandom_range(
             999
         ) >= in_stall_permille)) begin
@@ -305,6 +325,7 @@ module tb_deint;
       if (trellis.valid && trellis.ready) check_step();
       if (llr.valid && llr.ready) begin
         if (items[next_item].opens != 0) open_cycles.push_back(cycles);
+        if (late_offered) late_taken++;
         next_item++;
       end
     end
@@ -325,6 +346,7 @@ module tb_deint;
       flushed_tag = -1;
       in_block = 0;
       resets++;
+      late_offered = 0;
       rst_n <= 1'b0;
       reset_left = 3;
       idle();
