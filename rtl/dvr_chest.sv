@@ -12,25 +12,24 @@ module dvr_chest
     parameter int NUM_CHAINS  = MAX_CHAINS,
     parameter int NUM_STREAMS = MAX_STREAMS
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic              [ NUM_CHAINS-1:0]                 chain_mask,
-    input  logic              [            7:0]                 smooth_snr,
-           dvr_event_if.dst                                     fd_done,
-           dvr_pkt_if.unit                                      pkt,
-           dvr_fdrd_if.reader                                   fd,
-    output logic                                                fd_priority,
-           dvr_chmat_if.src                                     chmat,
-    output logic                                                pilot_valid,
-    output logic              [            1:0]                 pilot_index,
-    output logic              [      TAG_W-1:0]                 pilot_tag,
-    output logic                                                pilot_legacy,
-    output logic              [   STREAM_W-1:0]                 pilot_nss_m1,
-    output chan_t             [NUM_STREAMS-1:0][NUM_CHAINS-1:0] pilot_data,
-    output logic                                                snr_valid,
-    output logic              [      TAG_W-1:0]                 snr_tag,
-    output logic signed       [           11:0]                 snr_db,
-    output logic              [            1:0]                 smooth_kernel
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                       [ NUM_CHAINS-1:0]                 chain_mask,
+    input  logic                       [            7:0]                 smooth_snr,
+           dvr_event_if.dst                                              fd_done,
+           dvr_pkt_if.unit                                               pkt,
+           dvr_fdrd_if.priority_reader                                   fd,
+           dvr_chmat_if.src                                              chmat,
+    output logic                                                         pilot_valid,
+    output logic                       [            1:0]                 pilot_index,
+    output logic                       [      TAG_W-1:0]                 pilot_tag,
+    output logic                                                         pilot_legacy,
+    output logic                       [   STREAM_W-1:0]                 pilot_nss_m1,
+    output chan_t                      [NUM_STREAMS-1:0][NUM_CHAINS-1:0] pilot_data,
+    output logic                                                         snr_valid,
+    output logic                       [      TAG_W-1:0]                 snr_tag,
+    output logic signed                [           11:0]                 snr_db,
+    output logic                       [            1:0]                 smooth_kernel
 );
 
   localparam int SLOT_W = 3;
@@ -323,7 +322,7 @@ module dvr_chest
   assign fd.req_bin = smoothing ? walk_bin : POS_BIN[issue_pos];
   assign fd.req_release = !sum_pass &&
       (smoothing ? walk_place : issue_pos) == POS_W'(POSITIONS - 1);
-  assign fd_priority = fd.req_valid && smoothing && issue_last_read && !plan_can_wait;
+  assign fd.req_priority = fd.req_valid && smoothing && issue_last_read && !plan_can_wait;
   assign issue_fire = issuing && (issue_virtual || fd.req_ready);
   assign plan_fire = smoothing && issue_fire && issue_last_read;
 

@@ -14,22 +14,21 @@ module dvr_fdbuf
     localparam int SLOT_W     = $clog2(SLOTS),
     localparam int DESC_W     = TAG_W + 3 + SYM_W + SLIP_W + EXP_W
 ) (
-    input  logic                                           clk,
-    input  logic                                           rst_n,
-    input  logic              [NUM_CHAINS-1:0]             chain_mask,
-           dvr_bin_if.dst                                  spectrum      [PIPES],
-           dvr_fdrd_if.buffer                              chest_rd,
-    input  logic                                           chest_priority,
-           dvr_fdrd_if.buffer                              track_rd,
-           dvr_fdrd_if.buffer                              det_rd,
-           dvr_pkt_if.unit                                 pkt,
-           dvr_event_if.dst                                boundary,
-           dvr_event_if.src                                done,
-           dvr_event_if.src                                overrun,
-    output logic              [     SLOTS-1:0]             slot_full,
-    output logic              [     SLOTS-1:0][DESC_W-1:0] slot_desc,
-    output logic              [      SLOT_W:0]             free_count,
-    output logic                                           slot_available
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                       [NUM_CHAINS-1:0]             chain_mask,
+           dvr_bin_if.dst                                           spectrum      [PIPES],
+           dvr_fdrd_if.priority_buffer                              chest_rd,
+           dvr_fdrd_if.buffer                                       track_rd,
+           dvr_fdrd_if.buffer                                       det_rd,
+           dvr_pkt_if.unit                                          pkt,
+           dvr_event_if.dst                                         boundary,
+           dvr_event_if.src                                         done,
+           dvr_event_if.src                                         overrun,
+    output logic                       [     SLOTS-1:0]             slot_full,
+    output logic                       [     SLOTS-1:0][DESC_W-1:0] slot_desc,
+    output logic                       [      SLOT_W:0]             free_count,
+    output logic                                                    slot_available
 );
 
   localparam int READERS = 3;
@@ -247,7 +246,7 @@ module dvr_fdbuf
   end
 
   // Read arbitration, round robin after the last grant. A chest request with
-  // chest_priority is granted at once and takes the chest's turn early, so the
+  // req_priority is granted at once and takes the chest's turn early, so the
   // round robin then passes over the chest once. The chest asks for it at most
   // once between two of its reads granted in turn, which keeps the wait of
   // the other ports to three cycles.
@@ -290,7 +289,7 @@ module dvr_fdbuf
     end
   end
 
-  assign urgent = chest_priority && chest_rd.req_valid;
+  assign urgent = chest_rd.req_priority && chest_rd.req_valid;
   assign early = urgent && !turn_grant[CHEST];
   assign read_fire = |grant;
   assign chest_rd.req_ready = grant[CHEST];

@@ -381,8 +381,6 @@ module dvr_rx
   end
 
   // Frequency-domain buffer
-  logic chest_priority;
-
   /* verilator lint_off PINCONNECTEMPTY */  // slot table views are for the bound checker
   dvr_fdbuf #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -392,7 +390,6 @@ module dvr_rx
       .chain_mask    (snapshot.chain_mask[NUM_CHAINS-1:0]),
       .spectrum      (spectrum),
       .chest_rd      (chest_rd),
-      .chest_priority(chest_priority),
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),
@@ -426,7 +423,6 @@ module dvr_rx
       .fd_done      (slot_done),
       .pkt          (pkt),
       .fd           (chest_rd),
-      .fd_priority  (chest_priority),
       .chmat        (chmat),
       .pilot_valid  (pilot_valid),
       .pilot_index  (pilot_index),

@@ -313,7 +313,7 @@ that is granted a cycle late lands a cycle late, and its plan then has to fit on
 further on. With two streams that can fail, because a producing step holds the rotators at
 L and L + 3, and a later step can fit its raw row into the gap between them where a cycle
 later it would meet the mean row. A last read whose plan fits now but would not fit a cycle
-later therefore raises ``fd_priority``, and the FD buffer grants it in the same cycle (see
+later therefore raises ``fd.req_priority``, and the FD buffer grants it in the same cycle (see
 ``dvr_fdbuf``). With three and four streams the reserved cycles leave no gap that a later
 step fits, and in the bench only two-stream passes ask. Since only last reads ask and a
 two-stream step has two reads, the chest asks at most once between two of its reads granted
@@ -443,8 +443,9 @@ Port                     Type                             Meaning
 ``smooth_snr``           in, 8 bits                       ``CHEST.SMOOTH_SNR`` of the snapshot, dB
 ``fd_done``              ``dvr_event_if.dst``             slot completions from ``dvr_fdbuf``
 ``pkt``                  ``dvr_pkt_if.unit``              parameters and flushes
-``fd``                   ``dvr_fdrd_if.reader``           chest port of the FD buffer
-``fd_priority``          out                              the read on ``fd`` must be granted now
+``fd``                   ``dvr_fdrd_if.priority_reader``  chest port of the FD buffer, with
+                                                          ``req_priority`` set when the read must
+                                                          be granted now
 ``chmat``                ``dvr_chmat_if.src``             channel matrices to prep
 ``pilot_valid``          out                              a pilot beat was handed over on ``chmat``
 ``pilot_index``          out, 2 bits                      pilot p

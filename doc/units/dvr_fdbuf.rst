@@ -87,14 +87,16 @@ Reading
 
 There is one RAM read per cycle, and it returns the requested bin of every chain. The three
 ports (chest, tracker, detector) are served round robin, starting after the port granted
-last. ``req_ready`` is combinational from the three ``req_valid`` inputs and
-``chest_priority``. Data returns on ``rsp_valid`` exactly two cycles after the handshake, in
+last. ``req_ready`` is combinational from the three ``req_valid`` inputs and the chest's
+``req_priority``. Data returns on ``rsp_valid`` exactly two cycles after the handshake, in
 request order, and the bins of disabled chains read as zero. A port that raises
 ``req_valid`` holds it, with its slot, bin and release, until it is granted.
 
-The chest sets ``chest_priority`` with a read that must be granted in the cycle it is raised,
-which is the last read of a smoothing step whose rotator plan would not fit a cycle later (see
-``dvr_chest``). Such a read is granted at once, whatever the round robin would pick. It counts
+The chest sets ``req_priority`` on its port with a read that must be granted in the cycle it
+is raised, which is the last read of a smoothing step whose rotator plan would not fit a cycle
+later (see ``dvr_chest``). The member belongs to the ``priority_reader`` and
+``priority_buffer`` modports of ``dvr_fdrd_if``, which only the chest's port uses. The tracker
+and the detector connect through ``reader`` and ``buffer``, which leave it out. Such a read is granted at once, whatever the round robin would pick. It counts
 as the chest's turn taken early. Unless the chest was next in turn anyway, the pointer stays
 where it is, and while another port asks, the round robin passes over the chest until it has
 come round past the chest's place. The chest may ask for priority at most once between two of
@@ -120,8 +122,8 @@ Port                   Type                         Meaning
 ``clk``, ``rst_n``     in                           clock, synchronous active-low reset
 ``chain_mask``         in, ``NUM_CHAINS`` bits      enabled chains from the snapshot
 ``spectrum``           ``dvr_bin_if.dst`` array     one per FFT pipeline
-``chest_rd``           ``dvr_fdrd_if.buffer``       chest read port
-``chest_priority``     in                           the chest's read must be granted now
+``chest_rd``           ``dvr_fdrd_if``              chest read port, with ``req_priority``
+                       ``.priority_buffer``         (the read must be granted now)
 ``track_rd``           ``dvr_fdrd_if.buffer``       tracker read port
 ``det_rd``             ``dvr_fdrd_if.buffer``       detector read port
 ``pkt``                ``dvr_pkt_if.unit``          flushes

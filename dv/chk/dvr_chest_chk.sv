@@ -180,7 +180,7 @@ bind dvr_chest dvr_chest_chk #(
     .req_slot(fd.req_slot),
     .req_bin(fd.req_bin),
     .req_release(fd.req_release),
-    .req_priority(fd_priority),
+    .req_priority(fd.req_priority),
     .rsp_valid(fd.rsp_valid),
     .context_fetch(context_pipe[1].valid && context_pipe[1].fetch),
     .queue_push(queue_push),

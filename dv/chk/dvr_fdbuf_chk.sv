@@ -192,7 +192,7 @@ bind dvr_fdbuf dvr_fdbuf_chk #(
     .req_valid(req_valid),
     .req_release(req_release),
     .grant(grant),
-    .chest_priority(chest_priority),
+    .chest_priority(chest_rd.req_priority),
     .req_slot(req_slot),
     .rsp_valid({det_rd.rsp_valid, track_rd.rsp_valid, chest_rd.rsp_valid}),
     .flush_valid(pkt.flush_valid),

@@ -65,6 +65,7 @@ module dvr_fdbuf_formal
   assign chest_rd.req_release = req_release[0];
   assign chest_rd.req_slot = req_slot[0];
   assign chest_rd.req_bin = req_bin[0];
+  assign chest_rd.req_priority = chest_priority;
   assign track_rd.req_valid = req_valid[1];
   assign track_rd.req_release = req_release[1];
   assign track_rd.req_slot = req_slot[1];
@@ -90,7 +91,6 @@ module dvr_fdbuf_formal
       .chain_mask    (chain_mask),
       .spectrum      (spectrum),
       .chest_rd      (chest_rd),
-      .chest_priority(chest_priority),
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),

@@ -117,7 +117,6 @@ module tb_chest;
   logic [TAG_W-1:0] snr_tag;
   logic signed [11:0] snr_db;
   logic [1:0] smooth_kernel;
-  logic chest_priority;
 
   dvr_bin_if spectrum[PIPES] ();
   dvr_fdrd_if #(.NUM_CHAINS(NUM_CHAINS)) chest_rd ();
@@ -144,7 +143,6 @@ module tb_chest;
       .chain_mask(chain_mask),
       .spectrum(spectrum),
       .chest_rd(chest_rd),
-      .chest_priority(chest_priority),
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
@@ -168,7 +166,6 @@ module tb_chest;
       .fd_done(done),
       .pkt(pkt),
       .fd(chest_rd),
-      .fd_priority(chest_priority),
       .chmat(chmat),
       .pilot_valid(pilot_valid),
       .pilot_index(pilot_index),
@@ -214,7 +211,7 @@ module tb_chest;
         other_valid[r] = 1'b0;
       end else if (!other_valid[r] || other_granted[r]) begin
         other_valid[r] = $urandom_range(0, 99) < contend_percent ||
-            (contend_last && chest_priority);
+            (contend_last && chest_rd.req_priority);
         other_bin[r] = BIN_IDX_W'($urandom_range(0, FFT_SIZE - 1));
       end
     end
@@ -229,8 +226,8 @@ module tb_chest;
   always @(negedge clk) begin
     if (rst_n && chest_rd.req_valid && dut.smoothing && dut.issue_last_read) begin
       if (!chest_rd.req_ready) last_read_waits++;
-      if (chest_priority) priority_reads++;
-      if (chest_priority && (track_rd.req_valid || det_rd.req_valid)) priority_contended++;
+      if (chest_rd.req_priority) priority_reads++;
+      if (chest_rd.req_priority && (track_rd.req_valid || det_rd.req_valid)) priority_contended++;
     end
   end
 

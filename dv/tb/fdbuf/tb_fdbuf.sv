@@ -101,7 +101,6 @@ module tb_fdbuf;
       .chain_mask(chain_mask),
       .spectrum(spectrum),
       .chest_rd(chest_rd),
-      .chest_priority(chest_priority),
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),
@@ -147,6 +146,7 @@ module tb_fdbuf;
   assign chest_rd.req_slot = rd_slot[0];
   assign chest_rd.req_bin = rd_bin[0];
   assign chest_rd.req_release = rd_release[0];
+  assign chest_rd.req_priority = chest_priority;
   assign rd_ready[0] = chest_rd.req_ready;
   assign rsp_valid[0] = chest_rd.rsp_valid;
   assign rsp_data[0] = chest_rd.rsp_data;

@@ -86,7 +86,6 @@ module tb_mimo;
       .chain_mask({NUM_CHAINS{1'b1}}),
       .spectrum(spectrum),
       .chest_rd(chest_rd),
-      .chest_priority(1'b0),
       .track_rd(track_rd),
       .det_rd(det_rd),
       .pkt(pkt),

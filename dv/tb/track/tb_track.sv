@@ -171,7 +171,6 @@ module tb_track;
       .chain_mask    ('1),
       .spectrum      (spectrum),
       .chest_rd      (chest_rd),
-      .chest_priority(1'b0),
       .track_rd      (track_rd),
       .det_rd        (det_rd),
       .pkt           (pkt),
