@@ -173,31 +173,39 @@ if no priority read met a request of another reader.
 
 The proof in ``dv/formal`` lets disabled chains send bursts as well.
 
-Results of ``python3 dv/run_tests.py fdbuf``:
+Every process of the bench that draws random numbers (the two pipeline drivers, the three
+readers and the flush driver) has its own ``dvr_random`` stream. A stream depends only on the
+seed and on its own draws, so the order in which the simulator runs the processes never
+changes what they draw, and a failing case replays from its seed. The seed is ``+seed`` if
+given, which ``gen.py`` takes as well, or else the simulator's ``+verilator+seed``, and the
+bench prints it on its first line. ``run_tests.py --seed`` therefore changes the readers'
+and drivers' choices over the same stimulus file.
+
+Results of ``python3 dv/run_tests.py fdbuf`` at seed 1:
 
 ==================  ==========  ===========  =======  ========  ========  ===========  ===========
 Case                Chains      Symbols      Bins     Flushes   Overruns  Peak held    Longest
                                              checked                      slots        wait
 ==================  ==========  ===========  =======  ========  ========  ===========  ===========
-traffic_large       4           522          48441    0         0         8            2
-traffic_mask        3 of 4      505          45753    0         0         8            2
-traffic_small       2           503          46154    0         0         8            2
-flush_large         4           288          18471    8         0         8            2
-flush_small         2           299          21653    8         0         7            2
-overrun_large       4           21           2070     0         4         8            2
-overrun_small       2           21           2027     0         2         8            2
-traffic_mask_one    1 of 4      467          41529    0         0         8            2
-traffic_mask_pair   2 of 4      550          51073    0         0         8            2
-traffic_mask_small  1 of 2      495          44820    0         0         8            2
-flush_mask          1 of 4      291          18477    8         0         8            2
-overrun_mask        1 of 4      21           2032     0         1         8            2
-late_flush_large    4           288          18556    8         0         8            2
-late_flush_small    2           299          22105    8         0         7            2
-priority_large      4           522          48555    0         0         8            4, 3
-priority_small      2           503          45546    0         0         8            4, 3
+traffic_large       4           522          48272    0         0         8            2
+traffic_mask        3 of 4      505          46009    0         0         8            2
+traffic_small       2           503          46136    0         0         8            2
+flush_large         4           288          18228    8         0         8            2
+flush_small         2           299          22190    8         0         8            2
+overrun_large       4           21           2128     0         4         8            2
+overrun_small       2           21           2159     0         2         8            2
+traffic_mask_one    1 of 4      467          42318    0         0         8            2
+traffic_mask_pair   2 of 4      550          51023    0         0         8            2
+traffic_mask_small  1 of 2      495          45470    0         0         8            2
+flush_mask          1 of 4      291          19090    8         0         8            2
+overrun_mask        1 of 4      21           2128     0         1         8            2
+late_flush_large    4           288          19163    8         0         8            2
+late_flush_small    2           299          21833    8         0         7            2
+priority_large      4           522          48152    0         0         8            4, 3
+priority_small      2           503          45535    0         0         8            4, 3
 ==================  ==========  ===========  =======  ========  ========  ===========  ===========
 
 The longest wait is in cycles from ``req_valid`` to the grant, over all three ports. In the
 ``priority`` cases it is given for the chest's reads in turn and then for the tracker and the
-detector, and the chest's priority reads waited 0 cycles. Of their 2,287 and 2,446 priority
-reads, 851 and 797 met a request of another reader.
+detector, and the chest's priority reads waited 0 cycles. Of their 2,401 and 2,440 priority
+reads, 828 and 813 met a request of another reader.

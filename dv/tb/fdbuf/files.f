@@ -1,4 +1,5 @@
 rtl/dvr_pkg.sv
+dv/lib/dvr_tb_pkg.sv
 rtl/dvr_bin_if.sv
 rtl/dvr_fdrd_if.sv
 rtl/dvr_pkt_if.sv

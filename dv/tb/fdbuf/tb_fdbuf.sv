@@ -1,6 +1,7 @@
 // FD buffer testbench: FFT bursts from gen.py, three random readers, flush and overrun
 module tb_fdbuf;
   import dvr_pkg::*;
+  import dvr_tb_pkg::dvr_random;
 
   parameter int NUM_CHAINS = 4;
 
@@ -42,6 +43,27 @@ module tb_fdbuf;
   int bin_re[MAX_SYMBOLS][NUM_CHAINS][FFT_SIZE];
   int bin_im[MAX_SYMBOLS][NUM_CHAINS][FFT_SIZE];
   string case_name;
+
+  // Random streams, one for each process that draws. Each stream depends only
+  // on the seed and on its own draws, so the order in which the simulator
+  // runs the processes never changes what they draw. The seed is +seed, which
+  // gen.py takes as well, or else the simulator's +verilator+seed.
+  int seed;
+  dvr_random pipe_rng[PIPES];
+  dvr_random reader_rng[READERS];
+  dvr_random flush_rng;
+
+  function automatic int unsigned stream_seed(input int index);
+    return {seed[27:0], 4'(index)};
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    for (int p = 0; p < PIPES; p++) pipe_rng[p] = new(stream_seed(p));
+    for (int r = 0; r < READERS; r++) reader_rng[r] = new(stream_seed(PIPES + r));
+    flush_rng = new(stream_seed(PIPES + READERS));
+    $display("seed %0d", seed);
+  end
 
   initial begin
     string outdir;
@@ -228,7 +250,7 @@ module tb_fdbuf;
   int allowed = 0;
 
   task automatic drive_burst(input int p, input int n, input int c);
-    repeat ($urandom_range(0, 4)) @(posedge clk);
+    repeat (pipe_rng[p].range(0, 4)) @(posedge clk);
     #1;
     if (!sent(n)) return;
     for (int i = 0; i < FFT_SIZE; i++) begin
@@ -250,8 +272,8 @@ module tb_fdbuf;
       @(posedge clk);
       #1;
       bin_valid[p] = 1'b0;
-      if ($urandom_range(0, 15) == 0) begin
-        repeat ($urandom_range(1, 3)) @(posedge clk);
+      if (pipe_rng[p].range(0, 15) == 0) begin
+        repeat (pipe_rng[p].range(1, 3)) @(posedge clk);
         #1;
       end
     end
@@ -407,28 +429,35 @@ module tb_fdbuf;
         #1;
         if (hold_readers || owned[r].size() == 0) continue;
         if ((cycle / 3000) % 2 == 1) begin
-          repeat ($urandom_range(0, 300)) @(posedge clk);
+          repeat (reader_rng[r].range(0, 300)) @(posedge clk);
           #1;
           if (hold_readers || owned[r].size() == 0) continue;
         end
-        pick = $urandom_range(0, owned[r].size() - 1);
+        pick = reader_rng[r].range(0, owned[r].size() - 1);
         slot = owned[r][pick];
         n = slot_symbol[slot];
         if (block_tag[sym_tag[n]]) continue;
         owned[r].delete(pick);
         if ($test$plusargs("debug")) $display("%0d reader %0d picks slot %0d symbol %0d", cycle, r, slot, n);
         busy_tag[r] = sym_tag[n];
-        count = $urandom_range(0, 3) == 0 ? $urandom_range(1, FFT_SIZE) : FFT_SIZE;
+        count = reader_rng[r].range(0, 3) == 0 ? reader_rng[r].range(1, FFT_SIZE) : FFT_SIZE;
         order.delete();
         for (int k = 0; k < FFT_SIZE; k++) order.push_back(k);
-        order.shuffle();
+        for (int k = FFT_SIZE - 1; k > 0; k--) begin
+          int other;
+          int value;
+          other = reader_rng[r].range(0, k);
+          value = order[k];
+          order[k] = order[other];
+          order[other] = value;
+        end
         for (int j = 0; j < count; j++) begin
           rd_valid[r] = 1'b1;
           rd_slot[r] = SLOT_W'(slot);
           rd_bin[r] = BIN_IDX_W'(order[j]);
           rd_release[r] = j == count - 1;
           if (r == 0 && priority_percent > 0)
-            chest_priority = chest_in_turn && $urandom_range(0, 99) < priority_percent;
+            chest_priority = chest_in_turn && reader_rng[r].range(0, 99) < priority_percent;
           forever begin
             @(negedge clk);
             if (r == 0 && chest_priority && !rd_ready[r]) fail("priority read not granted at once");
@@ -446,8 +475,8 @@ module tb_fdbuf;
           #1;
           rd_valid[r] = 1'b0;
           if (r == 0) chest_priority = 1'b0;
-          if ($urandom_range(0, 3) == 0) begin
-            repeat ($urandom_range(1, 3)) @(posedge clk);
+          if (reader_rng[r].range(0, 3) == 0) begin
+            repeat (reader_rng[r].range(1, 3)) @(posedge clk);
             #1;
           end
         end
@@ -463,7 +492,7 @@ module tb_fdbuf;
     for (int n = 0; n < num_symbols; n++) begin
       if (sym_mark[n] != 1) continue;
       while (started[0] <= n && started[PIPES-1] <= n) @(posedge clk);
-      repeat ($urandom_range(0, 40)) @(posedge clk);
+      repeat (flush_rng.range(0, 40)) @(posedge clk);
       #1;
       block_tag[sym_tag[n]] = 1'b1;
       dead[sym_packet[n]] = 1'b1;
