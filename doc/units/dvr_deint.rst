@@ -196,7 +196,11 @@ flush input reaches the detector's pop in the same cycle.
 
 The bound checker ``dvr_deint_chk`` holds the handshake, symbol length, buffer, bank and
 output space assertions. A waiting input subcarrier may go away only in the cycle of its tag's
-flush. The proof in ``dv/formal`` shows that no subcarrier is written into a buffer between the
+flush. The checker also counts the idle output cycles inside a block once its first symbol has
+been read, by the block's modulation, and prints them at the end of a run. In
+``top_e2e.max_packet_large`` (4,095 bytes, four streams, MCS 7, short guard) the 64-QAM blocks
+of all four streams show none, and stream 0's header block shows 24, because its second
+symbol is still being written when the first has been read. The proof in ``dv/formal`` shows that no subcarrier is written into a buffer between the
 first and the last read of its symbol, under any flush and output stall, with a source that
 may drop a waiting subcarrier when its tag is flushed.
 
