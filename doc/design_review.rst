@@ -1011,6 +1011,58 @@ too. All of them are part of the test suite.
        model's CRC passes.
      - top_e2e.stray (both builds)
      - fixed, stray_small passes
+   * - K3
+     - ``dvr_deint`` raised ``llr.ready`` for a subcarrier of a tag in the cycle of that tag's
+       flush, so its ``ready`` went through the flush tag compare. Through the demapper's
+       stage enables this reached the detector's FIFO pop in the same cycle, a combinational
+       path from the flush port through two units' ready into a third unit's pop.
+     - medium
+     - ``llr.ready`` comes from the unit's own registers and the offered tag only (the fill
+       buffer is free, or the tag is being dropped). A subcarrier of the flushed tag that
+       waits on a full fill buffer in the flush cycle is no longer taken. The demapper drops
+       it from its output register at that edge, as it already did whenever its output was
+       held. Flushed tags are still dropped by tag wherever they are. The deinterleaver's
+       checker lets a flush end a waiting input, and its proof lets the source drop one.
+     - deint.ready_cone (Yosys walk of the combinational cones of ``dvr_deint``'s
+       ``llr.ready`` and ``dvr_demap``'s ``soft_in.ready``, which must hold no flush input),
+       deint.late_full (a flush-cycle subcarrier at a full buffer) and every other deint
+       case; demap, mimo, viterbi; ``make formal`` task ``dvr_deint``; top_e2e.max_packet_large,
+       latency, preempt_phases, preempt and mcs_streams (both builds)
+     - fixed. On the earlier RTL ready_cone fails with both flush inputs in the cone of
+       ``llr.ready`` and late_full fails because every flush-cycle subcarrier was taken. All
+       named cases pass, and max_packet_large shows no idle decoder cycle in its 64-QAM blocks
+       after their first symbol, at 856 cycles as before
+   * - K5
+     - The chest's priority request was a flat port beside the FD-buffer read interface
+       (``fd_priority`` of ``dvr_chest`` into ``chest_priority`` of ``dvr_fdbuf``), where the
+       house style carries every connection between units in an interface.
+     - low
+     - ``req_priority`` is a member of ``dvr_fdrd_if``. The chest drives it through the new
+       ``priority_reader`` modport and the FD buffer reads it on its chest port through
+       ``priority_buffer``. The tracker and the detector keep ``reader`` and ``buffer``,
+       which leave it out, so nothing drives or reads it on their ports.
+     - fdbuf (priority_large, priority_small and every other case), chest (contend_last_large,
+       contend_last_small, contend_last_lowsnr_large and every other case), track, mimo,
+       ``make formal`` task ``dvr_fdbuf``, ``make lint``, ``make elab``
+     - fixed, all named cases pass, and lint and elaboration are clean in both builds and
+       every unit
+   * - K7
+     - The ``fdbuf`` bench was reported to check a different number of bins from run to run
+       at one seed. Its six drawing processes (two pipeline drivers, three readers and the
+       flush driver) took every draw, and the readers' ``shuffle()``, from the simulator's one
+       shared generator. What each process drew therefore depended on the order in which the
+       processes ran and on how many draws the others and the C++ library's shuffle had made,
+       not on the seed alone.
+     - low
+     - Each drawing process has its own ``dvr_random`` stream, seeded from ``+seed`` (which
+       ``gen.py`` takes as well) or else ``+verilator+seed``, and its process number. The
+       shuffle is a Fisher-Yates on the reader's own stream, and the bench prints its seed.
+     - fdbuf (all 16 cases)
+     - fixed. Two runs of all 16 cases at seed 1 give the same counts, and seed 2 changes the
+       count of bins checked in every case, as does ``+seed``. The difference between runs
+       did not show on this tree before the change either, in two full runs, four parallel
+       runs of five cases and a run with coverage, so the reported difference is not
+       reproduced here
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
