@@ -169,9 +169,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
 - For a timeout record's coarse estimate the model does not follow the return towards the search gain 160 sets after a timeout, nor the restart that comes with it.
 - The post-detection SINR is 2 to 4 dB optimistic against the true channel, from channel-estimation error, in the model and the design alike, so the record comparison is not affected.
-- The `fdbuf` bench checks a different number of bins from run to run at one seed, so a failure could not be replayed exactly.
 - The receiver's copy of the gain index resets to 0 where the AGC's resets to 64, so the DC estimates hold for the first 16 sets after the enable.
-- The deinterleaver's `ready` depends on the flush port through the flush tag compare, which reaches the detector's FIFO pop in the same cycle.
+- The decoder's idle cycles after a block's first symbol are counted by the deinterleaver's checker and printed at the top level, where no test asserts them. The `deint` bench asserts that none occur.
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire and a missing reset is found only through the random initial state. Its coverage also misses some function arms that run, so lookup functions show missed lines and the detector's functions use single-armed `if`s.
 - The detector's chain-sum limit (`shift_soft` in `dvr_mimo_det`) is never reached by a test, because it needs a data bin about 512 times the channel estimate's level.
 - The proofs are limited in scope. Closure assumes an acquisition timeout within 1,152 cycles and the smallest watchdog limits (margin 0, normal mode, up to 3 data symbols), the detector's re-arm proof leaves out the correlator, the packet table is proved at 4 entries and the output buffer with a 32-word ring, and counter saturation has no planted fault.
