@@ -19,9 +19,7 @@ module dvr_agc_det
     input cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    dvr_sample_if.dst raw_in,
-
-    input logic raw_clip,
+    dvr_raw_if.dst raw_in,
 
     input logic room,
     input logic acq_timeout,
@@ -109,7 +107,6 @@ module dvr_agc_det
       .restart      (restart),
       .hold_long    (coarse_active),
       .raw_in       (raw_in),
-      .raw_clip     (raw_clip),
       .out_valid    (tick),
       .out_index    (index),
       .out_ready    (ready),
@@ -144,11 +141,22 @@ module dvr_agc_det
 
   assign mode_change = rst_n && (mask_seen != cfg.chain_mask || narrow_seen != cfg.narrow);
 
+  // No search until the front end's DC estimates have settled, because the
+  // residual of a fast start correlates at delay 16. The sums restart when
+  // they settle, so no product from before takes part.
+  logic settled_seen;
+  logic settle_rise;
   logic searching;
   logic search_on;
 
-  assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0];
-  assign search_on = searching && !mode_change;
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled_seen <= 1'b0;
+    else settled_seen <= raw_in.dc_settled;
+  end
+
+  assign settle_rise = raw_in.dc_settled && !settled_seen;
+  assign searching   = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0] && raw_in.dc_settled;
+  assign search_on   = searching && !mode_change;
 
   // Per-set conditions
   logic signed [LEVEL_W-1:0] level_now;
@@ -550,12 +558,12 @@ module dvr_agc_det
   // the search gain, because products of noise against the packet's last sets,
   // normalized by the noise power alone, would qualify a plateau. For the same
   // reason the end of a tail that still carried the packet restarts.
-  assign restart = rst_n && (((gain_change || done_close || (tail_end && tail_seen)) &&
+  assign restart = rst_n && (((gain_change || done_close || (tail_end && tail_seen) || settle_rise) &&
       cfg.enable) || mode_change);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rf_gain <= 7'd64;
+      rf_gain <= GAIN_RESET;
       since_change <= '0;
     end else begin
       rf_gain <= gain_next;

@@ -21,9 +21,7 @@ module dvr_agc_det_corr
     input logic                  restart,
     input logic                  hold_long,
 
-    dvr_sample_if.dst raw_in,
-
-    input logic raw_clip,
+    dvr_raw_if.dst raw_in,
 
     output logic                                    out_valid,
     output logic        [          31:0]            out_index,
@@ -117,7 +115,7 @@ module dvr_agc_det_corr
 
   always_ff @(posedge clk) begin
     if (take) begin
-      saturated0 <= raw_clip;
+      saturated0 <= raw_in.clip;
       for (int c = 0; c < NUM_CHAINS; c++) begin
         sample0[c] <= masked[c];
       end

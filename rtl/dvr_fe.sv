@@ -1,8 +1,9 @@
 // Chain front end. Sets taken by the strobe rule are checked for full-scale
 // codes, cleared of DC per chain and, in narrow mode, decimated by 2; that
 // raw stream goes to the AGC and detector with a clip flag from the codes as
-// captured. A copy is derotated by the shared NCO and can drop or repeat one
-// set on command before it goes to sync and the window buffer.
+// captured and a flag that every enabled chain's DC estimate has settled. A
+// copy is derotated by the shared NCO and can drop or repeat one set on
+// command before it goes to sync and the window buffer.
 module dvr_fe
   import dvr_pkg::*;
 #(
@@ -34,25 +35,25 @@ module dvr_fe
     input  logic                     slip_insert,
     output logic                     slip_ack,
 
-    dvr_sample_if.src raw_out,
+    dvr_raw_if.src    raw_out,
     dvr_sample_if.src rot_out,
 
-    // Clip flag of every raw set, counter increments
-    output logic                  raw_clip,
+    // Counter increments
     output logic [NUM_CHAINS-1:0] sat_inc,
     output logic                  drop_inc
 );
 
   localparam int MARK_W = $clog2(2 * STF_LEN);
-  localparam int LEARN_W = DC_SHIFT;
-  localparam int DC_SHIFT_W = $clog2(DC_SHIFT + 1);
-  localparam logic [LEARN_W-1:0] LEARN_DONE = LEARN_W'(1 << (DC_SHIFT - 1));
   localparam logic signed [SAMPLE_W-1:0] CODE_MAX = SAMPLE_W'((1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [SAMPLE_W-1:0] CODE_MIN = SAMPLE_W'(1 <<< (SAMPLE_W - 1));
 
   logic narrow_last;
   logic [NUM_CHAINS-1:0] mask_last;
   logic restart;
+  logic [NUM_CHAINS-1:0] dc_clear;
+  logic [NUM_CHAINS-1:0] chain_settled;
+  logic raw_clip;
+  logic dc_settled;
 
   logic set_valid;
   sample_t [NUM_CHAINS-1:0] set_data;
@@ -75,7 +76,9 @@ module dvr_fe
   logic slip_repeat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Restart on disable or a mode or mask change
+  // Restart on disable or a mode or mask change. The DC estimates belong to
+  // the 20 MS/s capture of a chain, not to the mode, so they are cleared only
+  // while the unit or their own chain is off.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       narrow_last <= 1'b0;
@@ -88,6 +91,8 @@ module dvr_fe
 
   assign restart = !rst_n || !cfg_enable || cfg_chain_mask == '0
       || cfg_narrow != narrow_last || cfg_chain_mask != mask_last;
+
+  assign dc_clear = {NUM_CHAINS{!cfg_enable}} | ~cfg_chain_mask;
 
   // Set capture
   dvr_fe_strobe #(
@@ -170,7 +175,7 @@ module dvr_fe
   logic dc_mark;
 
   assign mark_last = cfg_narrow ? MARK_W'(2 * STF_LEN - 1) : MARK_W'(STF_LEN - 1);
-  assign dc_mark = set_valid && !dc_hold && mark_count == mark_last;
+  assign dc_mark   = set_valid && !dc_hold && mark_count == mark_last;
 
   always_ff @(posedge clk) begin
     if (restart || dc_rewind || dc_relearn) begin
@@ -180,44 +185,21 @@ module dvr_fe
     end
   end
 
-  // After a relearn the n-th unheld set moves the estimate by 2^-K with K the
-  // bit length of n, limited at DC_SHIFT, which is close to a running mean
-  // until the full shift is reached. The estimate then follows the new gain
-  // within tens of sets, whatever it held before.
-  logic [LEARN_W-1:0] learn_count;
-  logic [DC_SHIFT_W-1:0] learn_shift;
-
-  always_ff @(posedge clk) begin
-    if (restart || dc_rewind) begin
-      learn_count <= LEARN_DONE;
-    end else if (dc_relearn) begin
-      learn_count <= '0;
-    end else if (set_valid && !dc_hold && learn_count != LEARN_DONE) begin
-      learn_count <= learn_count + 1'b1;
-    end
-  end
-
-  always_comb begin
-    learn_shift = '0;
-    for (int b = 0; b < LEARN_W; b++) begin
-      if (learn_count[b]) learn_shift = DC_SHIFT_W'(b + 1);
-    end
-  end
-
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
     dvr_fe_dc #(
         .DC_SHIFT(DC_SHIFT)
     ) u_dc (
         .clk       (clk),
         .rst_n     (rst_n),
-        .clear     (restart),
+        .clear     (dc_clear[c]),
         .hold      (dc_hold),
-        .shift     (learn_shift),
+        .relearn   (dc_relearn),
         .mark      (dc_mark),
         .rewind    (dc_rewind),
         .in_valid  (set_valid),
         .in_sample (set_data[c]),
-        .out_sample(dc_data[c])
+        .out_sample(dc_data[c]),
+        .settled   (chain_settled[c])
     );
 
     dvr_fe_halfband u_halfband (
@@ -254,8 +236,19 @@ module dvr_fe
     end
   end
 
+  // Settled once the fast start of every enabled chain is done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc_settled <= 1'b0;
+    end else begin
+      dc_settled <= cfg_chain_mask != '0 && &(chain_settled | ~cfg_chain_mask);
+    end
+  end
+
   assign raw_out.valid = raw_valid;
-  assign raw_out.data  = raw_data;
+  assign raw_out.data = raw_data;
+  assign raw_out.clip = raw_clip;
+  assign raw_out.dc_settled = dc_settled;
 
   // NCO and aligned samples
   dvr_fe_nco u_nco (

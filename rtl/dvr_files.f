@@ -3,6 +3,7 @@ dvr_mimo_prep_pkg.sv
 dvr_mimo_prep_plan_pkg.sv
 dvr_sync_ltf_pkg.sv
 dvr_sample_if.sv
+dvr_raw_if.sv
 dvr_burst_if.sv
 dvr_bin_if.sv
 dvr_fdrd_if.sv

@@ -45,6 +45,9 @@ package dvr_pkg;
   localparam int EXP_W = 4;
   localparam int GAIN_W = 7;
 
+  // Gain index out of reset, in the AGC and in every copy of it
+  localparam logic [GAIN_W-1:0] GAIN_RESET = GAIN_W'(64);
+
   // Fixed-point scales: soft symbols have 1.0 at the unit-power constellation
   // scale, SINR is linear and unsigned
   localparam int SOFT_FRAC = 12;

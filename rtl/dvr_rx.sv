@@ -53,7 +53,7 @@ module dvr_rx
   // Interfaces between units
   dvr_stat_if stat ();
   dvr_pkt_if pkt ();
-  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+  dvr_raw_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) rotated ();
   dvr_event_if boundary ();
   dvr_event_if slip_request ();
@@ -152,7 +152,6 @@ module dvr_rx
   logic                     slip_valid;
   logic                     slip_insert;
   logic                     slip_ack;
-  logic                     raw_clip;
   logic [NUM_CHAINS-1:0]    sat_inc;
   logic                     drop_inc;
 
@@ -184,7 +183,7 @@ module dvr_rx
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gain_before <= '0;
+      gain_before <= GAIN_RESET;
       busy_before <= 1'b0;
       dc_settle <= '0;
     end else begin
@@ -239,7 +238,6 @@ module dvr_rx
       .slip_insert   (slip_insert),
       .slip_ack      (slip_ack),
       .raw_out       (raw),
-      .raw_clip      (raw_clip),
       .rot_out       (rotated),
       .sat_inc       (sat_inc),
       .drop_inc      (drop_inc)
@@ -271,7 +269,6 @@ module dvr_rx
       .rst_n         (rst_n),
       .cfg           (cfg_search),
       .raw_in        (raw),
-      .raw_clip      (raw_clip),
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),

@@ -17,7 +17,8 @@ module dvr_agc_det_chk
     input logic              det_valid,
     input logic              det_preempt,
     input logic              lost_det,
-    input logic              coarse_valid
+    input logic              coarse_valid,
+    input logic              dc_settled
 );
 
   localparam int GAP_LIMIT = 255;
@@ -51,6 +52,10 @@ module dvr_agc_det_chk
   // Changes from saturation steps, detections and the search timer, not from a
   // packet end or a mode change
   assign search_change = rf_gain != gain_seen && enable && !air_done_seen && !mode_change_seen;
+
+  // No plateau is taken before the front end's DC estimates have settled
+  settled_before_take :
+  assert property (@(posedge clk) disable iff (!rst_n) held || det_valid |-> dc_settled);
 
   sample_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) set_valid && enable |-> set_gap >= CYCLES_PER_SAMPLE);
@@ -229,7 +234,8 @@ bind dvr_agc_det dvr_agc_det_chk u_dvr_agc_det_chk (
     .det_valid   (det_valid),
     .det_preempt (det_preempt),
     .lost_det    (lost_det),
-    .coarse_valid(coarse_valid)
+    .coarse_valid(coarse_valid),
+    .dc_settled  (raw_in.dc_settled)
 );
 
 // Shared product and squarer schedule of the correlator: the stages that use

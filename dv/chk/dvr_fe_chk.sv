@@ -16,7 +16,9 @@ module dvr_fe_chk
     input logic                  slip_valid,
     input logic                  slip_ack,
     input logic [NUM_CHAINS-1:0] sat_inc,
-    input logic                  drop_inc
+    input logic                  drop_inc,
+    input logic                  dc_rewind,
+    input logic                  dc_settled
 );
 
   localparam int GAP_LIMIT = 255;
@@ -68,6 +70,10 @@ module dvr_fe_chk
       set_valid
   ));
 
+  // Rewinds come from detections, which wait for the estimates to settle
+  a_rewind_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_rewind |-> dc_settled);
+
   // Known control outputs
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -91,7 +97,9 @@ bind dvr_fe dvr_fe_chk #(
     .slip_valid    (slip_valid),
     .slip_ack      (slip_ack),
     .sat_inc       (sat_inc),
-    .drop_inc      (drop_inc)
+    .drop_inc      (drop_inc),
+    .dc_rewind     (dc_rewind),
+    .dc_settled    (raw_out.dc_settled)
 );
 
 // Derotation schedule: a set and its cosine and sine hold still while the

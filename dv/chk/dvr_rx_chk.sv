@@ -5,7 +5,7 @@ module dvr_rx_chk
     parameter int NUM_CHAINS = 4,
     parameter int GAIN_MIN   = 0,
     parameter int GAIN_MAX   = 2 ** GAIN_W - 1,
-    parameter int RESET_GAIN = 64
+    parameter int RESET_GAIN = int'(GAIN_RESET)
 ) (
     input logic                                clk,
     input logic                                rst_n,
@@ -31,7 +31,8 @@ module dvr_rx_chk
     input logic [           3:0]               m_axis_tkeep,
     input logic                                m_axis_tuser,
     input logic                                m_axis_tlast,
-    input logic                                irq
+    input logic                                irq,
+    input logic                                dc_relearn
 );
 
   task automatic fail(string what);
@@ -61,6 +62,12 @@ module dvr_rx_chk
   reset_gain :
   assert property (@(posedge clk) !rst_n |=> rf_gain == GAIN_W'(RESET_GAIN))
   else fail($sformatf("rf_gain %0d after a reset cycle", rf_gain));
+
+  // The DC estimates relearn only on a change of the gain, which rests at
+  // its reset value through a reset
+  relearn_on_change :
+  assert property (@(posedge clk) reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain))
+  else fail($sformatf("dc_relearn with rf_gain %0d unchanged", rf_gain));
 
   // Known outputs
   known_controls :
@@ -185,5 +192,6 @@ bind dvr_rx dvr_rx_chk #(
     .m_axis_tkeep (m_axis_tkeep),
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tlast (m_axis_tlast),
-    .irq          (irq)
+    .irq          (irq),
+    .dc_relearn   (dc_relearn)
 );

@@ -15,6 +15,7 @@ module dvr_agc_det_formal
     input logic          raw_valid,
     input sample_t [1:0] raw_data,
     input logic          raw_clip,
+    input logic          raw_dc_settled,
     input logic          room,
     input logic          acq_timeout,
     input logic          air_close,
@@ -24,10 +25,12 @@ module dvr_agc_det_formal
   localparam int NUM_CHAINS = 2;
   localparam int REARM_CYCLES = 120;
 
-  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw_in ();
+  dvr_raw_if #(.NUM_CHAINS(NUM_CHAINS)) raw_in ();
 
   assign raw_in.valid = raw_valid;
-  assign raw_in.data  = raw_data;
+  assign raw_in.data = raw_data;
+  assign raw_in.clip = raw_clip;
+  assign raw_in.dc_settled = raw_dc_settled;
 
   logic [GAIN_W-1:0] rf_gain;
   logic det_valid;
@@ -52,7 +55,6 @@ module dvr_agc_det_formal
       .rst_n         (rst_n),
       .cfg           (cfg),
       .raw_in        (raw_in),
-      .raw_clip      (raw_clip),
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
@@ -99,7 +101,8 @@ module dvr_agc_det_formal
   logic searching;
   logic pkt_on_air;
 
-  assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0] && !dut.mode_change;
+  assign searching = cfg.enable && |cfg.chain_mask[NUM_CHAINS-1:0] && raw_dc_settled &&
+      !dut.mode_change;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,5 +1,6 @@
 rtl/dvr_pkg.sv
 rtl/dvr_sample_if.sv
+rtl/dvr_raw_if.sv
 rtl/dvr_ram_2p.sv
 rtl/dvr_agc_det_log2.sv
 rtl/dvr_agc_det_corr.sv

@@ -42,7 +42,7 @@ module tb_agc_det;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q;
 
-  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+  dvr_raw_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
 
   dvr_xcvr_model #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -62,15 +62,16 @@ module tb_agc_det;
     assign raw.data[c].im = adc_q[c];
   end
 
-  // Clip flag of the captured codes, as the front end gives it
-  logic raw_clip;
-
+  // Clip flag of the captured codes, as the front end gives it. The bench
+  // has no DC removal, so the front end's estimates count as settled.
   always_comb begin
-    raw_clip = 1'b0;
+    raw.clip = 1'b0;
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      if (cfg.chain_mask[c] && full_scale(adc_i[c], adc_q[c])) raw_clip = 1'b1;
+      if (cfg.chain_mask[c] && full_scale(adc_i[c], adc_q[c])) raw.clip = 1'b1;
     end
   end
+
+  assign raw.dc_settled = 1'b1;
 
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -79,7 +80,6 @@ module tb_agc_det;
       .rst_n         (rst_n),
       .cfg           (cfg),
       .raw_in        (raw),
-      .raw_clip      (raw_clip),
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),

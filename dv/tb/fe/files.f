@@ -1,5 +1,6 @@
 rtl/dvr_pkg.sv
 rtl/dvr_sample_if.sv
+rtl/dvr_raw_if.sv
 rtl/dvr_fe_sine_rom.sv
 rtl/dvr_fe_halfband_coef.sv
 rtl/dvr_fe_strobe.sv

@@ -30,6 +30,10 @@ LEARN_DONE = 1 << (DC_SHIFT - 1)
 RELEARN_START = 3000
 RELEARN_SETTLE = 16
 RELEARN_CHECK = 100
+OFFSET_STEP = 200
+START_COUNT = 1200
+START_NOISE = 4.0
+MODE_COUNT = 1500
 
 
 def adc(x):
@@ -97,38 +101,70 @@ def take_sets(valid, data_i, data_q, mask, chains):
     return np.array(sets).reshape(-1, chains, 2), np.array(cycles, dtype=np.int64), drops
 
 
-def remove_dc(sets, holds, rewinds, relearns, narrow):
-    """DC removal with snapshots every STF_LEN unheld sets (twice that in narrow mode).
-    A rewind after set n returns the estimate to the older snapshot. A relearn
-    before set n makes the k-th unheld set from there on step by 2^-bitlength(k),
-    up to the full shift."""
-    acc = np.zeros(sets.shape[1:], dtype=np.int64)
-    newer = np.zeros_like(acc)
-    older = np.zeros_like(acc)
-    count = 0
-    learned = LEARN_DONE
+class DcState:
+    """DC estimates of every chain and the shared snapshot period count. A
+    chain is cleared while it is disabled and starts afresh when enabled."""
+
+    def __init__(self, chains):
+        self.acc = np.zeros((chains, 2), dtype=np.int64)
+        self.newer = np.zeros_like(self.acc)
+        self.older = np.zeros_like(self.acc)
+        self.learned = np.zeros(chains, dtype=np.int64)
+        self.fresh = np.ones(chains, dtype=bool)
+        self.count = 0
+
+    def clear(self, c):
+        self.acc[c] = 0
+        self.newer[c] = 0
+        self.older[c] = 0
+        self.learned[c] = 0
+        self.fresh[c] = True
+
+
+def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
+    """DC removal with snapshots every STF_LEN unheld sets (twice that in narrow
+    mode). After a clear or a relearn the k-th unheld set steps by
+    2^-bitlength(k), up to the full shift. A cleared chain is fresh until its
+    64th unheld set, and then both snapshots take its estimate; marks and
+    rewinds pass a fresh chain by. A rewind after set n returns every settled
+    estimate to its older snapshot."""
+    chains = sets.shape[1]
+    state.count = 0
+    for c in range(chains):
+        if not mask >> c & 1:
+            state.clear(c)
     period = MARK_PERIOD * (2 if narrow else 1)
     out = np.zeros_like(sets)
     for n in range(sets.shape[0]):
         if relearns[n]:
-            learned = 0
-            count = 0
-        estimate = (acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
+            state.learned[:] = 0
+            state.count = 0
+        estimate = (state.acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
         out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
+        was_fresh = state.fresh.copy()
         if not holds[n]:
-            if count == period - 1:
-                older, newer = newer, acc.copy()
-                count = 0
-            else:
-                count += 1
-            shift = min(DC_SHIFT, learned.bit_length())
-            acc = acc + (((sets[n] << DC_FRAC) - acc) >> shift)
-            learned = min(learned + 1, LEARN_DONE)
+            mark = state.count == period - 1
+            state.count = 0 if mark else state.count + 1
+            for c in range(chains):
+                if not mask >> c & 1:
+                    continue
+                if mark and not state.fresh[c]:
+                    state.older[c] = state.newer[c]
+                    state.newer[c] = state.acc[c]
+                shift = min(DC_SHIFT, int(state.learned[c]).bit_length())
+                state.acc[c] = state.acc[c] + (((sets[n, c] << DC_FRAC) - state.acc[c]) >> shift)
+                state.learned[c] = min(state.learned[c] + 1, LEARN_DONE)
+                if state.fresh[c] and state.learned[c] == LEARN_DONE:
+                    state.newer[c] = state.acc[c]
+                    state.older[c] = state.acc[c]
+                    state.fresh[c] = False
         if rewinds[n]:
-            acc = older.copy()
-            newer = older.copy()
-            count = 0
-            learned = LEARN_DONE
+            state.count = 0
+            for c in range(chains):
+                if mask >> c & 1 and not was_fresh[c]:
+                    state.acc[c] = state.older[c]
+                    state.newer[c] = state.older[c]
+                    state.learned[c] = LEARN_DONE
     return out
 
 
@@ -227,7 +263,9 @@ def case_dc(rng, chains, narrow):
     start = built.sent[0].start
     end = start + built.sent[0].info.n_samples
     offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
-    wave_i, wave_q = adc(wave + (offsets[:, 0] + 1j * offsets[:, 1]) / FULL_SCALE)
+    # The offsets step on after the fast start, which the full-shift loop then follows
+    step = (np.arange(wave.shape[0]) >= OFFSET_STEP)[:, None]
+    wave_i, wave_q = adc(wave + step * (offsets[:, 0] + 1j * offsets[:, 1]) / FULL_SCALE)
     valid = regular_valid(wave.shape[0], 3, chains)
     data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
     hold_sets = np.zeros(wave.shape[0], dtype=bool)
@@ -240,7 +278,7 @@ def case_dc(rng, chains, narrow):
             level = abs(int(offsets[c, rail]))
             # a residual of 2 LSB after rounding is an estimate error below 2.5
             settle = int(np.ceil(np.log(2.5 / level) / np.log(1 - 2.0 ** -DC_SHIFT)))
-            measure.append(f"dc_settle {c} {rail} {offsets[c, rail]} {settle}")
+            measure.append(f"dc_settle {c} {rail} {offsets[c, rail]} {settle} {OFFSET_STEP}")
     return valid, data_i, data_q, hold_sets, nco, [], measure
 
 
@@ -282,6 +320,46 @@ def case_relearn(rng, chains, narrow):
         for rail in range(2):
             measure.append(f"dc_track {c} {rail} {after[c, rail]} {first} {count}")
     return valid, data_i, data_q, hold_sets, [], [], measure
+
+
+def offset_noise(rng, count, chains, offsets):
+    noise = START_NOISE * (rng.normal(size=(count, chains)) + 1j * rng.normal(size=(count, chains)))
+    return adc((noise + offsets[:, 0] + 1j * offsets[:, 1]) / FULL_SCALE)
+
+
+def case_startup(rng, chains, narrow):
+    # Static offsets and noise from the enable on. The fast start must leave
+    # the estimate of a 64-set mean, and the unit settled from there.
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    wave_i, wave_q = offset_noise(rng, START_COUNT, chains, offsets)
+    valid = regular_valid(START_COUNT, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    first = LEARN_DONE
+    last = START_COUNT // (2 if narrow else 1) - 1
+    measure = [] if narrow else [f"settled {LEARN_DONE}"]
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {first} {last}")
+    return valid, data_i, data_q, np.zeros(START_COUNT, bool), [], [], measure
+
+
+def case_mode(rng, chains, narrow):
+    # Narrow mode until the estimates have converged, then normal mode from
+    # an idle gap. The estimates must hold across the change, so the first
+    # normal-mode sets are as clean as the last narrow ones.
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    wave_i, wave_q = offset_noise(rng, 2 * MODE_COUNT, chains, offsets)
+    first = regular_valid(MODE_COUNT, 3, chains)
+    second = regular_valid(MODE_COUNT, 3, chains, lead=20)
+    valid = np.concatenate([first, second])
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    change = first.shape[0]
+    start = MODE_COUNT // 2
+    measure = [f"mode_change {change} 0"]
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {start} {start + MODE_COUNT - 1}")
+    return valid, data_i, data_q, np.zeros(2 * MODE_COUNT, bool), [], [], measure
 
 
 def case_sat(rng, chains, narrow):
@@ -433,7 +511,8 @@ def case_jump(rng, chains, narrow):
     return valid, data_i, data_q, hold_sets, nco, slips, measure
 
 
-CASES = dict(dc=case_dc, rewind=case_rewind, relearn=case_relearn, sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
+CASES = dict(dc=case_dc, rewind=case_rewind, relearn=case_relearn, startup=case_startup, mode=case_mode,
+             sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
              slip=case_slip, rate=case_rate, restart=case_restart, jump=case_jump)
 
 
@@ -454,22 +533,30 @@ def main():
     if name == "sat":
         mask = ((1 << chains) - 1) & ~2
 
-    # The mask may change once, which restarts the unit with the new mask
+    # The mask or the mode may change once, which restarts the unit. The DC
+    # estimates of the chains enabled on both sides of the change are kept.
     mask_wire = np.full(valid.shape[0], mask, dtype=np.int64)
+    mode_wire = np.full(valid.shape[0], int(narrow), dtype=np.int64)
     bounds = [0, valid.shape[0]]
-    masks = [mask]
+    segments = [(mask, narrow)]
     for line in measure:
         if line.startswith("mask_change "):
             at, new_mask = (int(v) for v in line.split()[1:])
             mask_wire[at:] = new_mask
             bounds = [0, at, valid.shape[0]]
-            masks = [mask, new_mask]
+            segments = [(mask, narrow), (new_mask, narrow)]
+        if line.startswith("mode_change "):
+            at, new_narrow = (int(v) for v in line.split()[1:])
+            mode_wire[at:] = new_narrow
+            bounds = [0, at, valid.shape[0]]
+            segments = [(mask, narrow), (mask, new_narrow != 0)]
 
-    set_list, cycle_list, raw_list, clean_list, clip_list = [], [], [], [], []
+    set_list, cycle_list, raw_list, input_list, clip_list = [], [], [], [], []
     drops = 0
     sat = [0] * chains
     hold_wire = np.zeros(valid.shape[0], dtype=np.int64)
-    for segment, segment_mask in enumerate(masks):
+    dc_state = DcState(chains)
+    for segment, (segment_mask, segment_narrow) in enumerate(segments):
         a, b = bounds[segment], bounds[segment + 1]
         sets, set_cycles, segment_drops = take_sets(valid[a:b], data_i[a:b], data_q[a:b],
                                                     segment_mask, chains)
@@ -484,7 +571,7 @@ def main():
         first_set = sum(len(x) for x in set_list)
         for n, t in enumerate(set_cycles):
             if first_set + n < hold_sets.shape[0] and hold_sets[first_set + n]:
-                hold_wire[t:t + 3] = 1
+                hold_wire[t:t + 3] |= 1
         holds = np.array([hold_wire[t + 2] & 1 for t in set_cycles], dtype=bool)
 
         # a rewind pulse comes one cycle after the DC stage of its set
@@ -508,23 +595,28 @@ def main():
         # The clip flag comes from the captured codes, over both sets of a pair
         # in narrow mode
         clipped = np.any((sets == CODE_MIN) | (sets == CODE_MAX), axis=(1, 2))
-        clean = remove_dc(sets, holds, rewinds, relearns, narrow)
-        if narrow:
+        clean = remove_dc(sets, holds, rewinds, relearns, segment_narrow, segment_mask, dc_state)
+        if segment_narrow:
             raw_list.append(decimate(clean))
+            input_list.append(decimate(sets))
             cycle_list.append(set_cycles[1::2][:raw_list[-1].shape[0]])
             pairs = raw_list[-1].shape[0]
             clip_list.append(clipped[0:2 * pairs:2] | clipped[1:2 * pairs:2])
         else:
             raw_list.append(clean)
+            input_list.append(sets)
             cycle_list.append(set_cycles)
             clip_list.append(clipped)
         set_list.append(sets)
-        clean_list.append(clean)
-        if segment + 1 < len(masks):
+        if segment + 1 < len(segments):
             nco.append(("restart", sum(x.shape[0] for x in raw_list), 0))
+
+    for t in range(valid.shape[0]):
+        hold_wire[t] |= 8 * mode_wire[t]
 
     sets = np.concatenate(set_list)
     raw = np.concatenate(raw_list)
+    raw_input = np.concatenate(input_list)
     raw_cycles = np.concatenate(cycle_list)
     raw_clips = np.concatenate(clip_list)
     nco.sort(key=lambda item: item[1])
@@ -542,7 +634,7 @@ def main():
         f.write(f"{raw.shape[0]}\n")
         for k in range(raw.shape[0]):
             words = [str(raw_cycles[k]), str(phases[k])] + [str(v) for v in raw[k].ravel()]
-            words += [str(v) for v in (sets[k].ravel() if not narrow else raw[k].ravel())]
+            words += [str(v) for v in raw_input[k].ravel()]
             words.append(str(int(raw_clips[k])))
             f.write(" ".join(words) + "\n")
     with open(out / "rot.txt", "w") as f:
@@ -560,7 +652,8 @@ def main():
         f.write(f"drop {drops}\n")
         f.write(f"latency {LATENCY_MAX}\n")
         for line in measure:
-            if not line.startswith(("mask ", "mask_change ", "rewind ", "relearn ")):
+            if not line.startswith(("mask ", "mask_change ", "mode_change ", "rewind ",
+                                    "relearn ")):
                 f.write(line + "\n")
         f.write("end\n")
     print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "

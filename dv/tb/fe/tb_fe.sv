@@ -14,6 +14,10 @@ module tb_fe;
   localparam real DC_RESIDUAL_LIMIT = 1.5;
   localparam real DC_TRACK_LIMIT = 1.5;
 
+  // Largest residual once a fast start is done: three times the error of a
+  // 64-set mean of the start and mode cases' noise (4 LSB rms) plus rounding
+  localparam int DC_START_PEAK = 3;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #5 clk = ~clk;
@@ -36,9 +40,8 @@ module tb_fe;
   logic slip_ack;
   logic [NUM_CHAINS-1:0] sat_inc;
   logic drop_inc;
-  logic raw_clip;
 
-  dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
+  dvr_raw_if #(.NUM_CHAINS(NUM_CHAINS)) raw ();
   dvr_sample_if #(.NUM_CHAINS(NUM_CHAINS)) rot ();
 
   dvr_fe #(
@@ -63,7 +66,6 @@ module tb_fe;
       .slip_insert   (slip_insert),
       .slip_ack      (slip_ack),
       .raw_out       (raw),
-      .raw_clip      (raw_clip),
       .rot_out       (rot),
       .sat_inc       (sat_inc),
       .drop_inc      (drop_inc)
@@ -96,6 +98,10 @@ module tb_fe;
   string event_kind[$];
   int event_set[$];
   longint event_value[$];
+
+  // Raw set from which the DC estimates must report settled, -1 if unchecked
+  int settled_from = -1;
+  int settled_errors = 0;
 
   // Expected counts and measurements
   int expected_sat[4];
@@ -227,6 +233,7 @@ module tb_fe;
       code = $fgets(line, fd);
       if (code == 0 || line.substr(0, 2) == "end") break;
       measure_lines.push_back(line);
+      if (line.substr(0, 7) == "settled ") void'($sscanf(line, "settled %d", settled_from));
     end
     $fclose(fd);
   endtask
@@ -328,12 +335,22 @@ module tb_fe;
           fail($sformatf(
                "raw set %0d differs, %s", raw_index, difference(values, raw_expected[raw_index])));
         end
-        if (int'(raw_clip) != raw_clip_expected[raw_index]) begin
+        if (int'(raw.clip) != raw_clip_expected[raw_index]) begin
           fail($sformatf(
-               "raw set %0d clip flag %0d, expected %0d", raw_index, raw_clip,
-               raw_clip_expected[raw_index]));
+               "raw set %0d clip flag %0d, expected %0d",
+               raw_index,
+               raw.clip,
+               raw_clip_expected[raw_index]
+               ));
         end
-        clip_seen += int'(raw_clip);
+        clip_seen += int'(raw.clip);
+        if (settled_from >= 0 && raw.dc_settled != (raw_index >= settled_from)) begin
+          if (settled_errors == 0) begin
+            $display("raw set %0d: dc_settled %0d, expected from set %0d", raw_index,
+                     raw.dc_settled, settled_from);
+          end
+          settled_errors++;
+        end
         raw_seen[raw_index] = values;
         latency = current - raw_cycle[raw_index];
         if (latency > raw_latency_max) raw_latency_max = latency;
@@ -424,6 +441,7 @@ module tb_fe;
         dc_hold <= stim_hold[current][0];
         dc_rewind <= stim_hold[current][1];
         dc_relearn <= stim_hold[current][2];
+        cfg_narrow <= stim_hold[current][3];
         cfg_chain_mask <= NUM_CHAINS'(stim_mask[current]);
       end else begin
         adc_valid <= '0;
@@ -486,12 +504,14 @@ module tb_fe;
     int theory;
     int settle;
     int code;
-    code = $sscanf(line, "dc_settle %d %d %d %d", chain, rail, offset, theory);
-    if (code != 4) fail("bad dc_settle line");
+    int step;
+    step = 0;
+    code = $sscanf(line, "dc_settle %d %d %d %d %d", chain, rail, offset, theory, step);
+    if (code < 4) fail("bad dc_settle line");
     settle = 0;
-    for (int n = 0; n < window_first; n++) begin
+    for (int n = step; n < window_first; n++) begin
       int residual = raw_seen[n][chain][rail] - (raw_input[n][chain][rail] - offset);
-      if (residual > 2 || residual < -2) settle = n + 1;
+      if (residual > 2 || residual < -2) settle = n + 1 - step;
     end
     $display("dc: chain %0d rail %0d offset %0d settles in %0d sets, IIR gives %0d", chain, rail,
              offset, settle, theory);
@@ -501,8 +521,7 @@ module tb_fe;
     begin
       real sum = 0.0;
       real mean;
-      int held = raw_seen[hold_first][chain][rail]
-          - (raw_input[hold_first][chain][rail] - offset);
+      int  held = raw_seen[hold_first][chain][rail] - (raw_input[hold_first][chain][rail] - offset);
       for (int n = hold_first; n < window_last; n++) begin
         int residual = raw_seen[n][chain][rail] - (raw_input[n][chain][rail] - offset);
         if (residual != held) fail($sformatf("DC estimate moved during hold at set %0d", n));
@@ -518,12 +537,12 @@ module tb_fe;
 
   // Residual against the offset after a relearn, from the first checked set on
   task automatic check_track(string line);
-    int chain;
-    int rail;
-    int offset;
-    int first;
-    int last;
-    int settle;
+    int  chain;
+    int  rail;
+    int  offset;
+    int  first;
+    int  last;
+    int  settle;
     real sum_square = 0.0;
     real rms;
     if ($sscanf(line, "dc_track %d %d %d %d %d", chain, rail, offset, first, last) != 5)
@@ -536,9 +555,39 @@ module tb_fe;
       if (residual > 3 || residual < -3) settle = n + 1;
     end
     rms = $sqrt(sum_square / real'(last - first));
-    $display("dc: chain %0d rail %0d offset %0d, last residual above 3 LSB at set %0d, rms %.3f LSB from set %0d",
-             chain, rail, offset, settle, rms, first);
+    $display(
+        "dc: chain %0d rail %0d offset %0d, last residual above 3 LSB at set %0d, rms %.3f LSB from set %0d",
+        chain, rail, offset, settle, rms, first);
     if (rms > DC_TRACK_LIMIT) fail($sformatf("residual DC %.3f LSB rms after the relearn", rms));
+  endtask
+
+  // Residual against the offset once a fast start is done, or after a mode
+  // change that must keep the estimates
+  task automatic check_start(string line);
+    int  chain;
+    int  rail;
+    int  offset;
+    int  first;
+    int  last;
+    int  peak;
+    real sum_square = 0.0;
+    real rms;
+    if ($sscanf(line, "dc_start %d %d %d %d %d", chain, rail, offset, first, last) != 5)
+      fail("bad dc_start line");
+    if (last > raw_count || first >= last) fail("dc_start window outside the raw sets");
+    peak = 0;
+    for (int n = first; n < last; n++) begin
+      int residual = raw_seen[n][chain][rail] - (raw_input[n][chain][rail] - offset);
+      sum_square += real'(residual * residual);
+      if (residual > peak) peak = residual;
+      if (-residual > peak) peak = -residual;
+    end
+    rms = $sqrt(sum_square / real'(last - first));
+    $display(
+        "dc: chain %0d rail %0d offset %0d, residual from set %0d rms %.3f LSB, largest %0d LSB",
+        chain, rail, offset, first, rms, peak);
+    if (rms > DC_TRACK_LIMIT) fail($sformatf("residual DC %.3f LSB rms from set %0d", rms, first));
+    if (peak > DC_START_PEAK) fail($sformatf("residual DC of %0d LSB from set %0d", peak, first));
   endtask
 
   real pass_min = 1.0e9;
@@ -611,6 +660,10 @@ module tb_fe;
              raw_gap_max, rot_gap_min, rot_gap_max);
     if (rot_latency_max > latency_limit) fail("latency above the limit");
     if (rot_count != raw_count - drops_done + inserts_done) fail("slips do not add up");
+    if (settled_from >= 0) begin
+      $display("settled: %0d raw sets against the rule from set %0d", settled_errors, settled_from);
+      if (settled_errors != 0) fail("dc_settled differs from the fast-start rule");
+    end
 
     foreach (measure_lines[i]) begin
       string line = measure_lines[i];
@@ -624,6 +677,7 @@ module tb_fe;
       string line = measure_lines[i];
       if (line.substr(0, 9) == "dc_settle ") check_dc(line, window_first, window_last, hold_first);
       if (line.substr(0, 8) == "dc_track ") check_track(line);
+      if (line.substr(0, 8) == "dc_start ") check_start(line);
       if (line.substr(0, 4) == "tone ") check_tone(line);
       if (line.substr(0, 10) == "phase_check") check_phase();
       if (line.substr(0, 9) == "check_rate") check_rate = 1;
