@@ -25,11 +25,8 @@ Ports
        ``loss_time``
    * - ``raw_in``
      - in
-     - ``dvr_sample_if.dst``, raw sets at most one per 3 cycles
-   * - ``raw_clip``
-     - in
-     - Valid with ``raw_in``, a full-scale code in the captured sets of this raw set (the
-       front end's clip flag)
+     - ``dvr_raw_if.dst``, raw sets at most one per 3 cycles, each with the front end's clip
+       flag, and the level that its DC estimates have settled (see ``dvr_fe``)
    * - ``room``
      - in
      - A table entry and record space are free
@@ -44,7 +41,7 @@ Ports
      - Strobe from ``dvr_sync``, the fine boundary of the packet on air was found
    * - ``rf_gain``
      - out
-     - Gain index, a register, 64 after reset
+     - Gain index, a register, ``GAIN_RESET`` (64) after reset
    * - ``det_valid``, ``det_index``
      - out
      - Detection strobe and the index of the set that qualified it. The strobe is gated
@@ -115,6 +112,14 @@ after detection re-arms, and the false trigger closes with cause 1. A gain chang
 of the packet already restarts the correlator, so only a packet locked at the search gain
 needs the extra restart.
 
+The correlator also restarts when ``raw_in.dc_settled`` rises. Until then the front end's DC
+estimates are still in their fast start after the enable, or after a chain was enabled, and
+their residual correlates perfectly at delay 16. The search is stopped while the flag is low,
+so no plateau is taken and the gain is not raised, but the correlator runs and a clipping set
+still steps the gain down. The restart keeps every product of the fast start out of the sums
+that the first decisions use. With the fast start of 64 sets, the first ready set comes about
+104 sets (5.2 us) after the enable in normal mode (64 + 16 + 24).
+
 Plateaus and detection
 ----------------------
 
@@ -127,7 +132,8 @@ sets, ``long_plateau`` is pulsed once. It is not pulsed again for the same plate
 a gain change, until the correlation falls below the threshold or the power rises.
 
 A qualified plateau is taken when all of these hold: ``CTRL.ENABLE`` is set, a chain is
-enabled, no packet is on air and detection is not waiting to re-arm. With ``room`` low it is a
+enabled, the front end's DC estimates have settled (``raw_in.dc_settled``), no packet is on
+air and detection is not waiting to re-arm. With ``room`` low it is a
 lost detection instead. While a packet is on air, a qualifying plateau whose power is more than
 ``PKT.PREEMPT_MARGIN`` dB above the locked level is taken as a preempting detection
 (``det_preempt``), or counted as lost without ``room``.
@@ -165,8 +171,8 @@ packet control through two rules:
   ``air_done``, so a close in the cycle of ``det_valid`` shows one cycle later). They leave
   the flag, the gain, the correlator, the coarse search and the tail alone.
 * A restart of the search drops a detection in flight. The search stops when
-  ``CTRL.ENABLE`` is cleared or no chain is enabled, and restarts when ``CTRL.CHAIN_MASK`` or
-  ``CTRL.NARROW`` changes. No decision is made in such a cycle, and ``det_valid`` and
+  ``CTRL.ENABLE`` is cleared, no chain is enabled or ``raw_in.dc_settled`` is low, and
+  restarts when ``CTRL.CHAIN_MASK`` or ``CTRL.NARROW`` changes. No decision is made in such a cycle, and ``det_valid`` and
   ``det_preempt`` are gated with the search state of their own cycle, so they are not
   registers.
 
@@ -182,7 +188,7 @@ packet on air for a restart.
 Gain control
 ------------
 
-While a packet is not on air, every settled set with ``raw_clip`` set steps the gain down by
+While a packet is not on air, every settled set with ``raw_in.clip`` set steps the gain down by
 ``AGC.SAT_STEP``, limited at 0. The front end raises the flag when an enabled chain had a
 full-scale code (-2048 or 2047 on I or Q) as captured at 20 MS/s, before DC removal, and in
 narrow mode in either of the two captured sets that complete a decimated set. Note that the

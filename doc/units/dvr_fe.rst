@@ -4,7 +4,7 @@ dvr_fe
 ``dvr_fe`` is the chain front end. It takes a sample set from the transceiver inputs by the
 strobe rule, flags full-scale codes, removes DC on every chain and, in narrow mode, decimates
 by 2 with a half-band filter. The result is the raw stream, which goes to AGC and detection
-with a clip flag per set.
+with a clip flag per set and a flag that the DC estimates have settled.
 A copy of the raw stream is derotated by one NCO shared by all chains, can drop or repeat one
 set on command, and goes to sync and the window buffer as the derotated stream.
 
@@ -45,7 +45,7 @@ Ports
      - One-cycle pulse at detection, returns every DC estimate to its older snapshot
    * - ``dc_relearn``
      - in
-     - One-cycle pulse at a gain change, makes every DC estimate learn afresh
+     - One-cycle pulse at a gain change, makes every DC estimate learn afresh with a fast start
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
@@ -64,11 +64,7 @@ Ports
      - High in the cycle the command is executed (combinational from ``slip_valid``)
    * - ``raw_out``
      - out
-     - ``dvr_sample_if.src``: DC-removed sets, decimated in narrow mode, not derotated
-   * - ``raw_clip``
-     - out
-     - Valid with ``raw_out``, an enabled chain had a full-scale code in the captured sets of
-       this raw set (see Sample capture)
+     - ``dvr_raw_if.src``, see the table below
    * - ``rot_out``
      - out
      - ``dvr_sample_if.src``: derotated sets with drops and repeats applied
@@ -78,6 +74,23 @@ Ports
    * - ``drop_inc``
      - out
      - One-cycle pulse per reference strobe dropped by the strobe rule (``CNT_DROP``)
+
+The raw interface ``dvr_raw_if`` carries these members from the front end to ``dvr_agc_det``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Member
+     - Description
+   * - ``valid``, ``data``
+     - Strobe and the DC-removed sets of all chains, decimated in narrow mode, not derotated
+   * - ``clip``
+     - Valid with ``valid``, an enabled chain had a full-scale code in the captured sets of
+       this raw set (see Sample capture)
+   * - ``dc_settled``
+     - Level, the fast start of every enabled chain's DC estimate is done (see DC removal).
+       Low while the unit is disabled or no chain is enabled.
 
 Disabled chains read 0 on both outputs. The counter strobes go straight to the register
 block, which also raises ``IRQ_STATUS.DROPPED`` from ``drop_inc``.
@@ -101,7 +114,7 @@ in cycle t+3. The check is made on the codes as captured, before DC removal, so 
 every accepted set at 20 MS/s in both modes.
 
 The same check gives the clip flag that the AGC steps its gain on. In normal mode
-``raw_clip`` is set with raw set n when any enabled chain pulses ``sat_inc`` for accepted set
+``raw_out.clip`` is set with raw set n when any enabled chain pulses ``sat_inc`` for accepted set
 n. In narrow mode raw set o is made from accepted sets up to 2o+1, and its flag is set when
 either accepted set 2o or 2o+1 had a full-scale code, with the sets numbered as for the
 decimator below. The flag leads the filtered samples by the filter's group delay of about 10
@@ -115,8 +128,8 @@ interferer.
 DC removal
 ----------
 
-Each chain and rail keeps an estimate A in units of 2^-12 LSB, which starts at 0. For input
-code x[n] the output and the update are
+Each chain and rail keeps an estimate A in units of 2^-12 LSB. For input code x[n] the output
+and the update are
 
 .. math::
 
@@ -130,18 +143,48 @@ when ``dc_hold`` is high in its DC stage cycle (t+2 of its reference strobe), bu
 estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decimator in both
 modes.
 
-A ``dc_relearn`` pulse makes the estimates learn afresh. The unheld sets after it are
-counted from k = 0, and set k updates A with the shift min(K, b(k)) in place of K, where b(k)
-is the bit length of k (0 for k = 0, 1 for k = 1, 2 for 2 and 3, and so on). The first set
-therefore replaces the estimate, and the shift reaches K at k = 64. Up to there the update is
-close to a running mean of the sets since the pulse, so the old estimate is forgotten within
-a few sets and the error falls as the input noise over the square root of k. A rewind or a
-restart of the unit returns the shift to K. The pulse acts on the sets whose DC stage comes
-after its cycle, and it also restarts the snapshot period count (see below).
+An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates
+are kept across changes of ``cfg_narrow`` and ``cfg_chain_mask``. A chain's estimate and
+snapshots are cleared to 0 only while ``cfg_enable`` is low or the chain is not enabled, which
+covers reset. A chain that is enabled again, or the whole unit after the enable, therefore
+starts from 0, and the other chains keep their estimates.
 
-For a constant offset d the residual falls as d (1 - 2^-7)^n, which is a time constant of 128
-sets (6.4 us). A residual within 2 LSB after rounding needs an error below 2.5 LSB, which takes
-about 128 ln(d / 2.5) sets, for example 559 sets for d = 200. The floor in the update leaves the
+Every cleared estimate starts with a fast start, and a ``dc_relearn`` pulse starts one as
+well. The unheld sets from there are counted from k = 0 per chain, and set k updates A with
+the shift min(K, b(k)) in place of K, where b(k) is the bit length of k (0 for k = 0, 1 for
+k = 1, 2 for 2 and 3, and so on). The first set therefore replaces the estimate, and the shift
+reaches K at k = 64. Up to there the update is close to a running mean of the sets since the
+start, so the old estimate is forgotten within a few sets and the error falls as the input
+noise over the square root of k. A rewind returns the shift to K. A pulse acts on the sets
+whose DC stage comes after its cycle, and it also restarts the snapshot period count (see
+below).
+
+A cleared chain counts as fresh until its fast start is done, which is the cycle after its
+64th unheld set. In that cycle both of its snapshots take the estimate, and from then on the
+chain is settled. ``raw_out.dc_settled`` is high when every enabled chain is settled, one
+cycle later, so in normal mode without holds it is low with raw sets 0 to 63 after the enable
+and high from raw set 64 on. ``dvr_agc_det`` takes no plateau before that. Marks and rewinds
+pass a fresh chain by. After the fast start the error of the estimate is that of a mean of 64
+sets, noise of sigma rms per rail over 8. With 4 LSB rms, the residual after rounding must stay
+within 1.5 LSB rms and within 3 LSB from the 64th set on.
+
+We need the fast start because a DC residual correlates perfectly at delay 16. When the
+estimates started from 0 at the full shift, a static offset of up to 40 LSB on quiet air (noise
+of about 2 LSB rms) was still more than half there 64 sets after the enable. The detector took
+it as a plateau 185 cycles after the enable (``top_e2e.saturation_offset``), and every
+detection rewound the estimates to a snapshot from before they had converged. We keep the
+estimates across a mode change for a similar reason. A packet can arrive 45 sets after the
+change (``top_e2e.back_to_back``), and a snapshot taken 32 sets into a fresh start carries
+about 0.18 of the noise's rms, which on 1.45 LSB rms of noise was enough for a false detection.
+
+A relearn does not make the chains fresh. Its fast start runs while the detector is armed,
+because a packet whose short training clips must be detected after the saturation steps it
+causes. The relearn restarts the snapshot period, so no snapshot is taken during its fast
+start.
+
+Once the fast start is done, a step d of a constant offset decays as d (1 - 2^-7)^n, which is a
+time constant of 128 sets (6.4 us). A residual within 2 LSB after rounding needs an error
+below 2.5 LSB, which takes about 128 ln(d / 2.5) sets, for example 559 sets for d = 200. The floor in the update leaves the
 estimate at most 2^-5 LSB below a constant input, so the held value rounds to d unless noise
 moved it. The estimator should be held for the whole packet and during the 16 sets after a gain
 change, because it would otherwise follow the packet's own low-frequency content and the
@@ -165,7 +208,8 @@ still be acquired. A detection up to 17 sets after the end of its short training
 hidden-edge rule of ``dvr_agc_det`` still acquires, can find up to 17 of its sets in the older
 snapshot, where the loop gain of 2^-7 keeps their weight small. A rewind
 acts on the sets whose DC stage comes at least 2 cycles after the pulse, and the set in the
-DC stage in the pulse cycle does not update the estimate. A restart clears both snapshots.
+DC stage in the pulse cycle does not update the estimate. A clear of the chain clears both
+snapshots.
 
 The receiver pulses ``dc_rewind`` with every detection. A false detection on noise rewinds
 to an estimate that is just as good, and a preempting detection finds both snapshots equal
@@ -279,8 +323,9 @@ Restart
 
 The unit restarts while ``cfg_enable`` is low or no chain is enabled, and for one cycle after
 ``cfg_narrow`` or ``cfg_chain_mask`` changes, which covers reset as well. A restart clears the
-strobe gap, the DC estimates, the decimator lines and input count, the NCO phase, the sets in
-flight and a pending repeat. Strobes during a restart are neither taken nor counted.
+strobe gap, the snapshot period count, the decimator lines and input count, the NCO phase,
+the sets in flight and a pending repeat. Strobes during a restart are neither taken nor
+counted. The DC estimates are cleared only as given under DC removal.
 
 Latency and throughput
 ----------------------
@@ -293,7 +338,6 @@ Output          Normal mode  Narrow mode
 ==============  ===========  ===========
 ``sat_inc``     3            3
 ``raw_out``     4            13
-``raw_clip``    4            13
 ``rot_out``     11           20
 ==============  ===========  ===========
 
@@ -365,8 +409,8 @@ every set on both outputs bit for bit against a NumPy model of the rules on this
 checks the clip flag of every raw set and the counter strobes and measures the figures below
 from the RTL outputs. The runs cover
 the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
-spacing, repeat placement, the slip handshake, the counter strobes and the derotation
-schedule. Run it with
+spacing, repeat placement, the slip handshake, the counter strobes, the derotation
+schedule and that ``dc_rewind`` comes only with ``dc_settled``. Run it with
 ``python3 dv/run_tests.py fe``.
 
 .. list-table::
@@ -377,9 +421,10 @@ schedule. Run it with
      - Stimulus and check
      - Measured
    * - ``dc_large``, ``dc_small``
-     - Model packet at -20 dBFS after a 2,400-sample lead, DC offsets of 40 to 200 LSB,
-       ``dc_hold`` over the packet. Settling to 2 LSB within 10 % + 8 sets of
-       128 ln(d / 2.5), residual during hold constant and within 1.5 LSB.
+     - Model packet at -20 dBFS after a 2,400-sample lead, DC offsets of 40 to 200 LSB that
+       step on at sample 200, after the fast start, ``dc_hold`` over the packet. Settling from
+       the step to 2 LSB within 10 % + 8 sets of 128 ln(d / 2.5), residual during hold
+       constant and within 1.5 LSB.
      - Settling within 31 sets of the formula for every offset, residual 0 or 1 LSB
    * - ``dc_narrow``
      - The same packet in narrow mode, bit-exact only
@@ -395,6 +440,18 @@ schedule. Run it with
        step. Bit-exact, and the rms residual from 100 sets after the hold within 1.5 LSB on
        every rail.
      - Last residual above 3 LSB at most 55 sets after the step, rms 0.5 to 0.8 LSB
+   * - ``startup_large``, ``startup_narrow``, ``startup_small``
+     - Noise of 4 LSB rms per rail with the ``dc`` offsets from the enable on. Bit-exact, the
+       residual from raw set 64 within 1.5 LSB rms and 3 LSB on every rail, and
+       ``dc_settled`` low with raw sets 0 to 63 and high from 64 on (normal mode)
+     - Residual 0 to 0.50 LSB rms, largest 2 LSB. Without the fast start, chain 0's real
+       rail (offset 150) kept 21.6 LSB rms (15.6 in narrow mode)
+   * - ``mode_large``, ``mode_small``
+     - The ``startup`` stimulus for 1,500 sets in narrow mode, then normal mode from an idle
+       gap. Bit-exact, and the residual from the first normal-mode set within the
+       ``startup`` limits.
+     - Residual at most 0.32 LSB rms, largest 1 LSB. With the estimates cleared at the
+       change, 31 LSB rms and 150 LSB on the same rail
    * - ``sat_large``, ``sat_small``
      - Clipped model packet at 0 dBFS with chain 1 disabled, exact count per chain and the
        clip flag of every raw set
@@ -425,7 +482,8 @@ schedule. Run it with
      - 55 drops and 52 inserts (large), all sets in order
    * - ``restart_large``, ``restart_narrow``, ``restart_small``
      - Random sets, then a chain mask change that disables chain 0 during an idle gap.
-       Bit-exact against the model started afresh after the change.
+       Bit-exact against the model restarted after the change with the other chains' DC
+       estimates kept.
      - Pass, the reference moves to chain 1
    * - ``rate_large``, ``rate_narrow``, ``rate_small``
      - Strobes every 3 cycles. Every set leaves, spaced exactly 3 (6) cycles.
