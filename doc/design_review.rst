@@ -1011,6 +1011,44 @@ too. All of them are part of the test suite.
        model's CRC passes.
      - top_e2e.stray (both builds)
      - fixed, stray_small passes
+   * - K1
+     - ``top_e2e.saturation_offset_large`` and ``_small``: with a static DC offset of up to 40
+       LSB on every rail from the enable on, the detector took the offset as a plateau 185
+       cycles after the enable. The DC estimates started from 0 at the full shift (a time
+       constant of 128 sets), a DC residual correlates perfectly at delay 16, and each
+       detection rewound the estimates to a snapshot from before they had converged. A mode or
+       mask change cleared every estimate in the same way, so a packet soon after it met an
+       unconverged estimate.
+     - high
+     - The estimates are kept across mode and mask changes and cleared only while the unit is
+       disabled or their chain is off. A cleared estimate starts with the running-mean fast
+       start of the relearn, and at its end both snapshots take it. Until then marks and
+       rewinds pass the chain by, ``dvr_fe`` keeps ``dc_settled`` low in the raw interface,
+       and ``dvr_agc_det`` takes no plateau. The correlator restarts when the flag rises.
+     - top_e2e.saturation_offset and back_to_back (both builds); fe.startup (fast-start
+       residual and settle timing) and fe.mode (estimates kept across a mode change), both
+       failing on the earlier front end; bound checks that a rewind and a taken plateau come
+       only with ``dc_settled``
+     - fixed, saturation_offset and back_to_back pass in both builds
+   * - K2
+     - The receiver's copy of the gain index, used to pulse ``dc_relearn``, reset to 0 where
+       the AGC's gain resets to 64. Every reset therefore looked like a gain change at the
+       top level, and the DC estimates were held for the first 16 sets after the enable.
+     - low
+     - Both reset to ``GAIN_RESET`` in ``dvr_pkg``.
+     - assertion ``relearn_on_change`` in ``dvr_rx_chk`` (no ``dc_relearn`` without a change
+       of ``rf_gain``), in every top-level case; with the old reset value it fails
+       top_e2e.smoke_small in its first cycle after reset
+     - fixed
+   * - K4
+     - ``raw_clip``, from ``dvr_fe`` to ``dvr_agc_det``, was a flat port beside the raw-sample
+       interface, where the house rule carries every connection between units in an
+       interface with modports.
+     - low
+     - ``dvr_raw_if`` carries the raw sets, the clip flag and ``dc_settled`` (K1) with
+       ``src`` and ``dst`` modports. The derotated stream keeps ``dvr_sample_if``.
+     - ``make lint``, ``make elab``; fe, agc_det, sync; the ``dvr_agc_det`` proof and cover
+     - fixed for ``raw_clip``
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
