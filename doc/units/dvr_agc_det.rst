@@ -509,7 +509,9 @@ pending after a timeout is decided at a ready set (``a_take_at_ready``), and tha
 monitor runs only after a boundary that came with no detection in flight since the last
 taken decision (``a_loss_own_boundary``). The ``race_*`` runs
 fire the first of these, or ``no_decision_in_restart`` and the bench's gain check, when the
-rules of Detection in flight are taken out.
+rules of Detection in flight are taken out. It also asserts that no plateau is taken and no
+detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``). The bench has
+no front end and holds that flag high, so this assertion is checked in the ``top_e2e`` runs.
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``
 proof). The outputs of ``dvr_agc_det_corr`` are cut, so the correlator's flags and logarithms
@@ -517,7 +519,8 @@ are free apart from one set per 3 cycles, a full set being ready, and every set 
 after a ready one until the correlator restarts (its fill only grows between restarts). Packet
 control is played as it is built. It takes every ``det_valid``, also in a cycle with a close or
 a restart, a timeout ends the packet on air at once, and any other close, a restart included,
-raises ``air_done`` one cycle later. Closes and restarts may come in any cycle, so the races of
+raises ``air_done`` one cycle later. Closes and restarts may come in any cycle, and so may changes of
+``raw_in.dc_settled``, which the harness counts with the search state, so the races of
 Detection in flight are part of the proof. Besides the re-arm rules it proves the agreement of
 that section (on air while packet control is, and otherwise only with a detection in flight or
 in the cycle of ``air_done``), that a detection while a packet is on air carries

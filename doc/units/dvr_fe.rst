@@ -42,7 +42,7 @@ Ports
      - 1 freezes the DC estimates (packet on air, gain settling)
    * - ``dc_rewind``
      - in
-     - One-cycle pulse at detection, returns every DC estimate to its older snapshot
+     - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
    * - ``dc_relearn``
      - in
      - One-cycle pulse at a gain change, makes every DC estimate learn afresh with a fast start
