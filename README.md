@@ -137,8 +137,6 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Failing tests
 - `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early.
-- `top_e2e.saturation_offset_large`: a static DC offset of up to 40 LSB on quiet air gives false triggers (cause 1 at gain 76, and cause 4 where a packet preempts one), because the DC estimates start from 0 and the DC left over correlates at delay 16. Every packet decodes.
-- `top_e2e.saturation_offset_small`: as `top_e2e.saturation_offset_large`.
 - `top_e2e.short_guard_second_large`: with narrow-mode packets on the second half-band phase, the 200-byte MCS 7 packet reports an SCO of 44 where the model gives 8, because its first path sits on a tie of the 1-bit matched filter and the design places T1 one set earlier.
 - `top_e2e.disable_small`: the record SCO of the packet disabled in its payload is -80 where the model gives -121, because the fine boundary sits on a one-sample tie, with which the model follows the design within 23 units. Every rule of the disabled records holds.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
@@ -169,7 +167,6 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
 - For a timeout record's coarse estimate the model does not follow the return towards the search gain 160 sets after a timeout, nor the restart that comes with it.
 - The post-detection SINR is 2 to 4 dB optimistic against the true channel, from channel-estimation error, in the model and the design alike, so the record comparison is not affected.
-- The receiver's copy of the gain index resets to 0 where the AGC's resets to 64, so the DC estimates hold for the first 16 sets after the enable.
 - The decoder's idle cycles after a block's first symbol are counted by the deinterleaver's checker and printed at the top level, where no test asserts them. The `deint` bench asserts that none occur.
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire and a missing reset is found only through the random initial state. Its coverage also misses some function arms that run, so lookup functions show missed lines and the detector's functions use single-armed `if`s.
 - The detector's chain-sum limit (`shift_soft` in `dvr_mimo_det`) is never reached by a test, because it needs a data bin about 512 times the channel estimate's level.
