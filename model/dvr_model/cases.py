@@ -1,7 +1,7 @@
 """Named test cases: received captures with their expected records."""
 
 import importlib.util
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 import numpy as np
@@ -615,6 +615,8 @@ class Expected:
     truncated: tuple = None
     reach: int = None
     flush: str = None
+    # The records with the fine boundary at the other candidates of a tie
+    alternates: list = field(default_factory=list)
 
 
 def receiver_available():
@@ -653,11 +655,11 @@ def _air(sent):
     return (sent.start, sent.start + sent.info.n_samples - 1)
 
 
-def _receiver_config(case, traceback_depth=None):
+def _receiver_config(case, traceback_depth=None, candidates=False):
     from . import rx
     return rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
                        chain_mask=case.chain_mask, narrow=case.narrow, phase=case.phase,
-                       traceback_depth=traceback_depth)
+                       traceback_depth=traceback_depth, candidates=candidates)
 
 
 def _expected_of(case, result):
@@ -674,17 +676,19 @@ def _expected_of(case, result):
                     rssi=rssi[:4], sinr=sinr[:4], cfo=int(result.cfo),
                     sco=int(result.sco), payload=payload, source="receiver",
                     header=header, n_sym=int(result.n_sym), slips=int(result.slips),
-                    gain=locked_gain(rssi[:4]), air=_air(sent), reach=result.reach)
+                    gain=locked_gain(rssi[:4]), air=_air(sent), reach=result.reach,
+                    alternates=[_expected_of(case, other) for other in result.alternates])
 
 
-def expected_from_receiver(case, traceback_depth=None):
+def expected_from_receiver(case, traceback_depth=None, candidates=False):
     """Expected records from the floating-point receiver.
 
     traceback_depth decodes the payload with a sliding window of that many
-    steps instead of full traceback.
+    steps instead of full traceback. With candidates, a packet whose fine
+    boundary sits on a tie also gets the records of the other candidates.
     """
     from . import rx
-    cfg = _receiver_config(case, traceback_depth)
+    cfg = _receiver_config(case, traceback_depth, candidates)
     return [_expected_of(case, result) for result in rx.receive(case.samples, cfg)]
 
 
@@ -694,7 +698,8 @@ def closed_first(case, close, cause, traceback_depth=None):
     The packet is acquired as the receiver acquires it, and the record keeps
     what the receiver knew by the close, with the onset of the event at the
     close itself. Before the falling edge of the short training the record has
-    no acquisition estimate, so its CFO is 0. Returns (Expected, events), where
+    no acquisition estimate, so its CFO is 0. A tie of the fine boundary gives
+    the records at the other candidates as well. Returns (Expected, events), where
     events gives the samples at which the record's fields change: detection,
     falling edge, fine join, header result, first tracker report, stream SINR,
     the ends of the data windows and every tracker report.
@@ -717,10 +722,18 @@ def closed_first(case, close, cause, traceback_depth=None):
                        None if coarse is None else coarse[1], sums)
     if acq is None or acq.t1_start > detection.index + scfg.window:
         raise ValueError("the model does not acquire the first packet")
-    result = rx._receive_packet(raw, acq, chains, cfg, 1, (close, cause, close))
-    result.detected = detection.index
-    if coarse is None or coarse[0] >= close:
-        result.cfo = 0
+    records = [rx._receive_packet(raw, acq, chains, cfg, 1, (close, cause, close))]
+    for boundary in acq.alternates:
+        forced = sync.acquire(raw, detection, metric, products, scfg,
+                              None if coarse is None else coarse[1], sums, boundary=boundary)
+        if forced is not None:
+            records.append(rx._receive_packet(raw, forced, chains, cfg, 1, (close, cause, close)))
+    for record in records:
+        record.detected = detection.index
+        if coarse is None or coarse[0] >= close:
+            record.cfo = 0
+    result = records[0]
+    result.alternates = records[1:]
 
     # Sample of each change, from the model's budgets
     header_start = acq.t1_start + 2 * phy.FFT_SIZE
@@ -775,43 +788,54 @@ def write_wave(path, samples):
 def write_expect(path, expected, lost=None):
     lines = [f"packets {len(expected)}"]
     for index, e in enumerate(expected):
-        lines.append(f"packet {index} start {e.start}")
-        lines.append("fields " + " ".join(str(v) for v in e.fields))
-        result = "result " + " ".join(str(v) for v in e.result)
-        # The testbench reads four numbers; the tag shows a prediction made without the receiver
-        if e.source != "receiver":
-            result += " " + e.source
-        lines.append(result)
-        lines.append("rssi " + " ".join(str(v) for v in e.rssi))
-        lines.append("sinr " + " ".join(str(v) for v in e.sinr))
-        lines.append(f"cfo {e.cfo} sco {e.sco}")
+        lines += _block(f"packet {index} start {e.start}", e)
 
-        # Optional lines, each read only when present
-        if e.header is not None:
-            lines.append(f"header {e.header:08x}")
-        if e.n_sym is not None:
-            lines.append(f"symbols {e.n_sym}")
-        if e.slips is not None:
-            lines.append(f"slips {e.slips}")
-        if e.gain is not None:
-            lines.append(f"gain {e.gain}")
-        if e.air is not None:
-            lines.append(f"air {e.air[0]} {e.air[1]}")
-        if e.truncated is not None:
-            lines.append(f"truncated {e.truncated[0]} {e.truncated[1]}")
-        if e.reach is not None:
-            lines.append(f"reach {e.reach}")
-        if e.flush is not None:
-            lines.append(f"flush {e.flush}")
-        lines.append(f"payload {len(e.payload)}")
-        for offset in range(0, len(e.payload), 32):
-            lines.append(e.payload[offset:offset + 32].hex().upper())
-        lines.append("end")
+        # The other candidates of a tie keep what the case set on the packet
+        for other in e.alternates:
+            other = replace(other, truncated=e.truncated, flush=e.flush)
+            lines += _block(f"alternate {index} start {other.start}", other)
 
     # Optional: detections the case loses for lack of a table entry or record space
     if lost is not None:
         lines.append(f"lost {lost}")
     Path(path).write_text("\n".join(lines) + "\n")
+
+
+def _block(title, e):
+    """Lines of one record block of expect.txt, from its title line to end."""
+    lines = [title]
+    lines.append("fields " + " ".join(str(v) for v in e.fields))
+    result = "result " + " ".join(str(v) for v in e.result)
+    # The testbench reads four numbers; the tag shows a prediction made without the receiver
+    if e.source != "receiver":
+        result += " " + e.source
+    lines.append(result)
+    lines.append("rssi " + " ".join(str(v) for v in e.rssi))
+    lines.append("sinr " + " ".join(str(v) for v in e.sinr))
+    lines.append(f"cfo {e.cfo} sco {e.sco}")
+
+    # Optional lines, each read only when present
+    if e.header is not None:
+        lines.append(f"header {e.header:08x}")
+    if e.n_sym is not None:
+        lines.append(f"symbols {e.n_sym}")
+    if e.slips is not None:
+        lines.append(f"slips {e.slips}")
+    if e.gain is not None:
+        lines.append(f"gain {e.gain}")
+    if e.air is not None:
+        lines.append(f"air {e.air[0]} {e.air[1]}")
+    if e.truncated is not None:
+        lines.append(f"truncated {e.truncated[0]} {e.truncated[1]}")
+    if e.reach is not None:
+        lines.append(f"reach {e.reach}")
+    if e.flush is not None:
+        lines.append(f"flush {e.flush}")
+    lines.append(f"payload {len(e.payload)}")
+    for offset in range(0, len(e.payload), 32):
+        lines.append(e.payload[offset:offset + 32].hex().upper())
+    lines.append("end")
+    return lines
 
 
 def write_config(path, registers):
@@ -843,7 +867,8 @@ def write_case(name, seed, out, settings=None, use_receiver=None):
     case = build(name, seed, settings)
     if use_receiver is None:
         use_receiver = receiver_available()
-    expected = expected_from_receiver(case) if use_receiver else expected_from_transmitter(case)
+    expected = (expected_from_receiver(case, candidates=True) if use_receiver
+                else expected_from_transmitter(case))
     write_files(out, case, expected)
     return case, expected
 
@@ -901,7 +926,7 @@ def write_sequence(out, entries, chains, streams):
         settings = list(entry.get("settings", [])) + [f"n_rx={chains}", f"streams={streams}"]
         for draw in range(entry.get("redraw", 0) + 1):
             case = build(entry["name"], entry["seed"] + 1000 * draw, settings)
-            expected = expected_from_receiver(case, entry.get("traceback_depth"))
+            expected = expected_from_receiver(case, entry.get("traceback_depth"), candidates=True)
             if entry.get("causes") == "model":
                 break
             try:

@@ -30,6 +30,8 @@ class RxConfig:
     acquisition: sync.SyncConfig = field(default_factory=sync.SyncConfig)
     # Payload decoding with full traceback, or a sliding window of this many steps
     traceback_depth: int = None
+    # Records for the other candidates of a fine boundary on a tie
+    candidates: bool = False
 
 
 @dataclass
@@ -58,6 +60,8 @@ class PacketResult:
     end: int = 0
     reach: int = None
     acq: object = None
+    # The records with the fine boundary at the other candidates of a tie
+    alternates: list = field(default_factory=list)
 
 
 def _enabled_chains(samples, cfg):
@@ -372,6 +376,23 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     return result
 
 
+def _alternates(raw, acq, detection, metric, products, coarse, sums, chains, cfg, scale, close):
+    """The packet's records with its fine boundary forced to each other candidate of a tie.
+
+    Each keeps the close of the record with the rule's own boundary.
+    """
+    out = []
+    for boundary in acq.alternates:
+        forced = sync.acquire(raw, detection, metric, products, cfg.acquisition,
+                              None if coarse is None else coarse[1], sums, cfg.narrow, boundary)
+        if forced is None:
+            continue
+        result = _receive_packet(raw, forced, chains, cfg, scale, close)
+        result.detected = detection.index * scale
+        out.append(result)
+    return out
+
+
 def _timeout_record(raw, chains, detection, scfg, scale):
     start = detection.plateau_start - phy.STF_PERIOD - scfg.corr_length + 1
     record = PacketResult(start=int(max(start, 0)) * scale, cause=CAUSE_ACQ_TIMEOUT,
@@ -467,6 +488,9 @@ def receive(samples, cfg=None):
             close = (preempt.index, CAUSE_PREEMPTED, onset)
         result = _receive_packet(raw, acq, chains, cfg, scale, close)
         result.detected = detection.index * scale
+        if cfg.candidates:
+            result.alternates = _alternates(raw, acq, detection, metric, products, coarse, sums,
+                                            chains, cfg, scale, close)
         results.append(result)
         if result.cause == CAUSE_PREEMPTED:
             detection = preempt
@@ -483,7 +507,8 @@ def receive(samples, cfg=None):
     # decimated set o is input sample 2 o + phase
     if cfg.narrow:
         for result in results:
-            result.start += cfg.phase
-            result.detected += cfg.phase
-            result.end += cfg.phase
+            for record in [result] + result.alternates:
+                record.start += cfg.phase
+                record.detected += cfg.phase
+                record.end += cfg.phase
     return results

@@ -1,5 +1,6 @@
 """Packet detection, timing and carrier acquisition."""
 
+import itertools
 from dataclasses import dataclass
 
 import numpy as np
@@ -76,6 +77,14 @@ class SyncConfig:
     bound_span: int = 8
     bound_rms: tuple = (195, 364, 507, 644)
 
+    # A path test within this many output counts of its threshold is a tie at
+    # the design's input precision: the single outputs against a fraction of
+    # the peak, the pairs against a fraction of the largest pair, and the
+    # outputs against the peak itself
+    tie_margin: float = 44.0
+    tie_margin_pair: float = 60.0
+    tie_margin_peak: float = 55.0
+
 
 @dataclass
 class Detection:
@@ -111,6 +120,13 @@ class Acquisition:
     fine_cfo: float
     # NCO phase in turns for every set of the capture up to the fine correction
     nco: np.ndarray = None
+    # Moves of the boundary that a tie of the path tests allows (see tie_shifts)
+    ties: tuple = ()
+
+    @property
+    def alternates(self):
+        """T1 starts of the other candidates when the boundary sits on a tie."""
+        return [self.t1_start + move for move in self.ties]
 
     @property
     def cfo(self):
@@ -491,13 +507,11 @@ def matched_filter(samples, first, count):
     return out
 
 
-def fine_timing(samples, stf_end, cfg):
-    """T1 window start from the 1-bit matched filter on T2; None when T2 is judged absent.
+def search_window(samples, stf_end, cfg):
+    """(position of the best window's first output, its outputs), or None when T2 is judged absent.
 
-    Returns (window start, first path, last path). The legacy cyclic shifts put
-    copies of T2 up to 6 samples ahead of the unshifted one, so the window backs
-    off from the last significant pair of outputs, and from the last single
-    output at half the peak, as well as from the first path.
+    Positions count samples of the segment, and an output at position k
+    correlates the samples from k - 64 on.
     """
     half = cfg.search_half_width
     first = stf_end + phy.LTF_GI + phy.FFT_SIZE - cfg.search_lead
@@ -509,31 +523,112 @@ def fine_timing(samples, stf_end, cfg):
 
     energy = np.convolve(mf ** 2, np.ones(cfg.energy_window), mode="valid")[:2 * half + 1]
     best = int(np.argmax(energy))
-    window = mf[best:best + cfg.energy_window]
-    peak = window.max()
+    return first + best, mf[best:best + cfg.energy_window]
 
+
+def path_tests(window, cfg):
+    """Every threshold test of the path rules, as 16 x output - fraction x reference.
+
+    A test passes at 0 or above. "first" and "single" compare each output with
+    the window peak, "pair" each sum of two neighbours with the largest sum,
+    and "peak" each output with the peak, where only the peak passes.
+    """
+    peak = window.max()
+    pairs = window[:-1] + window[1:]
+    leader = 16.0 * (window - peak)
+    leader[int(np.argmax(window))] = np.inf
+    return dict(first=16 * window - cfg.first_fraction * peak,
+                single=16 * window - cfg.single_fraction * peak,
+                pair=16 * pairs - cfg.last_fraction * pairs.max(),
+                peak=leader)
+
+
+def place_paths(window, tests, cfg):
+    """(anchor, first path, last path) as positions in the window, from the path tests."""
     # At 3 dB noise ahead of the channel's paths can pass the fraction, so the
     # first path lies at most first_reach positions ahead of the peak
-    near = np.arange(window.size) >= int(np.argmax(window)) - cfg.first_reach
-    earliest = int(np.flatnonzero((16 * window >= cfg.first_fraction * peak) & near)[0])
+    peak_at = int(np.flatnonzero(tests["peak"] >= 0)[0])
+    near = np.arange(window.size) >= peak_at - cfg.first_reach
+    passed = np.flatnonzero((tests["first"] >= 0) & near)
+    earliest = int(passed[0]) if passed.size else peak_at
 
-    pairs = window[:-1] + window[1:]
-    offset = np.arange(pairs.size) - earliest
-    late = np.flatnonzero((16 * pairs >= cfg.last_fraction * pairs.max())
-                          & (offset >= 0) & (offset <= cfg.last_span))
+    offset = np.arange(window.size - 1) - earliest
+    late = np.flatnonzero((tests["pair"] >= 0) & (offset >= 0) & (offset <= cfg.last_span))
     anchor = earliest - cfg.backoff_first
     latest = earliest
     if late.size:
         latest = int(late[-1])
         anchor = max(anchor, latest - cfg.backoff_last)
     position = np.arange(window.size) - earliest
-    single = np.flatnonzero((16 * window >= cfg.single_fraction * peak)
-                            & (position >= 0) & (position <= cfg.single_span))
+    single = np.flatnonzero((tests["single"] >= 0) & (position >= 0)
+                            & (position <= cfg.single_span))
     if single.size:
         anchor = max(anchor, int(single[-1]) - cfg.backoff_single)
         latest = max(latest, int(single[-1]))
+    return anchor, earliest, latest
 
-    base = first + best - phy.FFT_SIZE
+
+def reverse_tests(tests, chosen, cfg):
+    """The path tests with every (kind, position) in chosen reversed.
+
+    With equal fractions the first-path and single-output tests of an output
+    are one comparison and turn together. Reversing a peak test makes that
+    output the peak.
+    """
+    out = {key: values.copy() for key, values in tests.items()}
+    for kind, i in chosen:
+        if kind == "peak":
+            out["peak"][:] = -1
+            out["peak"][i] = 0
+            continue
+        kinds = [kind]
+        if kind != "pair" and cfg.first_fraction == cfg.single_fraction:
+            kinds = ["first", "single"]
+        for key in kinds:
+            out[key][i] = -1 if out[key][i] >= 0 else 0
+    return out
+
+
+def tie_shifts(window, cfg):
+    """Moves of the boundary, in samples, that the path tests within their tie margins allow.
+
+    Each test within the margins is reversed alone and with each other one, at
+    most one peak test at a time, and every boundary other than the rule's own
+    is a candidate. An empty tuple means the boundary is not tied.
+    """
+    tests = path_tests(window, cfg)
+    anchor = place_paths(window, tests, cfg)[0]
+    margins = dict(first=cfg.tie_margin, single=cfg.tie_margin, pair=cfg.tie_margin_pair,
+                   peak=cfg.tie_margin_peak)
+    near = [(kind, i) for kind in ("first", "pair", "peak") for i in range(tests[kind].size)
+            if abs(tests[kind][i]) < 16 * margins[kind]]
+    if cfg.first_fraction != cfg.single_fraction:
+        near += [("single", i) for i in range(window.size)
+                 if abs(tests["single"][i]) < 16 * margins["single"]]
+    moves = set()
+    for count in (1, 2):
+        for chosen in itertools.combinations(near, count):
+            if sum(kind == "peak" for kind, _ in chosen) > 1:
+                continue
+            moves.add(place_paths(window, reverse_tests(tests, chosen, cfg), cfg)[0] - anchor)
+    moves.discard(0)
+    return tuple(sorted(moves, key=lambda move: (abs(move), move)))
+
+
+def fine_timing(samples, stf_end, cfg):
+    """T1 window start from the 1-bit matched filter on T2; None when T2 is judged absent.
+
+    Returns (window start, first path, last path). The legacy cyclic shifts put
+    copies of T2 up to 6 samples ahead of the unshifted one, so the window backs
+    off from the last significant pair of outputs, and from the last single
+    output at half the peak, as well as from the first path.
+    """
+    found = search_window(samples, stf_end, cfg)
+    if found is None:
+        return None
+    start, window = found
+    anchor, earliest, latest = place_paths(window, path_tests(window, cfg), cfg)
+    base = start - phy.FFT_SIZE
     return base + anchor, base + earliest, base + latest
 
 
@@ -549,14 +644,16 @@ def fine_cfo(samples, t1_start, skip=0):
     return float(np.angle(np.sum(t2[:, skip:] * np.conj(t1[:, skip:]))) / (2 * np.pi * phy.FFT_SIZE))
 
 
-def acquire(samples, detection, metric, products, cfg, coarse=None, sums=None, narrow=False):
+def acquire(samples, detection, metric, products, cfg, coarse=None, sums=None, narrow=False,
+            boundary=None):
     """Coarse boundary, both CFO stages and fine timing; None on an acquisition timeout.
 
     coarse is the detector's coarse CFO (see coarse_estimate), or None to sum the
     products up to the falling edge as if the detection had restarted the correlator.
     With the detector's sums (see coarse_sums) the sets are turned as the front
     end turns them (see nco_phase), and otherwise at the coarse CFO from the
-    first sample of the capture.
+    first sample of the capture. boundary forces the T1 start, as the other
+    candidate of a tie, and the fine CFO is then taken there.
     """
     stf_end = falling_edge(metric, detection, cfg)
     if stf_end is None:
@@ -573,11 +670,19 @@ def acquire(samples, detection, metric, products, cfg, coarse=None, sums=None, n
     lo = max(stf_end - phy.STF_LEN, 0)
     hi = min(samples.shape[1], stf_end + phy.LTF_LEN + 2 * cfg.search_half_width + 64)
     segment = samples[:, lo:hi] * np.exp(-2j * np.pi * phase[lo:hi])
-    timing = fine_timing(segment, stf_end - lo, cfg)
-    if timing is None:
+    found = search_window(segment, stf_end - lo, cfg)
+    if found is None:
         return None
-    t1_start, first_path, last_path = (value + lo for value in timing)
+    start, window = found
+    anchor, earliest, latest = place_paths(window, path_tests(window, cfg), cfg)
+    base = start - phy.FFT_SIZE + lo
+    t1_start, first_path, last_path = base + anchor, base + earliest, base + latest
+    ties = ()
+    if boundary is None:
+        ties = tie_shifts(window, cfg)
+    else:
+        t1_start = boundary
     if t1_start + 2 * phy.FFT_SIZE > hi:
         return None
     fine = fine_cfo(segment, t1_start - lo, skip - t1_start if sums is not None else 0)
-    return Acquisition(stf_end, t1_start, first_path, last_path, coarse, fine, phase)
+    return Acquisition(stf_end, t1_start, first_path, last_path, coarse, fine, phase, ties)

@@ -1,6 +1,7 @@
 import os
 import subprocess
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -24,11 +25,13 @@ CAUSES = {
     "signal_loss": [5, 0],
     "stray_trigger": [1, 0],
     "order": [0, 1, 0, 1, 0],
+    # The receiver does not see the timed writes, so the disabled packet decodes here
+    "disable": [0, 0],
 }
 
 # Optional lines after "cfo .. sco ..", each with its number of values
 OPTIONAL = {"header": 1, "symbols": 1, "slips": 1, "gain": 1, "air": 2, "truncated": 2,
-            "reach": 1}
+            "reach": 1, "flush": 1}
 
 
 @pytest.fixture(scope="module")
@@ -60,41 +63,53 @@ def read_wave(path):
     return table[:, 0::2].T + 1j * table[:, 1::2].T
 
 
+def read_block(lines, title, index):
+    """One record block from its title line to end, checked line by line against the format."""
+    block = {}
+    words = lines.pop(0).split()
+    assert words[:3] == [title, str(index), "start"] and len(words) == 4, words
+    block["start"] = int(words[3])
+    for key, count in (("fields", 7), ("result", 4), ("rssi", 4), ("sinr", 4)):
+        words = lines.pop(0).split()
+        assert words[0] == key and len(words) == count + 1, words
+        block[key] = [int(v) for v in words[1:]]
+    words = lines.pop(0).split()
+    assert words[0] == "cfo" and words[2] == "sco" and len(words) == 4
+    block["cfo"], block["sco"] = int(words[1]), int(words[3])
+    words = lines.pop(0).split()
+    while words[0] in OPTIONAL:
+        assert len(words) == OPTIONAL[words[0]] + 1 and words[0] not in block, words
+        if words[0] == "flush":
+            block["flush"] = words[1]
+        else:
+            base = 16 if words[0] == "header" else 10
+            values = [int(v, base) for v in words[1:]]
+            block[words[0]] = values[0] if len(values) == 1 else values
+        words = lines.pop(0).split()
+    assert words[0] == "payload" and len(words) == 2
+    count = int(words[1])
+    payload = b""
+    while len(payload) < count:
+        text = lines.pop(0)
+        assert len(text) <= 64 and len(text) % 2 == 0
+        payload += bytes.fromhex(text)
+    assert len(payload) == count
+    block["payload"] = payload
+    assert lines.pop(0) == "end"
+    return block
+
+
 def read_expect(path):
-    """Packet blocks of expect.txt, checked line by line against the format."""
+    """Packet blocks of expect.txt, each with the alternate blocks that follow it."""
     lines = Path(path).read_text().splitlines()
     head = lines.pop(0).split()
     assert head[0] == "packets" and len(head) == 2
     packets = []
     for index in range(int(head[1])):
-        block = {}
-        words = lines.pop(0).split()
-        assert words[:3] == ["packet", str(index), "start"] and len(words) == 4
-        block["start"] = int(words[3])
-        for key, count in (("fields", 7), ("result", 4), ("rssi", 4), ("sinr", 4)):
-            words = lines.pop(0).split()
-            assert words[0] == key and len(words) == count + 1, words
-            block[key] = [int(v) for v in words[1:]]
-        words = lines.pop(0).split()
-        assert words[0] == "cfo" and words[2] == "sco" and len(words) == 4
-        block["cfo"], block["sco"] = int(words[1]), int(words[3])
-        words = lines.pop(0).split()
-        while words[0] in OPTIONAL:
-            assert len(words) == OPTIONAL[words[0]] + 1 and words[0] not in block, words
-            base = 16 if words[0] == "header" else 10
-            values = [int(v, base) for v in words[1:]]
-            block[words[0]] = values[0] if len(values) == 1 else values
-            words = lines.pop(0).split()
-        assert words[0] == "payload" and len(words) == 2
-        count = int(words[1])
-        payload = b""
-        while len(payload) < count:
-            text = lines.pop(0)
-            assert len(text) <= 64 and len(text) % 2 == 0
-            payload += bytes.fromhex(text)
-        assert len(payload) == count
-        block["payload"] = payload
-        assert lines.pop(0) == "end"
+        block = read_block(lines, "packet", index)
+        block["alternates"] = []
+        while lines and lines[0].startswith("alternate "):
+            block["alternates"].append(read_block(lines, "alternate", index))
         packets.append(block)
     assert lines == []
     return packets
@@ -265,3 +280,20 @@ def test_margin_redraws_a_draw_that_decodes_only_just(tmp_path):
     assert kept == plain
     expect = (tmp_path / "kept" / "case00" / "expect.txt").read_text()
     assert expect == (tmp_path / "plain" / "case00" / "expect.txt").read_text()
+
+
+def test_alternate_blocks_follow_their_packet(tmp_path):
+    case = cases.build("single", SEED, ["mcs=2", "length=40"])
+    expected = [replace(e, source="receiver") for e in cases.expected_from_transmitter(case) * 2]
+    own = expected[1]
+    expected[1] = replace(own, truncated=(8, 8), flush="payload",
+                          alternates=[replace(own, sco=own.sco + 50), replace(own, sco=own.sco - 50)])
+    cases.write_expect(tmp_path / "expect.txt", expected)
+    packets = read_expect(tmp_path / "expect.txt")
+    assert [len(block["alternates"]) for block in packets] == [0, 2]
+    first, second = packets[1]["alternates"]
+    assert (first["sco"], second["sco"]) == (own.sco + 50, own.sco - 50)
+
+    # The candidates keep what the case set on the packet
+    assert first["truncated"] == second["truncated"] == [8, 8]
+    assert first["flush"] == second["flush"] == packets[1]["flush"] == "payload"
