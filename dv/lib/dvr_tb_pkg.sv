@@ -254,6 +254,10 @@ package dvr_tb_pkg;
     // Where the record must show the packet was closed, as the harness names it
     bit has_flush = 0;
     string flush;
+
+    // The model's records with its fine boundary at the other candidates,
+    // when its own boundary sat on a tie of the matched filter
+    dvr_expect_packet alternates[$];
   endclass
 
   // Sample sets of wave.txt, held as re/im pairs per chain
@@ -330,9 +334,125 @@ package dvr_tb_pkg;
       return 1;
     endfunction
 
+    // Lines from "fields" to "end" of one block
+    local function string read_body(dvr_expect_packet packet);
+      string line;
+      int payload_bytes;
+
+      line = next_line();
+      if ($sscanf(
+              line,
+              "fields %d %d %d %d %d %d %d",
+              packet.length,
+              packet.mcs,
+              packet.nss,
+              packet.sgi,
+              packet.bf,
+              packet.seed,
+              packet.narrow
+          ) != 7)
+        return {"expected 'fields' at ", where()};
+
+      line = next_line();
+      if ($sscanf(
+              line,
+              "result %d %d %d %d",
+              packet.cause,
+              packet.hdr_crc_ok,
+              packet.pay_crc_ok,
+              packet.bytes_delivered
+          ) != 4)
+        return {"expected 'result' at ", where()};
+
+      line = next_line();
+      if ($sscanf(
+              line,
+              "rssi %d %d %d %d",
+              packet.rssi[0],
+              packet.rssi[1],
+              packet.rssi[2],
+              packet.rssi[3]
+          ) != 4)
+        return {"expected 'rssi' at ", where()};
+
+      line = next_line();
+      if ($sscanf(
+              line,
+              "sinr %d %d %d %d",
+              packet.sinr[0],
+              packet.sinr[1],
+              packet.sinr[2],
+              packet.sinr[3]
+          ) != 4)
+        return {"expected 'sinr' at ", where()};
+
+      line = next_line();
+      if ($sscanf(line, "cfo %d sco %d", packet.cfo, packet.sco) != 2)
+        return {"expected 'cfo .. sco ..' at ", where()};
+
+      line = next_line();
+      forever begin
+        string key;
+        if ($sscanf(line, "%s", key) != 1) break;
+        if (key == "header") begin
+          if ($sscanf(line, "header %h", packet.header) != 1) return {"bad header at ", where()};
+          packet.has_header = 1;
+        end else if (key == "symbols") begin
+          if ($sscanf(line, "symbols %d", packet.symbols) != 1) return {"bad symbols at ", where()};
+          packet.has_symbols = 1;
+        end else if (key == "slips") begin
+          if ($sscanf(line, "slips %d", packet.slips) != 1) return {"bad slips at ", where()};
+          packet.has_slips = 1;
+        end else if (key == "gain") begin
+          if ($sscanf(line, "gain %d", packet.gain) != 1) return {"bad gain at ", where()};
+          packet.has_gain = 1;
+        end else if (key == "air") begin
+          if ($sscanf(line, "air %d %d", packet.air_first, packet.air_last) != 2)
+            return {"bad air at ", where()};
+          packet.has_air = 1;
+        end else if (key == "truncated") begin
+          if ($sscanf(line, "truncated %d %d", packet.truncated_min, packet.truncated_max) != 2)
+            return {"bad truncated at ", where()};
+          packet.has_truncated = 1;
+        end else if (key == "reach") begin
+          if ($sscanf(line, "reach %d", packet.reach) != 1) return {"bad reach at ", where()};
+          packet.has_reach = 1;
+        end else if (key == "flush") begin
+          if ($sscanf(line, "flush %s", packet.flush) != 1) return {"bad flush at ", where()};
+          packet.has_flush = 1;
+        end else begin
+          break;
+        end
+        line = next_line();
+      end
+
+      if ($sscanf(line, "payload %d", payload_bytes) != 1)
+        return {"expected 'payload' at ", where()};
+
+      while (packet.payload.size() < payload_bytes) begin
+        line = next_line();
+        if (line.len() == 0 || line.len() % 2 != 0 || line.len() > 64)
+          return {"bad payload line at ", where()};
+        for (int i = 0; i < line.len(); i += 2) begin
+          int high;
+          int low;
+          if (!hex_digit(line[i], high) || !hex_digit(line[i+1], low))
+            return {"bad hex digit at ", where()};
+          packet.payload.push_back(byte'(high * 16 + low));
+        end
+      end
+      if (packet.payload.size() != payload_bytes)
+        return {"payload longer than announced at ", where()};
+
+      line = next_line();
+      if (line != "end") return {"expected 'end' at ", where()};
+      return "";
+    endfunction
+
     // Returns an empty string on success
     function string read(string file_path);
       string line;
+      string error;
       int total;
 
       path        = file_path;
@@ -345,126 +465,33 @@ package dvr_tb_pkg;
       line = next_line();
       if ($sscanf(line, "packets %d", total) != 1) return {"expected 'packets P' at ", where()};
 
+      // Each packet block may be followed by alternate blocks of the same packet
+      line = next_line();
       for (int p = 0; p < total; p++) begin
         dvr_expect_packet packet = new();
-        int payload_bytes;
 
-        line = next_line();
         if ($sscanf(line, "packet %d start %d", packet.index, packet.start) != 2)
           return {"expected 'packet' at ", where()};
-
-        line = next_line();
-        if ($sscanf(
-                line,
-                "fields %d %d %d %d %d %d %d",
-                packet.length,
-                packet.mcs,
-                packet.nss,
-                packet.sgi,
-                packet.bf,
-                packet.seed,
-                packet.narrow
-            ) != 7)
-          return {"expected 'fields' at ", where()};
-
-        line = next_line();
-        if ($sscanf(
-                line,
-                "result %d %d %d %d",
-                packet.cause,
-                packet.hdr_crc_ok,
-                packet.pay_crc_ok,
-                packet.bytes_delivered
-            ) != 4)
-          return {"expected 'result' at ", where()};
-
-        line = next_line();
-        if ($sscanf(
-                line,
-                "rssi %d %d %d %d",
-                packet.rssi[0],
-                packet.rssi[1],
-                packet.rssi[2],
-                packet.rssi[3]
-            ) != 4)
-          return {"expected 'rssi' at ", where()};
-
-        line = next_line();
-        if ($sscanf(
-                line,
-                "sinr %d %d %d %d",
-                packet.sinr[0],
-                packet.sinr[1],
-                packet.sinr[2],
-                packet.sinr[3]
-            ) != 4)
-          return {"expected 'sinr' at ", where()};
-
-        line = next_line();
-        if ($sscanf(line, "cfo %d sco %d", packet.cfo, packet.sco) != 2)
-          return {"expected 'cfo .. sco ..' at ", where()};
-
-        line = next_line();
-        forever begin
-          string key;
-          if ($sscanf(line, "%s", key) != 1) break;
-          if (key == "header") begin
-            if ($sscanf(line, "header %h", packet.header) != 1) return {"bad header at ", where()};
-            packet.has_header = 1;
-          end else if (key == "symbols") begin
-            if ($sscanf(line, "symbols %d", packet.symbols) != 1)
-              return {"bad symbols at ", where()};
-            packet.has_symbols = 1;
-          end else if (key == "slips") begin
-            if ($sscanf(line, "slips %d", packet.slips) != 1) return {"bad slips at ", where()};
-            packet.has_slips = 1;
-          end else if (key == "gain") begin
-            if ($sscanf(line, "gain %d", packet.gain) != 1) return {"bad gain at ", where()};
-            packet.has_gain = 1;
-          end else if (key == "air") begin
-            if ($sscanf(line, "air %d %d", packet.air_first, packet.air_last) != 2)
-              return {"bad air at ", where()};
-            packet.has_air = 1;
-          end else if (key == "truncated") begin
-            if ($sscanf(line, "truncated %d %d", packet.truncated_min, packet.truncated_max) != 2)
-              return {"bad truncated at ", where()};
-            packet.has_truncated = 1;
-          end else if (key == "reach") begin
-            if ($sscanf(line, "reach %d", packet.reach) != 1) return {"bad reach at ", where()};
-            packet.has_reach = 1;
-          end else if (key == "flush") begin
-            if ($sscanf(line, "flush %s", packet.flush) != 1) return {"bad flush at ", where()};
-            packet.has_flush = 1;
-          end else begin
-            break;
-          end
-          line = next_line();
-        end
-
-        if ($sscanf(line, "payload %d", payload_bytes) != 1)
-          return {"expected 'payload' at ", where()};
-
-        while (packet.payload.size() < payload_bytes) begin
-          line = next_line();
-          if (line.len() == 0 || line.len() % 2 != 0 || line.len() > 64)
-            return {"bad payload line at ", where()};
-          for (int i = 0; i < line.len(); i += 2) begin
-            int high;
-            int low;
-            if (!hex_digit(line[i], high) || !hex_digit(line[i+1], low))
-              return {"bad hex digit at ", where()};
-            packet.payload.push_back(byte'(high * 16 + low));
-          end
-        end
-        if (packet.payload.size() != payload_bytes)
-          return {"payload longer than announced at ", where()};
-
-        line = next_line();
-        if (line != "end") return {"expected 'end' at ", where()};
+        error = read_body(packet);
+        if (error != "") return error;
         packets.push_back(packet);
+
+        line = next_line();
+        while (line.len() >= 9 && line.substr(
+            0, 8
+        ) == "alternate") begin
+          dvr_expect_packet other = new();
+          if ($sscanf(
+                  line, "alternate %d start %d", other.index, other.start
+              ) != 2 || other.index != packet.index)
+            return {"bad alternate at ", where()};
+          error = read_body(other);
+          if (error != "") return error;
+          packet.alternates.push_back(other);
+          line = next_line();
+        end
       end
 
-      line = next_line();
       if (line.len() > 0 && $sscanf(line, "lost %d", lost) != 1)
         return {"expected 'lost' or the end of the file at ", where()};
 
@@ -508,6 +535,7 @@ package dvr_tb_pkg;
     int mismatches;
     int matched;
     int truncated;
+    int alternates;
     int verbose_limit = 40;
 
     function new(int chains, int streams);
@@ -541,6 +569,7 @@ package dvr_tb_pkg;
       mismatches = 0;
       matched    = 0;
       truncated  = 0;
+      alternates = 0;
     endfunction
 
     function bit done();
@@ -570,6 +599,30 @@ package dvr_tb_pkg;
         return mismatches - previous;
       end
       want = expected[index];
+
+      // Several candidate records when the model's fine boundary sat on a tie.
+      // The SCO picks one (the model's own on equal distance), and every field
+      // is then held to that record alone.
+      foreach (expected[index].alternates[i]) begin
+        dvr_expect_packet other;
+        other = expected[index].alternates[i];
+        if (distance(got.sco, other.sco) < distance(got.sco, want.sco)) want = other;
+      end
+      if (want != expected[index]) begin
+        $display(
+            "packet %0d: SCO %0d takes the record of another boundary candidate (SCO %0d, the model's own %0d)",
+            index, got.sco, want.sco, expected[index].sco);
+        alternates++;
+      end
+      compare(index, packet, want);
+      if (mismatches == previous) matched++;
+      return mismatches - previous;
+    endfunction
+
+    // Every field of one collected record against one expected record
+    local function void compare(int index, dvr_packet packet, dvr_expect_packet want);
+      dvr_record got;
+      got = packet.record;
 
       // Constant fields
       if (got.mark != int'(RECORD_MARK)) mismatch(index, $sformatf("mark %h", got.mark));
@@ -764,9 +817,6 @@ package dvr_tb_pkg;
           mismatch(index, $sformatf(
                    "detected at cycle %0d, STF starts at cycle %0d", got.det_time, nominal));
       end
-
-      if (mismatches == previous) matched++;
-      return mismatches - previous;
     endfunction
 
     // Counts missing packets and prints the summary; returns all mismatches
@@ -776,8 +826,9 @@ package dvr_tb_pkg;
             received, $sformatf(
             "%0d of %0d expected packets never arrived", expected.size() - received, expected.size()
             ));
-      $display("%s: %0d expected, %0d received, %0d matched, %0d truncated, %0d mismatches", name,
-               expected.size(), received, matched, truncated, mismatches);
+      $display(
+          "%s: %0d expected, %0d received, %0d matched, %0d truncated, %0d on another boundary candidate, %0d mismatches",
+          name, expected.size(), received, matched, truncated, alternates, mismatches);
       return mismatches;
     endfunction
   endclass

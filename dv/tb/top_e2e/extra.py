@@ -57,14 +57,17 @@ def latency_table(name, case_dir):
 
 
 def expected_records(case_dir):
-    """(cause, sco) of every packet block of a case folder's expect.txt."""
+    """(cause, sco) of every packet block of a case folder's expect.txt, leaving out alternates."""
     records = []
     cause = None
+    alternate = False
     for line in (case_dir / "expect.txt").read_text().splitlines():
         words = line.split()
-        if words and words[0] == "result":
+        if words and words[0] in ("packet", "alternate"):
+            alternate = words[0] == "alternate"
+        elif words and words[0] == "result":
             cause = int(words[1])
-        elif words and words[0] == "cfo":
+        elif words and words[0] == "cfo" and not alternate:
             records.append((cause, int(words[3])))
     return records
 
