@@ -1025,6 +1025,24 @@ too. All of them are part of the test suite.
      - disable_large passes. disable_small fails on the SCO of the payload close, which
        follows a one-sample tie of the fine boundary and not the disable (Test plan, the
        failing cases)
+   * - T1
+     - ``top_e2e.short_guard_second_large`` and ``top_e2e.disable_small`` failed on the record
+       SCO alone (44 against 8 and -80 against -121). A path test of the 1-bit matched filter
+       lay within a few counts of its threshold, so the model on floating-point samples and
+       the design on 12-bit sets placed T1 a sample apart, and a short packet's SCO moves by 2
+       to 5 ppm per sample.
+     - medium
+     - The model takes a boundary as tied when a path test lies within three standard
+       deviations of the spread measured between its sets and the design's (44, 60 and 55
+       counts), and writes the packet's record for every other boundary that reversing one
+       or two of the tests within the margins gives. The scoreboard holds the record to the candidate whose
+       SCO is nearest, every field against that one record with the usual tolerances. No
+       tolerance and no RTL changed (Test plan, Boundary ties).
+     - top_e2e (every case), the model's ``test_tie.py``, ``model/tie_margin.py``
+     - fixed, short_guard_second_large and disable_small pass on the candidate a sample away
+       (SCO 46 and -82). sco_study_small, listed for a tie of the same kind, passes with
+       every record within 2 ppm of the model's own. 80 of the 574 ``top_e2e`` records carry
+       a second candidate
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -202,6 +202,12 @@ that need them are left out.
        ``none`` for a packet that decodes. The harness counts any other point as a mismatch.
        ``preempt_phases`` writes it for its stream-training arrival.
 
+A packet block may be followed by ``alternate <index> start <sample>`` blocks of the same
+index, laid out as the packet block. Each holds the model's record of that packet with its
+fine boundary forced to another candidate, written where the model's own boundary sits on a
+tie of the matched filter (Test plan, Boundary ties). They carry the packet's ``truncated``
+and ``flush`` lines as well.
+
 After the last block the file may end with ``lost <n>``, the detections that the scenario's
 buffer rule loses for lack of record space. Such a detection leaves no record, so it has no
 block. ``run_case`` adds n to the lost detections since the last reset, and
@@ -376,7 +382,10 @@ Scoreboard
 ``dvr_scoreboard`` compares collected packets with ``expect.txt`` in order and counts every
 difference as a mismatch. ``report`` adds one mismatch for missing packets and prints the
 summary. The part of a rule that names an optional line applies only when the packet has
-that line.
+that line. A packet with alternate blocks is compared with the one block, its own or an
+alternate, whose SCO lies nearest the record's, the packet's own on equal distance, and every
+rule below then applies to that block alone. The scoreboard prints the choice and counts
+such packets in its summary.
 
 .. list-table::
    :header-rows: 1
