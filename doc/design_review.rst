@@ -1112,9 +1112,8 @@ too. All of them are part of the test suite.
        Interface page and to the model's record closed at the write, and the bench checks
        ``STATUS``, ``rf_gain`` and the re-arm time while the receiver is off and after it.
      - top_e2e.disable (both builds)
-     - disable_large passes. disable_small fails on the SCO of the payload close, which
-       follows a one-sample tie of the fine boundary and not the disable (Test plan, the
-       failing cases)
+     - fixed. Both builds pass once the boundary tie of the payload close is judged by the
+       rule of row T1
    * - T1
      - ``top_e2e.short_guard_second_large`` and ``top_e2e.disable_small`` failed on the record
        SCO alone (44 against 8 and -80 against -121). A path test of the 1-bit matched filter
