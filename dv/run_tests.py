@@ -3,9 +3,12 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
+import queue
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -17,12 +20,14 @@ README = ROOT / "README.md"
 
 # Functions are split at 500 statements. With coverage on, the top-level harness
 # otherwise becomes one function of about 15,000 lines, which takes gcc about 25
-# minutes where the split build takes one.
+# minutes where the split build takes one. Verilator writes the C++ and make
+# builds it (build_tb), which is what --binary would do in one step.
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "--x-assign", "unique",
     "--x-initial", "unique", "-O2", "-j", "4", "-Wno-lint", "-Wno-style",
     "--output-split-cfuncs", "500",
 ]
+BUILD_THREADS = 4
 
 # Line, branch and cover-point data of every case, for make coverage. The
 # replacement vl_stop writes the data of a case that stops on a failure too.
@@ -79,20 +84,64 @@ def run(cmd, cwd, log, timeout):
     return proc.returncode == 0
 
 
+def defaults_of(tb):
+    """Parameter defaults of a bench's top module."""
+    source = tb / f"tb_{tb.name}.sv"
+    text = source.read_text() if source.exists() else ""
+    found = re.findall(r"parameter\s+(?:int\s+)?(\w+)\s*=\s*(\d+)\s*[;,)]", text)
+    names = [name for name, _ in found]
+    return {name: value for name, value in found if names.count(name) == 1}
+
+
 def build_key(tb, compile_args):
-    return tb.name + "".join("_" + re.sub(r"[^A-Za-z0-9]+", "", a) for a in compile_args)
+    """One binary per set of parameters, where a parameter set to its default is left out."""
+    defaults = defaults_of(tb)
+    kept = [a for a in compile_args if defaults.get(a[2:].partition("=")[0]) != a.partition("=")[2]]
+    return tb.name + "".join("_" + re.sub(r"[^A-Za-z0-9]+", "", a) for a in kept)
 
 
-def build_tb(tb, compile_args, build, coverage=False):
+def share_runtime(obj, makefile, runtime, log):
+    """Copy Verilator's run-time objects from the shared folder, or compile and add them there.
+
+    They take more than half of a unit bench's build and are the same for every bench
+    with the same switches, so each is compiled once per compile command. A copy is
+    newer than the makefile, so make keeps it.
+    """
+    classes = (obj / makefile.replace(".mk", "_classes.mk")).read_text()
+    names = re.findall(r"^  (verilated\w*) \\$", classes, re.M)
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    runtime.mkdir(parents=True, exist_ok=True)
+    for name in names:
+        command = subprocess.run(["make", "-s", "-n", "-f", makefile, f"{name}.o"], cwd=obj,
+                                 capture_output=True, text=True).stdout
+        if not command.strip():
+            continue
+        key = hashlib.sha1((version + command.replace(str(obj), ".")).encode()).hexdigest()[:16]
+        shared = runtime / f"{name}_{key}.o"
+        if shared.exists():
+            shutil.copy(shared, obj / f"{name}.o")
+        elif run(["make", "-f", makefile, f"{name}.o"], obj, log, 600):
+            temporary = runtime / f"{shared.name}.{os.getpid()}.tmp"
+            shutil.copy(obj / f"{name}.o", temporary)
+            os.replace(temporary, shared)
+
+
+def build_tb(tb, compile_args, build, coverage=False, threads=BUILD_THREADS, runtime=None):
     """Verilate one testbench once for each set of compile-time parameters."""
     obj = build / "obj" / build_key(tb, compile_args)
     obj.mkdir(parents=True, exist_ok=True)
     log = obj / "build.log"
     log.write_text("")
+    (obj / "sim").unlink(missing_ok=True)
     cmd = (["verilator"] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else [])
            + ["--Mdir", str(obj), "--top-module", f"tb_{tb.name}", "-o", "sim"]
            + compile_args + ["-f", str(tb / "files.f")])
-    return run(cmd, ROOT, log, 2400)
+    if not run(cmd, ROOT, log, 2400):
+        return False
+    makefile = f"Vtb_{tb.name}.mk"
+    runtime = Path(runtime or build / "obj" / ("runtime_coverage" if coverage else "runtime"))
+    share_runtime(obj, makefile, runtime, log)
+    return run(["make", "-f", makefile, "-j", str(threads)], obj, log, 2400)
 
 
 def run_case(tb, name, compile_args, run_args, build, seed, built):
@@ -152,10 +201,34 @@ def run_pytest(build):
     return results
 
 
+def write_results(build, sources, results):
+    """Case results for make mutants, headed by what they ran on."""
+    lines = [sources + "\n"]
+    lines += [f"{name}\t{'PASS' if ok else 'FAIL'}\t{took:.0f}\n" for name, ok, _, took in results]
+    (build / "results.tsv").write_text("".join(lines))
+
+
+def fingerprint():
+    """Hash of every file that a bench case is built or generated from."""
+    digest = hashlib.sha1()
+    for folder in ("rtl", "dv", "model", "sw"):
+        for path in sorted((ROOT / folder).rglob("*")):
+            skipped = path.suffix == ".pyc" or any(part in ("mutants", "formal", "__pycache__")
+                                                   for part in path.relative_to(ROOT).parts)
+            if path.is_file() and not skipped:
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
 def main():
+    cpus = os.cpu_count() or 2
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, cpus // 2), help="cases at a time")
+    parser.add_argument("--build-jobs", type=int, default=max(1, cpus // BUILD_THREADS),
+                        help="builds at a time, at most --jobs")
+    parser.add_argument("--build-threads", type=int, default=BUILD_THREADS, help="make jobs of one build")
+    parser.add_argument("--runtime", help="folder of Verilator's shared run-time objects")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--no-model", action="store_true")
     parser.add_argument("--no-coverage", action="store_true",
@@ -166,43 +239,56 @@ def main():
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     known = known_issues()
+    (build / "results.tsv").unlink(missing_ok=True)
+    sources = f"sources {fingerprint()} seed {args.seed} coverage {int(not args.no_coverage)}"
 
-    jobs = []
+    groups = {}
     for tb in sorted(p for p in TB_DIR.glob("*") if (p / "files.f").exists()):
         for name, compile_args, run_args in cases_of(tb):
             if args.filter and not any(name.startswith(f) for f in args.filter):
                 continue
-            jobs.append((tb, name, compile_args, run_args))
+            groups.setdefault(build_key(tb, compile_args), []).append((tb, name, compile_args, run_args))
 
+    # The top-level builds go first and then the ones with the most cases, and each
+    # build queues its cases when it is done, so the long cases start early and no
+    # case slot waits for a build.
+    order = sorted(groups, key=lambda key: (not key.startswith("top_"), -len(groups[key])))
+    coverage = not args.no_coverage
+    finished = queue.Queue()
+    expected = sum(len(cases) for cases in groups.values())
     results = []
-    # Builds run first, and each case waits only for its own build
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool, \
+    with concurrent.futures.ThreadPoolExecutor(min(args.jobs, args.build_jobs)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as case_pool:
-        builds = {}
-        for tb, _, cargs, _ in jobs:
-            key = build_key(tb, cargs)
-            if key not in builds:
-                builds[key] = pool.submit(build_tb, tb, cargs, build, not args.no_coverage)
-        futures = [case_pool.submit(run_case, tb, name, cargs, rargs, build, args.seed,
-                                    builds[build_key(tb, cargs)])
-                   for tb, name, cargs, rargs in jobs]
+        def queue_cases(key, built):
+            for tb, name, compile_args, run_args in groups[key]:
+                case_pool.submit(run_case, tb, name, compile_args, run_args, build, args.seed,
+                                 built).add_done_callback(finished.put)
+
         if not args.no_model and (not args.filter or any(f.startswith("model") for f in args.filter)):
-            futures.append(pool.submit(run_pytest, build))
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
+            case_pool.submit(run_pytest, build).add_done_callback(finished.put)
+            expected += 1
+        for key in order:
+            tb, _, compile_args, _ = groups[key][0]
+            built = build_pool.submit(build_tb, tb, compile_args, build, coverage, args.build_threads,
+                                       args.runtime)
+            built.add_done_callback(lambda future, key=key: queue_cases(key, future))
+
+        for _ in range(expected):
+            result = finished.get().result()
             for name, ok, why, *rest in (result if isinstance(result, list) else [result]):
-                results.append((name, ok, why))
+                results.append((name, ok, why, rest[0] if rest else 0.0))
                 took = f" ({rest[0]:.0f} s)" if rest else ""
                 state = "PASS" if ok else ("XFAIL" if ok is None else "FAIL")
                 print(f"{state:5} {name}{took} {why}".rstrip(), flush=True)
 
     if not results:
-        results.append(("run_tests", False, "no test was found"))
+        results.append(("run_tests", False, "no test was found", 0.0))
         print("FAIL  run_tests no test was found")
-    passed = sum(1 for _, ok, _ in results if ok)
-    expected = [n for n, ok, _ in results if ok is None or (not ok and n in known)]
-    failed = [n for n, ok, _ in results if ok is False and n not in known]
-    fixed = [n for n, ok, _ in results if ok and n in known]
+    write_results(build, sources, results)
+    passed = sum(1 for _, ok, _, _ in results if ok)
+    expected = [n for n, ok, _, _ in results if ok is None or (not ok and n in known)]
+    failed = [n for n, ok, _, _ in results if ok is False and n not in known]
+    fixed = [n for n, ok, _, _ in results if ok and n in known]
     for name in expected:
         print(f"known issue, failed as listed: {name} {known.get(name, '')}".rstrip())
     for name in fixed:
