@@ -9,10 +9,14 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 from draw import ROOT, TABLE, read_table
+
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 
 MAX_WAIVERS = 2
 RUNNER = "dv/run_tests.py"
@@ -86,37 +90,57 @@ def case_exists(case):
     return "." in case and case.split(".", 1)[1] in names
 
 
-def run_cases(target, cases, timeout):
-    """Run the copy's own runner and return {case: (result, detail)}."""
-    log = target / "mutant.log"
-    command = [sys.executable, RUNNER, "--no-model", "--jobs", str(len(cases)),
-               "--build", str(target / "build"), *cases]
-    with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=target, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return {case: ("killed", f"no result within {timeout} s") for case in cases}
+def run_cases(target, cases, timeout, args, first_kill=False):
+    """Run the copy's own runner and return {case: (result, detail)}.
 
+    With first_kill the run stops at the first killing case, and the cases not
+    yet finished get no result. Only a row with a single build may stop early,
+    since a failed build of another parameter set would rank above the kill.
+    """
+    log = target / "mutant.log"
+    command = [sys.executable, RUNNER, "--no-model", "--jobs", str(len(cases)), "--build-jobs", "1",
+               "--build-threads", str(args.build_threads), "--runtime", str(args.runtime),
+               "--build", str(target / "build"), *cases]
     outcome = {}
-    for line in log.read_text(errors="replace").splitlines():
-        match = RESULT_LINE.match(line)
-        if not match or match.group(2) not in cases:
-            continue
-        state, name, why = match.group(1), match.group(2), match.group(4)
-        if state == "PASS":
-            outcome[name] = ("survived", "test passed")
-        elif why.startswith("build failed"):
-            outcome[name] = ("no build", str(target / "build" / why.split("see ", 1)[-1]))
-        elif why.startswith("stimulus generation failed"):
-            outcome[name] = ("error", why)
-        else:
-            outcome[name] = ("killed", why)
-    for case in cases:
-        outcome.setdefault(case, ("error", f"no result line, see {log}"))
+    stopped = False
+    expired = threading.Event()
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=target, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace", start_new_session=True)
+
+        def expire():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        for line in process.stdout:
+            out.write(line)
+            match = RESULT_LINE.match(line.rstrip("\n"))
+            if not match or match.group(2) not in cases:
+                continue
+            state, name, why = match.group(1), match.group(2), match.group(4)
+            if state == "PASS":
+                outcome[name] = ("survived", "test passed")
+            elif why.startswith("build failed"):
+                outcome[name] = ("no build", str(target / "build" / why.split("see ", 1)[-1]))
+            elif why.startswith("stimulus generation failed"):
+                outcome[name] = ("error", why)
+            else:
+                outcome[name] = ("killed", why)
+                if first_kill:
+                    timer.cancel()
+                    stopped = True
+                    out.write(f"stopped after the first kill ({name})\n")
+                    os.killpg(process.pid, signal.SIGKILL)
+                    break
+        process.wait()
+        timer.cancel()
+    if expired.is_set() and not stopped:
+        return {case: ("killed", f"no result within {timeout} s") for case in cases}
+    if not stopped:
+        for case in cases:
+            outcome.setdefault(case, ("error", f"no result line, see {log}"))
     return outcome
 
 
@@ -145,7 +169,7 @@ def locate(row):
     return None, "old text not found" if not found else "old text moved and is not unique"
 
 
-def run_mutant(row, work, timeout, keep):
+def run_mutant(row, work, args):
     start = time.time()
     index, note = locate(row)
     if index is None:
@@ -162,21 +186,35 @@ def run_mutant(row, work, timeout, keep):
     lines[index] = row["new"]
     path.write_text("\n".join(lines) + ("\n" if text.endswith("\n") else ""))
 
-    outcome = run_cases(target, cases, timeout)
+    benches = {bench_of(case): ROOT / "dv" / "tb" / bench_of(case) for case in cases}
+    builds = {run_tests.build_key(benches[bench_of(name)], compile_args)
+              for bench in benches.values() for name, compile_args, _ in run_tests.cases_of(bench)
+              if name in cases}
+    outcome = run_cases(target, cases, args.timeout, args, first_kill=len(builds) == 1)
     result = min((r for r, _ in outcome.values()), key=PRECEDENCE.index)
     detail = "; ".join(f"{c}: {d}" for c, (r, d) in outcome.items() if r == result)
     if note:
         detail = f"{note}; {detail}"
-    if not keep:
+    if not args.keep:
         drop_objects(target)
     return row, result, detail, time.time() - start
 
 
 def known_survivors():
     """Survivors listed in the README's known issues, which report but do not fail the run."""
-    sys.path.insert(0, str(ROOT / "dv"))
-    from run_tests import known_issues
-    return {name: reason for name, reason in known_issues().items() if re.fullmatch(r"M\d+", name)}
+    return {name: reason for name, reason in run_tests.known_issues().items() if re.fullmatch(r"M\d+", name)}
+
+
+def earlier_results(folder):
+    """{case: (passed, seconds)} of a make test run on the same sources, seed and build flags."""
+    path = Path(folder) / "results.tsv" if folder else None
+    if not path or not path.exists():
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != f"sources {run_tests.fingerprint()} seed 1 coverage 1":
+        return {}
+    return {name: (state == "PASS", int(seconds))
+            for name, state, seconds in (line.split("\t") for line in lines[1:])}
 
 
 def main():
@@ -184,7 +222,9 @@ def main():
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--units", nargs="*", default=[], help="units to run, all by default")
     parser.add_argument("--ids", nargs="*", default=[], help="mutant ids to run, all by default")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 4) // 4))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 4) // 2))
+    parser.add_argument("--build-threads", type=int, default=2, help="make jobs of one build")
+    parser.add_argument("--baseline", help="build folder of a make test run whose passes stand for the baseline")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for one mutant")
     parser.add_argument("--keep", action="store_true", help="keep the Verilator objects")
@@ -224,16 +264,25 @@ def main():
         print(f"0 passed, {len(errors)} failed")
         return 1
 
-    # Unmutated cases first, since a kill means nothing on a failing bench
+    # Unmutated cases first, since a kill means nothing on a failing bench. A case
+    # that passed in make test on the same sources is not run again.
     work.mkdir(parents=True, exist_ok=True)
+    args.runtime = work / "runtime"
     cases = sorted({case for row in selected for case in row["test"].split()})
-    print(f"baseline: {' '.join(cases)}", flush=True)
-    baseline_dir = work / "baseline"
-    copy_tree(baseline_dir, {bench_of(c) for c in cases})
-    keep_cases(baseline_dir, cases)
-    baseline = run_cases(baseline_dir, cases, args.timeout)
-    if not args.keep:
-        drop_objects(baseline_dir)
+    earlier = earlier_results(args.baseline)
+    passed_before = [case for case in cases if earlier.get(case, (False,))[0]]
+    if passed_before:
+        print(f"baseline, passed in make test: {' '.join(passed_before)}", flush=True)
+    rerun = [case for case in cases if case not in passed_before]
+    baseline = {}
+    if rerun:
+        print(f"baseline: {' '.join(rerun)}", flush=True)
+        baseline_dir = work / "baseline"
+        copy_tree(baseline_dir, {bench_of(c) for c in rerun})
+        keep_cases(baseline_dir, rerun)
+        baseline = run_cases(baseline_dir, rerun, args.timeout, args)
+        if not args.keep:
+            drop_objects(baseline_dir)
     broken = {c for c, (result, _) in baseline.items() if result != "survived"}
     for case in sorted(broken):
         print(f"baseline {case} fails: {baseline[case][1]}")
@@ -243,8 +292,11 @@ def main():
     for row in selected:
         if row not in runnable:
             results.append((row, "error", "bench fails without the mutant", 0.0))
+
+    # Rows with the longest cases start first
+    runnable.sort(key=lambda row: -max(earlier.get(case, (True, 0))[1] for case in row["test"].split()))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_mutant, row, work, args.timeout, args.keep) for row in runnable]
+        futures = [pool.submit(run_mutant, row, work, args) for row in runnable]
         for future in concurrent.futures.as_completed(futures):
             row, result, detail, took = future.result()
             results.append((row, result, detail, took))
