@@ -365,17 +365,23 @@ def induct(top, params, plan, target, timeout):
         return process.returncode
 
     with open(log, "w") as out:
-        for side, rtl in (("gold", target / "gold" / "rtl"), ("gate", target / "rtl")):
-            script = work / f"{side}.ys"
-            script.write_text(SIDE.format(rtl=rtl, top=top, params=options, name=side, env=env,
+        def side(name, rtl):
+            script = work / f"{name}.ys"
+            script.write_text(SIDE.format(rtl=rtl, top=top, params=options, name=name, env=env,
                                           memories="" if plan.get("memories") else
                                           " --no-implicit-memories",
-                                          prune=PRUNE.format(name=side) if prune else ""))
-            code = run(["yosys", "-q", "-l", f"{side}.log", str(script)], out)
+                                          prune=PRUNE.format(name=name) if prune else ""))
+            return run(["yosys", "-q", "-l", f"{name}.log", str(script)], out)
+
+        # The two copies are read at the same time
+        with concurrent.futures.ThreadPoolExecutor(2) as pool:
+            codes = dict(zip(("gold", "gate"), pool.map(side, ("gold", "gate"),
+                                                        (target / "gold" / "rtl", target / "rtl"))))
+        for side_name, code in codes.items():
             if code is None:
                 return "not proved", f"{name}: no result within {timeout} s, see {log}"
             if code != 0:
-                return "not proved", f"{name}: yosys failed on {side}, see {work / (side + '.log')}"
+                return "not proved", f"{name}: yosys failed on {side_name}, see {work / (side_name + '.log')}"
 
         gold = ports_of(work / "gold.json", "gold")
         gate = ports_of(work / "gate.json", "gate")
@@ -394,13 +400,15 @@ def induct(top, params, plan, target, timeout):
             conditions = sorted({mask for _, mask in masked if isinstance(mask, str) and "{" in mask})
             cases = [dict(zip(conditions, values))
                      for values in itertools.product((0, 1), repeat=len(conditions))]
-        proved_cases = 0
-        for number, case in enumerate(cases):
-            miter = "miter" if case is None else f"miter_{number}"
-            try:
-                (work / f"{miter}.sv").write_text(miter_source(gold, masked, invariants, case))
-            except KeyError as problem:
-                return "not proved", f"{name}: {problem}"
+        try:
+            sources = [miter_source(gold, masked, invariants, case) for case in cases]
+        except KeyError as problem:
+            return "not proved", f"{name}: {problem}"
+
+        # The cases are independent proofs and run at the same time
+        def prove_case(number):
+            miter = "miter" if cases[number] is None else f"miter_{number}"
+            (work / f"{miter}.sv").write_text(sources[number])
             (work / f"{miter}.sby").write_text(SBY.replace("miter.sv", f"{miter}.sv"))
             code = run(["sby", "-f", f"{miter}.sby"], out)
             if code is None:
@@ -409,32 +417,42 @@ def induct(top, params, plan, target, timeout):
             verdict = status.read_text().split()[0] if status.exists() else ""
             if verdict == "FAIL":
                 return "differs", f"{name}: see {work / miter / 'logfile.txt'}"
-            if case and impossible(work / miter):
-                continue
+            if cases[number] and impossible(work / miter):
+                return "impossible", ""
             if code != 0 or verdict != "PASS":
                 return "not proved", f"{name}: sby returned {code}, see {log}"
-            proved_cases += 1
+            return "proved", ""
+
+        with concurrent.futures.ThreadPoolExecutor(len(cases)) as pool:
+            verdicts = list(pool.map(prove_case, range(len(cases))))
+        for verdict in ("differs", "not proved"):
+            for result, detail in verdicts:
+                if result == verdict:
+                    return result, detail
+        proved_cases = sum(result == "proved" for result, _ in verdicts)
     if not proved_cases:
         return "not proved", f"{name}: no case is possible, see {log}"
     return "proved", name
 
 
-def prove(identifier, rows, work, timeout):
-    """Returns (result, detail) of one table row."""
+def prepare(identifier, rows, work, timeout):
+    """The row's copy and its proofs, one per parameter set, or a result if it cannot run."""
     row = rows.get(identifier)
     if row is None:
-        return "not proved", "no such row"
+        return "no such row", []
     index, note = locate(row)
     if index is None:
-        return "not proved", note
+        return note, []
     target = work / identifier
     build_copy(row, index, target)
     plan = PLANS.get(identifier, {})
     top = plan.get("top", module_of(ROOT / row["file"]))
-    outcomes = [induct(top, params, plan, target, max(timeout, plan.get("timeout", 0)))
+    return "", [(top, params, plan, target, max(timeout, plan.get("timeout", 0)))
                 for params in plan.get("params", [{}])]
 
-    # Every parameter set has to hold
+
+def verdict(outcomes):
+    """Every parameter set has to hold."""
     order = ["differs", "not proved", "proved"]
     result = min((r for r, _ in outcomes), key=order.index)
     return result, "; ".join(d for r, d in outcomes if r == result)
@@ -455,14 +473,29 @@ def main():
     work = Path(args.work).resolve()
     identifiers = [i for word in args.ids for i in word.split(",") if i]
 
-    def run(identifier):
-        start = time.time()
-        result, detail = prove(identifier, rows, work, args.timeout)
-        print(f"{identifier} {result} ({time.time() - start:.0f} s) {detail}", flush=True)
-        return result
-
+    # Every parameter set of every row is one job, and the rows given the most
+    # time start first
+    start = time.time()
+    results = []
+    proofs = {}
+    for identifier in identifiers:
+        problem, proofs[identifier] = prepare(identifier, rows, work, args.timeout)
+        if problem:
+            results.append("not proved")
+            print(f"{identifier} not proved (0 s) {problem}", flush=True)
+            del proofs[identifier]
+    jobs = sorted(((identifier, proof) for identifier in proofs for proof in proofs[identifier]),
+                  key=lambda job: -PLANS.get(job[0], {}).get("timeout", 0))
+    outcomes = {identifier: [] for identifier in proofs}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(run, identifiers))
+        futures = {pool.submit(induct, *proof): identifier for identifier, proof in jobs}
+        for future in concurrent.futures.as_completed(futures):
+            identifier = futures[future]
+            outcomes[identifier].append(future.result())
+            if len(outcomes[identifier]) == len(proofs[identifier]):
+                result, detail = verdict(outcomes[identifier])
+                results.append(result)
+                print(f"{identifier} {result} ({time.time() - start:.0f} s) {detail}", flush=True)
     passed = results.count("proved")
     failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")
