@@ -42,8 +42,15 @@ $(addprefix lint-,$(UNITS)): lint-%:
 	@$(call check,lint,$*,verilator --lint-only -Wall rtl/dvr_unit_lint.vlt -F rtl/dvr_files.f --top-module $* && \
 	  slang -q --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $*)
 
+# One case per core, with a quarter as many builds of four threads beside them
+TEST_JOBS ?= $(shell nproc)
 test:
-	python3 dv/run_tests.py --build $(BUILD)/tests --jobs $(JOBS)
+	python3 dv/run_tests.py --build $(BUILD)/tests --jobs $(TEST_JOBS)
+
+# With make -j, coverage and mutants still wait for test when both are goals
+# of the same run, because they read what test leaves behind
+AFTER_TEST := $(filter test,$(MAKECMDGOALS))
+coverage mutants: | $(AFTER_TEST)
 
 # Line, branch and cover-point figures merged from the data that make test
 # leaves in every case folder. Nothing is simulated here, and missing data fail.
@@ -70,14 +77,15 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 $(addprefix elab-,$(UNITS)): elab-%:
 	@$(call check,elab,$*,$(call ELAB,$*,read_slang --allow-toplevel-iface-ports -F rtl/dvr_files.f --top $*,$*))
 
-# Mutants of the committed table, for the units whose own tests pass
+# Mutants of the committed table, for the units whose own tests pass. A bench case
+# that passed in make test on the same sources stands for its unmutated run.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?=
-MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 4 > 0 ? $$(nproc) / 4 : 1 )))
+MUTANT_JOBS ?= $(JOBS)
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-	  $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
+	  --baseline $(BUILD)/tests $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS)) \
 	  $(if $(strip $(EQUIV_IDS)),--equivalent $(EQUIV_IDS))
 
 # Survivors proved equivalent to the original RTL
