@@ -1011,6 +1011,21 @@ too. All of them are part of the test suite.
        model's CRC passes.
      - top_e2e.stray (both builds)
      - fixed, stray_small passes
+   * - K10
+     - CI took 49 minutes on an idle 8-core machine against the half hour, with
+       ``make test`` 20, ``make mutants`` 18 and ``make equiv`` 7.
+     - medium
+     - Every bench build compiled Verilator's run-time library again, which was more than
+       half of a unit bench's build. The runner now compiles it once per set of switches and
+       copies the objects into each build, and the binaries come out byte for byte as before.
+       A parameter given at its default no longer makes a second binary. ``make test`` runs
+       one case per core, starts the top-level builds first and queues a case only when its
+       build is done. ``make mutants`` takes the unmutated runs from ``make test`` on the same
+       sources, and a killed row stops at its first failing case. The equivalence proofs run
+       every parameter set, both copies' reads and every split case at the same time. CI runs
+       ``make -j3`` so that ``formal`` and ``equiv`` run beside ``test``.
+     - the CI run's own time
+     - fixed in the scripts, the time of a full CI run not yet measured
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
