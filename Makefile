@@ -95,8 +95,10 @@ equiv:
 	python3 dv/mutants/equiv.py --work $(BUILD)/equiv $(EQUIV_IDS)
 
 # SymbiYosys proofs and covers of dv/formal on small instances, FORMAL_JOBS at a time
+# The limit is per task. CI runs the proofs beside make test, where the longest
+# task took 136 s on a loaded machine, so the limit leaves room for that.
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 600
 .PHONY: formal
 formal:
 	python3 dv/formal/run.py --work $(BUILD)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
