@@ -93,12 +93,12 @@ The benches named below run in `make test` on every CI run, and the other target
 
 ## Build and test
 
-CI runs `bash .ci/run`, which installs the Python packages the checks use and calls `make lint test elab coverage formal mutants equiv`. The targets below it run by hand.
+CI runs `bash .ci/run`, which installs the Python packages the checks use and calls `make -j3 --output-sync=target lint test elab coverage formal mutants equiv`. The proofs run beside `make test`, and coverage and mutants wait for it. The targets below it run by hand.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds and on every unit, logs under `build/lint` |
-| `make test` | every testbench under `dv/tb` on fixed seeds with assertions and coverage on, the `top_e2e` and `top_targets` cases in both builds, and the model's pytest suite |
+| `make test` | every testbench under `dv/tb`, one case per core (`TEST_JOBS`), on fixed seeds with assertions and coverage on, the `top_e2e` and `top_targets` cases in both builds, and the model's pytest suite |
 | `make elab` | Yosys (`read_slang`) on both builds and every unit, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make coverage` | line, branch and cover-point figures merged from the data of `make test`, against 90%, with exclusions and reasons in `dv/coverage/exclusions.txt` |
 | `make formal`, `make formal_faults` | SymbiYosys proofs by k-induction and cover tasks on small instances (`dv/formal`), and outside CI each proof against its planted fault from `dv/formal/faults.tsv`, which must fail |
