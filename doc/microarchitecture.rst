@@ -686,6 +686,14 @@ settling time) after every gain change and after the tail ends. Every detection 
 ``dc_rewind``, which returns each estimate to a snapshot taken before any short training that
 can still be acquired, since the estimator has already run over part of it.
 
+An offset belongs to the capture at a given gain and not to the mode, so the estimates are
+kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK``. They are cleared only while
+the receiver is disabled or their chain is off, and a cleared estimate starts as a running
+mean over its first 64 sets. Until every enabled chain has finished that start, the front end
+keeps ``dc_settled`` low in the raw interface, the estimates take no snapshot and no rewind,
+and ``dvr_agc_det`` does not search, because a static offset that is still being learned
+correlates at delay 16 as well as a short training does.
+
 The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that
 all three set counts restart together and the boundary index names the same set in each. The
