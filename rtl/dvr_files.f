@@ -8,6 +8,7 @@ dvr_bin_if.sv
 dvr_fdrd_if.sv
 dvr_chmat_if.sv
 dvr_mimo_prep_link_if.sv
+dvr_mimo_prep_qr_if.sv
 dvr_coef_if.sv
 dvr_soft_if.sv
 dvr_llr_if.sv
@@ -60,6 +61,10 @@ dvr_rsqrt_rom.sv
 dvr_rsqrt.sv
 dvr_mimo_prep_lane.sv
 dvr_mimo_prep_scale.sv
+dvr_mimo_prep_qr_step.sv
+dvr_mimo_prep_qr_store.sv
+dvr_mimo_prep_qr_lanes.sv
+dvr_mimo_prep_qr_rows.sv
 dvr_mimo_prep_qr.sv
 dvr_mimo_prep_row.sv
 dvr_mimo_prep.sv

@@ -33,6 +33,30 @@ shared hardware: one ``dvr_rsqrt`` for the pivot norms, one pivot scaler
 store. The row stage (``dvr_mimo_prep_row``) computes the MSE, two reciprocals
 (``dvr_recip``) and the scaled filter and cancellation terms, and writes the row.
 
+The QR datapath is built from four stage modules, joined by the buses of
+``dvr_mimo_prep_qr_if``. That interface also holds the sizes and the tag and pivot word
+formats that the stages share. ``dvr_mimo_prep_qr`` itself only keeps the stream count and
+mode of the subcarriers inside, and gives every subcarrier its place in the stores and a
+3-bit sequence label that the checker follows through the stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Module (instance)
+     - Contents
+   * - ``dvr_mimo_prep_qr_step`` (``u_step``)
+     - Step lists, step starts and the choice of the pivot, the shared ``dvr_rsqrt``, the age
+       of every step, and the pivot and projection reads timed by those ages
+   * - ``dvr_mimo_prep_qr_store`` (``u_store``)
+     - Column banks, the choice between input and updated columns for each write, and the
+       read data registered with their tags
+   * - ``dvr_mimo_prep_qr_lanes`` (``u_lanes``)
+     - Pivot scaler and the ``q`` of every step, product lanes and adder trees, the update
+       path and the new norms
+   * - ``dvr_mimo_prep_qr_rows`` (``u_rows``)
+     - Row words, row store and the row reads in QR order
+
 A step works as follows. Its list holds the remaining columns of the subcarrier, each with
 its column number and norm. When the step starts, the pivot is picked from the list (the
 first smallest norm in basic mode, the streams ranked by power in beamformed mode) and its
@@ -545,6 +569,9 @@ after its reads, that a basic step starts with a complete list from one subcarri
 every product with ``q`` and every row word use the ``q`` of their own job, that a
 subcarrier's words stay below the top of the stores, and that no store word is written, read
 or released outside the time from its subcarrier's first column word to its last row read.
+Most of these checks span several stages, so the checker is bound to ``dvr_mimo_prep_qr`` and
+reaches into a stage for the few signals that stay inside it (the step starts, the reads of
+a step, the update start and the row store's ports).
 The top-level checker also asserts that every subcarrier reaches the QR datapath and has its
 last row read at the cycles of its plan. It also checks that the rows leave in QR order on
 consecutive cycles. The plan generator checks the same collision rules before it writes the

@@ -3,6 +3,7 @@ rtl/dvr_mimo_prep_pkg.sv
 rtl/dvr_mimo_prep_plan_pkg.sv
 rtl/dvr_chmat_if.sv
 rtl/dvr_mimo_prep_link_if.sv
+rtl/dvr_mimo_prep_qr_if.sv
 rtl/dvr_coef_if.sv
 rtl/dvr_soft_if.sv
 rtl/dvr_pkt_if.sv
@@ -19,6 +20,10 @@ rtl/dvr_rsqrt_rom.sv
 rtl/dvr_rsqrt.sv
 rtl/dvr_mimo_prep_lane.sv
 rtl/dvr_mimo_prep_scale.sv
+rtl/dvr_mimo_prep_qr_step.sv
+rtl/dvr_mimo_prep_qr_store.sv
+rtl/dvr_mimo_prep_qr_lanes.sv
+rtl/dvr_mimo_prep_qr_rows.sv
 rtl/dvr_mimo_prep_qr.sv
 rtl/dvr_mimo_prep_row.sv
 rtl/dvr_mimo_prep.sv
