@@ -3,7 +3,9 @@
 // product lanes, each (step, operation) in a fixed phase of the 2 x N_ss
 // frame given by dvr_mimo_prep_plan_pkg. Columns live in the store banks
 // between steps, finished steps wait in the row store, and the rows of a
-// subcarrier leave on N_ss consecutive cycles in QR order.
+// subcarrier leave on N_ss consecutive cycles in QR order. The stages are
+// modules of their own on the dvr_mimo_prep_qr_if buses, and this one keeps
+// the pass configuration and places every subcarrier in the stores.
 module dvr_mimo_prep_qr
   import dvr_pkg::*;
   import dvr_mimo_prep_pkg::*;
