@@ -1011,6 +1011,31 @@ too. All of them are part of the test suite.
        model's CRC passes.
      - top_e2e.stray (both builds)
      - fixed, stray_small passes
+   * - K6
+     - ``dvr_mimo_prep_qr`` had about 660 lines of logic, over the 600 or so at which a module
+       is split.
+     - low
+     - The QR datapath is split along its stages into ``dvr_mimo_prep_qr_step`` (lists,
+       starts, 1/sqrt, reads), ``dvr_mimo_prep_qr_store``, ``dvr_mimo_prep_qr_lanes`` (scaler,
+       lanes, update) and ``dvr_mimo_prep_qr_rows``, with 79 to 262 lines of logic each, on
+       the buses of ``dvr_mimo_prep_qr_if``. The top keeps the pass configuration and the
+       input placement in 121 lines. The checker stays bound to the top, because its checks
+       span the stages, and reaches into a stage for the signals that stay inside it.
+     - mimo (all 28 cases, both builds), ``quant.py check``, top_e2e.smoke_large,
+       top_e2e.mcs_streams_small, ``make lint``, ``make elab``
+     - fixed, every output file of the 28 mimo cases is byte-identical to the run before the
+       split, and the integer model matches every row
+   * - K9
+     - Mutant ``M063`` widens the lanes' step select to bits that do not exist. slang
+       rejects the line, but Verilator builds it and reads the missing bits as 0, so the
+       mutant survives.
+     - low
+     - None. A row leaves the table only when Verilator rejects its mutant or its line is
+       gone. ``M032``, the same kind of mutant, stayed in the table with a waiver and left it
+       only when its line was removed, so ``M063`` keeps its waiver and now points at
+       ``dvr_mimo_prep_qr_lanes.sv``.
+     - ``dv/mutants/run.py --ids M063``
+     - open, waived
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
