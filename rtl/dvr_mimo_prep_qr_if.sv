@@ -79,7 +79,9 @@ interface dvr_mimo_prep_qr_if #(
   info_t q_info[NUM_STREAMS];
   tag_t x2_tag[LANES];
   entry_t x2_r[LANES];
+  /* verilator lint_off UNUSEDSIGNAL */  // picked is for the lanes only
   tag_t norm_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NORM_W-1:0] norm_value;
 
   modport step(

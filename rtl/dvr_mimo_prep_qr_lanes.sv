@@ -27,13 +27,9 @@ module dvr_mimo_prep_qr_lanes
 
   logic [STREAM_W-1:0] nss_m1;
   logic beamformed;
-  tag_t x0_tag[BANKS];
-  column_t x0_column[BANKS];
 
   assign nss_m1 = qr.nss_m1;
   assign beamformed = qr.beamformed;
-  assign x0_tag = qr.x0_tag;
-  assign x0_column = qr.x0_column;
 
   // Pivot scaling into q, which changes two cycles after the 1/sqrt
   info_t scale_out;
@@ -98,18 +94,18 @@ module dvr_mimo_prep_qr_lanes
     end
     if (LANES == 1 || !beamformed) begin
       for (int b = 0; b < BANKS; b++) begin
-        if (x0_tag[b].valid) begin
-          lane_operand[0] = x0_column[b];
-          lane_step[0] = x0_tag[b].step;
+        if (qr.x0_tag[b].valid) begin
+          lane_operand[0] = qr.x0_column[b];
+          lane_step[0] = qr.x0_tag[b].step;
         end
       end
     end else begin
-      lane_operand[0] = x0_column[0];
-      lane_step[0] = x0_tag[0].step;
+      lane_operand[0] = qr.x0_column[0];
+      lane_step[0] = qr.x0_tag[0].step;
     end
     if (LANES == 2 && beamformed) begin
-      lane_operand[LANES-1] = x0_column[BANKS-1];
-      lane_step[LANES-1] = x0_tag[BANKS-1].step;
+      lane_operand[LANES-1] = qr.x0_column[BANKS-1];
+      lane_step[LANES-1] = qr.x0_tag[BANKS-1].step;
     end
     if (upd_start) begin
       lane_update[LANES-1] = 1'b1;
@@ -143,9 +139,9 @@ module dvr_mimo_prep_qr_lanes
     end else begin
       x1_tag[0] <= none;
       for (int b = 0; b < BANKS; b++) begin
-        if (x0_tag[b].valid && (LANES == 1 || !beamformed || b == 0)) x1_tag[0] <= x0_tag[b];
+        if (qr.x0_tag[b].valid && (LANES == 1 || !beamformed || b == 0)) x1_tag[0] <= qr.x0_tag[b];
       end
-      if (LANES == 2) x1_tag[LANES-1] <= beamformed ? x0_tag[BANKS-1] : none;
+      if (LANES == 2) x1_tag[LANES-1] <= beamformed ? qr.x0_tag[BANKS-1] : none;
     end
   end
 

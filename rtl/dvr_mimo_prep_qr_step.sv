@@ -54,15 +54,11 @@ module dvr_mimo_prep_qr_step
   /* verilator lint_off UNUSEDSIGNAL */  // column entries and flags of a column word
   word_t in_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // picked is for the lanes only
-  tag_t norm_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign nss_m1 = qr.nss_m1;
   assign beamformed = qr.beamformed;
   assign in_valid = in_link.valid;
   assign in_word = in_link.word;
-  assign norm_tag = qr.norm_tag;
 
   // Step lists, filled by the input words (step 0) and the updated columns
   list_t list[NUM_STREAMS];
@@ -76,12 +72,12 @@ module dvr_mimo_prep_qr_step
       list[0].seq <= qr.in_seq;
     end
     for (int k = 1; k < NUM_STREAMS; k++) begin
-      if (norm_tag.valid && int'(norm_tag.step) + 1 == k) begin
-        list[k].order[norm_tag.index[ID_W-1:0]] <= norm_tag.id;
-        list[k].norms[norm_tag.index[ID_W-1:0]] <= qr.norm_value;
-        list[k].side <= norm_tag.side;
-        list[k].base <= norm_tag.base;
-        list[k].seq <= norm_tag.seq;
+      if (qr.norm_tag.valid && int'(qr.norm_tag.step) + 1 == k) begin
+        list[k].order[qr.norm_tag.index[ID_W-1:0]] <= qr.norm_tag.id;
+        list[k].norms[qr.norm_tag.index[ID_W-1:0]] <= qr.norm_value;
+        list[k].side <= qr.norm_tag.side;
+        list[k].base <= qr.norm_tag.base;
+        list[k].seq <= qr.norm_tag.seq;
       end
     end
   end
