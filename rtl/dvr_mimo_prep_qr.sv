@@ -42,12 +42,8 @@ module dvr_mimo_prep_qr
       .AGE_LEN    (AGE_LEN)
   ) qr ();
 
-  // Configuration of the pass, constant while a subcarrier is inside
-  logic [STREAM_W-1:0] nss_m1;
-  logic beamformed;
-  logic [4:0] frame;
-
-  assign frame = 5'(2 * (int'(nss_m1) + 1));
+  // Frame of 2 x N_ss cycles
+  assign qr.frame = 5'(2 * (int'(qr.nss_m1) + 1));
 
   // Input columns into the store and the list of step 0
   logic [ADDR_W-1:0] alloc_base;
@@ -59,7 +55,6 @@ module dvr_mimo_prep_qr
   /* verilator lint_off UNUSEDSIGNAL */  // row fields and flags of a column word
   word_t in_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic start_first;
 
   assign in_valid = in_link.valid;
   assign in_word = in_link.word;
@@ -76,27 +71,23 @@ module dvr_mimo_prep_qr
       alloc_base <= '0;
       cur_base <= '0;
       cur_seq <= '0;
-      nss_m1 <= '0;
-      beamformed <= 1'b0;
-      start_first <= 1'b0;
+      qr.nss_m1 <= '0;
+      qr.beamformed <= 1'b0;
+      qr.start_first <= 1'b0;
     end else begin
-      start_first <= in_valid && in_word.final_word;
+      qr.start_first <= in_valid && in_word.final_word;
       if (in_valid && in_word.first) begin
         cur_base <= in_base;
         cur_seq <= in_seq;
-        nss_m1 <= in_word.side.nss_m1;
-        beamformed <= in_word.side.beamformed;
+        qr.nss_m1 <= in_word.side.nss_m1;
+        qr.beamformed <= in_word.side.beamformed;
         alloc_base <= in_base + ADDR_W'(in_word.side.nss_m1) + 1'b1;
       end
     end
   end
 
-  assign qr.nss_m1 = nss_m1;
-  assign qr.beamformed = beamformed;
-  assign qr.frame = frame;
   assign qr.in_base = in_base;
-  assign qr.in_seq = in_seq;
-  assign qr.start_first = start_first;
+  assign qr.in_seq  = in_seq;
 
   // Step lists, starts, 1/sqrt and reads
   dvr_mimo_prep_qr_step u_step (

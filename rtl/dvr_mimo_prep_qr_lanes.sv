@@ -25,11 +25,7 @@ module dvr_mimo_prep_qr_lanes
   typedef qr.info_t info_t;
   typedef qr.column_t column_t;
 
-  logic [STREAM_W-1:0] nss_m1;
-  logic beamformed;
 
-  assign nss_m1 = qr.nss_m1;
-  assign beamformed = qr.beamformed;
 
   // Pivot scaling into q, which changes two cycles after the 1/sqrt
   info_t scale_out;
@@ -84,7 +80,7 @@ module dvr_mimo_prep_qr_lanes
   column_t x1_column;
   logic upd_start;
 
-  assign upd_start = x2_tag[0].valid && !beamformed;
+  assign upd_start = x2_tag[0].valid && !qr.beamformed;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -92,7 +88,7 @@ module dvr_mimo_prep_qr_lanes
       lane_operand[l] = '0;
       lane_step[l] = '0;
     end
-    if (LANES == 1 || !beamformed) begin
+    if (LANES == 1 || !qr.beamformed) begin
       for (int b = 0; b < BANKS; b++) begin
         if (qr.x0_tag[b].valid) begin
           lane_operand[0] = qr.x0_column[b];
@@ -103,7 +99,7 @@ module dvr_mimo_prep_qr_lanes
       lane_operand[0] = qr.x0_column[0];
       lane_step[0] = qr.x0_tag[0].step;
     end
-    if (LANES == 2 && beamformed) begin
+    if (LANES == 2 && qr.beamformed) begin
       lane_operand[LANES-1] = qr.x0_column[BANKS-1];
       lane_step[LANES-1] = qr.x0_tag[BANKS-1].step;
     end
@@ -139,9 +135,10 @@ module dvr_mimo_prep_qr_lanes
     end else begin
       x1_tag[0] <= none;
       for (int b = 0; b < BANKS; b++) begin
-        if (qr.x0_tag[b].valid && (LANES == 1 || !beamformed || b == 0)) x1_tag[0] <= qr.x0_tag[b];
+        if (qr.x0_tag[b].valid && (LANES == 1 || !qr.beamformed || b == 0))
+          x1_tag[0] <= qr.x0_tag[b];
       end
-      if (LANES == 2) x1_tag[LANES-1] <= beamformed ? qr.x0_tag[BANKS-1] : none;
+      if (LANES == 2) x1_tag[LANES-1] <= qr.beamformed ? qr.x0_tag[BANKS-1] : none;
     end
   end
 
@@ -183,7 +180,6 @@ module dvr_mimo_prep_qr_lanes
   tag_t x5_tag;
   logic [NORM_W-1:0] x5_square[NUM_ROWS];
   tag_t norm_tag;
-  logic [NORM_W-1:0] norm_value;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -218,7 +214,7 @@ module dvr_mimo_prep_qr_lanes
   end
 
   assign qr.upd_write  = x4_tag.valid;
-  assign qr.upd_bank   = PLAN_BANK[beamformed][nss_m1][x4_tag.step+1'b1];
+  assign qr.upd_bank   = PLAN_BANK[qr.beamformed][qr.nss_m1][x4_tag.step+1'b1];
   assign qr.upd_addr   = x4_tag.base + ADDR_W'(x4_tag.id);
   assign qr.upd_column = x4_column;
 
@@ -229,7 +225,7 @@ module dvr_mimo_prep_qr_lanes
     end
     total = '0;
     for (int k = 0; k < NUM_ROWS; k++) total += x5_square[k];
-    norm_value <= total;
+    qr.norm_value <= total;
   end
 
   // To the row words and the step lists
@@ -238,6 +234,5 @@ module dvr_mimo_prep_qr_lanes
   assign qr.x2_tag = x2_tag;
   assign qr.x2_r = x2_r;
   assign qr.norm_tag = norm_tag;
-  assign qr.norm_value = norm_value;
 
 endmodule

@@ -22,13 +22,7 @@ module dvr_mimo_prep_qr_rows
 
   typedef out_link.word_t word_t;
 
-  logic [STREAM_W-1:0] nss_m1;
-  logic beamformed;
-  logic [4:0] frame;
 
-  assign nss_m1 = qr.nss_m1;
-  assign beamformed = qr.beamformed;
-  assign frame = qr.frame;
 
   // Row words. A step's row takes q and the pivot at age 3, collects r
   // until the end of its frame and is written to the row store at age
@@ -57,7 +51,7 @@ module dvr_mimo_prep_qr_rows
           if (qr.x2_tag[l].valid && int'(qr.x2_tag[l].step) == s) begin
             entry_t r;
             r = qr.x2_r[l];
-            if (!beamformed || qr.x2_tag[l].picked) begin
+            if (!qr.beamformed || qr.x2_tag[l].picked) begin
               row_word[s].body.row.cancel[qr.x2_tag[l].id[ID_W-1:0]] <= r;
               row_word[s].body.row.cancel_valid[qr.x2_tag[l].id[ID_W-1:0]] <= 1'b1;
             end else begin
@@ -75,7 +69,7 @@ module dvr_mimo_prep_qr_rows
     row_wr_addr = '0;
     row_wr_data = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (s <= int'(nss_m1) && qr.age[s][frame+5'd2]) begin
+      if (s <= int'(qr.nss_m1) && qr.age[s][qr.frame+5'd2]) begin
         row_write   = 1'b1;
         row_wr_addr = row_base[s] + ADDR_W'(s);
         row_wr_data = row_word[s];
@@ -99,17 +93,17 @@ module dvr_mimo_prep_qr_rows
     if (!rst_n) begin
       row_busy <= 1'b0;
       row_pos  <= '0;
-    end else if (qr.age[nss_m1[ID_W-1:0]][frame+5'd2]) begin
+    end else if (qr.age[qr.nss_m1[ID_W-1:0]][qr.frame+5'd2]) begin
       row_busy <= 1'b1;
       row_pos <= '0;
-      row_rd_base <= row_base[nss_m1[ID_W-1:0]];
+      row_rd_base <= row_base[qr.nss_m1[ID_W-1:0]];
     end else if (row_busy) begin
       row_pos <= row_pos + 1'b1;
-      if (row_pos == nss_m1) row_busy <= 1'b0;
+      if (row_pos == qr.nss_m1) row_busy <= 1'b0;
     end
   end
 
-  assign done = row_busy && row_pos == nss_m1;
+  assign done = row_busy && row_pos == qr.nss_m1;
 
   dvr_ram_2p #(
       .WIDTH  ($bits(word_t)),

@@ -48,17 +48,13 @@ module dvr_mimo_prep_qr_step
     logic [SEQ_W-1:0]      seq;
   } list_t;
 
-  logic [STREAM_W-1:0] nss_m1;
-  logic beamformed;
-  logic in_valid;
+  logic  in_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // column entries and flags of a column word
   word_t in_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign nss_m1 = qr.nss_m1;
-  assign beamformed = qr.beamformed;
   assign in_valid = in_link.valid;
-  assign in_word = in_link.word;
+  assign in_word  = in_link.word;
 
   // Step lists, filled by the input words (step 0) and the updated columns
   list_t list[NUM_STREAMS];
@@ -89,13 +85,13 @@ module dvr_mimo_prep_qr_step
   logic [5:0] gap;
   job_t held_job[NUM_STREAMS];
 
-  assign gap = PLAN_GAP[beamformed][nss_m1];
+  assign gap = PLAN_GAP[qr.beamformed][qr.nss_m1];
 
   always_comb begin
     start = '0;
     start[0] = qr.start_first;
     for (int k = 1; k < NUM_STREAMS; k++) begin
-      start[k] = k <= int'(nss_m1) && age[k-1][gap-1];
+      start[k] = k <= int'(qr.nss_m1) && age[k-1][gap-1];
     end
   end
 
@@ -118,8 +114,8 @@ module dvr_mimo_prep_qr_step
     best   = 0;
     for (int k = 0; k < NUM_STREAMS; k++) if (start[k]) step = k;
     chosen = list[step];
-    count  = int'(nss_m1) + 1 - step;
-    if (beamformed && step != 0) begin
+    count  = int'(qr.nss_m1) + 1 - step;
+    if (qr.beamformed && step != 0) begin
       job_in = held_job[step-1];
       job_in.step = STREAM_W'(step);
       job_in.pivot = held_job[step-1].order[step];
@@ -130,7 +126,7 @@ module dvr_mimo_prep_qr_step
       job_in.seq   = chosen.seq;
       job_in.step  = STREAM_W'(step);
       job_in.order = chosen.order;
-      if (beamformed) begin
+      if (qr.beamformed) begin
         // Rank by power, the first of equal norms ahead
         for (int i = 0; i < NUM_STREAMS; i++) begin
           rank = 0;
@@ -210,7 +206,7 @@ module dvr_mimo_prep_qr_step
     if (!rst_n) pivot_pipe_valid <= '0;
     else pivot_pipe_valid <= {pivot_pipe_valid[PIVOT_DELAY-2:0], start_any};
     pivot_pipe_addr[0] <= job_in.base + ADDR_W'(job_in.pivot);
-    pivot_pipe_bank[0] <= PLAN_PIVOT_BANK[beamformed][nss_m1][job_in.step];
+    pivot_pipe_bank[0] <= PLAN_PIVOT_BANK[qr.beamformed][qr.nss_m1][job_in.step];
     for (int i = 1; i < PIVOT_DELAY; i++) begin
       pivot_pipe_addr[i] <= pivot_pipe_addr[i-1];
       pivot_pipe_bank[i] <= pivot_pipe_bank[i-1];
@@ -248,15 +244,15 @@ module dvr_mimo_prep_qr_step
       end
     end
     for (int k = 0; k < NUM_STREAMS; k++) begin
-      count = beamformed ? int'(nss_m1) : int'(nss_m1) - k;
-      bank  = int'(PLAN_BANK[beamformed][nss_m1][k]);
+      count = qr.beamformed ? int'(qr.nss_m1) : int'(qr.nss_m1) - k;
+      bank  = int'(PLAN_BANK[qr.beamformed][qr.nss_m1][k]);
       job   = held_job[k];
       for (int j = 0; j < NUM_STREAMS - 1; j++) begin
-        if (k <= int'(nss_m1) && j < count &&
-            age[k][int'(PLAN_OFFSET[beamformed][nss_m1][j])]) begin
+        if (k <= int'(qr.nss_m1) && j < count &&
+            age[k][int'(PLAN_OFFSET[qr.beamformed][qr.nss_m1][j])]) begin
           // Basic mode mirrors the column swap of the reference QR, so the
           // first column takes the place the pivot leaves
-          if (beamformed) id = j < int'(job.pivot) ? id_t'(j) : id_t'(j + 1);
+          if (qr.beamformed) id = j < int'(job.pivot) ? id_t'(j) : id_t'(j + 1);
           else if (j + 1 == int'(job.pivot_pos)) id = job.order[0];
           else id = job.order[j+1];
           proj_fire[k][j] = 1'b1;
@@ -270,7 +266,7 @@ module dvr_mimo_prep_qr_step
             rd_tag[bank].step = STREAM_W'(k);
             rd_tag[bank].index = id_t'(j);
             rd_tag[bank].id = id;
-            rd_tag[bank].picked = beamformed && int'(job.rank[id[ID_W-1:0]]) < k;
+            rd_tag[bank].picked = qr.beamformed && int'(job.rank[id[ID_W-1:0]]) < k;
           end
         end
       end
