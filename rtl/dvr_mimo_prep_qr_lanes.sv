@@ -33,10 +33,8 @@ module dvr_mimo_prep_qr_lanes
   chan_t [NUM_ROWS-1:0] scale_q;
   logic signed [NUM_ROWS-1:0][CH_W:0] scale_sum;
   logic signed [NUM_ROWS-1:0][CH_W:0] scale_diff;
-  chan_t [NUM_ROWS-1:0] q[NUM_STREAMS];
   logic signed [NUM_ROWS-1:0][CH_W:0] q_sum[NUM_STREAMS];
   logic signed [NUM_ROWS-1:0][CH_W:0] q_diff[NUM_STREAMS];
-  info_t q_info[NUM_STREAMS];
 
   dvr_mimo_prep_scale #(
       .NUM_ROWS(NUM_ROWS),
@@ -58,19 +56,17 @@ module dvr_mimo_prep_qr_lanes
 
   always_ff @(posedge clk) begin
     if (scale_done) begin
-      q[scale_out.step[ID_W-1:0]] <= scale_q;
+      qr.q[scale_out.step[ID_W-1:0]] <= scale_q;
       q_sum[scale_out.step[ID_W-1:0]] <= scale_sum;
       q_diff[scale_out.step[ID_W-1:0]] <= scale_diff;
-      q_info[scale_out.step[ID_W-1:0]] <= scale_out;
+      qr.q_info[scale_out.step[ID_W-1:0]] <= scale_out;
     end
   end
 
   // Lanes. Lane 0 projects the column of the bank that has one, lane 1
   // updates in basic mode and projects bank 1 in beamformed mode. With one
   // lane, the plan never gives it a projection and an update in one cycle.
-  tag_t x2_tag[LANES];
   column_t x2_column;
-  entry_t x2_r[LANES];
   logic [LANES-1:0] lane_update;
   column_t lane_operand[LANES];
   logic [STREAM_W-1:0] lane_step[LANES];
@@ -80,7 +76,7 @@ module dvr_mimo_prep_qr_lanes
   column_t x1_column;
   logic upd_start;
 
-  assign upd_start = x2_tag[0].valid && !qr.beamformed;
+  assign upd_start = qr.x2_tag[0].valid && !qr.beamformed;
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
@@ -105,8 +101,8 @@ module dvr_mimo_prep_qr_lanes
     end
     if (upd_start) begin
       lane_update[LANES-1] = 1'b1;
-      for (int k = 0; k < NUM_ROWS; k++) lane_operand[LANES-1][k] = x2_r[0];
-      lane_step[LANES-1] = x2_tag[0].step;
+      for (int k = 0; k < NUM_ROWS; k++) lane_operand[LANES-1][k] = qr.x2_r[0];
+      lane_step[LANES-1] = qr.x2_tag[0].step;
     end
   end
 
@@ -118,7 +114,7 @@ module dvr_mimo_prep_qr_lanes
         .clk(clk),
         .update(lane_update[l]),
         .operand(lane_operand[l]),
-        .q(q[lane_step[l][ID_W-1:0]]),
+        .q(qr.q[lane_step[l][ID_W-1:0]]),
         .q_sum(q_sum[lane_step[l][ID_W-1:0]]),
         .q_diff(q_diff[lane_step[l][ID_W-1:0]]),
         .out_re(lane_re[l]),
@@ -149,9 +145,9 @@ module dvr_mimo_prep_qr_lanes
   // X2, r = q^H a
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int l = 0; l < LANES; l++) x2_tag[l].valid <= 1'b0;
+      for (int l = 0; l < LANES; l++) qr.x2_tag[l].valid <= 1'b0;
     end else begin
-      for (int l = 0; l < LANES; l++) x2_tag[l] <= x1_tag[l];
+      for (int l = 0; l < LANES; l++) qr.x2_tag[l] <= x1_tag[l];
     end
   end
 
@@ -166,8 +162,8 @@ module dvr_mimo_prep_qr_lanes
         sum_re += 64'($signed(lane_re[l][k]));
         sum_im += 64'($signed(lane_im[l][k]));
       end
-      x2_r[l].re <= ENTRY_W'(saturate(shift_round(sum_re, CH_W - 1), ENTRY_W));
-      x2_r[l].im <= ENTRY_W'(saturate(shift_round(sum_im, CH_W - 1), ENTRY_W));
+      qr.x2_r[l].re <= ENTRY_W'(saturate(shift_round(sum_re, CH_W - 1), ENTRY_W));
+      qr.x2_r[l].im <= ENTRY_W'(saturate(shift_round(sum_im, CH_W - 1), ENTRY_W));
     end
   end
 
@@ -188,7 +184,7 @@ module dvr_mimo_prep_qr_lanes
       x5_tag.valid   <= 1'b0;
       norm_tag.valid <= 1'b0;
     end else begin
-      x3_tag   <= upd_start ? x2_tag[0] : '0;
+      x3_tag   <= upd_start ? qr.x2_tag[0] : '0;
       x4_tag   <= x3_tag;
       x5_tag   <= x4_tag;
       norm_tag <= x5_tag;
@@ -228,11 +224,7 @@ module dvr_mimo_prep_qr_lanes
     qr.norm_value <= total;
   end
 
-  // To the row words and the step lists
-  assign qr.q = q;
-  assign qr.q_info = q_info;
-  assign qr.x2_tag = x2_tag;
-  assign qr.x2_r = x2_r;
+  // To the step lists
   assign qr.norm_tag = norm_tag;
 
 endmodule

@@ -66,33 +66,26 @@ module dvr_mimo_prep_qr_store (
   // Read data registered, the pivot for the scaler, columns for the lanes
   tag_t rd_tag_q[BANKS];
   logic [BANKS-1:0] rd_pivot_q;
-  tag_t x0_tag[BANKS];
-  column_t x0_column[BANKS];
-  column_t pivot_column;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
       if (!rst_n) begin
         rd_tag_q[b].valid <= 1'b0;
         rd_pivot_q[b] <= 1'b0;
-        x0_tag[b].valid <= 1'b0;
+        qr.x0_tag[b].valid <= 1'b0;
       end else begin
-        rd_tag_q[b] <= qr.rd_tag[b];
+        rd_tag_q[b]   <= qr.rd_tag[b];
         rd_pivot_q[b] <= qr.rd_pivot[b];
-        x0_tag[b] <= rd_tag_q[b];
+        qr.x0_tag[b]  <= rd_tag_q[b];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
-      if (rd_tag_q[b].valid) x0_column[b] <= rd_data[b];
-      if (rd_pivot_q[b]) pivot_column <= rd_data[b];
+      if (rd_tag_q[b].valid) qr.x0_column[b] <= rd_data[b];
+      if (rd_pivot_q[b]) qr.pivot_column <= rd_data[b];
     end
   end
-
-  assign qr.x0_tag = x0_tag;
-  assign qr.x0_column = x0_column;
-  assign qr.pivot_column = pivot_column;
 
 endmodule
