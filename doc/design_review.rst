@@ -1017,14 +1017,19 @@ too. All of them are part of the test suite.
      - low
      - The QR datapath is split along its stages into ``dvr_mimo_prep_qr_step`` (lists,
        starts, 1/sqrt, reads), ``dvr_mimo_prep_qr_store``, ``dvr_mimo_prep_qr_lanes`` (scaler,
-       lanes, update) and ``dvr_mimo_prep_qr_rows``, with 79 to 262 lines of logic each, on
+       lanes, update) and ``dvr_mimo_prep_qr_rows``, with 73 to 254 lines of logic each, on
        the buses of ``dvr_mimo_prep_qr_if``. The top keeps the pass configuration and the
-       input placement in 121 lines. The checker stays bound to the top, because its checks
-       span the stages, and reaches into a stage for the signals that stay inside it.
+       input placement in 113 lines. The checker stays bound to the top, because its checks
+       span the stages, and reaches into a stage for the signals that stay inside it. A
+       register is driven onto the bus directly rather than copied to it, because every extra
+       name of a flip-flop is a free state bit in the ``M056`` proof, which did not finish
+       in 20 minutes with the copies.
      - mimo (all 28 cases, both builds), ``quant.py check``, top_e2e.smoke_large,
-       top_e2e.mcs_streams_small, ``make lint``, ``make elab``
+       top_e2e.mcs_streams_small, ``make lint``, ``make elab``, ``make equiv`` (``M056``),
+       ``dv/mutants/run.py`` (``M053``, ``M061`` to ``M064``)
      - fixed, every output file of the 28 mimo cases is byte-identical to the run before the
-       split, and the integer model matches every row
+       split, the integer model matches every row, ``M056`` is proved and the four other
+       killed rows are still killed
    * - K9
      - Mutant ``M063`` widens the lanes' step select to bits that do not exist. slang
        rejects the line, but Verilator builds it and reads the missing bits as 0, so the
