@@ -1147,6 +1147,36 @@ too. All of them are part of the test suite.
        ``make -j3`` so that ``formal`` and ``equiv`` run beside ``test``.
      - the CI run's own time
      - fixed in the scripts, the time of a full CI run not yet measured
+   * - K6
+     - ``dvr_mimo_prep_qr`` had about 660 lines of logic, over the 600 or so at which a module
+       is split.
+     - low
+     - The QR datapath is split along its stages into ``dvr_mimo_prep_qr_step`` (lists,
+       starts, 1/sqrt, reads), ``dvr_mimo_prep_qr_store``, ``dvr_mimo_prep_qr_lanes`` (scaler,
+       lanes, update) and ``dvr_mimo_prep_qr_rows``, with 73 to 254 lines of logic each, on
+       the buses of ``dvr_mimo_prep_qr_if``. The top keeps the pass configuration and the
+       input placement in 113 lines. The checker stays bound to the top, because its checks
+       span the stages, and reaches into a stage for the signals that stay inside it. A
+       register is driven onto the bus directly rather than copied to it, because every extra
+       name of a flip-flop is a free state bit in the ``M056`` proof, which did not finish
+       in 20 minutes with the copies.
+     - mimo (all 28 cases, both builds), ``quant.py check``, top_e2e.smoke_large,
+       top_e2e.mcs_streams_small, ``make lint``, ``make elab``, ``make equiv`` (``M056``),
+       ``dv/mutants/run.py`` (``M053``, ``M061`` to ``M064``)
+     - fixed, every output file of the 28 mimo cases is byte-identical to the run before the
+       split, the integer model matches every row, ``M056`` is proved and the four other
+       killed rows are still killed
+   * - K9
+     - Mutant ``M063`` widens the lanes' step select to bits that do not exist. slang
+       rejects the line, but Verilator builds it and reads the missing bits as 0, so the
+       mutant survives.
+     - low
+     - None. A row leaves the table only when Verilator rejects its mutant or its line is
+       gone. ``M032``, the same kind of mutant, stayed in the table with a waiver and left it
+       only when its line was removed, so ``M063`` keeps its waiver and now points at
+       ``dvr_mimo_prep_qr_lanes.sv``.
+     - ``dv/mutants/run.py --ids M063``
+     - open, waived
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
