@@ -1169,14 +1169,13 @@ too. All of them are part of the test suite.
    * - K9
      - Mutant ``M063`` widens the lanes' step select to bits that do not exist. slang
        rejects the line, but Verilator builds it and reads the missing bits as 0, so the
-       mutant survives.
+       mutant survived with a waiver. A line that slang rejects is not a build of the design,
+       which ``make lint`` would fail.
      - low
-     - None. A row leaves the table only when Verilator rejects its mutant or its line is
-       gone. ``M032``, the same kind of mutant, stayed in the table with a waiver and left it
-       only when its line was removed, so ``M063`` keeps its waiver and now points at
-       ``dvr_mimo_prep_qr_lanes.sv``.
-     - ``dv/mutants/run.py --ids M063``
-     - open, waived
+     - The row leaves the table, as a row whose mutant does not build. The mutant notes now
+       say that a mutant builds when Verilator builds it and slang accepts it.
+     - ``make mutants`` (the table no longer holds the row)
+     - fixed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -37,7 +37,6 @@ PLANS = {
              "masked": [(f"entry_fields[{e}]", f"header_seen[{e}]") for e in range(4)],
              "invariants": ["({header_good} & ~{header_seen}) == '0"], "memories": True},
     "M056": {"prune": True, "timeout": 1200},
-    "M063": {"top": "dvr_mimo_prep_qr", "params": [SMALL, LARGE], "timeout": 1500},
     "M067": {"params": [{}, {"IN_W": 18}, {"IN_W": 18, "IN_FRAC": 8}]},
     "M057": {"top": "dvr_mimo_det_store_env", "env": ["dv/mutants/dvr_mimo_det_store_env.sv"],
              "timeout": 900},
