@@ -28,7 +28,12 @@ gave F15. The chest's own synthesis gave U1, a second look at E3 gave U2, and th
 of the small build gave U3, all three in the design. Following the front end's NCO and
 decimator in the model gave V4 and V5, playing narrow mode on both decimator phases gave A3,
 a limit of the path rules, and a 3 dB packet whose payload CRC fails in the model and in the
-design gave B1, a gap in the scoreboard's rules. The table keeps the result. Top-level cases
+design gave B1, a gap in the scoreboard's rules. A code review of the tree before its release
+gave K1 to K10: the DC estimates at a mode change, the gain copy's reset value, a combinational
+path through two units, flat ports beside interfaces, a module over the size limit, a bench that
+did not replay, an untested disable, a mutant that does not build and the CI run time. Tracing
+the record SCO of the cases that failed on it gave T1, a gap in the scoreboard's rules for a
+fine boundary that sits on a tie. The table keeps the result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
 
@@ -1040,15 +1045,6 @@ too. All of them are part of the test suite.
        of ``rf_gain``), in every top-level case; with the old reset value it fails
        top_e2e.smoke_small in its first cycle after reset
      - fixed
-   * - K4
-     - ``raw_clip``, from ``dvr_fe`` to ``dvr_agc_det``, was a flat port beside the raw-sample
-       interface, where the house rule carries every connection between units in an
-       interface with modports.
-     - low
-     - ``dvr_raw_if`` carries the raw sets, the clip flag and ``dc_settled`` (K1) with
-       ``src`` and ``dst`` modports. The derotated stream keeps ``dvr_sample_if``.
-     - ``make lint``, ``make elab``; fe, agc_det, sync; the ``dvr_agc_det`` proof and cover
-     - fixed for ``raw_clip``
    * - K3
      - ``dvr_deint`` raised ``llr.ready`` for a subcarrier of a tag in the cycle of that tag's
        flush, so its ``ready`` went through the flush tag compare. Through the demapper's
@@ -1070,6 +1066,15 @@ too. All of them are part of the test suite.
        ``llr.ready`` and late_full fails because every flush-cycle subcarrier was taken. All
        named cases pass, and max_packet_large shows no idle decoder cycle in its 64-QAM blocks
        after their first symbol, at 856 cycles as before
+   * - K4
+     - ``raw_clip``, from ``dvr_fe`` to ``dvr_agc_det``, was a flat port beside the raw-sample
+       interface, where the house rule carries every connection between units in an
+       interface with modports.
+     - low
+     - ``dvr_raw_if`` carries the raw sets, the clip flag and ``dc_settled`` (K1) with
+       ``src`` and ``dst`` modports. The derotated stream keeps ``dvr_sample_if``.
+     - ``make lint``, ``make elab``; fe, agc_det, sync; the ``dvr_agc_det`` proof and cover
+     - fixed for ``raw_clip``
    * - K5
      - The chest's priority request was a flat port beside the FD-buffer read interface
        (``fd_priority`` of ``dvr_chest`` into ``chest_priority`` of ``dvr_fdbuf``), where the
@@ -1084,6 +1089,25 @@ too. All of them are part of the test suite.
        ``make formal`` task ``dvr_fdbuf``, ``make lint``, ``make elab``
      - fixed, all named cases pass, and lint and elaboration are clean in both builds and
        every unit
+   * - K6
+     - ``dvr_mimo_prep_qr`` had about 660 lines of logic, over the 600 or so at which a module
+       is split.
+     - low
+     - The QR datapath is split along its stages into ``dvr_mimo_prep_qr_step`` (lists,
+       starts, 1/sqrt, reads), ``dvr_mimo_prep_qr_store``, ``dvr_mimo_prep_qr_lanes`` (scaler,
+       lanes, update) and ``dvr_mimo_prep_qr_rows``, with 73 to 254 lines of logic each, on
+       the buses of ``dvr_mimo_prep_qr_if``. The top keeps the pass configuration and the
+       input placement in 113 lines. The checker stays bound to the top, because its checks
+       span the stages, and reaches into a stage for the signals that stay inside it. A
+       register is driven onto the bus directly rather than copied to it, because every extra
+       name of a flip-flop is a free state bit in the ``M056`` proof, which did not finish
+       in 20 minutes with the copies.
+     - mimo (all 28 cases, both builds), ``quant.py check``, top_e2e.smoke_large,
+       top_e2e.mcs_streams_small, ``make lint``, ``make elab``, ``make equiv`` (``M056``),
+       ``dv/mutants/run.py`` (``M053``, ``M061`` to ``M064``)
+     - fixed, every output file of the 28 mimo cases is byte-identical to the run before the
+       split, the integer model matches every row, ``M056`` is proved and the four other
+       killed rows are still killed
    * - K7
      - The ``fdbuf`` bench was reported to check a different number of bins from run to run
        at one seed. Its six drawing processes (two pipeline drivers, three readers and the
@@ -1114,6 +1138,31 @@ too. All of them are part of the test suite.
      - top_e2e.disable (both builds)
      - fixed. Both builds pass once the boundary tie of the payload close is judged by the
        rule of row T1
+   * - K9
+     - Mutant ``M063`` widens the lanes' step select to bits that do not exist. slang
+       rejects the line, but Verilator builds it and reads the missing bits as 0, so the
+       mutant survived with a waiver. A line that slang rejects is not a build of the design,
+       which ``make lint`` would fail.
+     - low
+     - The row leaves the table, as a row whose mutant does not build. The mutant notes now
+       say that a mutant builds when Verilator builds it and slang accepts it.
+     - ``make mutants`` (the table no longer holds the row)
+     - fixed
+   * - K10
+     - CI took 49 minutes on an idle 8-core machine against the half hour, with
+       ``make test`` 20, ``make mutants`` 18 and ``make equiv`` 7.
+     - medium
+     - Every bench build compiled Verilator's run-time library again, which was more than
+       half of a unit bench's build. The runner now compiles it once per set of switches and
+       copies the objects into each build, and the binaries come out byte for byte as before.
+       A parameter given at its default no longer makes a second binary. ``make test`` runs
+       one case per core, starts the top-level builds first and queues a case only when its
+       build is done. ``make mutants`` takes the unmutated runs from ``make test`` on the same
+       sources, and a killed row stops at its first failing case. The equivalence proofs run
+       every parameter set, both copies' reads and every split case at the same time. CI runs
+       ``make -j3`` so that ``formal`` and ``equiv`` run beside ``test``.
+     - the CI run's own time
+     - fixed in the scripts, the time of a full CI run not yet measured
    * - T1
      - ``top_e2e.short_guard_second_large`` and ``top_e2e.disable_small`` failed on the record
        SCO alone (44 against 8 and -80 against -121). A path test of the 1-bit matched filter
@@ -1132,50 +1181,6 @@ too. All of them are part of the test suite.
        (SCO 46 and -82). sco_study_small, listed for a tie of the same kind, passes with
        every record within 2 ppm of the model's own. 80 of the 574 ``top_e2e`` records carry
        a second candidate
-   * - K10
-     - CI took 49 minutes on an idle 8-core machine against the half hour, with
-       ``make test`` 20, ``make mutants`` 18 and ``make equiv`` 7.
-     - medium
-     - Every bench build compiled Verilator's run-time library again, which was more than
-       half of a unit bench's build. The runner now compiles it once per set of switches and
-       copies the objects into each build, and the binaries come out byte for byte as before.
-       A parameter given at its default no longer makes a second binary. ``make test`` runs
-       one case per core, starts the top-level builds first and queues a case only when its
-       build is done. ``make mutants`` takes the unmutated runs from ``make test`` on the same
-       sources, and a killed row stops at its first failing case. The equivalence proofs run
-       every parameter set, both copies' reads and every split case at the same time. CI runs
-       ``make -j3`` so that ``formal`` and ``equiv`` run beside ``test``.
-     - the CI run's own time
-     - fixed in the scripts, the time of a full CI run not yet measured
-   * - K6
-     - ``dvr_mimo_prep_qr`` had about 660 lines of logic, over the 600 or so at which a module
-       is split.
-     - low
-     - The QR datapath is split along its stages into ``dvr_mimo_prep_qr_step`` (lists,
-       starts, 1/sqrt, reads), ``dvr_mimo_prep_qr_store``, ``dvr_mimo_prep_qr_lanes`` (scaler,
-       lanes, update) and ``dvr_mimo_prep_qr_rows``, with 73 to 254 lines of logic each, on
-       the buses of ``dvr_mimo_prep_qr_if``. The top keeps the pass configuration and the
-       input placement in 113 lines. The checker stays bound to the top, because its checks
-       span the stages, and reaches into a stage for the signals that stay inside it. A
-       register is driven onto the bus directly rather than copied to it, because every extra
-       name of a flip-flop is a free state bit in the ``M056`` proof, which did not finish
-       in 20 minutes with the copies.
-     - mimo (all 28 cases, both builds), ``quant.py check``, top_e2e.smoke_large,
-       top_e2e.mcs_streams_small, ``make lint``, ``make elab``, ``make equiv`` (``M056``),
-       ``dv/mutants/run.py`` (``M053``, ``M061`` to ``M064``)
-     - fixed, every output file of the 28 mimo cases is byte-identical to the run before the
-       split, the integer model matches every row, ``M056`` is proved and the four other
-       killed rows are still killed
-   * - K9
-     - Mutant ``M063`` widens the lanes' step select to bits that do not exist. slang
-       rejects the line, but Verilator builds it and reads the missing bits as 0, so the
-       mutant survived with a waiver. A line that slang rejects is not a build of the design,
-       which ``make lint`` would fail.
-     - low
-     - The row leaves the table, as a row whose mutant does not build. The mutant notes now
-       say that a mutant builds when Verilator builds it and slang accepts it.
-     - ``make mutants`` (the table no longer holds the row)
-     - fixed
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
