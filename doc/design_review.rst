@@ -1025,16 +1025,20 @@ too. All of them are part of the test suite.
        mask change cleared every estimate in the same way, so a packet soon after it met an
        unconverged estimate.
      - high
-     - The estimates are kept across mode and mask changes and cleared only while the unit is
-       disabled or their chain is off. A cleared estimate starts with the running-mean fast
+     - The estimates are kept across mode and mask changes and across a disable, and cleared
+       only at reset and while their chain is off. A cleared estimate starts with the running-mean fast
        start of the relearn, and at its end both snapshots take it. Until then marks and
        rewinds pass the chain by, ``dvr_fe`` keeps ``dc_settled`` low in the raw interface,
        and ``dvr_agc_det`` takes no plateau. The correlator restarts when the flag rises.
      - top_e2e.saturation_offset and back_to_back (both builds); fe.startup (fast-start
        residual and settle timing) and fe.mode (estimates kept across a mode change), both
        failing on the earlier front end; bound checks that a rewind and a taken plateau come
-       only with ``dc_settled``
-     - fixed, saturation_offset and back_to_back pass in both builds
+       only with ``dc_settled``; top_e2e.disable (a packet 2 us after the enable is set
+       again)
+     - fixed, saturation_offset and back_to_back pass in both builds. A first version also
+       cleared the estimates while the unit was disabled, and top_e2e.disable_large then gave
+       a false record (cause 1) around the packet after the enable, because the fast start
+       had learned part of its short training as offset
    * - K2
      - The receiver's copy of the gain index, used to pulse ``dc_relearn``, reset to 0 where
        the AGC's gain resets to 64. Every reset therefore looked like a gain change at the

@@ -210,11 +210,12 @@ An accepted set in which a chain's I or Q equals -2048 or +2047 counts once in t
 ``CNT_SAT`` counter. In narrow mode the front end decimates the accepted sets by 2.
 
 The front end removes a DC offset on every chain. Its estimates are kept across changes of
-``CTRL.NARROW`` and ``CTRL.CHAIN_MASK``, and a chain starts afresh when ``CTRL.ENABLE`` is set or
-when the chain itself is enabled. Detection then stays disarmed until that chain's estimate
-has learned from 64 accepted sets (3.2 us), and the detector's sums refill for about 40 sets
-after that, so a packet whose short training starts within about 5 us of the enable can be
-missed or detected late.
+``CTRL.NARROW``, ``CTRL.CHAIN_MASK`` and ``CTRL.ENABLE``, and a chain starts afresh after reset
+and when the chain itself is enabled. Detection then stays disarmed until that chain's
+estimate has learned from 64 accepted sets (3.2 us), and the detector's sums refill for about
+40 sets after that, so a packet whose short training starts within about 5 us of the first
+enable after reset, or of enabling a chain, can be missed or detected late. Setting
+``CTRL.ENABLE`` again after a disable arms detection at once.
 
 Gain index
 ~~~~~~~~~~

@@ -687,8 +687,8 @@ settling time) after every gain change and after the tail ends. Every detection 
 can still be acquired, since the estimator has already run over part of it.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are
-kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK``. They are cleared only while
-the receiver is disabled or their chain is off, and a cleared estimate starts as a running
+kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable. They are
+cleared only at reset and while their chain is off, and a cleared estimate starts as a running
 mean over its first 64 sets. Until every enabled chain has finished that start, the front end
 keeps ``dc_settled`` low in the raw interface, the estimates take no snapshot and no rewind,
 and ``dvr_agc_det`` does not search, because a static offset that is still being learned

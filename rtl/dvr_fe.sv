@@ -77,8 +77,9 @@ module dvr_fe
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Restart on disable or a mode or mask change. The DC estimates belong to
-  // the 20 MS/s capture of a chain, not to the mode, so they are cleared only
-  // while the unit or their own chain is off.
+  // the 20 MS/s capture of a chain, not to the mode or the enable, so they are
+  // cleared only while their own chain is off. A re-enable keeps them, because a
+  // fast start would learn from a packet that arrives during it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       narrow_last <= 1'b0;
@@ -92,7 +93,7 @@ module dvr_fe
   assign restart = !rst_n || !cfg_enable || cfg_chain_mask == '0
       || cfg_narrow != narrow_last || cfg_chain_mask != mask_last;
 
-  assign dc_clear = {NUM_CHAINS{!cfg_enable}} | ~cfg_chain_mask;
+  assign dc_clear = ~cfg_chain_mask;
 
   // Set capture
   dvr_fe_strobe #(

@@ -144,10 +144,13 @@ estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decim
 modes.
 
 An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates
-are kept across changes of ``cfg_narrow`` and ``cfg_chain_mask``. A chain's estimate and
-snapshots are cleared to 0 only while ``cfg_enable`` is low or the chain is not enabled, which
-covers reset. A chain that is enabled again, or the whole unit after the enable, therefore
-starts from 0, and the other chains keep their estimates.
+are kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable. A
+chain's estimate and snapshots are cleared to 0 at reset and while the chain is not enabled.
+A chain that is enabled again therefore starts from 0, and the other chains keep their
+estimates. We keep them across ``cfg_enable`` too, because a fast start that runs while a packet
+arrives learns the packet's short training as offset (a part period of it has a mean of about
+an eighth of its amplitude over 64 sets), and the detector then takes the residual for a
+plateau.
 
 Every cleared estimate starts with a fast start, and a ``dc_relearn`` pulse starts one as
 well. The unheld sets from there are counted from k = 0 per chain, and set k updates A with

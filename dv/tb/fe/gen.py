@@ -103,7 +103,8 @@ def take_sets(valid, data_i, data_q, mask, chains):
 
 class DcState:
     """DC estimates of every chain and the shared snapshot period count. A
-    chain is cleared while it is disabled and starts afresh when enabled."""
+    chain is cleared while its mask bit is off and starts afresh when it is
+    enabled again. The unit's enable does not clear it."""
 
     def __init__(self, chains):
         self.acc = np.zeros((chains, 2), dtype=np.int64)
