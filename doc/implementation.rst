@@ -313,7 +313,12 @@ small build's netlist of the first synthesis run.
      - Icarus 13, PDK cell models, ``-gno-specify``
      - One smoke packet (``GATE_CASES``, ``case01`` by default) on the whole netlist, with the
        checks of the top-level scoreboard
-     - Not run yet
+     - Failed. On the small build's netlist of the tree before the last front-end,
+       deinterleaver, FD-buffer interface and prep changes, ``rf_gain`` and ``m_axis_tvalid``
+       became unknown in cycle 3,655, about 820 sets after the start of the short training,
+       while the data symbols were being decoded, and stayed unknown. No beat had left by
+       then. The source of the unknown value has not been traced. The build took 49 minutes,
+       and the run was stopped at cycle 4,520 after 40 minutes
 
 The interface has no separate gain strobe, so ``rf_gain`` is checked alone. The unit benches
 keep their own drivers and checks and drop only the bound checkers, which look inside the
@@ -331,6 +336,11 @@ with the model's values with the tolerances of the top-level scoreboard. After a
 the bench reads the status, the counters and ``IRQ_STATUS`` back and checks that the gain
 has returned to the search gain. The same bench runs on the RTL in Verilator (``e2e_rtl``),
 so a fault of the bench shows in minutes rather than after hours of gate-level simulation.
+The unknown values of the failed run can come from a fault of the design (a register without
+reset, or a word read from a memory location that was never written, that reaches a control
+decision) or from the pessimism of the cell models, where a multiplexer with an unknown select
+gives an unknown output even when both inputs agree. Which of the two it is has not been
+found.
 Noise and backpressure come from a small generator of the bench's own, so both simulators
 see exactly the same samples.
 

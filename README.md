@@ -117,7 +117,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
 - a clean layout of any unit (`make pnr`),
-- a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`),
+- a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
 - the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency` and `make sweep` figures on the final tree.
 
 ## Repository layout
@@ -153,7 +153,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 ### Missed targets and unfinished work
 - Offset tolerance has no loss figure. Its results file keys rows by a digest of the sources, so `make offsets` starts afresh on this tree and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - No unit has a finished layout. Both `dvr_outbuf` runs reached zero detailed-routing violations and were stopped in the antenna repairs, and the other units need floorplans of their own for their macro rows.
-- The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) has not run on a netlist yet. Its bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
+- The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the final tree, and those of `make latency` and `make sweep` before the chest, noise-variance, front-end clipping and demapper changes.
 - Hold slack before clock tree synthesis is negative at SRAM macro inputs (-0.67 ns slow, -0.24 ns fast), left to the hold repair after clock tree synthesis.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
