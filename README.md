@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The release changes of this tree are the DC estimates' start, the deinterleaver's ready, the FD-buffer read interface and the split of the prep QR; no figure of a target run by hand has been measured since.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -88,8 +88,8 @@ The benches named below run in `make test` on every CI run, and the other target
 | line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass (depths in the Test plan page), 9 of 9 planted faults caught | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in the last full run of both targets. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
-| size of the large build after synthesis, counting the buffers that synthesis inserts | at most 2.0 million cells and 25 mm² with macros | 1,378,442 cells and 23.66 mm² with 73 macros (see `doc/implementation.rst`) | `make synth` |
-| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns (large) and 4.42 ns (small) at the slow corner, 9.28 and 9.33 ns at the fast one | `make synth` |
+| size of the large build after synthesis, counting the buffers that synthesis inserts | at most 2.0 million cells and 25 mm² with macros | 1,378,442 cells and 23.66 mm² with 73 macros (see `doc/implementation.rst`), measured before the release changes | `make synth` |
+| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns (large) and 4.42 ns (small) at the slow corner, 9.28 and 9.33 ns at the fast one, measured before the release changes | `make synth` |
 
 ## Build and test
 
@@ -154,7 +154,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Offset tolerance has no loss figure. Its results file keys rows by a digest of the sources, so `make offsets` starts afresh on this tree and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - No unit has a finished layout. Both `dvr_outbuf` runs reached zero detailed-routing violations and were stopped in the antenna repairs, and the other units need floorplans of their own for their macro rows.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
-- The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the final tree, and those of `make latency` and `make sweep` before the chest, noise-variance, front-end clipping and demapper changes.
+- The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the tree before this one, those of `make latency` and `make sweep` before its chest, noise-variance, front-end clipping and demapper changes, and `make synth` before the release changes. None of them has been rerun on this tree, because the layout and offset runs held the machine.
 - Hold slack before clock tree synthesis is negative at SRAM macro inputs (-0.67 ns slow, -0.24 ns fast), left to the hold repair after clock tree synthesis.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
