@@ -171,7 +171,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The first sets of the T1 window can run at the last early CFO estimate, because the coarse update reaches the NCO about 3 sets after the T1 start, and the legacy estimate keeps those products.
 - A preempted packet that ends after the stronger packet's signal is lost gave a false detection (cause 1, large build) in a trial, and `top_e2e.preempt_loss` now ends it under the stronger one.
 - The gate-level packet is played at 30 dB and -26 dBFS, where the gain that the transceiver applies barely matters, so it checks the AGC's index more than the gain's effect.
-- `top_e2e.disable` runs in normal mode only, and the specification gives no time from setting the enable to detection armed (the bench allows 2 us).
+- The `top_e2e.disable` scenario runs in normal mode only, and the specification gives no time from setting the enable to detection armed (the bench allows 2 us).
 - In narrow mode the AGC steps on clipping of the 20 MS/s codes but raises the gain on the decimated power, so strong out-of-band power could be raised back into clipping. No case has such a signal.
 - With two-stream short packets the design's SCO can lie more than 2 ppm from the model's (3 of 28 random draws, none in the suite).
 - Some multipliers work on fewer than half of the cycles at the top rate, each for a reason in its unit page (front-end half-band, once-per-set products of the AGC and acquisition, the tracker, two detector groups).
