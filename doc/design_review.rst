@@ -885,7 +885,7 @@ too. All of them are part of the test suite.
        back_to_back_small, where a packet arrives 45 sets after a mode change and the
        first snapshot still carries about 0.26 LSB rms of estimate noise.
      - top_e2e.saturation_offset (both builds)
-     - open, listed in the README
+     - fixed by row K1, which keeps the estimates across mode changes
    * - F15
      - SCO study, small build: a 2-stream MCS 7 short-guard packet of 103 bytes at 39 dB
        failed its CRC-32 (byte 57 was 0xD0 where the model gives 0xD2), and the model

@@ -542,7 +542,7 @@ packet on both.
    * - ``saturation_offset``
      - ``saturation`` with the offset of ``interferer_dc`` (``+dc_offset=40``) on quiet air
      - DC removal
-     - exists; fails, see below
+     - exists
    * - ``interferer_dc``
      - a continuous OFDM interferer 1 MHz off the carrier, 6 dB under full scale at the search
        gain and 14 dB over the noise, so it clips at the search gain and the AGC steps down
@@ -663,16 +663,13 @@ are budgets rather than exact figures, so no stimulus closes a packet within 25 
 the header or SINR limit. The nearest is the 150-sample arrival of ``preempt_estimate`` in
 the large build, whose close comes 29 samples before the SINR.
 
-The top-level cases that fail on the design fail for these reasons:
+The top-level case that fails on the design fails for this reason:
 
 - ``saturation_narrow`` (small build): the packet 50 dB over the target clips through three
   saturation steps and is detected late in its short training, and its record SCO is -29
   where the model gives 6. The model, which has no search AGC, detects it early, and with its
   own detection moved as late it gives 14 to 37, so the record SCO of this 17-symbol packet
   follows where the detection falls.
-- ``saturation_offset``: the static offset on quiet air qualifies a plateau 185 cycles after
-  the receiver is enabled, before the DC estimates, which start from 0, have removed it.
-  Every packet decodes, but the false triggers give records that the model does not.
 
 Record SCO against the true offset
 ----------------------------------
