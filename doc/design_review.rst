@@ -1166,7 +1166,10 @@ too. All of them are part of the test suite.
        every parameter set, both copies' reads and every split case at the same time. CI runs
        ``make -j3`` so that ``formal`` and ``equiv`` run beside ``test``.
      - the CI run's own time
-     - fixed in the scripts, the time of a full CI run not yet measured
+     - fixed in the scripts. One run of every CI stage took 53 minutes on a machine that
+       also ran a layout on four cores, a gate-level simulation and an offset run (``make
+       test`` 37 minutes, ``make mutants`` 8, with ``formal`` and ``equiv`` beside ``test``).
+       Its time on an idle machine has not been measured
    * - T1
      - ``top_e2e.short_guard_second_large`` and ``top_e2e.disable_small`` failed on the record
        SCO alone (44 against 8 and -80 against -121). A path test of the 1-bit matched filter

@@ -402,15 +402,35 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        without overflow, and zero detailed-routing violations in the sixth iteration of the
        router.
 
-Both runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna repairs that
-follow detailed routing, at about 10 minutes of pin access per routing pass on the loaded
-machine. The first run found 17 antenna violations, repaired them and routed again to zero
-violations, found 3 more and was stopped in its second antenna repair after about 90
+The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
+repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
+the loaded machine. The first run found 17 antenna violations, repaired them and routed again
+to zero violations, found 3 more and was stopped in its second antenna repair after about 90
 minutes. A second run, continued from the global route, again reached zero detailed-routing
-violations and 17 antenna violations and was stopped while it repaired them. Fill and the
-final report with the per-corner slack have therefore not run.
+violations and 17 antenna violations and was stopped while it repaired them. A third run from
+synthesis, on four cores beside the tests, OUTBUF_THIRD
 
-The other units have not been laid out yet. Their macro rows need floorplan settings of their
-own. Two 685 um macros of ``dvr_fdbuf`` side by side, or five 703 um macros of
-``dvr_coef_store``, are wider than the square core that 50% utilization gives, and
-``syn/pnr/macros.tcl`` stops on a row that does not fit.
+The other units have not been laid out. A unit's layout holds only while its RTL does not
+change, and the front end, the AGC and detection, the FD buffer, the chest, the demapper, the
+deinterleaver and the prep changed in the release work. The macro rows of three units need a
+flatter core than the square one that 50% utilization gives (two 685 um macros of
+``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, three 703 um macros in the
+lower row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
+``PNR_SETTINGS_<unit>``. Those settings have not been tried yet.
+
+.. list-table:: Units without a layout
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - State
+   * - ``dvr_coef_store``, ``dvr_fft_win``, ``dvr_viterbi``, ``dvr_fft``, ``dvr_hdr``,
+       ``dvr_payload``, ``dvr_pkt_ctrl``, ``dvr_regs``
+     - Not run. They were queued behind ``dvr_outbuf`` at their large-build sizes, and the
+       session ended before their turn.
+   * - ``dvr_fdbuf``, ``dvr_agc_det``, ``dvr_deint``, ``dvr_demap``
+     - Not run. Their RTL changed in the release work, so they were left until it settled.
+   * - ``dvr_fe``, ``dvr_sync``, ``dvr_track``, ``dvr_chest``, ``dvr_mimo_det``,
+       ``dvr_mimo_prep``
+     - Not run. These are the large arithmetic units, to be laid out at reduced sizes (the
+       small build's parameters first) once the units with macros have clean layouts.
