@@ -87,7 +87,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | Viterbi final traceback, and input stalls over 10,000 steps at one step per cycle | at most 150 cycles, no stall | 101 cycles with the 96-step window (69 with 64 steps), no stall at rates 1/2, 2/3 and 3/4 | `viterbi` |
 | line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass (depths in the Test plan page), 9 of 9 planted faults caught | `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in a run of both targets on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
+| mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in a run of both targets on this tree before its last front-end change (the DC estimates kept across a disable). `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
 | size of the large build after synthesis, counting the buffers that synthesis inserts | at most 2.0 million cells and 25 mm² with macros | 1,378,442 cells and 23.66 mm² with 73 macros (see `doc/implementation.rst`), measured before the release changes | `make synth` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns (large) and 4.42 ns (small) at the slow corner, 9.28 and 9.33 ns at the fast one, measured before the release changes | `make synth` |
 
