@@ -200,9 +200,9 @@ PNR_PARAMS_dvr_regs = NUM_CHAINS 4 NUM_STREAMS 4
 PNR_PARAMS_dvr_hdr = NUM_STREAMS 4
 PNR_PARAMS_dvr_payload = NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core keeps
-# the utilization and makes room for each row (three 703 um macros in the coefficient
+# the utilization and makes room for each row (five 703 um macros in the coefficient
 # store's lower row, two 703 um or 685 um macros in the others)
-PNR_SETTINGS_dvr_coef_store = CORE_ASPECT_RATIO=0.22
+PNR_SETTINGS_dvr_coef_store = CORE_ASPECT_RATIO=0.15
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))

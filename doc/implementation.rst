@@ -396,27 +396,30 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
      - Result
    * - ``dvr_outbuf``
      - defaults of the large build (2,048-word ring, six 2P 1024x16 macros)
-     - Not finished. 15,746 cells after clock tree synthesis (1,530 of them hold buffers) and
-       1.15 mm2 with the macros in a 2.16 mm2 core (53%). Worst slack over both corners after
-       clock tree synthesis 6.28 ns setup and 0.20 ns hold. Global routing of 16,040 nets
-       without overflow, and zero detailed-routing violations in the sixth iteration of the
-       router.
+     - Clean. 15,793 cells and 1.15 mm2 with the macros in a 2.16 mm2 core (53%), every net
+       routed, no detailed-routing violation and no antenna violation in the final report.
+       Worst setup slack 6.34 ns at the slow corner and 8.95 ns at the fast one, worst hold
+       slack 0.03 ns at both. The flow's steps took 2.8 hours on four cores, 2.5 of them in
+       detailed routing and its antenna repairs, on a machine that also ran the tests
 
 The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
 repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
 the loaded machine. The first run found 17 antenna violations, repaired them and routed again
 to zero violations, found 3 more and was stopped in its second antenna repair after about 90
 minutes. A second run, continued from the global route, again reached zero detailed-routing
-violations and 17 antenna violations and was stopped while it repaired them. A third run from
-synthesis, on four cores beside the tests, OUTBUF_THIRD
+violations and 17 antenna violations and was stopped while it repaired them. The third run,
+from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
+violation in a few passes.
 
 The other units have not been laid out. A unit's layout holds only while its RTL does not
 change, and the front end, the AGC and detection, the FD buffer, the chest, the demapper, the
 deinterleaver and the prep changed in the release work. The macro rows of three units need a
 flatter core than the square one that 50% utilization gives (two 685 um macros of
-``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, three 703 um macros in the
-lower row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
-``PNR_SETTINGS_<unit>``. Those settings have not been tried yet.
+``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
+row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
+``PNR_SETTINGS_<unit>``. The first setting of ``dvr_coef_store`` (0.22) was still too narrow
+for its 3,514 um row, and the macro placement stopped, so it is now 0.15. The other two have
+not been tried to the end.
 
 .. list-table:: Units without a layout
    :header-rows: 1
@@ -426,8 +429,9 @@ lower row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_R
      - State
    * - ``dvr_coef_store``, ``dvr_fft_win``, ``dvr_viterbi``, ``dvr_fft``, ``dvr_hdr``,
        ``dvr_payload``, ``dvr_pkt_ctrl``, ``dvr_regs``
-     - Not run. They were queued behind ``dvr_outbuf`` at their large-build sizes, and the
-       session ended before their turn.
+     - Not laid out. They were queued behind ``dvr_outbuf`` at their large-build sizes.
+       ``dvr_coef_store`` stopped in its macro placement (see above), and the run of
+       ``dvr_fft_win`` that followed had not finished when the queue was stopped.
    * - ``dvr_fdbuf``, ``dvr_agc_det``, ``dvr_deint``, ``dvr_demap``
      - Not run. Their RTL changed in the release work, so they were left until it settled.
    * - ``dvr_fe``, ``dvr_sync``, ``dvr_track``, ``dvr_chest``, ``dvr_mimo_det``,

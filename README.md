@@ -89,6 +89,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass (depths in the Test plan page), 9 of 9 planted faults caught | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in a run of both targets on this tree before its last front-end change (the DC estimates kept across a disable). `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
 | size of the large build after synthesis, counting the buffers that synthesis inserts | at most 2.0 million cells and 25 mm² with macros | 1,378,442 cells and 23.66 mm² with 73 macros (see `doc/implementation.rst`), measured before the release changes | `make synth` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | `dvr_outbuf` at its large-build size: clean, 15,793 cells and 1.15 mm² with six macros, setup slack 6.34 / 8.95 ns and hold slack 0.03 / 0.03 ns (slow / fast). No other unit has been laid out | `make pnr` |
 | setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns (large) and 4.42 ns (small) at the slow corner, 9.28 and 9.33 ns at the fast one, measured before the release changes | `make synth` |
 
 ## Build and test
@@ -116,7 +117,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of any unit (`make pnr`),
+- a clean layout of every unit but `dvr_outbuf` (`make pnr`),
 - a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
 - the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency` and `make sweep` figures on the final tree.
 
@@ -152,7 +153,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - Offset tolerance has no loss figure. Its results file keys rows by a digest of the sources, so `make offsets` starts afresh on this tree and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
-- No unit has a finished layout. Both `dvr_outbuf` runs reached zero detailed-routing violations and were stopped in the antenna repairs, and the other units need floorplans of their own for their macro rows.
+- Only `dvr_outbuf` has a layout (clean, `make pnr`). The other 18 units have not been laid out: `dvr_coef_store` stopped in its macro placement with a core that was still too narrow (now flatter), the run of `dvr_fft_win` was not finished, and the units whose RTL changed in the release work waited for it to settle. Detailed routing of `dvr_outbuf` alone took 2.5 hours on four cores of the shared machine.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the tree before this one, those of `make latency` and `make sweep` before its chest, noise-variance, front-end clipping and demapper changes, and `make synth` before the release changes. None of them has been rerun on this tree, because the layout and offset runs held the machine.
 - Hold slack before clock tree synthesis is negative at SRAM macro inputs (-0.67 ns slow, -0.24 ns fast), left to the hold repair after clock tree synthesis.
