@@ -417,9 +417,11 @@ deinterleaver and the prep changed in the release work. The macro rows of three 
 flatter core than the square one that 50% utilization gives (two 685 um macros of
 ``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
 row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
-``PNR_SETTINGS_<unit>``. The first setting of ``dvr_coef_store`` (0.22) was still too narrow
-for its 3,514 um row, and the macro placement stopped, so it is now 0.15. The other two have
-not been tried to the end.
+``PNR_SETTINGS_<unit>``. For ``dvr_coef_store`` an aspect ratio of 0.22 or 0.15 at 50%
+left the core too narrow for its 3,514 um row, and at 0.12 the band between the rows was too
+low for its logic, so the macro placement stopped each time. Its core is now sized for 35%
+at 0.15 (2.64 mm2), and its floorplan runs through the power grid. The other two settings
+have not been tried to the end.
 
 .. list-table:: Units without a layout
    :header-rows: 1
