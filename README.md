@@ -62,15 +62,15 @@ The benches named below run in `make test` on every CI run, and the other target
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, 1 to 4 streams, both guards, normal and narrow mode, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us), every payload and record field passing in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes of the final tree | `make latency` |
+| last sample to last payload byte, 1 to 4 streams, both guards, normal and narrow mode, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us), every payload and record field passing in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes of the tree before this one | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow mode | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads at 40 dB, two to four streams, every MCS | bit-exact | bit-exact, every record field within its tolerance in both builds | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 856 cycles (14.3 us) | `top_e2e.max_packet` |
-| long sweep, 192 one-stream cases per build, narrow mode on both half-band phases | payloads bit-exact, records within tolerance | passes in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes | `make sweep` |
+| long sweep, 192 one-stream cases per build, narrow mode on both half-band phases | payloads bit-exact, records within tolerance | passes in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes of the tree before this one | `make sweep` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
-| packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build (`top_targets.detect`). With 1,000 packets per build (`make detect`) 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws with a 3 dB mean 951 (large) and 907 (small) of 1,000, where the model detects 952 and 907. Measured before the front-end, acquisition, chest and noise-variance changes of the final tree | `top_targets.detect`, `make detect` |
+| packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build (`top_targets.detect`). With 1,000 packets per build (`make detect`) 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws with a 3 dB mean 951 (large) and 907 (small) of 1,000, where the model detects 952 and 907. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `top_targets.detect`, `make detect` |
 | loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. The run so far (1,008 small-build packets on an earlier tree) put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
-| implementation loss at 10% PER, MCS 7, all streams, 400 packets per point | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 4,800 packets in all. A few packets more or less per point move a crossing by tenths of a dB. The small build lost 1.02 dB with the earlier 64-step Viterbi window. Measured before the front-end, acquisition, chest and noise-variance changes of the final tree | `make impl_loss` |
+| implementation loss at 10% PER, MCS 7, all streams, 400 packets per point | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 4,800 packets in all. A few packets more or less per point move a crossing by tenths of a dB. The small build lost 1.02 dB with the earlier 64-step Viterbi window. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
 | record SINR and SCO, 12 short packets per stream count at 30 to 40 dB, SCO spread over +-40 ppm | SINR within 2 codes, SCO within the test plan's tolerance | every field matches in both builds, including the 2-stream MCS 7 packet at 39 dB that the 64-step Viterbi window lost | `top_e2e.sco_part`, `sco_draw` |
@@ -86,7 +86,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every case | `sync` |
 | Viterbi final traceback, and input stalls over 10,000 steps at one step per cycle | at most 150 cycles, no stall | 101 cycles with the 96-step window (69 with 64 steps), no stall at rates 1/2, 2/3 and 3/4 | `viterbi` |
 | line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
-| formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass (depths in the Test plan page), 9 of 9 planted faults caught | `make formal`, `make formal_faults` |
+| formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in a run of both targets on this tree before its last front-end change (the DC estimates kept across a disable). `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
 | size of the large build after synthesis, counting the buffers that synthesis inserts | at most 2.0 million cells and 25 mm² with macros | 1,378,442 cells and 23.66 mm² with 73 macros (see `doc/implementation.rst`), measured before the release changes | `make synth` |
 | layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | `dvr_outbuf` at its large-build size: clean, 15,793 cells and 1.15 mm² with six macros, setup slack 6.34 / 8.95 ns and hold slack 0.03 / 0.03 ns (slow / fast). No other unit has been laid out | `make pnr` |
@@ -119,7 +119,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
 - a clean layout of every unit but `dvr_outbuf` (`make pnr`),
 - a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
-- the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency` and `make sweep` figures on the final tree.
+- the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency`, `make sweep` and `make synth` figures on this tree.
 
 ## Repository layout
 
