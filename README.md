@@ -69,7 +69,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | long sweep, 192 one-stream cases per build, narrow mode on both half-band phases | payloads bit-exact, records within tolerance | passes in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes of the tree before this one | `make sweep` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build (`top_targets.detect`). With 1,000 packets per build (`make detect`) 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws with a 3 dB mean 951 (large) and 907 (small) of 1,000, where the model detects 952 and 907. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `top_targets.detect`, `make detect` |
-| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. The run so far (1,008 small-build packets on an earlier tree) put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
+| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. On this tree 632 small-build packets have run (see Known issues). An earlier run of 1,008 small-build packets on an earlier tree put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
 | implementation loss at 10% PER, MCS 7, all streams, 400 packets per point | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 4,800 packets in all. A few packets more or less per point move a crossing by tenths of a dB. The small build lost 1.02 dB with the earlier 64-step Viterbi window. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
@@ -152,7 +152,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Rows M041 and M042 were added by hand during the chest rework, not drawn by the script.
 
 ### Missed targets and unfinished work
-- Offset tolerance has no loss figure. Its results file keys rows by a digest of the sources, so `make offsets` starts afresh on this tree and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
+- Offset tolerance has no loss figure. `make offsets` restarted on this tree and has run 632 small-build packets: zero offsets have 6, 3 and 1 errors in 100 packets at 7, 8 and 9 dB, so their 10% PER lies below 7 dB and needs a point at 6 dB, and +200 kHz with +40 ppm has 12 and 3 errors in 100 at 6 and 7 dB (its 8 dB point is partial). The other settings have their 8-packet scans only, and the large build has not started. The run resumes from `dv/tb/top_targets/offsets_results.tsv`, and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - Only `dvr_outbuf` has a layout (clean, `make pnr`). The other 18 units have not been laid out: `dvr_coef_store` stopped in its macro placement until its core was made flatter and larger, and now runs through its floorplan, the run of `dvr_fft_win` was not finished, and the units whose RTL changed in the release work waited for it to settle. Detailed routing of `dvr_outbuf` alone took 2.5 hours on four cores of the shared machine.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the tree before this one, those of `make latency` and `make sweep` before its chest, noise-variance, front-end clipping and demapper changes, and `make synth` before the release changes. None of them has been rerun on this tree, because the layout and offset runs held the machine.
