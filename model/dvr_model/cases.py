@@ -742,7 +742,7 @@ def closed_first(case, close, cause, traceback_depth=None):
     header_windows = [header_start + n * phy.SYM_LONG + phy.SYM_LONG for n in range(phy.HDR_SYMS)]
     events = dict(detection=detection.index, falling_edge=coarse[0] if coarse else None,
                   fine_join=sync.fine_join(acq),
-                  header=training_start - 1 + rx._samples_after(rx.HEADER_DELAY_CYCLES, 1),
+                  header=training_start - 1 + rx.header_delay(1),
                   tracked=header_windows[0] + report,
                   reports=[end + report for end in header_windows])
     if result.hdr is not None:

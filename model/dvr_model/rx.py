@@ -88,9 +88,10 @@ ROW_SINR_MAX = 4095.9375
 TRACK_DELAY_CYCLES = 220 + 64
 CYCLES_PER_SAMPLE = 3
 
-# Cycles from the last header sample to the header result. A record closed
-# earlier carries no header.
-HEADER_DELAY_CYCLES = 620
+# Cycles from the last header sample to the header result, in normal and in
+# narrow mode. A record closed earlier carries no header.
+HEADER_DELAY_CYCLES = 540
+HEADER_DELAY_CYCLES_NARROW = 490
 
 # Cycles from a data window's last sample to the detector's mean SINR for it,
 # the tracker's delay plus the detector's latency and N_ss cycles per subcarrier.
@@ -100,6 +101,12 @@ DETECT_DELAY_CYCLES = TRACK_DELAY_CYCLES + 24
 
 def _samples_after(cycles, scale):
     return int(round(cycles / (CYCLES_PER_SAMPLE * scale)))
+
+
+def header_delay(scale):
+    """Samples of the mode's rate from the last header sample to the header result."""
+    cycles = HEADER_DELAY_CYCLES_NARROW if scale == 2 else HEADER_DELAY_CYCLES
+    return _samples_after(cycles, scale)
 
 
 def _sinr_record(sinr):
@@ -271,7 +278,7 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     decoded = _decode_header(packet, legacy, header_start, closed)
     if decoded is CLOSED:
         return close_early()
-    header_ready = training_start - 1 + _samples_after(HEADER_DELAY_CYCLES, scale)
+    header_ready = training_start - 1 + header_delay(scale)
     if close is not None and stop < header_ready:
         return close_early()
     result.end = int(training_start) * scale

@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from dvr_model import cases, channel, phy, rx, sync
-from dvr_model.tx import TxParams, transmit
+from dvr_model.tx import TxParams, packet_samples, transmit
 
 SEED = 3
 SUPERVISION = sync.SyncConfig()
@@ -81,16 +81,34 @@ def test_preempt_before_payload(field):
     assert records[0].hdr is None and not records[0].hdr_crc_ok
 
 
-@pytest.mark.parametrize("delay, header", [(20, False), (120, False), (200, True), (280, True)])
+@pytest.mark.parametrize("delay, header", [(20, False), (100, False), (130, True), (280, True)])
 def test_preempted_record_has_header_after_its_result(delay, header):
-    # The header result comes 620 cycles (207 samples) after the last header sample
+    # The header result comes 540 cycles (180 samples) after the last header sample
     records, offsets = preempted_pair("training", delay, nss=4)
     first = records[0]
     assert first.n_sym == 0
-    assert (first.end - (offsets["training"] - 1) >= 207) == header
+    assert (first.end - (offsets["training"] - 1) >= 180) == header
     assert (first.hdr is not None) == header == first.hdr_crc_ok
     if header:
         assert first.hdr["nss"] == 4 and first.hdr["length"] == 100
+
+
+@pytest.mark.parametrize("delay, header", [(0, False), (30, True)])
+def test_narrow_record_has_header_after_its_result(delay, header):
+    # In narrow mode the result comes 490 cycles (82 samples) after the last
+    # header sample, and the preemption closes about 65 samples after the arrival
+    length, mcs, nss = 300, 2, 2
+    data = phy.PREAMBLE_LEN + phy.n_ltf(nss) * phy.SYM_LONG
+    at = (phy.PREAMBLE_LEN + delay - data) / (packet_samples(length, mcs, nss) - data)
+    case = cases.build("preempt", SEED, ["rise=10", f"at={at:.6f}", f"mcs={mcs}",
+                                         f"length={length}", f"nss={nss}", "narrow=1"])
+    records = receive(case)
+    assert [r.cause for r in records] == [rx.CAUSE_PREEMPTED, rx.CAUSE_NONE]
+    first, sent = records[0], case.sent[0]
+    assert first.n_sym == 0
+    last = sent.start + sent.info.offsets["training"] - 1
+    assert (first.end - last >= 2 * 82) == header
+    assert (first.hdr is not None) == header == first.hdr_crc_ok
 
 
 def test_signal_loss_closes_and_rearms():

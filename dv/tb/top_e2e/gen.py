@@ -454,8 +454,7 @@ def training_flush(case, expected):
     config = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
                          chain_mask=case.chain_mask, narrow=case.narrow)
     close = next(iter(rx.receive(case.samples, config))).end
-    header_ready = (sent.start + sent.info.offsets["training"] - 1 +
-                    scale * round(rx.HEADER_DELAY_CYCLES / (CYCLES_PER_SAMPLE * scale)))
+    header_ready = sent.start + sent.info.offsets["training"] - 1 + scale * rx.header_delay(scale)
     data = sent.start + sent.info.offsets["data"]
     if not header_ready + 10 * scale <= close <= data - 10 * scale:
         raise ValueError(f"the close at sample {close} is not in the stream training "
