@@ -222,13 +222,13 @@ Gain index
 
 ``rf_gain`` changes only on a clock edge. The AGC waits at least 16 accepted sample sets (0.8
 us) between two changes and ignores the 16 sets that follow a change, during which the
-transceiver settles as given on the Air interface page. While ``CTRL.ENABLE`` is 0, ``rf_gain``
-follows ``AGC.SEARCH_GAIN`` from the cycle after a write. While the receiver searches it starts
-from the search gain and steps down by ``AGC.SAT_STEP`` (limited at 0) after every settled set
-in which a chain saturates. Saturation is taken from the codes as received at 20 MS/s, the
-ones ``CNT_SAT`` counts, so in narrow mode a decimated set saturates when either of the two
-received sets that complete it does. If no plateau qualifies within 160 sample sets of the
-last change,
+transceiver settles as given on the Air interface page. While ``CTRL.ENABLE`` is 0,
+``rf_gain`` follows ``AGC.SEARCH_GAIN`` from the second cycle after the write's access phase.
+While the receiver searches it starts from the search gain and steps down by ``AGC.SAT_STEP``
+(limited at 0) after every settled set in which a chain saturates. Saturation is taken from
+the codes as received at 20 MS/s, the ones ``CNT_SAT`` counts, so in narrow mode a decimated
+set saturates when either of the two received sets that complete it does. If no plateau
+qualifies within 160 sample sets of the last change, or of the end of the last packet on air,
 a gain above the search gain returns to it, and a gain below it rises to the gain that puts
 the strongest enabled chain at ``AGC.TARGET``, but not above the search gain. A continuous
 signal that clips at the search gain therefore holds the gain where it sits at the target
@@ -305,11 +305,12 @@ Counters
 ~~~~~~~~
 
 Every counter is 32 bits wide, counts up by one per event and saturates at 0xFFFFFFFF. No
-counter has more than one event per cycle. Writing 1 to ``CNT_CTRL.CLEAR`` clears all counters
-at the end of the access phase. The record counters (``CNT_RECORD`` to ``CNT_TRUNC``) count
-when a record enters the output buffer, so they agree with the records already in the stream or
-waiting in the buffer. A record with cause 0 whose CRC-32 failed counts in ``CNT_PAY_CRC``, and
-a truncated record counts in ``CNT_TRUNC`` as well as under its cause. ``CNT_DET`` counts when
+counter has more than one event per cycle. Writing 1 to ``CNT_CTRL.CLEAR`` clears all
+counters at the end of the access phase. The record counters (``CNT_RECORD`` to
+``CNT_TRUNC``) count once the record's last word is in the output buffer. That can be up to 4
+cycles after the record's first word has left on the stream, and it is always before its last
+word can leave. A record with cause 0 whose CRC-32 failed counts in ``CNT_PAY_CRC``, and a
+truncated record counts in ``CNT_TRUNC`` as well as under its cause. ``CNT_DET`` counts when
 a table entry is taken. Until the first clear, it equals ``CNT_RECORD`` plus
 ``STATUS.IN_FLIGHT``.
 
@@ -353,8 +354,10 @@ by hardware, so a register write cannot race the receiver except in the cases be
      - the packet on air closes with cause 7, the search restarts, packets past the air finish
    * - ``ENABLE`` cleared during a packet
      - as above, and detection stays disarmed
-   * - ``ENABLE`` cleared in the cycle of a detection
+   * - ``ENABLE`` cleared, or ``NARROW`` or ``CHAIN_MASK`` changed,
      - the detection is taken and its packet closes with cause 7
+   * - in the cycle of a detection
+     -
    * - ``ENABLE`` cleared, or ``NARROW`` or ``CHAIN_MASK`` changed,
      - the detection is dropped, takes no entry and is not counted,
    * - in one of the 2 cycles before a detection
@@ -600,13 +603,13 @@ gets no SINR. For example, a packet preempted after a good header and two data w
 reports its header fields, HDR_CRC_OK 1, DATA_SYMS 2, the bytes of the whole words it sent,
 and the SINR codes if the detector had reported them.
 
-The header result comes 620 cycles after the last header sample (Microarchitecture, Symbol
-timing and the window buffer), which is 207 samples in normal mode and 103 in narrow mode. A
-record therefore carries its header when its close comes at least that many samples after
-the last header sample, and none when it comes earlier. For example, a two-stream packet
-preempted by a detection 65 samples after its last header sample closes without a header,
-even though both header windows were taken. The figure is typical, not exact, so the
-testbenches keep every close at least 10 samples away from it.
+The header result comes about 540 cycles (180 samples) after the last header sample in normal
+mode and about 490 cycles (82 samples) after it in narrow mode (Microarchitecture, Symbol
+timing and the window buffer). A record therefore carries its header when its close comes at
+least that many samples after the last header sample, and none when it comes earlier. For
+example, a two-stream packet preempted by a detection 65 samples after its last header sample
+closes without a header, even though both header windows were taken. The figure is typical,
+not exact, so the testbenches keep every close at least 10 samples away from it.
 
 A signal-loss record (cause 5) needs care, because the loss is declared some time after the
 signal vanished. The monitor starts at the fine boundary and declares the loss once the power
@@ -637,10 +640,13 @@ budget and the tracker budget), which is about 95 samples, or 47 in narrow mode.
 force at the close. A packet with no symbol reported before that sample reports SCO 0,
 SLIPS 0 and the acquisition frequency alone.
 
-A signal that vanishes between the detection and the fine boundary gives no signal-loss
-record, because the monitor has not started and the fine boundary needs T2. The packet
-closes at the acquisition timeout with the record of cause 1, whose CFO is the coarse
+A signal that vanishes between the detection and the fine boundary normally gives no
+signal-loss record, because the monitor has not started and the fine boundary needs T2. The
+packet closes at the acquisition timeout with the record of cause 1, whose CFO is the coarse
 estimate if the falling edge came before the timeout. A loss in the short training makes
-that falling edge itself.
+that falling edge itself. The fine boundary's check for T2 can pass on noise alone, though,
+at the rates the ``dvr_sync`` page gives under Fine timing. The monitor then starts and the
+packet closes with cause 5, or with cause 2 when a header decoded from the noise fails its
+CRC.
 
 TRUNCATED can be set with any cause that sends payload.

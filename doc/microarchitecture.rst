@@ -152,8 +152,9 @@ search gain, and its 0.8 us of settling is part of that time. The correlator res
 that moment whether the gain changes or not, so no product pairs the packet with what follows
 it. After a strong packet ends, such products normalized by the noise power alone would
 otherwise form a plateau on noise. The end of a packet that is no longer followed, after a
-header failure or a preemption, can still give that transient and a detection that times
-out.
+header failure or a preemption, can still give that transient and a detection. That
+detection closes as a short training with nothing after it does (Packet control), with cause
+1, or with cause 2 or 5 when the check for T2 passes on noise.
 
 Preemption
 ~~~~~~~~~~
@@ -170,6 +171,11 @@ goes on. When the old packet closes for another cause while the preempting detec
 issued, for example by its acquisition timeout, the new packet still goes on air, and the
 detector stays on air with it.
 
+A packet can also preempt its own earlier detection. When a detection before it has locked a
+higher gain, the packet clips and its level is measured through the clipping, so it reads
+low. The packet itself can then qualify again more than the margin above that level. The
+earlier detection closes with cause 4 and no header, and each detection keeps its one record.
+
 Acquisition
 -----------
 
@@ -180,8 +186,13 @@ edge (at most 128). The fine CFO comes from the T1 and T2 correlation through th
 The fine boundary comes from a 1-bit matched filter against T1, searched for the window of maximum energy, taking the
 earliest position whose magnitude reaches ``ACQ.FINE_FRACTION``/16 of the peak and lies at
 most 4 samples ahead of it. The last path is the latest pair of neighbouring outputs, at most
-6 samples after the first path, whose sum reaches half of the window's largest pair, and the
-T1 window starts at the later of 2 samples before the first path and 4 before the last path.
+6 samples after the first path, whose sum reaches half of the window's largest pair. A pair
+starting 5 or 6 samples after the first path must also hold an output at 9/16 of the peak, or
+every pair from 4 samples after the first path up to it must pass as well, so that the
+sidelobes of a strong first path do not count as a later copy. A single output at most 5
+samples after the first path that reaches half of the peak is a later path too. The T1 window
+starts at the latest of 2 samples before the first path, 4 before the last pair and 5 before
+that single output.
 The boundary is taken only when the energy of the filter output
 over 8 consecutive samples shows T2, because with several transmit antennas the legacy cyclic
 shifts split the peak over up to four copies. The reference model applies the same rule to
@@ -217,9 +228,10 @@ Symbol timing and the window buffer
 
 The window buffer places T1, T2, the two header symbols and the first stream-training symbol
 (S1) without waiting, because their guard is always long. Later windows wait for the header
-result, because the number of training symbols and the data guard depend on it. The header
-result arrives about 620 cycles after the last header sample, when the buffer holds about 125
-of its 256 samples since the end of S1.
+result, because the number of training symbols and the data guard depend on it. In normal
+mode the header result arrives about 540 cycles (180 samples) after the last header sample,
+when the buffer holds about 100 of its 256 samples since the end of S1. In narrow mode it
+arrives about 490 cycles (82 samples) after the last header sample, just after the end of S1.
 
 FFT scaling
 ~~~~~~~~~~~
@@ -740,7 +752,10 @@ Cause  Name                 Raised when                                         
 =====  ===================  ======================================================================  ==================
 
 The signal-loss monitor runs from the fine boundary, so a short training with no long
-training after it closes with cause 1 and not cause 5. For causes 4 to 8 the record counts
+training after it closes with cause 1. The fine boundary's check for T2 can still pass on
+noise alone, at the rates the ``dvr_sync`` page gives under Fine timing. The monitor then
+starts and the packet closes with cause 5, or with cause 2 when a header decoded from the
+noise fails its CRC. For causes 4 to 8 the record counts
 the payload bytes that reached the output buffer. That count depends on the decoder latency,
 so a test accepts any whole-word prefix of the transmitted payload up to the bytes of the
 data symbols that ended before the event. A signal loss is declared long after the signal

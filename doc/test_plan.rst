@@ -655,7 +655,8 @@ of a table entry is therefore covered by ``pkt_ctrl`` alone.
 A record that closes early carries what the design knows at the close, and the model times
 that knowledge with the design's budgets. A symbol's tracker figures count from 284 cycles
 after its window's last sample (220 for the window and FFT, 64 for the tracker). The header
-counts from 620 cycles after the last header sample, as the Interface page gives. The stream
+counts from 540 cycles after the last header sample in normal mode and from 490 in narrow
+mode, as the Interface page gives. The stream
 SINR counts once the first data symbol's mean has left the detector, 308 + 48 x N_ss cycles
 after that symbol's window (the tracker's 284, the detector's 24 and N_ss cycles per
 subcarrier), which is 119 samples with one stream and 167 with four in normal mode. These

@@ -54,7 +54,7 @@ ACCESS = {
 }
 
 IRQ_FIELDS = [
-    ("RECORD", 0, "a status record entered the output buffer"),
+    ("RECORD", 0, "the last word of a status record entered the output buffer"),
     ("HDR_CRC", 1, "a record with cause 2 (header CRC) entered the output buffer"),
     ("PAY_CRC", 2, "a record with a failed payload CRC entered the output buffer"),
     ("ABORT", 3, "a record with cause 1 or 3 to 8 entered the output buffer"),
@@ -85,7 +85,11 @@ REGISTERS = [
               "enabled chains, chain 0 in bit 4; bits of absent chains read 0", "chain_mask"),
     ]),
     Register("STATUS", 0x008, "Receiver state", [
-        Field("ARMED", 0, 1, "RO", 0, "packet detection is armed"),
+        Field("ARMED", 0, 1, "RO", 0,
+              "the arming conditions of Microarchitecture, Packet detection hold (enable, a "
+              "chain enabled, nothing on air, a free table entry, record space). Detection is "
+              "still held, with ARMED set, during the 64-set DC start after the first enable or "
+              "a chain enable and while it waits to re-arm after an acquisition timeout"),
         Field("ON_AIR", 1, 1, "RO", 0, "a packet is receiving samples"),
         Field("IN_FLIGHT", 2, 3, "RO", 0, "packet table entries in use (0 to 4)"),
         Field("GAIN", 8, 7, "RO", 64, "gain index currently driven on rf_gain"),

@@ -328,7 +328,8 @@ Monitors
 
 The power-rise monitor is the preemption rule above. The loss monitor starts at the packet's
 own fine boundary (``boundary_valid``), so a short training without a long training closes on
-the acquisition timeout. From then on it counts full sets whose summed power is more than
+the acquisition timeout, unless the check for T2 passes on noise (Microarchitecture, Packet
+control). From then on it counts full sets whose summed power is more than
 ``PKT.LOSS_THRESHOLD`` dB below the locked level, and pulses ``signal_loss`` when
 ``PKT.LOSS_TIME`` x 16 consecutive sets have done so (a value of 0 turns it off). It pulses
 once per packet.

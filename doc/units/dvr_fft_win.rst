@@ -58,9 +58,9 @@ complete are kept, so an early header result costs nothing. After the last data 
 timer goes idle.
 
 For example, a one-stream packet with the short guard has S1 at b + 304 to b + 367 and D0 at
-b + 376. Its header result comes about 620 cycles (207 samples in normal mode) after the last
-header sample at b + 287, so at about b + 494. D0 is then already complete and is queued at
-once, 118 samples after its start.
+b + 376. Its header result comes about 540 cycles (180 samples in normal mode) after the last
+header sample at b + 287, so at about b + 467. D0 is then already complete and is queued at
+once, 91 samples after its start.
 
 Tags
 ----
@@ -147,7 +147,7 @@ Buffer budget
 
 A write of index n replaces index n - 256, which must not belong to a window that is still
 queued or being placed. The checker asserts this on every write. The header result usually
-arrives when the buffer holds about 125 samples since the end of S1. If the header result
+arrives when the buffer holds about 100 samples since the end of S1. If the header result
 has not come when 200 samples have arrived since the end of S1 (about 840 cycles after the
 last header sample in normal mode), or a complete window cannot be queued for 200 samples,
 the timer stops the packet and raises the overrun event with reason 2, before any sample of

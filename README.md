@@ -70,7 +70,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build (`top_targets.detect`). With 1,000 packets per build (`make detect`) 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws with a 3 dB mean 951 (large) and 907 (small) of 1,000, where the model detects 952 and 907. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `top_targets.detect`, `make detect` |
 | loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. On this tree 632 small-build packets have run (see Known issues). An earlier run of 1,008 small-build packets on an earlier tree put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
-| implementation loss at 10% PER, MCS 7, all streams, 400 packets per point | at most 1.0 dB from the model | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 4,800 packets in all. A few packets more or less per point move a crossing by tenths of a dB. The small build lost 1.02 dB with the earlier 64-step Viterbi window. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `make impl_loss` |
+| implementation loss at 10% PER, MCS 7, all streams, 0.8 us guard, 400 packets per point | at most 1.0 dB from the model, with the 0.8 us guard (the requirement names no guard) | large build -0.07 dB (34.23 dB against the model's 34.30 dB), small build 0.39 dB (32.93 dB against 32.54 dB), 4,800 packets in all. A few packets more or less per point move a crossing by tenths of a dB. The small build lost 1.02 dB with the earlier 64-step Viterbi window. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
 | record SINR and SCO, 12 short packets per stream count at 30 to 40 dB, SCO spread over +-40 ppm | SINR within 2 codes, SCO within the test plan's tolerance | every field matches in both builds, including the 2-stream MCS 7 packet at 39 dB that the 64-step Viterbi window lost | `top_e2e.sco_part`, `sco_draw` |
