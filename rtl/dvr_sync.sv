@@ -5,7 +5,9 @@
 // around the expected end of T1. Inside that window the first path of T2 is the
 // earliest position at ACQ.FINE_FRACTION/16 of the peak, the last path the latest
 // pair of neighbouring positions at half the largest pair or single position at
-// half the peak, and the boundary is placed a body and a small backoff ahead of
+// half the peak, where a pair 5 or 6 after the first path also needs an output at
+// 9/16 of the peak or passing pairs back to 4 after the first path. The boundary
+// is placed a body and a small backoff ahead of
 // the latest of them, once the filter's strongest 8 positions show more energy
 // than noise gives.
 module dvr_sync
@@ -88,6 +90,15 @@ module dvr_sync
   localparam int SINGLE_FRACTION = 8;
   localparam int SINGLE_SPAN = 5;
   localparam int SINGLE_BACKOFF = 5;
+
+  // Behind two strong paths 2 apart the limiter's sidelobes can pair up to half of
+  // the largest pair 6 to 9 positions after the first path, past a null at 4, with
+  // no output near half the peak. So a pair from STRONG_FROM after the first path
+  // counts only with an output at STRONG_FRACTION/16 of the peak, or when every
+  // pair from STRONG_FROM - 1 after the first path up to it passes as well, as
+  // the copies of several antennas give.
+  localparam int STRONG_FRACTION = 9;
+  localparam int STRONG_FROM = 5;
 
   // A first path lies at most this far ahead of the window peak. At 3 dB a noise
   // value further ahead can pass the fraction of the peak, while the paths of
@@ -385,6 +396,7 @@ module dvr_sync
   logic acquiring;
   logic searching;
   logic [31:0] deadline;
+  logic deadline_reached;
   logic [31:0] search_first;
   logic decide;
 
@@ -715,12 +727,15 @@ module dvr_sync
   logic [MF_W+3:0] level2;
   logic [PAIR_W+3:0] pair_level2;
   logic [MF_W+3:0] single_level2;
+  logic [MF_W+3:0] strong_level2;
   logic [3:0] earliest2;
   logic [WINDOW-2:0] late_mask2;
   logic [WINDOW-1:0] single_mask2;
+  logic [WINDOW-1:0] strong_mask2;
   logic [3:0] earliest3;
   logic [WINDOW-2:0] late_mask3;
   logic [WINDOW-1:0] single_mask3;
+  logic [WINDOW-1:0] strong_mask3;
   logic [ENERGY_W-1:0] energy3;
   logic [31:0] position3;
   logic eval3;
@@ -729,6 +744,7 @@ module dvr_sync
   assign level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(cfg.fine_fraction);
   assign pair_level2 = (PAIR_W + 4)'(pair_peak2) * (PAIR_W + 4)'(LAST_FRACTION);
   assign single_level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(SINGLE_FRACTION);
+  assign strong_level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(STRONG_FRACTION);
 
   always_comb begin
     earliest2 = '0;
@@ -737,6 +753,7 @@ module dvr_sync
     end
     for (int k = 0; k < WINDOW - 1; k++) late_mask2[k] = {pair[k], 4'd0} >= pair_level2;
     for (int i = 0; i < WINDOW; i++) single_mask2[i] = {line[i], 4'd0} >= single_level2;
+    for (int i = 0; i < WINDOW; i++) strong_mask2[i] = {line[i], 4'd0} >= strong_level2;
   end
 
   always_ff @(posedge clk) begin
@@ -754,6 +771,7 @@ module dvr_sync
       earliest3    <= earliest2;
       late_mask3   <= late_mask2;
       single_mask3 <= single_mask2;
+      strong_mask3 <= strong_mask2;
       energy3      <= energy2;
       position3    <= position2;
     end
@@ -764,6 +782,9 @@ module dvr_sync
   // SINGLE_SPAN after it. The boundary lies BACKOFF before the first path,
   // LAST_BACKOFF before the last pair's first output or SINGLE_BACKOFF before
   // that single output, whichever is latest.
+  logic [WINDOW:0] late_run;
+  logic [BACK_W-1:0] pair_offset;
+  logic [WINDOW-2:0] pair_backed;
   logic [BACK_W-1:0] first_back;
   logic [BACK_W-1:0] last_back;
   logic [BACK_W-1:0] single_back;
@@ -776,10 +797,17 @@ module dvr_sync
   logic last4;
 
   always_comb begin
+    late_run = {2'b00, late_mask3};
+    for (int k = 0; k < WINDOW - 1; k++) begin
+      pair_offset = BACK_W'(earliest3) - BACK_W'(k + 1);
+      pair_backed[k] = pair_offset < BACK_W'(STRONG_FROM) || strong_mask3[k] || strong_mask3[k+1] ||
+          late_run[k+1] && (pair_offset == BACK_W'(STRONG_FROM) || late_run[k+2]);
+    end
+
     first_back = BACK_W'(earliest3) + BACK_W'(BACKOFF);
     last_back  = first_back;
     for (int k = WINDOW - 2; k >= 0; k--) begin
-      if (late_mask3[k] && BACK_W'(k) + 1'b1 <= BACK_W'(earliest3) &&
+      if (late_mask3[k] && pair_backed[k] && BACK_W'(k) + 1'b1 <= BACK_W'(earliest3) &&
           BACK_W'(k) + BACK_W'(1 + LAST_SPAN) >= BACK_W'(earliest3))
         last_back = BACK_W'(k) + BACK_W'(1 + LAST_BACKOFF);
     end
@@ -856,7 +884,11 @@ module dvr_sync
 
   assign found = decide && span_best >= bound;
 
-  // Acquisition window from the detection
+  // Acquisition window from the detection. The first set acquisition takes
+  // already lies past the detection, so the deadline counts as reached at or
+  // after it, and a window of 0 times out at once.
+  assign deadline_reached = $signed(index - deadline) >= 0;
+
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       acquiring <= 1'b0;
@@ -884,7 +916,7 @@ module dvr_sync
         if (found) begin
           acquiring <= 1'b0;
           boundary_valid <= 1'b1;
-        end else if (accept && index == deadline) begin
+        end else if (accept && deadline_reached) begin
           acquiring   <= 1'b0;
           searching   <= 1'b0;
           acq_timeout <= 1'b1;

@@ -138,10 +138,12 @@ a few positions of the strongest.
 
 The same window also gives the last path. The unit adds every two neighbouring outputs, and
 the last path is the later start of a pair, at most 6 positions after the first path, whose
-sum reaches half of the largest sum in the window. A single output at most 5 positions after
-the first path that reaches half of the window peak counts as well. The boundary is placed a
-body (64 sets) ahead of the latest of three points, 2 sets before the first path, 4 sets
-before the last pair and 5 sets before that single output.
+sum reaches half of the largest sum in the window. A pair that starts 5 or 6 positions after
+the first path counts only if one of its two outputs reaches 9/16 of the peak, or if every pair
+from 4 positions after the first path up to it reaches half of the largest sum as well. A
+single output at most 5 positions after the first path that reaches half of the window peak
+counts as well. The boundary is placed a body (64 sets) ahead of the latest of three points,
+2 sets before the first path, 4 sets before the last pair and 5 sets before that single output.
 
 .. list-table::
    :header-rows: 1
@@ -172,6 +174,30 @@ because its sidelobes at 10 dB reach half the peak 3 to 4 positions after a sing
 put some one-antenna windows late. The hard limiter also splits the peak of a copy over two
 positions. A pair sum collects a split peak, while a lone sidelobe usually stays under half of
 the largest sum. The span of 6 reaches from the -6 copy to the unshifted one.
+
+The extra test on the pairs 5 and 6 positions after the first path keeps the window off the
+sidelobes of a strong first path. Take a channel with two strong paths 2 samples apart, such as
+taps of 0.58 and 0.49 at delays 0 and 2 on one chain. Its peak is not split, the outputs 4
+positions after the first path fall to about 0.2 of the peak, and 6 to 9 positions after it
+the hard limiter gives outputs of 0.34 to 0.49 of the peak, whose pairs reach half of the
+largest pair in about one window in ten. A bare pair rule then takes the pair 6 positions after
+the first path as the last path, the T1 window starts 2 sets after the first and strongest
+path, and every window takes inter-symbol interference (MCS 5 to 7 payloads fail at 38.6 dB).
+The copies of several antennas behave differently. With two antennas the unshifted copy lies
+4 positions after the first path, and with four antennas the -2 copy does, so the pairs from
+there on usually stay above half of the largest pair. Where they do not, the late copy mostly
+holds an output above 9/16 of the peak.
+
+We measured the rule with the model's acquisition on 2,000 packets per build of such a channel
+(MCS 5 to 7 at 38.6 dB, CFO up to 150 kHz, SCO up to 20 ppm). The bare pair rule started 146
+windows with four chains and 241 with two 2 sets after the first path. The present rule starts
+every window 1 or 2 sets before the first path, also on 1,000 packets per build at 30 and at
+20 dB. A test at half of the peak instead of 9/16 left 3 windows late at 20 dB. On the legacy
+study below, run with 100 packets per point (3,600 windows), the rule moved 34 windows 1 to 4
+sets earlier and none later, and 42 windows lay more than 6 sets ahead of T1, against 36 with
+the bare pair rule. The same study with the model's acquisition at CFO up to 150 kHz (75 kHz in
+narrow mode) moved 35 windows earlier, among them the only window that the bare rule placed
+after T1, and left 58 windows more than 6 sets ahead of T1, against 43.
 
 The reference model runs this rule on the same 1-bit filter, with the same magnitude
 approximation and energy bound, on its floating-point samples after its own coarse
@@ -279,7 +305,12 @@ as the rms over the 8 positions, summed over the enabled chains:
 
 When T2 is judged absent, and when no coarse boundary arrives, ``acq_timeout`` is pulsed at
 the set ``det_index`` + ``ACQ.WINDOW`` x 16 of the derotated stream, and any later search
-result for that detection is ignored.
+result for that detection is ignored. The unit compares each set it takes with that deadline
+as at or past it, because ``det_valid`` arrives a few sets after ``det_index``. A window of 0
+therefore times out at the first set after ``det_valid``, 3 sets after ``det_index`` in the
+bench, and the packet closes with cause 1 at once. No detection can be pending in the detector
+then, because its own gain change at the detection restarts the correlator, which gives no
+ready set for about 40 sets.
 
 Fine frequency
 --------------
@@ -399,7 +430,11 @@ The tolerances are:
    * - Boundary
      - 6 sets early to 0 late against the true T1 start (the guard is 16), and within 1 of
        the model's own acquisition, which searches at its coarse estimate (the NumPy rule on
-       the ideally derotated capture where the model finds no boundary)
+       the ideally derotated capture where the model finds no boundary), or within 1 of a
+       candidate that a tie of the model's path tests allows
+   * - Timeout
+     - exactly at ``det_index`` + ``ACQ.WINDOW`` x 16, and for a window of 0 at most 8 sets
+       after ``det_index``
    * - Coarse CFO
      - 12 kHz at 10 dB and 4 kHz at 30 dB with four chains, times sqrt(4 / chains)
    * - Fine CFO at 30 dB
@@ -501,9 +536,18 @@ reaches 2.5 kHz, and the 10 dB fine tolerance is about four times that spread.
    * - ``late<q>_<snr>``
      - Four packets at 20 or 3 dB with +60 kHz whose short training is cut at the front, so
        that the plateau qualifies q = 120, 130, 140 or 150 sets into the full short training
+   * - ``twopath``
+     - Six one-stream MCS 5 to 7 packets of 100 to 400 bytes at 38.6 dB over the two-path
+       channel of Fine timing (``TWO_PATH_TAPS`` in ``gen.py``, chains 0 and 1 with two
+       chains), each with its own CFO within +-150 kHz and SCO
+       within +-20 ppm. Without the test on late pairs the windows of packets 1, 4 and 5 (and
+       2, 4 and 5 with two chains) start 2 sets after the first path
+   * - ``window0``, ``window1``
+     - ``ACQ.WINDOW`` 0 and 1: a short training alone and 2 us later a whole packet, twice.
+       Every detection must time out, and the next short training must be detected
    * - ``small_*``
-     - ``mp10``, ``narrow30``, ``noltf``, ``tx2_10``, ``tx4_10``, ``tx4_30`` and ``bf4_10``
-       with two chains
+     - ``mp10``, ``narrow30``, ``noltf``, ``tx2_10``, ``tx4_10``, ``tx4_30``, ``bf4_10``,
+       ``twopath``, ``window0`` and ``window1`` with two chains
    * - ``one_late*``
      - the ``late`` cases with one chain
    * - ``stray``, ``small_stray``

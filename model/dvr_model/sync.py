@@ -71,6 +71,10 @@ class SyncConfig:
     single_fraction: int = 8
     single_span: int = 5
     backoff_single: int = 5
+    # a pair strong_from or more positions after the first path needs an output
+    # at strong_fraction of the peak, or every pair from strong_from - 1 on
+    strong_fraction: int = 9
+    strong_from: int = 5
 
     # T2 is present when the rms of the filter over bound_span positions, summed
     # over chains, reaches bound_rms[chains - 1] somewhere in the search
@@ -529,9 +533,9 @@ def search_window(samples, stf_end, cfg):
 def path_tests(window, cfg):
     """Every threshold test of the path rules, as 16 x output - fraction x reference.
 
-    A test passes at 0 or above. "first" and "single" compare each output with
-    the window peak, "pair" each sum of two neighbours with the largest sum,
-    and "peak" each output with the peak, where only the peak passes.
+    A test passes at 0 or above. "first", "single" and "strong" compare each
+    output with the window peak, "pair" each sum of two neighbours with the
+    largest sum, and "peak" each output with the peak, where only the peak passes.
     """
     peak = window.max()
     pairs = window[:-1] + window[1:]
@@ -540,6 +544,7 @@ def path_tests(window, cfg):
     return dict(first=16 * window - cfg.first_fraction * peak,
                 single=16 * window - cfg.single_fraction * peak,
                 pair=16 * pairs - cfg.last_fraction * pairs.max(),
+                strong=16 * window - cfg.strong_fraction * peak,
                 peak=leader)
 
 
@@ -552,8 +557,14 @@ def place_paths(window, tests, cfg):
     passed = np.flatnonzero((tests["first"] >= 0) & near)
     earliest = int(passed[0]) if passed.size else peak_at
 
+    # Pairs far behind the first path may be sidelobes of a strong first path
     offset = np.arange(window.size - 1) - earliest
-    late = np.flatnonzero((tests["pair"] >= 0) & (offset >= 0) & (offset <= cfg.last_span))
+    passing = tests["pair"] >= 0
+    strong = tests["strong"] >= 0
+    backed = (offset < cfg.strong_from) | strong[:-1] | strong[1:]
+    for k in np.flatnonzero(offset >= cfg.strong_from):
+        backed[k] |= bool(passing[earliest + cfg.strong_from - 1:k].all())
+    late = np.flatnonzero(passing & backed & (offset >= 0) & (offset <= cfg.last_span))
     anchor = earliest - cfg.backoff_first
     latest = earliest
     if late.size:
@@ -582,7 +593,7 @@ def reverse_tests(tests, chosen, cfg):
             out["peak"][i] = 0
             continue
         kinds = [kind]
-        if kind != "pair" and cfg.first_fraction == cfg.single_fraction:
+        if kind in ("first", "single") and cfg.first_fraction == cfg.single_fraction:
             kinds = ["first", "single"]
         for key in kinds:
             out[key][i] = -1 if out[key][i] >= 0 else 0
@@ -599,8 +610,9 @@ def tie_shifts(window, cfg):
     tests = path_tests(window, cfg)
     anchor = place_paths(window, tests, cfg)[0]
     margins = dict(first=cfg.tie_margin, single=cfg.tie_margin, pair=cfg.tie_margin_pair,
-                   peak=cfg.tie_margin_peak)
-    near = [(kind, i) for kind in ("first", "pair", "peak") for i in range(tests[kind].size)
+                   peak=cfg.tie_margin_peak, strong=cfg.tie_margin)
+    near = [(kind, i) for kind in ("first", "pair", "peak", "strong")
+            for i in range(tests[kind].size)
             if abs(tests[kind][i]) < 16 * margins[kind]]
     if cfg.first_fraction != cfg.single_fraction:
         near += [("single", i) for i in range(window.size)

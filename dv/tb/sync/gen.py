@@ -53,6 +53,74 @@ CASES = {
 }
 
 
+# Two strong paths 2 samples apart, the same draw of a 50 ns channel on every chain up to
+# a complex gain. Behind the first path the 1-bit filter's sidelobes pair up to half of
+# the largest pair 6 positions later in about one search in ten.
+TWO_PATH_TAPS = np.array([
+    [0.137 - 0.563j, -0.155 - 0.144j, 0.471 + 0.143j, 0.035 - 0.046j, 0.042 - 0.076j,
+     0.040 + 0.019j, -0.062 + 0.053j, 0.018 + 0.022j, -0.020 + 0.008j, -0.018 - 0.014j],
+    [-0.084 - 0.473j, -0.165 - 0.057j, 0.406 - 0.049j, 0.011 - 0.046j, 0.007 - 0.071j,
+     0.037 + 0.001j, -0.030 + 0.061j, 0.021 + 0.010j, -0.013 + 0.013j, -0.018 - 0.005j],
+    [0.548 - 0.511j, -0.065 - 0.265j, 0.407 + 0.490j, 0.070 - 0.025j, 0.100 - 0.051j,
+     0.030 + 0.048j, -0.105 + 0.013j, 0.004 + 0.037j, -0.027 - 0.006j, -0.009 - 0.028j],
+    [-0.261 - 0.942j, -0.346 - 0.084j, 0.813 - 0.177j, 0.013 - 0.095j, 0.000 - 0.146j,
+     0.074 - 0.006j, -0.048 + 0.129j, 0.045 + 0.017j, -0.023 + 0.028j, -0.038 - 0.006j],
+])
+TWO_PATH_SNR = 38.6
+# Draws whose window the old last-path rule put 2 sets after the first path with four
+# and with two chains, among two that it placed well
+TWO_PATH_DRAWS = (38, 40, 57, 39, 93, 123)
+
+
+def two_path_case(chains):
+    """One-stream MCS 5 to 7 packets over the two-path channel, each with its own offsets."""
+    parts = []
+    packets = []
+    position = 0
+    for draw in TWO_PATH_DRAWS:
+        rng = np.random.default_rng(1000 + draw)
+        mcs = int(rng.integers(5, 8))
+        length = int(rng.integers(100, 401))
+        cfo_hz = rng.uniform(-150e3, 150e3)
+        sco_ppm = rng.uniform(-20.0, 20.0)
+        wave, _ = transmit(TxParams(length=length, mcs=mcs), rng=rng)
+        link = channel.Channel(TWO_PATH_TAPS[:chains, None, :])
+        capture, _, start = channel.simulate(wave, rng, n_rx=chains, snr_db=TWO_PATH_SNR,
+                                             channel=link, cfo_hz=cfo_hz, sco_ppm=sco_ppm)
+        parts.append(capture)
+        packets.append((position + start, wave.shape[1], True, cfo_hz))
+        position += capture.shape[1]
+    return np.concatenate(parts, axis=1), packets
+
+
+def window_case(chains, seed):
+    """A short training alone, then 2 us later a whole packet, twice.
+
+    With ACQ.WINDOW 0 or 1 every detection must time out, and the next short training
+    must still be detected.
+    """
+    rng = np.random.default_rng(seed)
+    link = channel.multipath(rng, chains, 1)
+    parts = []
+    packets = []
+    position = 0
+    for _ in range(2):
+        wave, _ = transmit(TxParams(length=60, mcs=2), rng=rng)
+        for cut, lead, tail in ((phy.STF_LEN, 400, 0), (wave.shape[1], WINDOW_GAP, 400)):
+            capture, _, start = channel.simulate(wave[:, :cut], rng, n_rx=chains, snr_db=30.0,
+                                                 channel=link, cfo_hz=WINDOW_CFO, lead=lead,
+                                                 tail=tail)
+            parts.append(capture)
+            # No packet may give a boundary, whole or not
+            packets.append((position + start, cut, False))
+            position += capture.shape[1]
+    return np.concatenate(parts, axis=1), packets
+
+
+WINDOW_GAP = 40
+WINDOW_CFO = 50e3
+
+
 def fine_rule(samples, stf_end):
     """Boundary from the model's 1-bit matched-filter rule, or None when T2 is judged absent."""
     timing = sync.fine_timing(samples, stf_end, sync.SyncConfig())
@@ -187,6 +255,8 @@ def main(argv):
     late = name.startswith("late")
     strays = []
     lost = []
+    window = TIMEOUT
+    offsets = None
     if name == "noltf":
         capture, packets = no_ltf_case(chains, 71)
         narrow = False
@@ -199,6 +269,19 @@ def main(argv):
         narrow = False
         cfo_hz = 0.0
         snr = 3
+    elif name == "window":
+        window = 16 * int(options["window"])
+        capture, packets = window_case(chains, 72)
+        narrow = False
+        cfo_hz = WINDOW_CFO
+        snr = 30
+    elif name == "twopath":
+        capture, packets = two_path_case(chains)
+        offsets = [packet[3] for packet in packets]
+        packets = [packet[:3] for packet in packets]
+        narrow = False
+        cfo_hz = 0.0
+        snr = 30
     elif late:
         qualify = int(options["qualify"])
         snr = int(options["snr"])
@@ -236,32 +319,42 @@ def main(argv):
     acquisitions = model_acquisition(full_rate, [start // scale for start, _, _ in packets], chains,
                                      narrow)
 
+    if offsets is None:
+        offsets = [cfo_hz] * len(packets)
+    alternates = []
     lines = [f"chains {chains}", f"narrow {int(narrow)}",
-             f"timeout {TIMEOUT}", f"checks {int(snr >= 10 and not late)} {timeout_after}", f"cfo {cfo}",
+             f"timeout {window}", f"checks {int(snr >= 10 and not late)} {timeout_after}", f"cfo {cfo}",
              f"tolerance {coarse_tolerance} {fine_tolerance}",
              f"packets {len(packets)}"]
-    for start, length, has_ltf in packets:
+    for number, ((start, length, has_ltf), offset_hz) in enumerate(zip(packets, offsets)):
+        applied = int(round(offset_hz / fs * 2 ** 24))
         first = start // scale
         stf_end = first + phy.STF_LEN
         # The unit derotates the sets it searches with its own running coarse estimate,
         # so the rule is the model's acquisition, which searches at the coarse estimate.
         # Without one it is the rule on the ideally derotated capture.
         acq = acquisitions.pop(0)
-        segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], cfo_hz / fs, stf_end - 64)
+        segment = sync.rotate(capture[:, stf_end - 64:stf_end + 300], offset_hz / fs, stf_end - 64)
         rule = fine_rule(segment, 64)
-        if acq is not None:
+        if not has_ltf:
+            rule = -1
+        elif acq is not None:
             rule = acq.t1_start
         elif rule is not None:
             rule += stf_end - 64
-        elif has_ltf:
-            rule = stf_end + phy.LTF_GI
         else:
-            rule = -1
-        estimate = cfo if acq is None or snr < 30 else int(round(acq.cfo * 2 ** 24))
-        lines.append(f"packet {first} {first + length // scale} {stf_end + phy.LTF_GI} {rule} {estimate}")
+            rule = stf_end + phy.LTF_GI
+        # Where the model's path tests sit within their tie margins, the design may take
+        # another candidate
+        if has_ltf and acq is not None:
+            alternates += [(number, t1) for t1 in acq.alternates]
+        estimate = applied if acq is None or snr < 30 else int(round(acq.cfo * 2 ** 24))
+        lines.append(f"packet {first} {first + length // scale} {stf_end + phy.LTF_GI} {rule} {estimate} "
+                     f"{applied}")
 
     lines += [f"stray {start} {end}" for start, end in strays]
     lines += [f"optional {p}" for p in lost]
+    lines += [f"alternate {p} {t1}" for p, t1 in alternates]
     out.mkdir(parents=True, exist_ok=True)
     (out / "expect.txt").write_text("\n".join(lines) + "\n")
     cases.write_wave(out / "wave.txt", capture)

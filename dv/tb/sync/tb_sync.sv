@@ -15,6 +15,9 @@ module tb_sync;
   localparam int FINE_LATE = 0;
   localparam int RULE_TOLERANCE = 1;
   localparam int CORR_WINDOW = 32;
+  // A window of 0 times out at the first set the acquisition takes, a few sets
+  // after the detection
+  localparam int TIMEOUT_LATE = 8;
 
 
   logic clk = 1'b0;
@@ -154,9 +157,11 @@ module tb_sync;
   int packet_t1[$];
   int packet_rule[$];
   int packet_model[$];
+  int packet_cfo[$];
   int stray_start[$];
   int stray_end[$];
   bit optional[int];
+  int alternate[int][$];
   dvr_wave wave = new();
 
   task automatic load();
@@ -172,9 +177,10 @@ module tb_sync;
     void'($fscanf(fd, "tolerance %d %d\n", coarse_tolerance, fine_tolerance));
     void'($fscanf(fd, "packets %d\n", num_packets));
     for (int p = 0; p < num_packets; p++) begin
-      int start, stop, t1, rule, model;
-      void'($fscanf(fd, "packet %d %d %d %d %d\n", start, stop, t1, rule, model));
+      int start, stop, t1, rule, model, applied;
+      void'($fscanf(fd, "packet %d %d %d %d %d %d\n", start, stop, t1, rule, model, applied));
       packet_model.push_back(model);
+      packet_cfo.push_back(applied);
       packet_start.push_back(start);
       packet_end.push_back(stop);
       packet_t1.push_back(t1);
@@ -189,6 +195,8 @@ module tb_sync;
         stray_end.push_back(last);
       end else if ($fscanf(fd, "optional %d\n", first) == 1) begin
         optional[first] = 1'b1;
+      end else if ($fscanf(fd, "alternate %d %d\n", first, last) == 2) begin
+        alternate[first].push_back(last);
       end else begin
         break;
       end
@@ -226,6 +234,9 @@ module tb_sync;
   int boundaries[$];
   int boundary_det[$];
   int timeouts[$];
+  int timeout_at[int];
+  int rot_sets = 0;
+  int cfo_now = 0;
   int coarse_freq[int];
   int fine_freq[int];
   int done_due = -1;
@@ -256,8 +267,11 @@ module tb_sync;
   always @(posedge clk) begin
     if (rst_n) begin
       if (det_valid) begin
+        int p;
         det_at.push_back(wave_sample(int'(det_index)));
         $display("detection at %0d", wave_sample(int'(det_index)));
+        p = packet_of(det_at[$]);
+        cfo_now = (p >= 0) ? packet_cfo[p] : cfo;
       end
       // A new packet starts from NCO 0, never from the previous packet's frequency
       if (det_pulse && nco_freq != '0) begin
@@ -266,19 +280,19 @@ module tb_sync;
       // The early estimate from the detection's correlation is in force when the coarse one
       // replaces it, and it lies within twice the coarse tolerance of the applied offset
       if (nco_update && !fine_valid && rule_check != 0 &&
-          distance(int'(nco_before), cfo) > 2 * coarse_tolerance) begin
-        error($sformatf("early NCO frequency %0d, applied %0d", nco_before, cfo));
+          distance(int'(nco_before), cfo_now) > 2 * coarse_tolerance) begin
+        error($sformatf("early NCO frequency %0d, applied %0d", nco_before, cfo_now));
       end
       if (coarse_valid) begin
         $display("coarse boundary at %0d", wave_sample(int'(coarse_index)));
       end
       if (nco_update && !fine_valid) begin
         coarse_freq[det_at.size()-1] = int'(nco_freq);
-        $display("coarse frequency %0d (applied %0d) at set %0d", nco_freq, cfo, sent);
+        $display("coarse frequency %0d (applied %0d) at set %0d", nco_freq, cfo_now, sent);
       end
       if (fine_valid) begin
         fine_freq[det_at.size()-1] = int'(nco_freq);
-        $display("fine frequency %0d (applied %0d)", nco_freq, cfo);
+        $display("fine frequency %0d (applied %0d)", nco_freq, cfo_now);
       end
       if (boundary_valid) begin
         int p;
@@ -292,9 +306,15 @@ module tb_sync;
       end
       if (acq_timeout) begin
         timeouts.push_back(det_at.size() - 1);
-        $display("acquisition timeout at set %0d", sent);
+        timeout_at[det_at.size()-1] = rot_sets - 1 - wave_first;
+        $display("acquisition timeout at set %0d", rot_sets - 1 - wave_first);
       end
     end
+  end
+
+  // Derotated sets so far. The unit's index of a set is its count in this order.
+  always @(posedge clk) begin
+    if (rst_n && rot.valid) rot_sets++;
   end
 
   bit trace;
@@ -417,6 +437,15 @@ module tb_sync;
     int decoded = 0;
     int packet_det  [int];
 
+    // Every timeout comes at the set ACQ.WINDOW x 16 after its detection, and a
+    // window of 0 times out at once
+    foreach (timeout_at[d]) begin
+      if (timeout == 0 ? timeout_at[d] <= det_at[d] || timeout_at[d] > det_at[d] + TIMEOUT_LATE :
+          timeout_at[d] != det_at[d] + timeout)
+        error($sformatf("detection at %0d timed out at %0d, window %0d", det_at[d], timeout_at[d],
+                        timeout));
+    end
+
     // Every detection belongs to a packet's short training or to a stray burst
     foreach (det_at[d]) begin
       int p;
@@ -484,16 +513,24 @@ module tb_sync;
         offset = found - packet_t1[p];
         $display(
             "packet %0d: boundary error %0d, rule %0d, coarse error %0d, fine error %0d, reference %0d",
-            p, offset, found - packet_rule[p], coarse_freq[d] - cfo, fine_freq[d] - cfo,
-            packet_model[p] - cfo);
+            p, offset, found - packet_rule[p], coarse_freq[d] - packet_cfo[p],
+            fine_freq[d] - packet_cfo[p], packet_model[p] - packet_cfo[p]);
         if (offset < -FINE_EARLY || offset > FINE_LATE)
           error($sformatf("packet %0d boundary off by %0d", p, offset));
-        // At 3 dB the rule itself wanders between paths, so only the window is checked there
+        // At 3 dB the rule itself wanders between paths, so only the window is checked
+        // there. A candidate of a tie in the model's path tests counts as the rule.
         if (rule_check != 0 && distance(found, packet_rule[p]) > RULE_TOLERANCE) begin
-          error($sformatf("packet %0d boundary %0d, NumPy rule %0d", p, found, packet_rule[p]));
+          bit near_tie = 1'b0;
+          if (alternate.exists(p)) begin
+            foreach (alternate[p][i]) begin
+              if (distance(found, alternate[p][i]) <= RULE_TOLERANCE) near_tie = 1'b1;
+            end
+          end
+          if (!near_tie)
+            error($sformatf("packet %0d boundary %0d, NumPy rule %0d", p, found, packet_rule[p]));
         end
-        if (distance(coarse_freq[d], cfo) > coarse_tolerance) begin
-          error($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[d], cfo));
+        if (distance(coarse_freq[d], packet_cfo[p]) > coarse_tolerance) begin
+          error($sformatf("packet %0d coarse CFO %0d, applied %0d", p, coarse_freq[d], packet_cfo[p]));
         end
         if (distance(fine_freq[d], packet_model[p]) > fine_tolerance) begin
           error($sformatf("packet %0d fine CFO %0d, reference %0d", p, fine_freq[d], packet_model[p]
@@ -517,7 +554,7 @@ module tb_sync;
     cfg.agc_target = 8'h14;
     cfg.agc_search_gain = 7'h40;
     cfg.sat_step = 8'h14;
-    cfg.acq_window = 8'h18;
+    cfg.acq_window = 8'(timeout / 16);
     cfg.fine_fraction = 4'h8;
     cfg.preempt_margin = 8'h06;
     cfg.loss_threshold = 8'h0A;
