@@ -221,8 +221,11 @@ module dvr_chest
   logic [TAG_W:0] order_count;
   logic order_push;
   logic order_pop;
+  logic start_flushed;
 
-  assign order_push = fd_done.valid && done_kind == SYM_T1;
+  assign order_push = fd_done.valid && done_kind == SYM_T1 &&
+      !(pkt.flush_valid && pkt.flush_tag == fd_done.tag);
+  assign start_flushed = pkt.flush_valid && pkt.flush_tag == order_tag[0];
   assign order_pop  = order_count != '0 && (!order_valid[0] || finish);
 
   always_ff @(posedge clk) begin
@@ -560,7 +563,8 @@ module dvr_chest
       end else begin
         case (state)
           ST_IDLE:
-          if (order_count != '0 && order_valid[0] && have_t1[order_tag[0]] && have_t2[order_tag[0]])
+          if (order_count != '0 && order_valid[0] && have_t1[order_tag[0]] &&
+              have_t2[order_tag[0]] && !start_flushed)
             state <= ST_SUM;
           ST_SUM: if (issue_done) state <= ST_SUM_WAIT;
           ST_SUM_WAIT: if (!power_busy) state <= ST_ALIGN;

@@ -241,9 +241,11 @@ module dvr_track
   logic [PHASE_W-1:0] phase_predicted;
   logic [PHASE_W-1:0] pilot_turn[NUM_PILOT_SC];
 
+  // A head flushed in this cycle is still marked live, so it waits and is
+  // popped dead in the next cycle.
   always_comb begin
     head_ready = 1'b0;
-    if (!queue_empty && !head_dead) begin
+    if (!queue_empty && !head_dead && !(flush_valid && flush_tag == head.tag)) begin
       if (head.kind == SYM_HDR) head_ready = legacy_valid && legacy_tag == head.tag;
       else head_ready = mimo_valid && mimo_tag == head.tag;
     end

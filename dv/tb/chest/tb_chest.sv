@@ -52,6 +52,12 @@ module tb_chest;
   int stall_percent = 0;
   int contend_percent = 0;
 
+  // With +flush_on=1 (T1) or 2 (T2) the first packets are flushed 0, 1, 2
+  // cycles after that slot is announced, one offset per packet. A T2 flush one
+  // cycle after the announcement meets the chest's move to its sum pass.
+  int flush_on = 0;
+  int flush_count = 0;
+
   function automatic int ltf_symbols(input int nss);
     return nss == 1 ? 1 : nss == 2 ? 2 : 4;
   endfunction
@@ -64,6 +70,8 @@ module tb_chest;
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("contend=%d", contend_percent));
     contend_last = $test$plusargs("contend_last");
+    void'($value$plusargs("flush_on=%d", flush_on));
+    flush_count = flush_on == 1 ? 2 : flush_on == 2 ? 3 : 0;
     fd = $fopen({outdir, "/stim.txt"}, "r");
     if (fd == 0) fail("no stim.txt");
     count = $fscanf(fd, "%d %d", num_packets, mask_value);
@@ -127,9 +135,12 @@ module tb_chest;
   dvr_event_if overrun ();
   dvr_event_if boundary ();
 
-  // No flushes here, so no tag needs reopening
-  assign boundary.valid = 1'b0;
-  assign boundary.tag = '0;
+  // Each packet's fine boundary reopens its tag after a flush
+  logic boundary_valid = 1'b0;
+  logic [TAG_W-1:0] boundary_tag = '0;
+
+  assign boundary.valid = boundary_valid;
+  assign boundary.tag = boundary_tag;
   assign boundary.data = '0;
   dvr_chmat_if #(.NUM_CHAINS(NUM_CHAINS), .NUM_STREAMS(NUM_STREAMS)) chmat ();
 
@@ -238,8 +249,28 @@ module tb_chest;
   assign pkt.param_valid = param_valid;
   assign pkt.param_tag = param_tag;
   assign pkt.param = param;
-  assign pkt.flush_valid = 1'b0;
-  assign pkt.flush_tag = '0;
+  logic flush_valid = 1'b0;
+  logic [TAG_W-1:0] flush_tag = '0;
+  bit flush_armed = 1'b0;
+  bit flush_sent = 1'b0;
+  longint flush_at;
+
+  assign pkt.flush_valid = flush_valid;
+  assign pkt.flush_tag = flush_tag;
+
+  // Flush driven at the falling edge, so that an offset of 0 lands in the
+  // announcement's own cycle
+  always @(negedge clk) begin
+    if (rst_n && !flush_armed && packet >= 0 && packet < flush_count && done.valid &&
+        done.tag == TAG_W'(pk_tag[packet]) &&
+        done.data[DESC_W-TAG_W-1-:3] == 3'(flush_on == 1 ? SYM_T1 : SYM_T2)) begin
+      flush_armed = 1'b1;
+      flush_at = cycle + longint'(packet);
+      flush_tag = TAG_W'(pk_tag[packet]);
+    end
+    flush_valid = flush_armed && !flush_sent && cycle == flush_at;
+    if (flush_valid) flush_sent = 1'b1;
+  end
 
   // FFT side
   logic bin_valid[PIPES];
@@ -318,6 +349,7 @@ module tb_chest;
   always @(negedge clk) begin
     if (rst_n && snr_valid) begin
       if (packet < 0) fail("SNR before any packet");
+      if (packet < flush_count) fail($sformatf("SNR report of flushed packet %0d", packet));
       if (int'(snr_db) != pk_snr[packet])
         fail($sformatf("packet %0d: SNR %0d/16 dB, want %0d/16", packet, snr_db, pk_snr[packet]));
       if (int'(smooth_kernel) != pk_kernel[packet])
@@ -334,6 +366,7 @@ module tb_chest;
       int nss;
       int want_noise;
       if (packet < 0) fail("output before any packet");
+      if (packet < flush_count) fail($sformatf("output of flushed packet %0d", packet));
       position = beats;
       nss = legacy_phase ? 1 : pk_nss[packet];
       want_noise = legacy_phase ? pk_noise_legacy[packet] : pk_noise_mimo[packet];
@@ -448,8 +481,30 @@ module tb_chest;
       beats = 0;
       legacy_phase = 1'b1;
       sum_reads = 0;
-      sum_pass_open = 1'b1;
+      sum_pass_open = p >= flush_count;
+      flush_armed = 1'b0;
+      flush_sent = 1'b0;
+      boundary_tag = TAG_W'(pk_tag[p]);
+      boundary_valid = 1'b1;
+      @(posedge clk);
+      #1 boundary_valid = 1'b0;
       send_symbol(p, 0, SYM_T1, 0, pk_e1[p]);
+      if (p < flush_count) begin
+        if (flush_on == 2) begin
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+          #1;
+          send_symbol(p, 1, SYM_T2, 0, pk_e1[p]);
+        end
+        while (!flush_sent) begin
+          @(posedge clk);
+          #1;
+        end
+        repeat (300) @(posedge clk);
+        #1;
+        if (free_count != SLOTS)
+          fail($sformatf("flushed packet %0d left %0d slots held", p, SLOTS - free_count));
+        continue;
+      end
       repeat ($urandom_range(0, 20)) @(posedge clk);
       #1;
       send_symbol(p, 1, SYM_T2, 0, pk_e1[p]);
@@ -490,7 +545,7 @@ module tb_chest;
       if (free_count != SLOTS - (contend_slot >= 0))
         fail($sformatf("packet %0d left %0d slots held", p, SLOTS - free_count));
     end
-    if (snr_checked != num_packets) fail("SNR reports missing");
+    if (snr_checked != num_packets - flush_count) fail("SNR reports missing");
     if (contend_percent > 0 || contend_last)
       $display("smoothing last reads: %0d cycles waiting, %0d with priority, %0d of them over another port",
                last_read_waits, priority_reads, priority_contended);

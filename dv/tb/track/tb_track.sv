@@ -345,6 +345,33 @@ module tb_track;
   int flush_at;
   int flush_delay;
 
+  // With +flush_offset=K the flush lands K cycles after the FD buffer
+  // announces symbol flush_at, instead of flush_delay cycles after its last
+  // bin. The tracker would pop that symbol one cycle after the announcement.
+  int flush_offset;
+  bit flush_armed = 1'b0;
+  bit flush_sent = 1'b0;
+  longint flush_cycle;
+  longint cycle_count = 0;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  always @(negedge clk) begin
+    if (rst_n && flush_offset >= 0 && flush_at > 0 && !flush_armed && done.valid &&
+        int'(done.data[25:23]) == sym_kind[flush_at] &&
+        int'(done.data[22:12]) == sym_index[flush_at] && done.tag == TAG_W'(tag_now)) begin
+      flush_armed = 1'b1;
+      flush_cycle = cycle_count + longint'(flush_offset);
+    end
+    if (flush_armed && !flush_sent && cycle_count == flush_cycle) begin
+      pkt.flush_valid = 1'b1;
+      pkt.flush_tag = TAG_W'(tag_now);
+      flush_sent = 1'b1;
+    end else if (flush_sent && flush_offset >= 0) begin
+      pkt.flush_valid = 1'b0;
+    end
+  end
+
   task automatic pulse_nco_clear();
     nco_clear = 1'b1;
     @(posedge clk);
@@ -409,6 +436,7 @@ module tb_track;
     stimulus_done = 1'b0;
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = 0;
     if (!$value$plusargs("flush_delay=%d", flush_delay)) flush_delay = 20;
+    if (!$value$plusargs("flush_offset=%d", flush_offset)) flush_offset = -1;
     for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
     repeat (10) @(posedge clk);
     #1;
@@ -422,14 +450,22 @@ module tb_track;
     // A packet flushed while symbol flush_at is in work, then the full packet on the next tag
     if (flush_at > 0) begin
       run_packet(flush_at + 1);
-      repeat (flush_delay - 1) @(posedge clk);
-      #1;
-      pkt.flush_valid = 1'b1;
-      pkt.flush_tag = TAG_W'(tag_now);
-      tag_now = (TAG + 1) % MAX_PACKETS;
-      @(posedge clk);
-      #1;
-      pkt.flush_valid = 1'b0;
+      if (flush_offset >= 0) begin
+        while (!flush_sent) begin
+          @(posedge clk);
+          #1;
+        end
+        tag_now = (TAG + 1) % MAX_PACKETS;
+      end else begin
+        repeat (flush_delay - 1) @(posedge clk);
+        #1;
+        pkt.flush_valid = 1'b1;
+        pkt.flush_tag = TAG_W'(tag_now);
+        tag_now = (TAG + 1) % MAX_PACKETS;
+        @(posedge clk);
+        #1;
+        pkt.flush_valid = 1'b0;
+      end
       repeat (300) @(posedge clk);
       #1;
       if (corrections != flush_at) begin
@@ -437,7 +473,9 @@ module tb_track;
       end
       if (free_count != 4'd8) fail("FD buffer slots left held after the flush");
       if (nco_correction != '0) fail("NCO correction left on after the flush");
-      $display("flush during symbol %0d, %0d cycles after it landed", flush_at, flush_delay);
+      if (flush_offset >= 0)
+        $display("flush %0d cycles after symbol %0d was announced", flush_offset, flush_at);
+      else $display("flush during symbol %0d, %0d cycles after it landed", flush_at, flush_delay);
       corrections = 0;
       figures = 0;
       for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
