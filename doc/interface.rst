@@ -291,7 +291,9 @@ later. A write in the same cycle as a detection is not in its snapshot.
    * - ``AGC.TARGET``
      - the gain set at detection
    * - ``ACQ.*``, ``PKT.*``, ``CHEST.SMOOTH_SNR``
-     - the packet's snapshot (``PKT.PREEMPT_MARGIN`` also drives the search's power-rise rule)
+     - the packet's snapshot. The live ``PKT.PREEMPT_MARGIN`` also drives the search's
+       power-rise rule, which starts new plateaus, while the preemption of the packet on air
+       uses its snapshot
 
 A write that changes ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` restarts the search: the AGC
 returns to the search gain, and the detector and front-end filters start afresh. The packet on

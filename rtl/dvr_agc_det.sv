@@ -61,11 +61,11 @@ module dvr_agc_det
   localparam int WINDOW_HALF = 15;
   localparam int TAIL_W = 12;
 
-  // A lost packet's tail ends only after this many full sets in a row below
-  // the drop level, because a 32-set window of OFDM data in multipath can dip
-  // 3 dB below the plateau's power for a few sets
-  localparam int LOST_QUIET = 32;
-  localparam int QUIET_W = $clog2(LOST_QUIET);
+  // A tail ends only after this many full sets in a row below the drop level,
+  // because a 32-set window of OFDM data can dip 3 dB below the locked power
+  // for a few sets
+  localparam int TAIL_QUIET = 32;
+  localparam int QUIET_W = $clog2(TAIL_QUIET);
 
   // A falling edge hidden by the refill after the detection's gain change puts
   // the coarse boundary this many sets after the detection
@@ -120,13 +120,32 @@ module dvr_agc_det
       .out_corr_im  (history_im)
   );
 
-  // Margins in log units
+  // Margins in log units. The search's plateau rule takes the live margin,
+  // and the packet's monitors take the fields as they stood at its det_valid,
+  // the cycle in which the register block takes the packet's snapshot.
+  function automatic logic [LOG_W-1:0] margin_log(input logic [7:0] margin_db);
+    return LOG_W'((22'(margin_db) * 22'(LOG_PER_DB) + 22'd512) >> 10);
+  endfunction
+
   logic [LOG_W-1:0] preempt_log;
-  logic [LOG_W-1:0] loss_log;
+  logic [LOG_W-1:0] packet_preempt_log;
+  logic [LOG_W-1:0] packet_loss_log;
+  logic [7:0] packet_loss_time;
 
   always_ff @(posedge clk) begin
-    preempt_log <= LOG_W'((22'(cfg.preempt_margin) * 22'(LOG_PER_DB) + 22'd512) >> 10);
-    loss_log <= LOG_W'((22'(cfg.loss_threshold) * 22'(LOG_PER_DB) + 22'd512) >> 10);
+    preempt_log <= margin_log(cfg.preempt_margin);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_preempt_log <= '0;
+      packet_loss_log <= '0;
+      packet_loss_time <= '0;
+    end else if (det_valid) begin
+      packet_preempt_log <= margin_log(cfg.preempt_margin);
+      packet_loss_log <= margin_log(cfg.loss_threshold);
+      packet_loss_time <= cfg.loss_time;
+    end
   end
 
   // Search restart on a mode or chain change
@@ -172,9 +191,9 @@ module dvr_agc_det
 
   assign level_now = LEVEL_W'(log_corr) - LEVEL_W'({log_power, 1'b0});
   assign fell = ready && !above;
-  assign rise_locked = full && (LOG_W + 1)'(log_power) > locked_log + (LOG_W + 1)'(preempt_log);
+  assign rise_locked = full && (LOG_W + 1)'(log_power) > locked_log + (LOG_W + 1)'(packet_preempt_log);
   assign rise_plateau = full && (LOG_W + 1)'(log_power) > plateau_log + (LOG_W + 1)'(preempt_log);
-  assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(loss_log) < locked_log;
+  assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(packet_loss_log) < locked_log;
   assign tail_below = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log;
 
   // Plateau tracking
@@ -332,7 +351,6 @@ module dvr_agc_det
   logic tail_seen;
   logic [TAIL_W-1:0] tail_age;
   logic tail_end;
-  logic tail_lost;
   logic [QUIET_W-1:0] tail_quiet;
   logic tail_drop;
 
@@ -348,10 +366,11 @@ module dvr_agc_det
   assign timeout_close = acq_timeout && on_air && !in_flight;
   assign done_close = air_done && on_air && !in_flight && !det_after;
 
-  // The tail ends when the power falls, or after 2^TAIL_W sets unless it
-  // follows a lost packet, whose power must stay down for LOST_QUIET sets
-  assign tail_drop = tail_below && (!tail_lost || tail_quiet == QUIET_W'(LOST_QUIET - 1));
-  assign tail_end = tail_active && tick && (tail_drop || tail_age == '1 && !tail_lost);
+  // A tail ends once the power has stayed down for TAIL_QUIET full sets in a
+  // row. Its age ends it only when no full set showed the packet's power,
+  // because a packet body can last far longer than 2^TAIL_W sets.
+  assign tail_drop = tail_below && tail_quiet == QUIET_W'(TAIL_QUIET - 1);
+  assign tail_end = tail_active && tick && (tail_drop || tail_age == '1 && !tail_seen);
 
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
@@ -381,7 +400,6 @@ module dvr_agc_det
       tail_seen <= 1'b0;
       tail_age <= '0;
       tail_log <= '0;
-      tail_lost <= 1'b0;
       tail_quiet <= '0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
@@ -449,7 +467,7 @@ module dvr_agc_det
 
       // Packet tail. A packet that timed out or was closed early is still on
       // air, and the DC estimates must not learn it, so the tail is held until
-      // the power falls 3 dB below the locked level, which follows every gain
+      // the power stays 3 dB below the locked level, which follows every gain
       // change.
       if (gain_change) tail_log <= tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
       if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
@@ -463,17 +481,15 @@ module dvr_agc_det
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
         tail_age <= '0;
-        tail_lost <= 1'b0;
+        tail_quiet <= '0;
       end
 
-      // A lost packet is not followed either. Its tail runs from the lost
-      // plateau's level to the power drop, however long the packet is, so the DC
-      // estimates do not learn it and its end restarts the correlator.
+      // A lost packet is not followed either, so its tail starts from the lost
+      // plateau's level
       if (held && !room && !on_air) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
         tail_age <= '0;
-        tail_lost <= 1'b1;
         tail_quiet <= '0;
         tail_log <= (LOG_W + 1)'(log_power);
       end
@@ -504,8 +520,8 @@ module dvr_agc_det
       lost_det <= held && !room;
       long_plateau <= tick && ready && searching && !mode_change && above && run_next > RUN_W'(STF_LEN) &&
           !long_done;
-      signal_loss <= tick && on_air && !loss_done && loss_count == LOSS_W'({cfg.loss_time, 4'd0}) - 1'b1 &&
-          below_loss && cfg.loss_time != 0;
+      signal_loss <= tick && on_air && !loss_done && loss_count == LOSS_W'({packet_loss_time, 4'd0}) - 1'b1 &&
+          below_loss && packet_loss_time != 0;
       coarse_valid <= falling_edge && det_age + AGE_W'(run_at_det) <= AGE_W'(PLATEAU_LIMIT) &&
           det_age < AGE_W'(FALL_LIMIT);
     end

@@ -20,9 +20,10 @@ Ports
      - Description
    * - ``cfg``
      - in
-     - Live configuration (``cfg_t``). The unit uses ``enable``, ``narrow``, ``chain_mask``,
-       ``det_*``, ``agc_*``, ``sat_step``, ``preempt_margin``, ``loss_threshold`` and
-       ``loss_time``
+     - Live configuration (``cfg_t``). The search uses ``enable``, ``narrow``, ``chain_mask``,
+       ``det_*``, ``agc_*``, ``sat_step`` and ``preempt_margin``. The packet's monitors use
+       ``preempt_margin``, ``loss_threshold`` and ``loss_time`` as they stood at its
+       ``det_valid``, the packet's snapshot
    * - ``raw_in``
      - in
      - ``dvr_raw_if.dst``, raw sets at most one per 3 cycles, each with the front end's clip
@@ -135,7 +136,7 @@ A qualified plateau is taken when all of these hold: ``CTRL.ENABLE`` is set, a c
 enabled, the front end's DC estimates have settled (``raw_in.dc_settled``), no packet is on
 air and detection is not waiting to re-arm. With ``room`` low it is a
 lost detection instead. While a packet is on air, a qualifying plateau whose power is more than
-``PKT.PREEMPT_MARGIN`` dB above the locked level is taken as a preempting detection
+the packet's own ``PKT.PREEMPT_MARGIN`` dB above the locked level is taken as a preempting detection
 (``det_preempt``), or counted as lost without ``room``.
 
 The unit keeps its own on-air flag from each detection until ``acq_timeout`` or
@@ -298,30 +299,33 @@ packet early, for example on a header CRC failure or an unsupported header, and 
 whose acquisition times out keeps going as well. The rest of such a packet is still on air.
 The front end must not learn its DC estimates from it, and its end produces the same
 transient in the correlator as the end of a packet at the search gain. So ``tail_active``
-is set at every ``acq_timeout`` or ``air_done`` while a packet is on air and stays set until
-a full set shows a summed power more than 3 dB below the locked level, or until 4,096 sets
-have passed. A false trigger on noise never shows that drop, so its tail lasts the whole
-4,096 sets (205 us). The locked level for this test follows every later gain change, for
-example the return to the search gain at ``air_done``. A detection clears the tail.
+is set at every ``acq_timeout`` or ``air_done`` while a packet is on air. It stays set until
+32 full sets in a row show a summed power more than 3 dB below the locked level. The locked
+level for this test follows every later gain change, for example the return to the search
+gain at ``air_done``. A detection clears the tail.
+
+We need the 32 sets because the 32-set power of OFDM data dips 3 dB below the short
+training's level for a few sets now and then. In the bench's ``lost`` capture it did so for
+10 sets in a row about 1,300 sets into the 11,280-set packet. On the model's captures of 20
+draws of the same packet the longest dip ran to 16 sets with four chains and to 26 with one.
 
 When at least one full set of the tail was not below that level, the packet was still on
-air, and the end of the tail restarts the correlator like ``air_done`` does. After a packet
-that ran to its end, the first full set after the restart shows the noise, so the tail ends
-there without another restart. The receiver holds the DC estimates while ``tail_active`` is
-set, and for the settling time after it falls.
+air, and the end of the tail restarts the correlator like ``air_done`` does. Such a tail has
+no age limit, because a body can be much longer than any limit we could give it (a 4,095-byte
+packet at MCS 0 lasts 5.5 ms). A tail whose full sets were all below the level ends after
+4,096 sets at the latest. After a packet that ran to its end, the first full sets after the
+restart show the noise, so the tail ends 32 sets later without another restart. The receiver
+holds the DC estimates while ``tail_active`` is set, and for the settling time after it falls.
+
+Note that a false trigger on noise looks like a packet to this rule, because the noise does
+not drop below its own locked level. Its tail lasts until the next detection, and the DC
+estimates stay held at the value they were rewound to at the false trigger.
 
 A lost detection outside a packet on air leaves a packet that nothing follows either, so it
-starts a tail as well. Without it the DC estimates learn the lost packet, and the end of the
-packet qualifies a plateau on noise that counts as a second lost detection. This tail starts
-from the summed power of the lost plateau and has no 4,096-set limit, because a lost packet
-can be much longer than that (a 4,095-byte packet at MCS 7 over four streams lasts about
-12,700 sets). It ends once 32 full sets in a row have shown the 3 dB drop, and there it
-restarts the correlator. A single set is not enough over a long packet, because the 32-set
-power of OFDM data in 50 ns multipath dips 3 dB below the short training's level for a few
-sets now and then. In the bench's ``lost`` capture it did so for 10 sets in a row about 1,300
-sets into the 11,280-set packet, which ended the tail there. On the model's captures of 20
-draws of the same packet the longest dip ran to 16 sets with four chains and to 26 with one.
-The receiver also rewinds the DC estimates at a lost detection, as it does at a detection.
+starts a tail as well, from the summed power of the lost plateau. Without it the DC
+estimates learn the lost packet, and the end of the packet qualifies a plateau on noise that
+counts as a second lost detection. The receiver also rewinds the DC estimates at a lost
+detection, as it does at a detection.
 
 Monitors
 --------
@@ -332,7 +336,10 @@ the acquisition timeout, unless the check for T2 passes on noise (Microarchitect
 control). From then on it counts full sets whose summed power is more than
 ``PKT.LOSS_THRESHOLD`` dB below the locked level, and pulses ``signal_loss`` when
 ``PKT.LOSS_TIME`` x 16 consecutive sets have done so (a value of 0 turns it off). It pulses
-once per packet.
+once per packet. The preemption margin against the locked level and both loss fields are
+taken from ``cfg`` at the packet's ``det_valid`` and kept to its end, so they match the
+packet's snapshot in the register block. The plateau rule of the search keeps the live
+``PKT.PREEMPT_MARGIN``.
 
 A boundary from the decision of a preempting detection up to its ``det_valid`` belongs to the
 packet that the detection replaces, because acquisition starts the new packet's search at

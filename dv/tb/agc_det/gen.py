@@ -33,6 +33,7 @@ CASES = {
     "interferer": ("burst", ["count=0", "gap=20000", "level=10", "snr=30", "interferer_inr=14",
                              "interferer_freq=1e6"], 71),
     "lost": ("burst", ["count=2", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
+    "tail_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
 }
 
 # Packets whose detection finds no record space. Packet control withholds room
@@ -45,7 +46,7 @@ HOLD_TOLERANCE = 3
 HOLD_CHANGES = 6
 
 # Sets after the start of the packet at which packet control closes it early
-EARLY_CLOSE = {"tail_early": 400}
+EARLY_CLOSE = {"tail_early": 400, "tail_body": 400}
 
 
 def codes(x, gain):

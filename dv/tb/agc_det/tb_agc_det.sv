@@ -303,6 +303,23 @@ module tb_agc_det;
     end
   end
 
+  // Writes of the packet fields once the first packet is on air, with +live_pkt=N.
+  // Its monitors keep the values it was detected with.
+  int live_pkt = -1;
+  bit live_written = 1'b0;
+
+  initial live_pkt = plusarg_int("live_pkt", -1);
+
+  always @(negedge clk) begin
+    if (live_pkt >= 0 && !live_written && det_at.size() > 0) begin
+      cfg.preempt_margin = 8'(live_pkt);
+      cfg.loss_threshold = 8'(live_pkt);
+      cfg.loss_time = 8'(live_pkt);
+      live_written = 1'b1;
+      $display("packet fields written to %0d after the first detection", live_pkt);
+    end
+  end
+
   // Race runs: the packet on air closes, or the search restarts, a given
   // number of cycles after the decision on a preempting plateau. A close by
   // air_done is placed by the cycle of its strobe.
