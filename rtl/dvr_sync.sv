@@ -741,7 +741,14 @@ module dvr_sync
   logic eval3;
   logic last3;
 
-  assign level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(cfg.fine_fraction);
+  // The packet's own fraction, taken with its snapshot
+  logic [3:0] fine_fraction;
+
+  always_ff @(posedge clk) begin
+    if (det_valid) fine_fraction <= cfg.fine_fraction;
+  end
+
+  assign level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(fine_fraction);
   assign pair_level2 = (PAIR_W + 4)'(pair_peak2) * (PAIR_W + 4)'(LAST_FRACTION);
   assign single_level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(SINGLE_FRACTION);
   assign strong_level2 = (MF_W + 4)'(peak2) * (MF_W + 4)'(STRONG_FRACTION);
