@@ -27,8 +27,12 @@ counted the same way by the sync unit, which sees the same derotated stream. The
 already contains the sync unit's backoff, the later of 2 samples before the first path and 4
 before the last significant pair of matched-filter outputs (the reference model backs off 3
 before its last significant output). That backoff keeps the legacy cyclic shifts of up to -6 samples inside the guard, and the
-window unit adds no offset of its own. The event must arrive less than 192 samples after that
-index, so T1 is still in the buffer. In practice it arrives during T2.
+window unit adds no offset of its own. The event arrives at most 196 samples after that index
+(194 in narrow mode). The last search position needs sample set c + 194 for a coarse boundary c,
+the boundary is never earlier than c + 2, and the event follows that set by 12 cycles, in which
+at most 4 more sets (2 in narrow mode) are written. A typical boundary arrives about 168 samples
+after T1's start, during the header. At age 196, T1 and T2 are read about 76 and 140 cycles before
+their first samples are overwritten.
 
 Window placement
 ----------------

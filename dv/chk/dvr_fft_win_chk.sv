@@ -34,7 +34,9 @@ module dvr_fft_win_chk
 );
 
   localparam int BUFFER_DEPTH = 256;
-  localparam int BOUNDARY_AGE_MAX = 192;
+  // Largest boundary age in normal mode, from the last search position
+  // (coarse + 194) and the 12 cycles to the boundary event
+  localparam int BOUNDARY_AGE_MAX = 196;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -72,7 +74,7 @@ module dvr_fft_win_chk
   assert property (sample_valid |-> overwrite_ok);
 
   boundary_in_buffer :
-  assert property (boundary_valid |-> (16'(write_index - boundary_index) < 16'(BOUNDARY_AGE_MAX)));
+  assert property (boundary_valid |-> (16'(write_index - boundary_index) <= 16'(BOUNDARY_AGE_MAX)));
 
   // Queue bookkeeping
   push_not_full :

@@ -150,6 +150,10 @@ def build(case, chains, narrow):
         p1.flush = starts[("HDR", 1)] + 30
         p2 = Packet(2, 2, 4, False, late)
         packets = [p0, p1, p2]
+    elif case == "late_boundary":
+        # Boundary ages 194 to 196, the most a late detection can give
+        packets = [Packet(n, nss, 3, False, late, boundary_delay=delay) for n, (nss, delay) in
+                   enumerate([(1, 131), (2, 132), (1, 133)])]
     elif case == "backpressure":
         streams = [1, 4] if chains == 4 else [1, 2]
         packets = [Packet(n, nss, 4, short, late) for n, (nss, short) in
