@@ -121,7 +121,7 @@ enabled, no packet is on air, a packet table entry is free and the output buffer
 one more record beyond those already reserved. A qualified plateau while detection is held
 only for lack of a table entry or record space is a lost detection, which is counted once per
 plateau. The lost packet is never on air, so a lost detection outside a packet on air starts a
-packet tail of its own, without the tail's age limit. The DC estimates hold through it and are
+packet tail of its own. The DC estimates hold through it and are
 rewound as at a detection, and the packet's end restarts the correlator, so that its end does
 not form a second plateau on noise.
 
@@ -901,13 +901,18 @@ Each netlist is timed with OpenSTA at the slow (1.08 V, 125 C) and fast (1.32 V,
 corners. Before timing we remove every buffer and rebuffer the netlist for a fanout of 16,
 slew and capacitance without wires, as the floorplan step does. Without this, flop outputs
 that fan out to thousands of loads show slacks of -30 ns and worse, which placement would
-never produce. The reset port is left out of the timing, because the reset tree is built
-with the clock tree.
+never produce. The reset is a synchronous data input and is timed like any other, with the
+port's input delays. The clocks are still ideal at this point, but the SRAM macros' inputs
+need more hold time than a flop's clock-to-output delay gives, so we repair hold without a
+margin, as the layout flow does after its clock tree. ``make synth`` fails on negative setup
+or hold slack at either corner.
 
 The report of ``syn/report.py`` counts the cells of the synthesized netlist through the
 hierarchy, every standard cell and SRAM macro included. It gives this count with and
-without the few ``sg13g2_buf`` cells left by synthesis, and the count of the timed netlist
-after rebuffering, which is the figure to compare with a budget that includes buffers. Area is the Liberty cell area including
+without the few ``sg13g2_buf`` cells left by synthesis, and the count and area of the timed
+netlist after rebuffering and hold repair. The area budget of the large build is checked on
+the timed netlist, because it carries the buffering that layout needs, and a miss fails
+``make synth``. Area is the Liberty cell area including
 the macros. Flops are the ``sg13g2_dfrbp`` and ``sg13g2_sdf`` cells, and a latch fails the
 report. A unit is an instance directly below the top, and its worst slacks are those of the
 timing endpoints inside it. Multipliers are counted as the Yosys ``$mul`` cells after width

@@ -14,6 +14,11 @@ BUFFER = re.compile(r"sg13g2_buf_\d+$")
 FLOP = re.compile(r"sg13g2_s?df")
 LATCH = re.compile(r"sg13g2_dl[hl]")
 MACRO = "RM_IHPSG13"
+# Area budget of the large build, counted on the netlist that was timed, which
+# carries the buffering and hold repair that layout needs
+BUDGET_DESIGN = "dvr_rx"
+BUDGET_CELLS = 2_000_000
+BUDGET_AREA_MM2 = 25.0
 CORNERS = (("setup", "slow"), ("setup", "fast"), ("hold", "slow"), ("hold", "fast"))
 
 
@@ -88,7 +93,7 @@ def cell_usage(text, title):
         raise ReportError(f"no cell usage after '{title}'")
     table = part.split("Total", 1)[0]
     buffers = sum(int(count) for count in re.findall(r"^\s+[\w ]*Buffer\s+(\d+)", table, re.M))
-    return int(found.group(1)), buffers
+    return int(found.group(1)), buffers, float(found.group(2))
 
 
 def timing(work, name):
@@ -105,7 +110,8 @@ def timing(work, name):
         slacks[(check, corner)] = float(path.group(3))
         if (check, corner) == ("setup", "slow"):
             worst = f"{path.group(1)} -> {path.group(2)}"
-    usage = {title: cell_usage(text, f"cells, {title}") for title in ("synthesized", "without buffers", "rebuffered")}
+    titles = ("synthesized", "without buffers", "rebuffered", "hold repaired")
+    usage = {title: cell_usage(text, f"cells, {title}") for title in titles}
     return slacks, usage, worst
 
 
@@ -178,8 +184,9 @@ def main():
     )
     print("Cells and area are those of the synthesized netlist with its few buffers, and")
     print("'no buf' leaves out the sg13g2_buf cells. 'timed' counts the netlist that was")
-    print("timed, in which every buffer was removed and the nets rebuffered for fanout,")
-    print("slew and capacitance. Slacks in ns, setup and hold at the slow and fast corners.\n")
+    print("timed, in which every buffer was removed, the nets rebuffered for fanout, slew")
+    print("and capacitance and hold repaired. The area budget is checked on the timed")
+    print("netlist. Slacks in ns, setup and hold at the slow and fast corners.\n")
     print(header)
     unit_tables = []
     for name in args.designs:
@@ -203,11 +210,21 @@ def main():
             f"peak memory {max(r['memory'] for r in runs.values())} MB"
         )
         count, bits, _ = multiplier_summary(fig["multipliers"])
-        timed, timed_buffers = usage["rebuffered"]
+        timed, timed_buffers, timed_area = usage["hold repaired"]
+        hold_cells = timed - usage["rebuffered"][0]
         print(
-            f"{'':<28} {fig['buffers']} buffers, timed {timed} cells of which {timed_buffers} buffers, "
+            f"{'':<28} {fig['buffers']} buffers, timed {timed} cells and {timed_area / 1e6:.2f} mm2 "
+            f"of which {timed_buffers} buffers ({hold_cells} from hold repair), "
             f"{count} multipliers of {bits} partial-product bits, worst setup {worst}"
         )
+        if name == BUDGET_DESIGN:
+            within = timed <= BUDGET_CELLS and timed_area / 1e6 <= BUDGET_AREA_MM2
+            print(
+                f"{'':<28} area budget {BUDGET_CELLS} cells and {BUDGET_AREA_MM2} mm2, timed netlist "
+                f"{timed} cells and {timed_area / 1e6:.2f} mm2: {'met' if within else 'missed'}"
+            )
+            if not within:
+                errors.append(f"{name}: timed netlist over the area budget")
         if fig["latches"]:
             errors.append(f"{name}: {fig['latches']} latches")
         if usage["synthesized"][0] != fig["cells"]:
@@ -221,7 +238,7 @@ def main():
                 errors.append(f"{name}: memory {cell} of {bits} bits is built from flops")
         for check, corner in CORNERS:
             if slacks[(check, corner)] < 0:
-                notes.append(f"{name}: negative {check} slack at the {corner} corner")
+                errors.append(f"{name}: negative {check} slack at the {corner} corner")
 
         top = modules[data["top"]]
         if args.units and top["submodules"]:

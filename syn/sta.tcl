@@ -27,12 +27,12 @@ repair_design -pre_placement
 puts "cells, rebuffered"
 report_cell_usage
 
-# The reset tree is built and timed with the clock tree after placement, so
-# the reset port is left out here.
-set reset_ports [get_ports -quiet rst_n]
-if { [llength $reset_ports] > 0 } {
-  set_false_path -from $reset_ports
-}
+# The SRAM macros' inputs need more hold time than a flop gives them, so hold
+# is repaired here as the layout does after the clock tree. The clocks are
+# still ideal, so no margin is added for skew.
+repair_timing -hold -hold_margin 0
+puts "cells, hold repaired"
+report_cell_usage
 
 foreach {check corner delay} {setup slow max setup fast max hold slow min hold fast min} {
   puts "$check, $corner corner"
