@@ -631,6 +631,40 @@ module dvr_rx_harness
                     ));
   endtask
 
+  localparam int ON_AIR_WAIT_CYCLES = 3000;
+
+  function automatic void close_problem(string what);
+    write_mismatches++;
+    $display("MISMATCH close: %s", what);
+  endfunction
+
+  // A write marked on_air waits until STATUS.ON_AIR reads 1
+  task automatic wait_on_air(int sample);
+    logic [31:0] value;
+    longint since;
+    since = xcvr.cycle;
+    do apb.read(REG_STATUS, value); while (!value[STATUS_ON_AIR] && xcvr.cycle - since < ON_AIR_WAIT_CYCLES);
+    if (!value[STATUS_ON_AIR])
+      close_problem($sformatf("no packet on air within %0d cycles of sample %0d", ON_AIR_WAIT_CYCLES,
+                              sample));
+  endtask
+
+  // The packet on air must leave it between wave samples first and last
+  task automatic check_close(int first, int last);
+    logic [31:0] value;
+    while (xcvr.play_index >= 0 && xcvr.play_index < first) @(negedge clk);
+    apb.read(REG_STATUS, value);
+    if (!value[STATUS_ON_AIR]) begin
+      close_problem($sformatf("STATUS.ON_AIR reads 0 at sample %0d", first));
+      return;
+    end
+    do apb.read(REG_STATUS, value);
+    while (value[STATUS_ON_AIR] && xcvr.play_index >= 0 && xcvr.play_index <= last);
+    if (value[STATUS_ON_AIR])
+      close_problem($sformatf("the packet is still on air after sample %0d", last));
+    else $display("close: ON_AIR reads 0 at wave sample %0d", xcvr.play_index);
+  endtask
+
   task automatic play_writes(string path);
     int fd;
     string line;
@@ -646,11 +680,22 @@ module dvr_rx_harness
       logic [31:0] address;
       logic [31:0] data;
       int pending;
+      int last;
+      string option;
+      if ($sscanf(line, "close %d %d", sample, last) == 2) begin
+        check_close(sample, last);
+        writes_done++;
+        continue;
+      end
       if ($sscanf(line, "write %d %h %h %d", sample, address, data, pending) != 4)
         test_fail({path, ": bad line ", line});
+      option = "";
+      if ($sscanf(line, "write %d %h %h %d %s", sample, address, data, pending, option) != 5)
+        option = "";
       while (xcvr.play_index >= 0 && xcvr.play_index < sample) @(negedge clk);
       if (xcvr.play_index < 0)
         test_fail($sformatf("%s: the wave ended before sample %0d", path, sample));
+      if (option == "on_air") wait_on_air(sample);
 
       // A record still to come shows that its packet drains at the write
       if (pending >= 0 && scoreboard.received > pending)

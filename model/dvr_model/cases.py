@@ -16,6 +16,14 @@ CTRL_ENABLE = 1 << 0
 CTRL_NARROW = 1 << 1
 CTRL_CHAIN_MASK_LSB = 4
 
+# ACQ (WINDOW bits 7:0) and PKT (PREEMPT_MARGIN 7:0, LOSS_THRESHOLD 15:8, LOSS_TIME 23:16)
+ACQ_ADDRESS = 0x018
+ACQ_RESET = 0x00000818
+PKT_ADDRESS = 0x01C
+PKT_RESET = 0x040A0A06
+PKT_LOSS_THRESHOLD_LSB = 8
+PKT_LOSS_TIME_LSB = 16
+
 CAUSE_NONE = 0
 CAUSE_ACQ_TIMEOUT = 1
 CAUSE_HDR_CRC = 2
@@ -38,25 +46,39 @@ GAIN_MAX = 127
 # narrow-mode decimator keeps first, 0 or 1, which the bench plays. scrambler 0 draws a seed, mask 0
 # enables every chain, and streams is the receiver's stream limit. The sample
 # clock offset runs on across the whole capture, so later packets arrive
-# earlier by the accumulated drift.
+# earlier by the accumulated drift. acq_window and loss_time are ACQ.WINDOW and
+# PKT.LOSS_TIME, written before the capture when either differs from its reset value.
 COMMON = dict(length=100, mcs=4, nss=1, sgi=0, bf=0, narrow=0, n_rx=4, n_tx=0, snr=30.0,
               delay_spread=50.0, cfo=0.0, sco=0.0, level=-30.0, gap=400, scrambler=0,
               mask=0, streams=4, channel="multipath", clip=0, band=12, depth=0.05, paired=0,
-              phase=0)
+              phase=0, acq_window=24, loss_time=10)
 
 EXTRA = {
     "single": dict(tone_inr=None, tone_freq=1e6, interferer_inr=None, interferer_freq=0.0),
     "burst": dict(count=4, interferer_inr=None, interferer_freq=0.0),
     "noise": dict(duration=200000),
     "tone": dict(tone_len=20000, tone_freq=1e6, tone_inr=10.0),
-    "hdr_crc_fail": dict(follow=1),
+    "hdr_crc_fail": dict(follow=1, first_level=None, first_mcs=-1, first_length=0, spread=0),
     "unsupported": dict(kind="mcs", follow=1),
-    "preempt": dict(rise=10.0, at=0.5, lost=0.0, first_length=0),
+    "preempt": dict(rise=10.0, at=0.5, lost=0.0, first_length=0, first_mcs=-1),
     "signal_loss": dict(at=0.5, follow=1, rest=40, lost_at=0),
     "stray_trigger": dict(snr=3.0, mcs=0, stray_len=0, after=50, left=90),
     "order": dict(after=20, stray_len=160, weak_snr=8.0, rest=100),
-    "disable": dict(off=0, past=0, rest=20, after=40, rewrite=0.0),
+    "disable": dict(off=0, past=0, rest=20, after=40, rewrite=0.0, flip=CTRL_ENABLE),
 }
+
+# One draw of a 50 ns channel that reaches every chain with the same response up to a
+# complex gain. Its two strong paths 2 samples apart gave a late fine boundary.
+TWO_PATH_TAPS = np.array([
+    [0.137 - 0.563j, -0.155 - 0.144j, 0.471 + 0.143j, 0.035 - 0.046j, 0.042 - 0.076j,
+     0.040 + 0.019j, -0.062 + 0.053j, 0.018 + 0.022j, -0.020 + 0.008j, -0.018 - 0.014j],
+    [-0.084 - 0.473j, -0.165 - 0.057j, 0.406 - 0.049j, 0.011 - 0.046j, 0.007 - 0.071j,
+     0.037 + 0.001j, -0.030 + 0.061j, 0.021 + 0.010j, -0.013 + 0.013j, -0.018 - 0.005j],
+    [0.548 - 0.511j, -0.065 - 0.265j, 0.407 + 0.490j, 0.070 - 0.025j, 0.100 - 0.051j,
+     0.030 + 0.048j, -0.105 + 0.013j, 0.004 + 0.037j, -0.027 - 0.006j, -0.009 - 0.028j],
+    [-0.261 - 0.942j, -0.346 - 0.084j, 0.813 - 0.177j, 0.013 - 0.095j, 0.000 - 0.146j,
+     0.074 - 0.006j, -0.048 + 0.129j, 0.045 + 0.017j, -0.023 + 0.028j, -0.038 - 0.006j],
+])
 
 
 @dataclass
@@ -90,7 +112,10 @@ class Case:
     phase: int = 0
     # Register writes timed on the capture: (input sample, address, data, pending),
     # where pending names the packet whose record must not have arrived yet, or -1
+    # (see _write_line for the other items)
     writes: list = field(default_factory=list)
+    # Acquisition settings of the model receiver, the defaults when None
+    acquisition: object = None
 
 
 def parse_settings(name, settings):
@@ -147,6 +172,8 @@ def _channel(opts, rng, n_tx):
         return channel.cover_cancel(n_rx, n_tx)
     if kind == "singular":
         return _singular(rng, n_rx, n_tx, opts)
+    if kind == "two_path":
+        return channel.Channel(TWO_PATH_TAPS[:n_rx, None, :].repeat(n_tx, axis=1))
     raise ValueError(f"unknown channel {kind}")
 
 
@@ -232,6 +259,14 @@ def _finish(opts, capture, sent):
 
     # ENABLE resets to 0, so every case switches the receiver on
     case.registers.append((CTRL_ADDRESS, _ctrl(opts)))
+
+    # Supervision settings away from their reset values
+    if (opts["acq_window"], opts["loss_time"]) != (COMMON["acq_window"], COMMON["loss_time"]):
+        case.acquisition = sync.SyncConfig(window=16 * opts["acq_window"],
+                                           loss_time=16 * opts["loss_time"])
+        case.registers.append((ACQ_ADDRESS, ACQ_RESET & ~0xFF | opts["acq_window"]))
+        case.registers.append((PKT_ADDRESS, PKT_RESET & ~(0xFF << PKT_LOSS_TIME_LSB)
+                               | opts["loss_time"] << PKT_LOSS_TIME_LSB))
     return case
 
 
@@ -309,8 +344,12 @@ def _faulty_then_good(opts, rng, faulty_opts, **changes):
     bad, bad_sent, _ = _packet(faulty_opts, rng, **changes)
     parts = [(bad, bad_sent, gap)]
     start = gap + bad.shape[1] + gap
-    if opts["follow"]:
-        good, good_sent, _ = _packet(opts, rng)
+    for index in range(opts["follow"]):
+        good_opts = opts
+        if opts.get("spread"):
+            good_opts = dict(opts, mcs=(opts["mcs"] + 3 * index) % 8,
+                             length=int(rng.integers(20, 101)))
+        good, good_sent, _ = _packet(good_opts, rng)
         parts.append((good, good_sent, start))
         start += good.shape[1] + gap
     capture = _assemble(opts, rng, parts, start)
@@ -318,7 +357,16 @@ def _faulty_then_good(opts, rng, faulty_opts, **changes):
 
 
 def case_hdr_crc_fail(opts, rng):
-    capture, sent = _faulty_then_good(opts, rng, opts, header_crc_error=True)
+    """A packet whose header CRC fails, then follow packets gap samples apart.
+
+    first_level, first_mcs and first_length give the first packet its own level,
+    MCS and length. With spread set, the MCS steps by 3 from packet to packet
+    after the first and each length is drawn from 20 to 100 bytes.
+    """
+    faulty = dict(opts, mcs=opts["mcs"] if opts["first_mcs"] < 0 else opts["first_mcs"],
+                  length=opts["first_length"] or opts["length"])
+    capture, sent = _faulty_then_good(opts, rng, faulty, header_crc_error=True,
+                                      level=opts["first_level"])
     bad = sent[0]
     bad.cause, bad.hdr_crc_ok, bad.pay_crc_ok, bad.delivered = CAUSE_HDR_CRC, 0, 0, 0
     return _finish(opts, capture, sent)
@@ -359,11 +407,13 @@ def case_preempt(opts, rng):
     """A packet preempted by one rise dB stronger, a fraction at of the way through its payload.
 
     With lost set, the stronger packet's signal vanishes that fraction of the way
-    through its own payload. first_length, when set, gives the first packet a
-    length of its own.
+    through its own payload. first_length and first_mcs, when set, give the first
+    packet a length and an MCS of its own.
     """
     gap = opts["gap"]
-    first, first_sent, _ = _packet(dict(opts, length=opts["first_length"] or opts["length"]), rng)
+    first_mcs = opts["mcs"] if opts["first_mcs"] < 0 else opts["first_mcs"]
+    first, first_sent, _ = _packet(dict(opts, length=opts["first_length"] or opts["length"],
+                                        mcs=first_mcs), rng)
     second, second_sent, _ = _packet(opts, rng, level=opts["level"] + opts["rise"])
     data = first_sent.info.offsets["data"]
     cut = gap + data + int(opts["at"] * (first_sent.info.n_samples - data))
@@ -541,8 +591,9 @@ def case_disable(opts, rng):
     rest samples after the later of that write and the packet's end, and the
     second packet starts after samples later. With rewrite set, CTRL is written
     again with its value unchanged that fraction of the way through the second
-    packet's payload. The capture runs in normal mode, where input and
-    processing samples are the same.
+    packet's payload. flip gives the CTRL bits that the first write toggles, so
+    it may change NARROW or CHAIN_MASK instead of clearing ENABLE. The capture
+    runs in normal mode, where input and processing samples are the same.
     """
     if opts["narrow"]:
         raise ValueError("the disable case runs in normal mode only")
@@ -562,7 +613,7 @@ def case_disable(opts, rng):
     case = _finish(opts, capture, [first_sent, second_sent])
 
     ctrl = _ctrl(opts)
-    case.writes = [(cleared, CTRL_ADDRESS, ctrl & ~CTRL_ENABLE, 0 if opts["past"] else -1),
+    case.writes = [(cleared, CTRL_ADDRESS, ctrl ^ opts["flip"], 0 if opts["past"] else -1),
                    (enabled, CTRL_ADDRESS, ctrl, -1)]
     if opts["rewrite"]:
         data = second_sent.info.offsets["data"]
@@ -659,7 +710,8 @@ def _receiver_config(case, traceback_depth=None, candidates=False):
     from . import rx
     return rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
                        chain_mask=case.chain_mask, narrow=case.narrow, phase=case.phase,
-                       traceback_depth=traceback_depth, candidates=candidates)
+                       traceback_depth=traceback_depth, candidates=candidates,
+                       acquisition=case.acquisition or sync.SyncConfig())
 
 
 def _expected_of(case, result):
@@ -856,10 +908,22 @@ def write_files(out, case, expected, lost=None):
         config.unlink()
     writes = out / "writes.txt"
     if case.writes:
-        writes.write_text("".join(f"write {sample} {address:03x} {data:08x} {pending}\n"
-                                  for sample, address, data, pending in case.writes))
+        writes.write_text("".join(_write_line(item) for item in case.writes))
     elif writes.exists():
         writes.unlink()
+
+
+def _write_line(item):
+    """One line of writes.txt.
+
+    An item is (sample, address, data, pending), optionally with "on_air" to
+    wait for STATUS.ON_AIR after the sample, or ("close", first, last) for a
+    packet on air that must leave the air between those two samples.
+    """
+    if item[0] == "close":
+        return f"close {item[1]} {item[2]}\n"
+    sample, address, data, pending, *option = item
+    return " ".join([f"write {sample} {address:03x} {data:08x} {pending}"] + option) + "\n"
 
 
 def write_case(name, seed, out, settings=None, use_receiver=None):

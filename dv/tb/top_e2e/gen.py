@@ -591,6 +591,226 @@ def disable(chains, streams):
     return entries
 
 
+def two_path(chains, streams, count=20):
+    # MCS 5 to 7 over the fixed two-path channel, offsets drawn on one seed. About one
+    # packet in ten had its T1 window start after the strongest path.
+    rng = np.random.default_rng(1400)
+    entries = []
+    for index in range(count):
+        mcs = int(rng.integers(5, 8))
+        length = int(rng.integers(100, 401))
+        cfo = rng.uniform(-150e3, 150e3)
+        sco = rng.uniform(-20, 20)
+        entries.append(single(1400 + index, mcs, length,
+                              extra=["channel=two_path", "snr=38.6", f"cfo={cfo:.0f}",
+                                     f"sco={sco:.3f}"]))
+    return entries
+
+
+def unfollowed_tail(chains, streams):
+    # A loud packet fails its header CRC, and its body goes on long after the close.
+    # Quieter packets follow, each 300 samples after the one before, and every one
+    # must give exactly one record.
+    return [dict(name="hdr_crc_fail", seed=1420, causes=[2, 0, 0, 0, 0],
+                 settings=["first_level=-20", "first_mcs=0", "first_length=300", "level=-34",
+                           "snr=30", "gap=300", "follow=4", "spread=1", "mcs=2"])]
+
+
+def late_chain_mask(chains, streams):
+    # Chains 0 and 1 on, then chain 0 dropped 117 to 123 samples into a short
+    # packet's short training. The packet closes with cause 7 and is detected again
+    # on chain 1, where it decodes, and the next packet decodes on both chains.
+    return [dict(name="disable", seed=1430 + offset, adjust=late_mask_close,
+                 settings=["mask=0x3", "mcs=3", "length=32", "snr=32", "channel=flat",
+                           f"flip={1 << cases.CTRL_CHAIN_MASK_LSB:#x}", f"off={117 + offset}"])
+            for offset in range(7)]
+
+
+def late_mask_close(case, expected):
+    """adjust function for late_chain_mask: the close, then the packet on chain 1 alone."""
+    from dataclasses import replace as copy_case
+    close = case.writes[0][0] + 1
+    record, _ = cases.closed_first(case, close, cases.CAUSE_DISABLED)
+    record.flush = "acquisition"
+    alone = copy_case(case, chain_mask=case.chain_mask & ~1)
+    again = cases.expected_from_receiver(alone, candidates=True)[0]
+    if again.result[0] != cases.CAUSE_NONE or again.start != record.start:
+        raise ValueError(f"the model does not decode the packet on chain 1: {again.result}")
+    expected[:1] = [record, again]
+
+
+def restart_history(chains, streams, flip=cases.CTRL_ENABLE):
+    # A long run with a preemption, then a CTRL write two-thirds into the next
+    # packet's data (ENABLE cleared, NARROW or a chain toggled) and a packet that
+    # decodes. The write comes some 50,000 samples after the enable, where the
+    # window unit's count is large.
+    history = dict(name="preempt", seed=1440, causes=[4, 0],
+                   settings=["rise=10", "at=0.85", "mcs=2", "length=300", "first_mcs=0",
+                             "first_length=2000"])
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    symbols = phy.n_sym(1000, 3, 1)
+    write = data + int(2 * symbols / 3) * phy.SYM_LONG + 47
+    changed = dict(name="disable", seed=1441, redraw=3, adjust=disabled_close("payload"),
+                   settings=["mcs=3", "length=1000", "cfo=1e5", f"off={write}", f"flip={flip:#x}"])
+    return [history, changed]
+
+
+def restart_narrow(chains, streams):
+    return restart_history(chains, streams, cases.CTRL_NARROW)
+
+
+def restart_mask(chains, streams):
+    return restart_history(chains, streams, 2 << cases.CTRL_CHAIN_MASK_LSB)
+
+
+def closed_then_decoded(first_causes):
+    """adjust function that wants the first packet closed with one of first_causes
+    and every packet after it decoded."""
+    def adjust(case, expected):
+        got = [e.result[0] for e in expected]
+        if not got or got[0] not in first_causes:
+            raise ValueError(f"the model closes the first packet with {got[:1]}, "
+                             f"the case needs one of {list(first_causes)}")
+        cases.check_decoded(case, expected[1:], [cases.CAUSE_NONE] * (len(case.sent) - 1))
+
+    return adjust
+
+
+def flush_chest(chains, streams):
+    # The signal vanishes in T2 or the header with PKT.LOSS_TIME 1 to 3, so that
+    # the loss flush falls near the cycle in which T2's slot completes. The next
+    # packet starts 600 samples after the vanish (rest counts from the default close).
+    rest = 600 - 16 * 10 - 32
+    entries = []
+    for loss_time in (1, 2, 3):
+        for lost_at in range(300, 481, 12):
+            entries.append(dict(name="signal_loss", seed=2000 + len(entries), causes="model",
+                                adjust=closed_then_decoded((1, 2, 5)),
+                                settings=["mcs=2", "length=300", "snr=30", "channel=flat",
+                                          f"loss_time={loss_time}", f"lost_at={lost_at}",
+                                          f"rest={rest}"]))
+    return entries
+
+
+def flush_track(chains, streams):
+    # Packet B, 10 dB stronger, starts 0 to 15 samples after the start of one of
+    # packet A's data symbols, so that its preemption lands near the cycle in
+    # which one of A's data slots reaches the tracker
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    payload = phy.n_sym(40, 0, 1) * phy.SYM_LONG
+    symbol = 6
+    return [dict(name="preempt", seed=2100 + offset, causes=[4, 0], redraw=3,
+                 settings=["rise=10", "level=-55", "first_mcs=0", "first_length=40", "mcs=2",
+                           "length=60", f"at={(symbol * phy.SYM_LONG + offset + 0.5) / payload:.6f}"])
+            for offset in range(16)]
+
+
+def window_restored(case, expected):
+    """adjust function for acq_window: ACQ goes back to its reset value after the
+    burst's detection, so the packet after it takes the model's default window."""
+    from dataclasses import replace as copy_case
+    if [e.result[0] for e in expected[:1]] != [cases.CAUSE_ACQ_TIMEOUT]:
+        raise ValueError(f"the model gives {expected[0].result} for the burst")
+    later = cases.expected_from_receiver(copy_case(case, acquisition=None), candidates=True)
+    cases.check_decoded(case, later, [cases.CAUSE_ACQ_TIMEOUT, cases.CAUSE_NONE])
+    expected[1:] = later[1:]
+    burst_end = case.sent[0].start + phy.STF_LEN
+    case.writes = [(burst_end + 40, cases.ACQ_ADDRESS, cases.ACQ_RESET, -1)]
+
+
+def acq_window(chains, streams):
+    # ACQ.WINDOW 0 and 1: a lone short training at 30 dB times out at once, and a
+    # packet starting at the burst's timeout under the reset window decodes
+    return [dict(name="stray_trigger", seed=2150 + window, causes="model",
+                 adjust=window_restored,
+                 settings=["snr=30", "mcs=4", "length=300", "stray_len=160", "left=160",
+                           f"acq_window={window}"])
+            for window in (0, 1)]
+
+
+def live_pkt(kind, value, vanish=None, restore=None):
+    """adjust function that writes PKT once the first packet is on air.
+
+    The write waits for STATUS.ON_AIR from 20 samples into the packet. With
+    vanish (samples after the packet's start) the packet must leave the air by
+    the snapshot's loss rule, 16 x LOSS_TIME samples after the vanish plus at
+    most the 32-sample power average and 8 samples of reporting. PKT goes back
+    to its reset value restore samples after the packet's start, or after the
+    close window.
+    """
+    def adjust(case, expected):
+        start = case.sent[0].start
+        written = value if kind < 0 else cases.PKT_RESET & ~(0xFF << kind) | value << kind
+        case.writes = [(start + 20, cases.PKT_ADDRESS, written, -1, "on_air")]
+        back = start + restore if restore else None
+        if vanish is not None:
+            first = start + vanish + 16 * 10
+            case.writes.append(("close", first, first + 32 + 8))
+            back = first + 45
+        case.writes.append((back, cases.PKT_ADDRESS, cases.PKT_RESET, -1))
+
+    return adjust
+
+
+def snapshot(chains, streams):
+    # PKT written while a packet is on air must leave that packet alone. The
+    # signal vanishes half way through data symbol 30 with LOSS_THRESHOLD or
+    # LOSS_TIME written to 255, a clean packet gets LOSS_THRESHOLD 0 and
+    # LOSS_TIME 1, and PREEMPT_MARGIN 0 meets a packet 3 dB stronger 1,500
+    # samples in, whose summed power lies 4.8 dB above the locked level.
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    vanish = data + 30 * phy.SYM_LONG + phy.SYM_LONG // 2
+    lost = ["mcs=0", "length=400", "snr=32", f"lost_at={vanish}"]
+    entries = [dict(name="signal_loss", seed=2160 + i, causes=[5, 0], redraw=3,
+                    adjust=live_pkt(lsb, 255, vanish=vanish), settings=lost)
+               for i, lsb in enumerate((cases.PKT_LOSS_THRESHOLD_LSB, cases.PKT_LOSS_TIME_LSB))]
+    clean = cases.PKT_RESET & ~0xFFFF00 | 1 << cases.PKT_LOSS_TIME_LSB
+    entries.append(dict(single(2162, 0, 400, extra=["snr=32"]), redraw=3,
+                        adjust=live_pkt(-1, clean, restore=tx.packet_samples(400, 0, 1) + 200)))
+    first = tx.packet_samples(100, 0, 1)
+    arrival = 1500
+    entries.append(dict(name="preempt", seed=2165, causes="model",
+                        adjust=combined(first_cause(cases.CAUSE_NONE),
+                                        live_pkt(0, 0, restore=arrival + 800)),
+                        settings=["rise=3", "snr=30", "first_length=100", "mcs=0", "length=150",
+                                  f"at={(arrival - data + 0.5) / (first - data):.6f}"]))
+    return entries
+
+
+def first_cause(cause):
+    def adjust(case, expected):
+        if not expected or expected[0].result[0] != cause:
+            raise ValueError(f"the model closes the first packet with "
+                             f"{[e.result[0] for e in expected[:1]]}, the case needs {cause}")
+
+    return adjust
+
+
+def combined(*adjusts):
+    def adjust(case, expected):
+        for step in adjusts:
+            step(case, expected)
+
+    return adjust
+
+
+def slip_loss(chains, streams):
+    # Packets at +-40 ppm whose signal vanishes 3 to 20 symbols into the data, in
+    # normal and narrow mode, so that the loss flush meets a slip request of the
+    # tracker on noise. The next packet carries the same clock offset.
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    entries = []
+    for narrow in (0, 1):
+        for symbols in range(3, 21):
+            sco = 40 if symbols % 2 else -40
+            entries.append(dict(name="signal_loss", seed=2200 + len(entries), causes=[5, 0],
+                                redraw=3,
+                                settings=["mcs=2", "length=300", "snr=34", f"sco={sco}",
+                                          f"narrow={narrow}",
+                                          f"lost_at={data + symbols * phy.SYM_LONG + 20}"]))
+    return entries
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -634,6 +854,17 @@ SCENARIOS = {
     "chain_mask": chain_mask,
     "preempt_estimate": preempt_estimate,
     "disable": disable,
+    "flush_chest": flush_chest,
+    "flush_track": flush_track,
+    "acq_window": acq_window,
+    "snapshot": snapshot,
+    "slip_loss": slip_loss,
+    "two_path": two_path,
+    "unfollowed_tail": unfollowed_tail,
+    "late_chain_mask": late_chain_mask,
+    "restart_history": restart_history,
+    "restart_narrow": restart_narrow,
+    "restart_mask": restart_mask,
 }
 
 
