@@ -1188,6 +1188,97 @@ too. All of them are part of the test suite.
        (SCO 46 and -82). sco_study_small, listed for a tie of the same kind, passes with
        every record within 2 ppm of the model's own. 80 of the 574 ``top_e2e`` records carry
        a second candidate
+   * - R1
+     - A reader starts on a tag in the cycle that tag is flushed. The chest left ``ST_IDLE``
+       for a tag flushed in that cycle and read its freed T1 slot, and took a same-cycle T1
+       completion into its packet order. The tracker popped a flushed head into a job. The
+       next packet closed with cause 8.
+     - high
+     - The chest starts a pass only when its head tag is not flushed in the same cycle and
+       keeps such a completion out of its order. The tracker holds a head whose tag is
+       flushed in that cycle, so it is popped dead. The detector, demapper, deinterleaver,
+       payload and header units were read and already gate a start with that cycle's flush.
+       The prep and packet control were not audited.
+     - ``chest.flush_t1_*``, ``chest.flush_t2_*``, ``track.*_flush_pop``, ``top_e2e.flush_chest``
+     - fixed. The chest and track cases fail on the old RTL and pass. ``flush_chest`` no
+       longer gives cause 8 but fails on a record SCO (Known issues). ``flush_track`` does
+       not show the fault on the old RTL
+   * - R2
+     - On a fixed two-path channel (strong paths 2 samples apart) the limiter's sidelobes
+       paired up to half of the largest pair 6 samples after the first path, so the T1
+       window started 2 samples after the first path and MCS 5 to 7 payloads failed at 38.6 dB.
+     - high
+     - A pair 5 or 6 after the first path counts as the last path only with an output at 9/16
+       of the peak, or when every pair from 4 after the first path up to it passes, in the
+       specification, the model and ``dvr_sync`` (``dvr_sync`` page, Fine timing).
+     - ``sync.twopath``, ``sync.small_twopath``, ``top_e2e.two_path``
+     - fixed. The sync cases fail on the old RTL and pass, and ``two_path`` passes in both
+       builds. In the legacy study no window moved later
+   * - R3
+     - ``ACQ.WINDOW`` 0 hung the receiver, because the timeout fired only when a set's index
+       equalled the deadline, which lies behind the first set acquisition takes.
+     - high
+     - The timeout fires at the first set at or past the deadline, so a window of 0 times out
+       at once and the search restarts.
+     - ``sync.window0``, ``sync.small_window0``, ``top_e2e.acq_window``
+     - fixed, all fail on the old RTL and pass
+   * - R4
+     - A packet closed early by a header CRC failure ended its tail at one full set 3 dB
+       below the locked level, or by age while its body was on air, so the DC estimates
+       learned the body and every later packet gave two or three records.
+     - high
+     - Every tail ends only after 32 full sets in a row below the level, and by age only when
+       no set of it showed the packet's power. A packet on air at enable, at the end of
+       reset or at a mode or mask change is not mended (Known issues).
+     - ``agc_det.tail_body``, ``agc_det.small_tail_body``, ``top_e2e.unfollowed_tail``
+     - partly fixed. The agc_det cases fail on the old RTL and pass, and
+       ``unfollowed_tail`` fails on the old RTL and passes
+   * - R5
+     - ``PKT.LOSS_THRESHOLD``, ``PKT.LOSS_TIME`` and ``PKT.PREEMPT_MARGIN`` written after a
+       detection changed the monitors of the packet on air. ``ACQ.FINE_FRACTION`` was read
+       live by ``dvr_sync`` in the same way.
+     - medium
+     - The three PKT fields are taken at the detection with the packet's snapshot, and the
+       search's power-rise rule keeps the live margin. ``dvr_sync`` takes the fraction at the
+       detection.
+     - ``agc_det.live_pkt``, ``agc_det.small_live_pkt``, ``top_e2e.snapshot``
+     - fixed, the cases fail on the old RTL and pass. The fraction has no case that fails
+       before
+   * - R6
+     - A restart of the sample count (mask or mode change, disable) let the window timer push
+       a window of the closed packet in the old count, and ``no_pending_overwrite`` failed.
+     - medium
+     - not mended (Known issues)
+     - ``top_e2e.restart_mask``, ``top_e2e.restart_narrow``
+     - open, both fail
+   * - R7
+     - A flush dropped a raised slip request without its acknowledge, against
+       ``a_request_held`` and ``slip_stable``.
+     - medium
+     - not mended (Known issues)
+     - ``top_e2e.slip_loss``
+     - open, the case does not show the fault
+   * - R8
+     - After a late detection the fine boundary reached the window unit up to 196 samples
+       after its T1 start, past the checker's 192.
+     - low
+     - The largest age is 196 samples (search ends at the coarse boundary plus 194, then 12
+       cycles to the window unit), and T1 and T2 are still read before they are overwritten.
+       The checker takes that bound (``dvr_fft_win`` page).
+     - ``fft_win.late_boundary_*``, ``top_e2e.late_chain_mask``
+     - fixed in the checker. ``late_chain_mask`` no longer fires the assertion but fails on
+       the re-detected packet's SINR (Known issues)
+   * - R9
+     - ``make synth`` timed the builds with ``rst_n`` false-pathed and passed on negative
+       slack, and the area budget was counted on the synthesized netlist without the
+       buffering that layout needs.
+     - medium
+     - The reset is timed with its input delays, hold is repaired before timing, a negative
+       slack or an area miss fails ``make synth``, and the budget is checked on the timed
+       netlist.
+     - ``make synth``
+     - fixed in the scripts. Both builds meet timing with the reset, and the large build
+       misses the area budget (Known issues)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

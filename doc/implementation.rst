@@ -13,13 +13,12 @@ Synthesis
 per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125 C) and fast
 (1.32 V, -40 C) corners. Every module keeps its hierarchy and multipliers are Booth-mapped.
 
-We ran ``make synth`` once with ``SYN_JOBS=2``, one build after the other, on an eight-core
-machine that other runs loaded heavily at the time (load average 25 to 60). The small build
-took 13 minutes of synthesis and 31 of timing, the large build 42 and 36. Both builds were
-then synthesized again on the final tree with ``SYN_REUSE=1``, which took 25 minutes of
-synthesis and 29 of timing for the large build and 13 and 13 for the small one. The build
-figures below are from these final runs. The unit table further down is from the first run of
-the large build, before the chest's shorter path and the new format of the noise variance.
+The builds below were synthesized and timed on the tree before the last receive-path mends,
+with the reset timed and hold repaired before timing (Microarchitecture, Synthesis), on an
+eight-core machine that also ran layouts. The large build took 6 minutes of synthesis and 36 of
+timing with ``SYN_JOBS=2``, most of the timing in the hold repair, and the small build 4 and
+12. ``make synth`` failed on the large build's area (see Area). The unit table further down
+is from an earlier run of the large build.
 
 .. list-table:: Builds on the final tree
    :header-rows: 1
@@ -29,23 +28,23 @@ the large build, before the chest's shorter path and the new format of the noise
      - Large build
      - Small build
    * - Cells, synthesized
-     - 1,378,442
-     - 796,365
+     - 1,384,280
+     - 795,180
    * - Cells without buffers
-     - 1,375,560
-     - 794,876
+     - 1,381,398
+     - 793,688
    * - Cells, timed with buffers
-     - 1,488,611
-     - 860,766
+     - 1,498,913
+     - 861,450
    * - Area with macros, synthesized (mm2)
-     - 23.66
+     - 23.71
      - 13.69
    * - Area with macros, timed with buffers (mm2)
-     - 25.20
-     - 14.59
+     - 25.34
+     - 14.62
    * - Flops
-     - 148,185
-     - 92,540
+     - 148,374
+     - 92,664
    * - SRAM macros
      - 73 (48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
      - 34 (17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
@@ -53,24 +52,24 @@ the large build, before the chest's shorter path and the new format of the noise
      - 262
      - 146
    * - Setup slack, slow / fast corner (ns)
-     - 3.57 / 9.28
-     - 4.42 / 9.33
+     - 3.78 / 9.28
+     - 4.56 / 9.33
    * - Hold slack, slow / fast corner (ns)
-     - -0.67 / -0.24
-     - -0.67 / -0.24
+     - 0.005 / 0.010
+     - 0.002 / 0.017
 
 "Timed" counts the netlist after the timing step has removed ABC's few buffers and
 rebuffered for fanout, slew and capacitance without wires, as the floorplan step of the layout
-flow does. The other counts and areas are those of the synthesized netlist.
+flow does, and repaired hold. The other counts and areas are those of the synthesized netlist.
 
 Area
 ~~~~
 
-The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros after
-synthesis, counting the buffers that synthesis inserts. The large build meets it with
-1,378,442 cells and 23.66 mm2. As information, the timed netlist carries 113,051 more
-buffers from the rebuffering before placement and comes to 1,488,611 cells and 25.20 mm2,
-1.50 mm2 of it in buffers. The small build's timed netlist is 14.59 mm2.
+The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros,
+counted on the timed netlist, which carries the buffering and hold repair that layout needs.
+The large build misses it with 1,498,913 cells and 25.34 mm2, of which 1.58 mm2 are buffers
+(4,348 of them from hold repair). As synthesized it is 1,384,280 cells and 23.71 mm2. The small
+build's timed netlist is 14.62 mm2.
 
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
 64-step window, to 69,663. The prep takes 40 of the large build's 73 macros, because its
@@ -265,9 +264,9 @@ On the final tree the worst path of both builds runs from the chest's step count
 smoothing rows, with 3.57 ns in the large build and 4.42 ns in the small one. No register pair
 has less than 3 ns, and in the large build the prep follows with 4.57 ns.
 
-The worst hold miss of every unit is at an SRAM macro input, and the units without macros have
-none. These misses are left to the hold repair after clock tree synthesis, which the layout
-runs do with a margin of 0.2 ns (see Place and route below).
+Before hold repair the worst hold miss of every unit was at an SRAM macro input (-0.67 ns at
+the fast corner). After it no path misses, and the reset paths, timed with the port's input
+delays, have no setup path under 3 ns.
 
 Gate level
 ----------
@@ -401,6 +400,25 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        Worst setup slack 6.34 ns at the slow corner and 8.95 ns at the fast one, worst hold
        slack 0.03 ns at both. The flow's steps took 2.8 hours on four cores, 2.5 of them in
        detailed routing and its antenna repairs, on a machine that also ran the tests
+   * - ``dvr_viterbi``
+     - defaults (96-step window)
+     - Clean. 83,968 cells and 0.97 mm2 in a 1.65 mm2 core (59%), every net routed, no
+       detailed-routing violation. Worst setup slack 2.55 ns at the slow corner and 8.72 ns at
+       the fast one, worst hold slack 0.46 ns and 0.19 ns. The flow's steps took 1.2 hours
+       on four cores
+   * - ``dvr_regs``
+     - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
+     - Clean. 7,605 cells and 0.10 mm2 in a 0.17 mm2 core (60%), every net routed, no
+       detailed-routing violation. Setup slack 4.36 / 7.79 ns and hold slack 0.24 / 0.19 ns
+       (slow / fast)
+   * - ``dvr_payload``
+     - ``NUM_STREAMS`` 4
+     - Clean. 3,865 cells and 0.05 mm2 in a 0.08 mm2 core (62%), every net routed, no
+       detailed-routing violation. Setup slack 7.46 / 9.01 ns and hold slack 0.25 / 0.19 ns
+   * - ``dvr_hdr``
+     - ``NUM_STREAMS`` 4
+     - Clean. 1,340 cells and 0.02 mm2 in a 0.03 mm2 core (65%), every net routed, no
+       detailed-routing violation. Setup slack 8.81 / 9.51 ns and hold slack 0.34 / 0.19 ns
 
 The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
 repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
@@ -411,9 +429,9 @@ violations and 17 antenna violations and was stopped while it repaired them. The
 from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
 violation in a few passes.
 
-The other units have not been laid out. A unit's layout holds only while its RTL does not
-change, and the front end, the AGC and detection, the FD buffer, the chest, the demapper, the
-deinterleaver and the prep changed in the release work. The macro rows of three units need a
+The units in the table above were laid out on the tree before the last receive-path mends,
+which changed none of them. The other units have not been laid out. A unit's layout holds
+only while its RTL does not change. The macro rows of three units need a
 flatter core than the square one that 50% utilization gives (two 685 um macros of
 ``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
 row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
@@ -429,13 +447,14 @@ have not been tried to the end.
 
    * - Unit
      - State
-   * - ``dvr_coef_store``, ``dvr_fft_win``, ``dvr_viterbi``, ``dvr_fft``, ``dvr_hdr``,
-       ``dvr_payload``, ``dvr_pkt_ctrl``, ``dvr_regs``
-     - Not laid out. They were queued behind ``dvr_outbuf`` at their large-build sizes.
-       ``dvr_coef_store`` stopped in its macro placement (see above), and the run of
-       ``dvr_fft_win`` that followed had not finished when the queue was stopped.
-   * - ``dvr_fdbuf``, ``dvr_agc_det``, ``dvr_deint``, ``dvr_demap``
-     - Not run. Their RTL changed in the release work, so they were left until it settled.
+   * - ``dvr_fft`` (laid out), ``dvr_coef_store``
+     - ``dvr_fft`` is clean (39,696 cells, 0.50 mm2 in a 0.85 mm2 core, setup 6.96 / 9.28 ns,
+       hold 0.46 / 0.19 ns, 0.6 hours). ``dvr_coef_store`` stopped in clock tree synthesis,
+       where the hold repair at its macro inputs reached the flow's buffer limit (RSZ-0060)
+   * - ``dvr_fft_win``, ``dvr_pkt_ctrl``, ``dvr_fdbuf``, ``dvr_agc_det``, ``dvr_deint``,
+       ``dvr_demap``
+     - Not run. Their RTL changed in the release work, or was open to change while the
+       last receive-path faults were mended, so they were left until it settled.
    * - ``dvr_fe``, ``dvr_sync``, ``dvr_track``, ``dvr_chest``, ``dvr_mimo_det``,
        ``dvr_mimo_prep``
      - Not run. These are the large arithmetic units, to be laid out at reduced sizes (the

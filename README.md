@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The release changes of this tree are the DC estimates' start, the deinterleaver's ready, the FD-buffer read interface and the split of the prep QR; no figure of a target run by hand has been measured since.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows R1 to R9); no figure of a target run by hand but `make synth` and `make pnr` has been measured since the release changes before them, and those two ran on the tree just before the mends.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -88,9 +88,9 @@ The benches named below run in `make test` on every CI run, and the other target
 | line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in a run of both targets on this tree before its last front-end change (the DC estimates kept across a disable). `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
-| size of the large build after synthesis, counting the buffers that synthesis inserts | at most 2.0 million cells and 25 mm² with macros | 1,378,442 cells and 23.66 mm² with 73 macros (see `doc/implementation.rst`), measured before the release changes | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | `dvr_outbuf` at its large-build size: clean, 15,793 cells and 1.15 mm² with six macros, setup slack 6.34 / 8.95 ns and hold slack 0.03 / 0.03 ns (slow / fast). No other unit has been laid out | `make pnr` |
-| setup slack at 60 MHz, whole builds, slow and fast corners | no negative slack | 3.57 ns (large) and 4.42 ns (small) at the slow corner, 9.28 and 9.33 ns at the fast one, measured before the release changes | `make synth` |
+| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,498,913 cells and 25.34 mm² with 73 macros (1,384,280 cells and 23.71 mm² as synthesized), on the tree before the last receive-path mends | `make synth` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have not been laid out | `make pnr` |
+| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.78 / 9.28 ns (large) and 4.56 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast), on the tree before the last receive-path mends | `make synth` |
 
 ## Build and test
 
@@ -117,9 +117,10 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of every unit but `dvr_outbuf` (`make pnr`),
+- a clean layout of every unit but `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` (`make pnr`),
+- the large build's area within its budget, and the mends of the open receive-path faults under Known issues,
 - a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
-- the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency`, `make sweep` and `make synth` figures on this tree.
+- the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency`, `make sweep` and `make synth` figures on this tree (`make synth` ran on the tree before the last receive-path mends).
 
 ## Repository layout
 
@@ -138,6 +139,15 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Failing tests
 - `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early.
+- `top_e2e.flush_chest_large`: the record of the packet closed by a signal loss in its header carries SCO 0 where the model, following the Interface page's rule (the last symbol reported before the loss run), gives 34 from header symbol 0, whose report lies only a few samples before the loss run. The design's close sample is not printed at the ports, so which side takes the wrong symbol is not settled. The cause-8 loss of the next packet that this case was written for is gone.
+- `top_e2e.flush_chest_small`: as `top_e2e.flush_chest_large`, SCO 0 against 43 and 74.
+- `top_e2e.slip_loss_small`: the record SCO of a narrow-mode packet closed by a signal loss is 158 and 220 where the model gives 115 and 161, on the old and the new RTL alike, which fits the design taking a later symbol report than the Interface page's rule allows. Not traced in the RTL.
+- `top_e2e.restart_mask_large`: the window unit still pushes a stale window after a `CTRL.CHAIN_MASK` change restarts the sample count (`no_pending_overwrite` fails). The timer is not mended yet.
+- `top_e2e.restart_mask_small`: as `top_e2e.restart_mask_large`.
+- `top_e2e.restart_narrow_large`: as `top_e2e.restart_mask_large`, with `CTRL.NARROW` changed.
+- `top_e2e.restart_narrow_small`: as `top_e2e.restart_narrow_large`.
+- `top_e2e.late_chain_mask_large`: the boundary age now stays inside the window checker's bound, but the packet detected again after the mask change reads a lower SINR than the model (133 against 144, 81 against 107) and one SCO differs by 70, because the design's late re-detection and the model's detection do not fall on the same set. The model's side of the re-detection has not been compared set by set.
+- `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 127, 91 and 74 against 144, 115 and 89).
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
 ### Coverage shortfalls and mutants
@@ -152,14 +162,23 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Rows M041 and M042 were added by hand during the chest rework, not drawn by the script.
 
 ### Missed targets and unfinished work
+- The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.34 mm² with macros against 25 mm² (1,498,913 cells, within 2.0 million). `make synth` fails on this miss. The figures are from the tree before the last receive-path mends, which change a few registers of the AGC, acquisition, chest and tracker.
+- A flush still withdraws a raised slip request without its acknowledge (`dvr_fft_win_timer`), against the front end's `a_request_held` and the window unit's `slip_stable`. No case shows it yet (`top_e2e.slip_loss_large` did not).
+- The DC estimates still learn a packet that is on air when the receiver is enabled, when reset ends, or when `CTRL.CHAIN_MASK` or `CTRL.NARROW` changes, and can then give extra records after it. No RTL change and no case yet.
+- A restart of the sample count does not flush a packet whose windows still wait to be read, and the writes start again at address 0 (found by reading the window unit, no case yet).
+- `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. `make offsets` restarted on this tree and has run 632 small-build packets: zero offsets have 6, 3 and 1 errors in 100 packets at 7, 8 and 9 dB, so their 10% PER lies below 7 dB and needs a point at 6 dB, and +200 kHz with +40 ppm has 12 and 3 errors in 100 at 6 and 7 dB (its 8 dB point is partial). The other settings have their 8-packet scans only, and the large build has not started. The run resumes from `dv/tb/top_targets/offsets_results.tsv`, and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - Only `dvr_outbuf` has a layout (clean, `make pnr`). The other 18 units have not been laid out: `dvr_coef_store` stopped in its macro placement until its core was made flatter and larger, and now runs through its floorplan, the run of `dvr_fft_win` was not finished, and the units whose RTL changed in the release work waited for it to settle. Detailed routing of `dvr_outbuf` alone took 2.5 hours on four cores of the shared machine.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the tree before this one, those of `make latency` and `make sweep` before its chest, noise-variance, front-end clipping and demapper changes, and `make synth` before the release changes. None of them has been rerun on this tree, because the layout and offset runs held the machine.
-- Hold slack before clock tree synthesis is negative at SRAM macro inputs (-0.67 ns slow, -0.24 ns fast), left to the hold repair after clock tree synthesis.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
+- A detection on noise that times out keeps its tail, and with it the hold of the DC estimates, until the next detection, because noise never falls 3 dB below its own locked level. A held estimate can be off after a gain change. No case covers it.
+- `top_e2e.flush_track` and `top_e2e.slip_loss_large` pass on the RTL before their mends too, so they do not show the faults they were written for. The unit cases `track.*_flush_pop` do.
+- `top_e2e.restart_history` (a disable instead of a mask change) does not show the stale window either.
+- `ACQ.FINE_FRACTION` is now taken at the detection, but no case writes it during acquisition.
+- With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
 - For a timeout record's coarse estimate the model does not follow the return towards the search gain 160 sets after a timeout, nor the restart that comes with it.
 - The post-detection SINR is 2 to 4 dB optimistic against the true channel, from channel-estimation error, in the model and the design alike, so the record comparison is not affected.
