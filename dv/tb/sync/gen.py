@@ -53,19 +53,10 @@ CASES = {
 }
 
 
-# Two strong paths 2 samples apart, the same draw of a 50 ns channel on every chain up to
-# a complex gain. Behind the first path the 1-bit filter's sidelobes pair up to half of
-# the largest pair 6 positions later in about one search in ten.
-TWO_PATH_TAPS = np.array([
-    [0.137 - 0.563j, -0.155 - 0.144j, 0.471 + 0.143j, 0.035 - 0.046j, 0.042 - 0.076j,
-     0.040 + 0.019j, -0.062 + 0.053j, 0.018 + 0.022j, -0.020 + 0.008j, -0.018 - 0.014j],
-    [-0.084 - 0.473j, -0.165 - 0.057j, 0.406 - 0.049j, 0.011 - 0.046j, 0.007 - 0.071j,
-     0.037 + 0.001j, -0.030 + 0.061j, 0.021 + 0.010j, -0.013 + 0.013j, -0.018 - 0.005j],
-    [0.548 - 0.511j, -0.065 - 0.265j, 0.407 + 0.490j, 0.070 - 0.025j, 0.100 - 0.051j,
-     0.030 + 0.048j, -0.105 + 0.013j, 0.004 + 0.037j, -0.027 - 0.006j, -0.009 - 0.028j],
-    [-0.261 - 0.942j, -0.346 - 0.084j, 0.813 - 0.177j, 0.013 - 0.095j, 0.000 - 0.146j,
-     0.074 - 0.006j, -0.048 + 0.129j, 0.045 + 0.017j, -0.023 + 0.028j, -0.038 - 0.006j],
-])
+# Two strong paths 2 samples apart (the model's two-path channel). Behind the first path
+# the 1-bit filter's sidelobes pair up to half of the largest pair 6 positions later in
+# about one search in ten.
+TWO_PATH_TAPS = cases.TWO_PATH_TAPS
 TWO_PATH_SNR = 38.6
 # Draws whose window the old last-path rule put 2 sets after the first path with four
 # and with two chains, among two that it placed well
