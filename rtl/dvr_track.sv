@@ -196,9 +196,15 @@ module dvr_track
   logic signed [EXP_CH_W-1:0] expected_im;
   job_t job;
 
-  // T1 of a tag starts a new packet there
-  assign clear_valid = flush_valid || (slot_done.valid && announced.kind == SYM_T1);
-  assign clear_tag   = flush_valid ? flush_tag : announced.tag;
+  // Pilot channels of a tag are cleared at its flush and at its next T1. A T1
+  // announced in the cycle of another tag's flush takes the clear, because
+  // the flushed tag's channels are cleared again at its own next T1, while a
+  // missed T1 would let the new packet use the last packet's channels.
+  logic start_valid;
+
+  assign start_valid = slot_done.valid && announced.kind == SYM_T1;
+  assign clear_valid = flush_valid || start_valid;
+  assign clear_tag   = start_valid ? announced.tag : flush_tag;
 
   dvr_track_pilots #(
       .NUM_CHAINS (NUM_CHAINS),

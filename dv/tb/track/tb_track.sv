@@ -262,6 +262,11 @@ module tb_track;
   int slip_step_at[MAX_SYMBOLS + 4];
   int slips_now;
   int tag_now = TAG;
+
+  // With +reuse a first packet on the same tag carries its pilots and pilot
+  // channels a quarter turn on, which leaves the tracker's outputs unchanged
+  // but makes any channel it keeps for the next packet wrong by 16,384.
+  bit turned = 1'b0;
   longint land_cycle[MAX_SYMBOLS];
 
   task automatic write_burst(input sym_kind_e kind, input int index, input int slips,
@@ -291,6 +296,12 @@ module tb_track;
                 turn = 2.0 * PI * PILOT_K[q] * slips / 64.0;
                 re = pilot_re[symbol][c][q] * $cos(turn) - pilot_im[symbol][c][q] * $sin(turn);
                 im = pilot_re[symbol][c][q] * $sin(turn) + pilot_im[symbol][c][q] * $cos(turn);
+                if (turned) begin
+                  real swap;
+                  swap = re;
+                  re   = -im;
+                  im   = swap;
+                end
                 bin_data[p].re = BIN_W'(round_bin(re));
                 bin_data[p].im = BIN_W'(round_bin(im));
               end
@@ -318,13 +329,17 @@ module tb_track;
       pilot_chan.noise_var = '0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
+          int re;
+          int im;
           if (mimo) begin
-            pilot_chan.data[s][c].re = CH_W'(mimo_re[p][s][c]);
-            pilot_chan.data[s][c].im = CH_W'(mimo_im[p][s][c]);
+            re = mimo_re[p][s][c];
+            im = mimo_im[p][s][c];
           end else begin
-            pilot_chan.data[s][c].re = (s == 0) ? CH_W'(legacy_re[p][c]) : '0;
-            pilot_chan.data[s][c].im = (s == 0) ? CH_W'(legacy_im[p][c]) : '0;
+            re = (s == 0) ? legacy_re[p][c] : 0;
+            im = (s == 0) ? legacy_im[p][c] : 0;
           end
+          pilot_chan.data[s][c].re = CH_W'(turned ? -im : re);
+          pilot_chan.data[s][c].im = CH_W'(turned ? re : im);
         end
       end
       @(posedge clk);
@@ -342,6 +357,7 @@ module tb_track;
 
   int period;
   bit stimulus_done;
+  int reuse;
   int flush_at;
   int flush_delay;
 
@@ -369,6 +385,26 @@ module tb_track;
       flush_sent = 1'b1;
     end else if (flush_sent && flush_offset >= 0) begin
       pkt.flush_valid = 1'b0;
+    end
+  end
+
+  // With +reuse the second packet's T1 is announced in the cycle in which
+  // another tag is flushed
+  bit other_armed = 1'b0;
+  bit other_sent = 1'b0;
+  bit other_done = 1'b0;
+
+  always @(negedge clk) begin
+    if (other_sent) begin
+      pkt.flush_valid = 1'b0;
+      other_sent = 1'b0;
+    end else if (other_armed && done.valid && done.data[25:23] == 3'(SYM_T1) &&
+                 done.tag == TAG_W'(tag_now)) begin
+      pkt.flush_valid = 1'b1;
+      pkt.flush_tag = TAG_W'(tag_now + 1);
+      other_armed = 1'b0;
+      other_sent = 1'b1;
+      other_done = 1'b1;
     end
   end
 
@@ -437,6 +473,7 @@ module tb_track;
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = 0;
     if (!$value$plusargs("flush_delay=%d", flush_delay)) flush_delay = 20;
     if (!$value$plusargs("flush_offset=%d", flush_offset)) flush_offset = -1;
+    if (!$value$plusargs("reuse=%d", reuse)) reuse = 0;
     for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
     repeat (10) @(posedge clk);
     #1;
@@ -484,8 +521,33 @@ module tb_track;
       #1;
     end
 
+    // A packet that ends without a flush, then the full packet on the same tag
+    if (reuse > 0) begin
+      turned = 1'b1;
+      run_packet(reuse);
+      turned = 1'b0;
+      while (free_count != 4'd8) begin
+        @(posedge clk);
+        #1;
+      end
+      repeat (100) @(posedge clk);
+      #1;
+      if (corrections != reuse) begin
+        fail($sformatf("%0d corrections on the first packet, expected %0d", corrections, reuse));
+      end
+      corrections = 0;
+      figures = 0;
+      for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
+      pulse_nco_clear();
+      repeat (100) @(posedge clk);
+      #1;
+      other_armed = 1'b1;
+    end
+
     run_packet(num_symbols);
     repeat (400) @(posedge clk);
+    if (reuse > 0 && !other_done) fail("no flush of another tag at the second T1");
+    if (reuse > 0) $display("tag %0d flushed in the cycle of the second T1", (tag_now + 1) % 4);
     stimulus_done = 1'b1;
   end
 
@@ -517,17 +579,19 @@ module tb_track;
   end
 
   // Chest stand-in: reads and releases the training slots
+  // Queued slots are kept as tag x 8 + slot, and a flush drops its own tag's
   int   chest_slots[$];
   logic chest_busy;
   int   chest_bin;
   int   chest_slot;
+  int   chest_tag;
 
   always @(posedge clk) begin
     if (rst_n && done.valid) begin
       logic [2:0] kind;
       kind = done.data[25:23];
       if (kind != 3'(SYM_HDR) && kind != 3'(SYM_DATA))
-        chest_slots.push_back(int'(done.data[30:28]));
+        chest_slots.push_back(8 * int'(done.tag) + int'(done.data[30:28]));
     end
   end
 
@@ -536,12 +600,14 @@ module tb_track;
       chest_busy <= 1'b0;
       chest_bin  <= 0;
     end else if (pkt.flush_valid) begin
-      chest_busy <= 1'b0;
-      chest_slots.delete();
+      if (chest_tag == int'(pkt.flush_tag)) chest_busy <= 1'b0;
+      chest_slots = chest_slots.find(entry) with (entry / 8 != int'(pkt.flush_tag));
     end else if (!chest_busy && chest_slots.size() > 0) begin
       chest_busy <= 1'b1;
       chest_bin  <= 0;
-      chest_slot <= chest_slots.pop_front();
+      chest_slot <= chest_slots[0] % 8;
+      chest_tag  <= chest_slots[0] / 8;
+      chest_slots.pop_front();
     end else if (chest_busy && chest_rd.req_ready) begin
       chest_bin <= chest_bin + 1;
       if (chest_bin == FFT_SIZE - 1) chest_busy <= 1'b0;
@@ -559,6 +625,7 @@ module tb_track;
   logic det_busy;
   int det_bin;
   int det_slot;
+  int det_tag;
   int det_gap;
 
   always @(posedge clk) begin
@@ -579,12 +646,14 @@ module tb_track;
       det_bin  <= 0;
       det_gap  <= 0;
     end else if (pkt.flush_valid) begin
-      det_busy <= 1'b0;
-      det_slots.delete();
+      if (det_tag == int'(pkt.flush_tag)) det_busy <= 1'b0;
+      det_slots = det_slots.find(entry) with (entry / 8 != int'(pkt.flush_tag));
     end else if (!det_busy && det_slots.size() > 0) begin
       det_busy <= 1'b1;
       det_bin  <= 0;
-      det_slot <= det_slots.pop_front();
+      det_slot <= det_slots[0] % 8;
+      det_tag  <= det_slots[0] / 8;
+      det_slots.pop_front();
     end else if (det_busy && det_gap > 0) begin
       det_gap <= det_gap - 1;
     end else if (det_busy && det_rd.req_ready) begin
@@ -662,7 +731,7 @@ module tb_track;
       if (abs_real(ramp_error) > RAMP_TOL) begin
         fail($sformatf("symbol %0d ramp %0d, reference %f", m, $signed(corr_ramp), exp_ramp[m]));
       end
-      det_slots.push_back(slot_of[m]);
+      det_slots.push_back(8 * int'(corr_tag) + slot_of[m]);
       corrections++;
     end
 
