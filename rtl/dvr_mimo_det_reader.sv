@@ -288,11 +288,13 @@ module dvr_mimo_det_reader
 
   // Vectors of a flushed tag that were read before the flush are counted per
   // tag and dropped as they reach the head, because entries of other tags
-  // may sit in front of them.
+  // may sit in front of them. A head whose tag is flushed in this very cycle
+  // is dropped at once, so the detector never takes it.
   logic [VEC_COUNT_W-1:0] queued[MAX_PACKETS];
   logic [VEC_COUNT_W-1:0] doomed[MAX_PACKETS];
 
-  assign vec_drop = vec_out_valid && doomed[vec_head.side.job.tag] != '0;
+  assign vec_drop = vec_out_valid && (doomed[vec_head.side.job.tag] != '0 ||
+      (pkt.flush_valid && pkt.flush_tag == vec_head.side.job.tag));
   assign vec_pop  = vec_out_valid && (vec_ready || vec_drop);
 
   always_ff @(posedge clk) begin

@@ -64,9 +64,14 @@ module dvr_mimo_det_chk
   a_vector_room :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> vec_in_ready);
 
-  // A waiting vector stays unless its tag is flushed
+  // A waiting vector stays unless its tag is flushed, which withdraws it at once
   a_y_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) y_valid && !y_ready && !y_flushed |=> y_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    y_valid && !y_ready && !y_flushed |=> y_valid || y_flushed);
+
+  // No vector is taken in the cycle that flushes its tag
+  a_take_live :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !y_flushed);
 
   // Rows of the vector's own packet and pass, and only rows that prep has written
   a_row_pass :

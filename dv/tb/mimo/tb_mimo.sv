@@ -254,6 +254,7 @@ module tb_mimo;
     if (!$value$plusargs("pilots=%d", pilots)) pilots = 1;
     if (!$value$plusargs("rowtrace=%d", row_trace)) row_trace = 0;
     if (!$value$plusargs("contend=%d", contend)) contend = 0;
+    if (!$value$plusargs("flush_on_take=%d", flush_on_take)) flush_on_take = 0;
     fd = $fopen({dir, "/packets.txt"}, "r");
     if (fd == 0) fail("cannot open packets.txt");
     while (!$feof(
@@ -1022,8 +1023,15 @@ module tb_mimo;
       det_reads++;
   end
 
+  // With +flush_on_take the flush lands in a cycle in which the detector
+  // would take a vector of the flushed tag
+  int flush_on_take;
+
   task automatic drive_flush(int number, int after);
     while (det_reads < after) @(negedge clk);
+    if (flush_on_take != 0) begin
+      while (!(u_det.take && u_det.y_tag == TAG_W'(number % 4))) @(negedge clk);
+    end
     #1;
     pkt.flush_valid = 1'b1;
     pkt.flush_tag = TAG_W'(number % 4);
