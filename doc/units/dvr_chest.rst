@@ -17,7 +17,10 @@ their symbol index, 0 to 3) and the parameters from ``pkt.param_valid`` are reco
 as they arrive, so a packet's symbols may come in while the previous packet is still being
 estimated. A flush of a tag clears its record and removes it from the queue, and if it is the
 packet in progress we drop everything in flight and go back to idle without releasing
-anything (the buffer frees the slots itself).
+anything (the buffer frees the slots itself). The flush already counts in its own cycle. A
+T1 completion of the tag announced in that cycle is not queued, and a packet at the head of
+the queue whose tag is flushed in that cycle does not start its sum pass, because its slots
+are free from the next cycle on.
 
 The work for one packet runs in these steps:
 
@@ -497,6 +500,12 @@ cycles, so that the chest waits for its grants. In the ``contend_last`` cases bo
 ask in every cycle in which a read of the chest asks for priority, so that every such read
 meets two other requests. The bench counts these reads and fails if there is none, or if one
 of them met no other request.
+
+The ``flush_t1`` and ``flush_t2`` cases flush the first two or three packets 0, 1 and 2
+cycles after the FD buffer announces their T1 or T2 slot, one offset per packet. The flush
+then meets the T1 push into the packet queue and, for T2, the move to the sum pass in the
+same cycle. The bench fails on any beat or SNR report of a flushed packet, the FD buffer's
+checker fails on any read of a freed slot, and the later packets must match as usual.
 
 Results of ``python3 dv/run_tests.py chest``:
 
