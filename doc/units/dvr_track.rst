@@ -97,7 +97,11 @@ k = -21, -7, 7, 21) and ``data[s][c]`` the channel of stream s on chain c. ``rea
 high, so the same transfers can go to the prep unit. The first set of a tag is taken as the
 legacy estimate, of which only stream 0 is used, and the second as the MIMO estimate, whose
 ``nss_m1`` gives the number of streams. Header symbols wait for the legacy set and data
-symbols for the MIMO set. The T1 slot of a tag and a flush of the tag clear both sets.
+symbols for the MIMO set. The T1 slot of a tag and a flush of the tag clear both sets. The
+two share one clear, and when a T1 is announced in the cycle in which another tag is flushed,
+the T1 takes it. The flushed tag's sets then stay until its own next T1, which is harmless
+because no job of that tag is left to use them. A missed T1 clear would let the new packet's
+legacy set go to the MIMO bank and its header be tracked against the last packet's channels.
 
 Measurement
 -----------
@@ -277,7 +281,10 @@ Flush
 
 A flush of a tag marks its queued symbols dead, clears its pilot sets and, if the symbol in
 work belongs to it, stops the reads, waits for the reads already granted and drops the
-result. No slot of a flushed tag is released, because the FD buffer frees it itself.
+result. No slot of a flushed tag is released, because the FD buffer frees it itself. The
+flush counts in its own cycle. A symbol of the tag announced in that cycle is queued dead,
+and a queue head of the tag is not started as a job in that cycle, because its slot is free
+from the next cycle on.
 
 Latency and throughput
 ----------------------
@@ -461,11 +468,17 @@ Cases with many symbols also check the mean of the last quarter of the packet ag
 applied offsets, within 20 units (24 Hz) for the CFO and 25 units (1.5 ppm) for the SCO. The
 reference itself jitters by 25 to 38 units per symbol in these cases. Every case checks the
 latency, the tags of each correction, the record slip count, that the NCO output equals the
-frequency figure and that all slots are free at the end. The two flush cases flush the tag
-while a symbol is in work, once during its pilot reads and once during the measurement, and
-then run the whole packet again on the next tag. They check that the flushed symbol gives no
-correction, that no slot stays held, that the NCO output returns to 0 and that the new
-packet matches the reference from its first symbol.
+frequency figure and that all slots are free at the end. The flush cases flush the tag
+around a symbol and then run the whole packet again on the next tag. They check that the
+flushed symbol gives no correction, that no slot stays held, that the NCO output returns to 0
+and that the new packet matches the reference from its first symbol. The ``*_flush_announce``,
+``*_flush_pop`` and ``*_flush_started`` cases place the flush 0, 1 and 2 cycles after the FD
+buffer announces the symbol, so that it meets the push into the queue, the pop into a job and
+the first pilot read. The ``*_t1_other_flush`` cases first run a short packet whose pilots and
+pilot channels are turned by a quarter turn, which leaves the outputs unchanged, and end it
+without a flush. The full packet then follows on the same tag, and another tag is flushed in
+the cycle in which its T1 is announced. A tracker that kept the short packet's channels is
+off by 16,384 on the first header symbol.
 
 The bench also writes every correction, record figure and slip request to ``trace.txt`` in
 the case's folder, so that two versions of the design can be compared case by case. The
@@ -494,6 +507,15 @@ cases.
      - 2 chains, 480 symbols at +40 and -40 ppm
    * - ``large_4ss_flush_reads``, ``small_2ss_flush_measure``
      - Flush 5 cycles after data symbol 4 lands, and 30 cycles after data symbol 7 lands
+   * - ``large_4ss_flush_announce``, ``small_2ss_flush_announce``
+     - Flush in the cycle in which data symbol 4 (7) is announced
+   * - ``large_4ss_flush_pop``, ``small_2ss_flush_pop``
+     - Flush one cycle after data symbol 4 (7) is announced, when the tracker would pop it
+   * - ``large_1ss_flush_started``, ``small_1ss_flush_started``
+     - Flush two cycles after data symbol 5 (3) is announced, with its job started
+   * - ``large_4ss_t1_other_flush``, ``small_2ss_t1_other_flush``
+     - A packet of 2 header and 4 data symbols, then one of 40 data symbols on the same tag with tag 3 flushed in the
+       cycle of their T1
    * - ``large_4ss_hold``
      - 60 symbols with ``figure_hold`` high over symbols 30 to 35: no figures come out and the
        outputs keep those of symbol 29, later figures match the reference
