@@ -93,9 +93,12 @@ that tag without releasing its slot (the FD buffer frees it), and discards what 
 inside. Vectors and rows of other tags can sit in front of the flushed ones, so the reader and
 the core each count their entries per tag. On a flush the count becomes the number still to be
 dropped, and entries of that tag are removed without a handshake as they reach the head of the
-vector FIFO or the output FIFO. A soft symbol of the flushed tag that is waiting on
-``soft_out`` is withdrawn in the flush cycle itself. No mean SINR is reported for a flushed
-symbol.
+vector FIFO or the output FIFO. No mean SINR is reported for a flushed symbol.
+
+The flush counts in its own cycle. A slot of the tag announced in that cycle is queued dead,
+a strobe of the tag is not queued, a head slot of the tag does not start its reads, and a vector or soft symbol of
+the tag at the head of its FIFO is withdrawn at once. The core therefore never takes a vector
+in the cycle that flushes its tag.
 
 Ports
 -----
@@ -367,7 +370,9 @@ other while prep writes the legacy rows, so the data symbols wait in the queues 
 rows arrive. The MIMO pass starts once the detector has taken the last header vector, while
 the header rows are still in the pipeline. The flush cases (``+flush=3``) flush every third
 packet after 4 to 43 reads of its first data symbol, when the second data slot and usually its
-strobe are queued, vectors wait in the reader and rows in the core. After a flush the bench
+strobe are queued, vectors wait in the reader and rows in the core. The ``flush_take`` cases
+(``+flush=2 +flush_on_take=1``) flush every second packet, after its reads have started, in a
+cycle in which the core would take a vector of that packet. After a flush the bench
 sends no more bursts of that packet and fails on any soft symbol or mean SINR of it. The
 contention cases (``+contend``) open every packet with a training slot, which a chest
 stand-in reads at random bins on every cycle until the packet is done, so the detector gets
@@ -413,7 +418,8 @@ give the same trace as the earlier datapath in all twelve cases.
 
 The checker ``dv/chk/dvr_mimo_det_chk.sv`` asserts that the head slot and the head strobe name
 the same symbol, that FD data returns two cycles after every read into a vector FIFO with room,
-that a vector is only taken with rows of its own tag and pass, that only written rows are read
+that a vector is only taken with rows of its own tag and pass and never in the cycle that
+flushes its tag, that only written rows are read
 and the output FIFO space was reserved, the output handshake (which only a flush of the waiting
 symbol's tag may end), that nothing of a flushed tag leaves until a vector of that tag is
 taken again, that the subcarriers of a symbol are taken in order, that the rows of a
@@ -442,5 +448,5 @@ overflows and that a flush kills exactly the entries of its tag.
      - 4,608
      - 4,608
    * - Flushes
-     - 9
-     - 5
+     - 17
+     - 13
