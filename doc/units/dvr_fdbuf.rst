@@ -59,7 +59,10 @@ already belong to a new symbol.
 
 ``pkt.flush_valid`` frees every slot of ``pkt.flush_tag`` in the next cycle, whether it is
 filling or held. A burst of that tag that is on its way, including one whose first bin
-arrives in the flush cycle, is dropped to its end.
+arrives in the flush cycle, is dropped to its end. A slot of the tag that would complete in
+the flush cycle neither completes nor is announced. A completion announced before the flush
+can still be shown on ``done`` in the flush cycle, because ``done`` holds the lowest pending
+announcement, so every reader must ignore an announcement of a tag flushed in the same cycle.
 
 Slot information
 ----------------
