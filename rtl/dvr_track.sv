@@ -196,15 +196,12 @@ module dvr_track
   logic signed [EXP_CH_W-1:0] expected_im;
   job_t job;
 
-  // Pilot channels of a tag are cleared at its flush and at its next T1. A T1
-  // announced in the cycle of another tag's flush takes the clear, because
-  // the flushed tag's channels are cleared again at its own next T1, while a
-  // missed T1 would let the new packet use the last packet's channels.
-  logic start_valid;
-
-  assign start_valid = slot_done.valid && announced.kind == SYM_T1;
-  assign clear_valid = flush_valid || start_valid;
-  assign clear_tag   = start_valid ? announced.tag : flush_tag;
+  // Pilot channels of a tag are cleared at its T1 only. A flush leaves them,
+  // because no job of the flushed tag is left to use them and its next T1
+  // clears them. A clear in the flush cycle would also drop a set of another
+  // tag that completes in that cycle, or miss a T1 announced in it.
+  assign clear_valid = slot_done.valid && announced.kind == SYM_T1;
+  assign clear_tag   = announced.tag;
 
   dvr_track_pilots #(
       .NUM_CHAINS (NUM_CHAINS),
@@ -396,9 +393,11 @@ module dvr_track
   logic nco_enable;
 
   logic new_packet;
+  logic loop_start;
   logic switching;
 
   assign new_packet = !loop_valid || loop_tag != head.tag || (head.kind == SYM_HDR && head.index == '0);
+  assign loop_start = job_start && new_packet;
 
   // Header symbol 0 still runs at the coarse frequency, 112 samples after the
   // middle of T1 and T2, while the NCO's phase jump with the fine correction
@@ -666,7 +665,7 @@ module dvr_track
       origin <= LEGACY_EPOCH;
       nco_enable <= 1'b0;
     end else begin
-      if (state == JOB_IDLE && queue_pop && !head_dead && new_packet) begin
+      if (loop_start) begin
         loop_valid <= 1'b1;
         loop_tag <= head.tag;
         loop_mimo <= 1'b0;
@@ -702,8 +701,10 @@ module dvr_track
         last_drop   <= 1'b1;
       end
 
+      // A flush of the loop's old tag must not undo a new packet's start in the
+      // same cycle. The flushed tag's own head is never started in its flush cycle.
       if (nco_clear) nco_enable <= 1'b0;
-      if (flush_valid && loop_tag == flush_tag) begin
+      if (flush_valid && loop_tag == flush_tag && !loop_start) begin
         loop_valid <= 1'b0;
         nco_enable <= 1'b0;
       end

@@ -97,10 +97,10 @@ k = -21, -7, 7, 21) and ``data[s][c]`` the channel of stream s on chain c. ``rea
 high, so the same transfers can go to the prep unit. The first set of a tag is taken as the
 legacy estimate, of which only stream 0 is used, and the second as the MIMO estimate, whose
 ``nss_m1`` gives the number of streams. Header symbols wait for the legacy set and data
-symbols for the MIMO set. The T1 slot of a tag and a flush of the tag clear both sets. The
-two share one clear, and when a T1 is announced in the cycle in which another tag is flushed,
-the T1 takes it. The flushed tag's sets then stay until its own next T1, which is harmless
-because no job of that tag is left to use them. A missed T1 clear would let the new packet's
+symbols for the MIMO set. The T1 slot of a tag clears both sets of that tag. A flush does
+not clear them, because no job of the flushed tag is left to use them and its next T1 clears
+them anyway. A clear at the flush would also drop a set of another tag completing in the
+flush cycle, or hide a T1 announced in it. A missed T1 clear would let the new packet's
 legacy set go to the MIMO bank and its header be tracked against the last packet's channels.
 
 Measurement
@@ -252,7 +252,8 @@ NCO and record
 
 ``nco_correction`` follows ``freq`` while the loop owns the NCO. ``nco_clear`` sets it to 0
 until the next packet's first header symbol, so a new packet acquires with only its own
-coarse and fine estimate. A flush of the loop's tag does the same. The record's CFO is the
+coarse and fine estimate. A flush of the loop's tag does the same, except in the cycle in
+which the loop starts on a new packet of another tag. The record's CFO is the
 acquisition frequency plus ``figure_cfo``, in fs / 2^24 as the Interface page gives it.
 ``figure_slips`` counts +1 per insert, which is the record's sign, while the tags count -1
 per insert. Note that the reference model counts slips with the sign of the tags.
@@ -279,12 +280,12 @@ reference model any closer, so the tracker sends them at once.
 Flush
 -----
 
-A flush of a tag marks its queued symbols dead, clears its pilot sets and, if the symbol in
-work belongs to it, stops the reads, waits for the reads already granted and drops the
-result. No slot of a flushed tag is released, because the FD buffer frees it itself. The
-flush counts in its own cycle. A symbol of the tag announced in that cycle is queued dead,
-and a queue head of the tag is not started as a job in that cycle, because its slot is free
-from the next cycle on.
+A flush of a tag marks its queued symbols dead, ends the loop if it belongs to that tag
+and, if the symbol in work belongs to it, stops the reads, waits for the reads already
+granted and drops the result. No slot of a flushed tag is released, because the FD buffer
+frees it itself. The flush counts in its own cycle. A symbol of the tag announced in that
+cycle is queued dead, and a queue head of the tag is not started as a job in that cycle,
+because its slot is free from the next cycle on.
 
 Latency and throughput
 ----------------------
@@ -474,11 +475,16 @@ flushed symbol gives no correction, that no slot stays held, that the NCO output
 and that the new packet matches the reference from its first symbol. The ``*_flush_announce``,
 ``*_flush_pop`` and ``*_flush_started`` cases place the flush 0, 1 and 2 cycles after the FD
 buffer announces the symbol, so that it meets the push into the queue, the pop into a job and
-the first pilot read. The ``*_t1_other_flush`` cases first run a short packet whose pilots and
-pilot channels are turned by a quarter turn, which leaves the outputs unchanged, and end it
-without a flush. The full packet then follows on the same tag, and another tag is flushed in
-the cycle in which its T1 is announced. A tracker that kept the short packet's channels is
-off by 16,384 on the first header symbol.
+the first pilot read. The ``*_other_flush`` cases first run a short packet and end it
+without a flush. A full packet follows, and another tag is flushed in a cycle in which the
+tracker starts on that packet. In the ``*_t1_other_flush`` cases the full packet uses the same tag and the
+flush meets its T1. The short packet's pilots and pilot channels are turned by a quarter turn
+there, which leaves the outputs unchanged, so a tracker that kept the short packet's channels
+is off by 16,384 on the first header symbol. In the ``*_legacy_other_flush``,
+``*_mimo_other_flush`` and ``*_start_other_flush`` cases the full packet uses the next tag,
+the short packet's tag is flushed, and the flush meets the last beat of the legacy or MIMO
+pilot set or the start of header symbol 0. A lost set stalls the tracker, and a loop undone
+at its start gives an NCO output that differs from the frequency figure.
 
 The bench also writes every correction, record figure and slip request to ``trace.txt`` in
 the case's folder, so that two versions of the design can be compared case by case. The
@@ -514,8 +520,15 @@ cases.
    * - ``large_1ss_flush_started``, ``small_1ss_flush_started``
      - Flush two cycles after data symbol 5 (3) is announced, with its job started
    * - ``large_4ss_t1_other_flush``, ``small_2ss_t1_other_flush``
-     - A packet of 2 header and 4 data symbols, then one of 40 data symbols on the same tag with tag 3 flushed in the
-       cycle of their T1
+     - A packet of 2 header and 4 data symbols on tag 2, then one of 40 data symbols on the
+       same tag, with tag 3 flushed in the cycle of its T1
+   * - ``large_4ss_legacy_other_flush``, ``small_2ss_legacy_other_flush``
+     - The same two packets on tags 2 and 3, with tag 2 flushed as the last legacy pilot beat
+       of tag 3 is taken
+   * - ``large_3ss_mimo_other_flush``, ``small_2ss_mimo_other_flush``
+     - As above, with the flush on the last MIMO pilot beat
+   * - ``large_4ss_start_other_flush``, ``small_2ss_start_other_flush``
+     - As above, with the flush in the cycle in which header symbol 0 of tag 3 starts
    * - ``large_4ss_hold``
      - 60 symbols with ``figure_hold`` high over symbols 30 to 35: no figures come out and the
        outputs keep those of symbol 29, later figures match the reference

@@ -358,6 +358,8 @@ module tb_track;
   int period;
   bit stimulus_done;
   int reuse;
+  int handover;
+  int first_symbols;
   int flush_at;
   int flush_delay;
 
@@ -405,6 +407,42 @@ module tb_track;
       other_armed = 1'b0;
       other_sent = 1'b1;
       other_done = 1'b1;
+    end
+  end
+
+  // With +handover the second packet runs on the next tag, and the first
+  // packet's tag is flushed in the cycle in which the tracker starts the
+  // second packet's header symbol 0 (+handover_on=0), or takes the last beat
+  // of its legacy (1) or MIMO (2) pilot set
+  int handover_on;
+  bit handover_armed = 1'b0;
+  bit handover_sent = 1'b0;
+  bit handover_done = 1'b0;
+  bit handover_hit;
+
+  always_comb begin
+    case (handover_on)
+      1, 2: begin
+        handover_hit = pilot_chan.valid && pilot_chan.last &&
+            pilot_chan.tag == TAG_W'(tag_now) && (pilot_chan.nss_m1 != '0) == (handover_on == 2);
+      end
+      default: begin
+        handover_hit = u_dut.job_start && u_dut.head.kind == SYM_HDR && u_dut.head.index == '0 &&
+            u_dut.head.tag == TAG_W'(tag_now);
+      end
+    endcase
+  end
+
+  always @(negedge clk) begin
+    if (handover_sent) begin
+      pkt.flush_valid = 1'b0;
+      handover_sent = 1'b0;
+    end else if (handover_armed && handover_hit) begin
+      pkt.flush_valid = 1'b1;
+      pkt.flush_tag = TAG_W'(TAG);
+      handover_armed = 1'b0;
+      handover_sent = 1'b1;
+      handover_done = 1'b1;
     end
   end
 
@@ -474,6 +512,8 @@ module tb_track;
     if (!$value$plusargs("flush_delay=%d", flush_delay)) flush_delay = 20;
     if (!$value$plusargs("flush_offset=%d", flush_offset)) flush_offset = -1;
     if (!$value$plusargs("reuse=%d", reuse)) reuse = 0;
+    if (!$value$plusargs("handover=%d", handover)) handover = 0;
+    if (!$value$plusargs("handover_on=%d", handover_on)) handover_on = 0;
     for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
     repeat (10) @(posedge clk);
     #1;
@@ -521,10 +561,11 @@ module tb_track;
       #1;
     end
 
-    // A packet that ends without a flush, then the full packet on the same tag
-    if (reuse > 0) begin
-      turned = 1'b1;
-      run_packet(reuse);
+    // A packet that ends without a flush, then the full packet on the same or the next tag
+    first_symbols = reuse > 0 ? reuse : handover;
+    if (first_symbols > 0) begin
+      turned = reuse > 0;
+      run_packet(first_symbols);
       turned = 1'b0;
       while (free_count != 4'd8) begin
         @(posedge clk);
@@ -532,8 +573,9 @@ module tb_track;
       end
       repeat (100) @(posedge clk);
       #1;
-      if (corrections != reuse) begin
-        fail($sformatf("%0d corrections on the first packet, expected %0d", corrections, reuse));
+      if (corrections != first_symbols) begin
+        fail($sformatf("%0d corrections on the first packet, expected %0d", corrections,
+                       first_symbols));
       end
       corrections = 0;
       figures = 0;
@@ -541,13 +583,17 @@ module tb_track;
       pulse_nco_clear();
       repeat (100) @(posedge clk);
       #1;
-      other_armed = 1'b1;
+      other_armed = reuse > 0;
+      handover_armed = handover > 0;
+      if (handover > 0) tag_now = (TAG + 1) % MAX_PACKETS;
     end
 
     run_packet(num_symbols);
     repeat (400) @(posedge clk);
     if (reuse > 0 && !other_done) fail("no flush of another tag at the second T1");
     if (reuse > 0) $display("tag %0d flushed in the cycle of the second T1", (tag_now + 1) % 4);
+    if (handover > 0 && !handover_done) fail("no flush of the first tag at the second packet's start");
+    if (handover > 0) $display("tag %0d flushed as the tracker started tag %0d", TAG, tag_now);
     stimulus_done = 1'b1;
   end
 
