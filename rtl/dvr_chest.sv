@@ -805,7 +805,9 @@ module dvr_chest
     else if (pace != '0) pace <= pace - 1'b1;
   end
 
-  assign chmat.valid = queue_out_valid && (out_pilot || pace == '0);
+  // A beat of a tag flushed in this cycle is withheld, so neither the prep nor
+  // the tracker's pilot store takes it
+  assign chmat.valid = queue_out_valid && (out_pilot || pace == '0) && !abort;
   assign chmat.data = queue_out.data;
   assign chmat.subcarrier = out_pilot ? SC_IDX_W'(queue_out.pos) :
       SC_IDX_W'(queue_out.pos - POS_W'(NUM_PILOT_SC));

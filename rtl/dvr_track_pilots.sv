@@ -12,7 +12,7 @@ module dvr_track_pilots
 
     dvr_chmat_if.dst pilot_chan,
 
-    // Packet start or flush of a tag
+    // T1 of a tag
     input logic             clear_valid,
     input logic [TAG_W-1:0] clear_tag,
 

@@ -20,7 +20,8 @@ packet in progress we drop everything in flight and go back to idle without rele
 anything (the buffer frees the slots itself). The flush already counts in its own cycle. A
 T1 completion of the tag announced in that cycle is not queued, and a packet at the head of
 the queue whose tag is flushed in that cycle does not start its sum pass, because its slots
-are free from the next cycle on.
+are free from the next cycle on. For the same reason the output beat of the packet in progress
+is withheld in its flush cycle, so neither prep nor the tracker's pilot store takes it.
 
 The work for one packet runs in these steps:
 

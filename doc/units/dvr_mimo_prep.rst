@@ -374,8 +374,8 @@ Flushes
 -------
 
 Prep has no flush input. A subcarrier that is inside prep when its tag is flushed goes on
-through every stage, and its rows are written with its tag. This includes a beat that the
-chest still hands over in the flush cycle itself. The detector has dropped the tag
+through every stage, and its rows are written with its tag. The chest withholds its beat in
+the flush cycle itself, so nothing of the tag enters prep from then on. The detector has dropped the tag
 by then and never asks for those rows, and the next pass overwrites them. The chest stops
 sending a flushed pass, so prep can see a pass end without its last subcarrier. The store's
 row count then still belongs to the cut pass when the next pass starts.
