@@ -199,6 +199,11 @@ PNR_PARAMS_dvr_pkt_ctrl = NUM_CHAINS 4 NUM_STREAMS 4
 PNR_PARAMS_dvr_regs = NUM_CHAINS 4 NUM_STREAMS 4
 PNR_PARAMS_dvr_hdr = NUM_STREAMS 4
 PNR_PARAMS_dvr_payload = NUM_STREAMS 4
+# Past about 80,000 cells a unit is laid out at the small build's size
+PNR_PARAMS_dvr_chest = NUM_CHAINS 2 NUM_STREAMS 2
+PNR_PARAMS_dvr_sync = NUM_CHAINS 2
+PNR_PARAMS_dvr_mimo_det = NUM_CHAINS 2 NUM_STREAMS 2
+PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core makes
 # room for each row (five 703 um macros in each row of the coefficient store, two 703 um or
 # 685 um macros in the others). The coefficient store's macros take most of its area, so
