@@ -37,16 +37,26 @@ module dvr_fft_win
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH) + 1;
 
-  // Write side
+  // Write side. The sample index restarts with the other counts, but the
+  // buffer address runs on, so that windows still waiting to be read are not
+  // overwritten any sooner than without the restart.
   logic [INDEX_W-1:0] write_index;
+  logic [ ADDR_W-1:0] address_offset;
+  logic [ ADDR_W-1:0] write_address;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || index_clear) begin
+    if (!rst_n) begin
       write_index <= '0;
+      address_offset <= '0;
+    end else if (index_clear) begin
+      write_index <= '0;
+      address_offset <= write_address + ADDR_W'(samples.valid);
     end else if (samples.valid) begin
       write_index <= write_index + 1'b1;
     end
   end
+
+  assign write_address = write_index[ADDR_W-1:0] + address_offset;
 
   // Buffer per chain
   logic    [NUM_CHAINS-1:0]             rd_en;
@@ -62,7 +72,7 @@ module dvr_fft_win
         .clk    (clk),
         .rst_n  (rst_n),
         .wr_en  (samples.valid),
-        .wr_addr(write_index[ADDR_W-1:0]),
+        .wr_addr(write_address),
         .wr_data(samples.data[c]),
         .rd_en  (rd_en[c]),
         .rd_addr(rd_addr[c]),
@@ -76,8 +86,11 @@ module dvr_fft_win
   logic       [  EXP_W-1:0] level_exponent;
   logic                     readers_idle;
   logic                     queue_full;
+  logic                     restart_drop;
+  logic       [  TAG_W-1:0] restart_drop_tag;
   logic                     push;
   logic       [ ADDR_W-1:0] push_base;
+  logic       [ ADDR_W-1:0] push_address;
   burst_tag_t               push_tag;
   logic       [  EXP_W-1:0] push_exponent;
   /* verilator lint_off UNUSEDSIGNAL */  // watched by the bound checker
@@ -90,6 +103,9 @@ module dvr_fft_win
   dvr_fft_win_timer u_timer (
       .clk                (clk),
       .rst_n              (rst_n),
+      .index_clear        (index_clear),
+      .restart_drop       (restart_drop),
+      .restart_drop_tag   (restart_drop_tag),
       .sample_valid       (samples.valid),
       .write_index        (write_index),
       .boundary_valid     (boundary.valid),
@@ -124,6 +140,8 @@ module dvr_fft_win
       .placing            (placing)
   );
 
+  assign push_address = push_base + address_offset;
+
   always_comb begin
     overrun.data = '0;
     overrun.data[1:0] = overrun_reason;
@@ -143,8 +161,11 @@ module dvr_fft_win
 
   // Level pass over T1, all chains at once
   logic              level_rd_en;
+  logic [ADDR_W-1:0] level_base;
   logic [ADDR_W-1:0] level_rd_addr;
   logic              level_busy;
+
+  assign level_base = window_start[ADDR_W-1:0] + address_offset;
 
   dvr_fft_win_level #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -152,7 +173,7 @@ module dvr_fft_win
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (level_start),
-      .base    (window_start[ADDR_W-1:0]),
+      .base    (level_base),
       .rd_data (rd_data),
       .rd_en   (level_rd_en),
       .rd_addr (level_rd_addr),
@@ -169,6 +190,7 @@ module dvr_fft_win
   burst_tag_t                   queue_tag       [QUEUE_DEPTH];
   logic       [      EXP_W-1:0] queue_exponent  [QUEUE_DEPTH];
   logic       [QUEUE_DEPTH-1:0] queue_live;
+  logic       [QUEUE_DEPTH-1:0] queue_dead;
   logic       [QUEUE_PTR_W-1:0] queue_write;
   logic       [QUEUE_PTR_W-1:0] queue_read      [  NUM_PIPES];
   logic       [  NUM_PIPES-1:0] pipe_has_window;
@@ -178,6 +200,13 @@ module dvr_fft_win
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_queue_view
     assign pipe_has_window[p] = queue_read[p] != queue_write;
     assign pipe_full[p] = (queue_write - queue_read[p]) == QUEUE_PTR_W'(QUEUE_DEPTH);
+  end
+
+  // A flush, or the restart that closes the packet, kills its queued windows
+  // in the same cycle, so no reader starts one of them
+  for (genvar q = 0; q < QUEUE_DEPTH; q++) begin : g_queue_dead
+    assign queue_dead[q] = (pkt.flush_valid && (queue_tag[q].tag == pkt.flush_tag))
+                           || (restart_drop && (queue_tag[q].tag == restart_drop_tag));
   end
 
   assign queue_full   = |pipe_full;
@@ -190,7 +219,7 @@ module dvr_fft_win
       for (int p = 0; p < NUM_PIPES; p++) queue_read[p] <= '0;
     end else begin
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
-        if (pkt.flush_valid && (queue_tag[q].tag == pkt.flush_tag)) queue_live[q] <= 1'b0;
+        if (queue_dead[q]) queue_live[q] <= 1'b0;
       end
       if (push) begin
         queue_write <= queue_write + 1'b1;
@@ -204,7 +233,7 @@ module dvr_fft_win
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue_base[queue_write[QUEUE_PTR_W-2:0]] <= push_base;
+      queue_base[queue_write[QUEUE_PTR_W-2:0]] <= push_address;
       queue_tag[queue_write[QUEUE_PTR_W-2:0]] <= push_tag;
       queue_exponent[queue_write[QUEUE_PTR_W-2:0]] <= push_exponent;
     end
@@ -227,7 +256,7 @@ module dvr_fft_win
         .window_base    (queue_base[head]),
         .window_tag     (queue_tag[head]),
         .window_exponent(queue_exponent[head]),
-        .window_live    (queue_live[head]),
+        .window_live    (queue_live[head] && !queue_dead[head]),
         .hold           (level_busy),
         .advance        (pipe_advance[p]),
         .rd_en          (pipe_rd_en),

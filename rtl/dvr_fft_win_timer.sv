@@ -2,7 +2,8 @@
 // through the packet's windows in sample indices and push each one to the
 // read queue once its last sample is in the buffer, and windows after S1
 // wait for the packet parameters. A missing FD slot or a stale window stops
-// the packet with an overrun event.
+// the packet with an overrun event, and a flush or a restart of the sample
+// count stops it without one.
 module dvr_fft_win_timer
   import dvr_pkg::*;
 #(
@@ -11,6 +12,11 @@ module dvr_fft_win_timer
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Sample count restart
+    input  logic             index_clear,
+    output logic             restart_drop,
+    output logic [TAG_W-1:0] restart_drop_tag,
 
     // Buffer fill
     input logic               sample_valid,
@@ -86,6 +92,9 @@ module dvr_fft_win_timer
   logic        [  SYM_W-1:0] num_sym;
   logic                      short_gi;
   logic                      slip_pending;
+  logic                      slip_raised;
+  logic                      slip_due;
+  logic        [        1:0] left_air;
   logic        [INDEX_W-1:0] fill;
   logic        [INDEX_W-1:0] lead;
   logic                      complete;
@@ -147,12 +156,26 @@ module dvr_fft_win_timer
     endcase
   end
 
-  assign push = (state == PLACE) && complete && !queue_full && fd_slot_free && !flush_hit;
+  assign push = (state == PLACE) && complete && !queue_full && fd_slot_free && !flush_hit
+                && !index_clear;
   assign push_base = window_start[ADDR_W-1:0];
   assign push_tag = '{tag: tag, kind: kind, index: index, chain: '0, slips: slips};
   assign push_exponent = (kind == SYM_TRAIN || kind == SYM_DATA) ? legacy_exponent + 1'b1
                                                                    : legacy_exponent;
-  assign level_start = (state == LEVEL_WAIT) && complete && readers_idle && !flush_hit;
+  assign level_start = (state == LEVEL_WAIT) && complete && readers_idle && !flush_hit
+                       && !index_clear;
+
+  // A count restart closes the packet on air, which is the one being placed
+  // or one whose last window was queued in the two cycles before. Packet
+  // control flushes it about two cycles later, so we drop its queued windows
+  // at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) left_air <= '0;
+    else left_air <= {left_air[0], push && last_window};
+  end
+
+  assign restart_drop = index_clear && ((state != IDLE) || (left_air != '0));
+  assign restart_drop_tag = tag;
 
   // Control
   always_ff @(posedge clk) begin
@@ -175,7 +198,9 @@ module dvr_fft_win_timer
     end else begin
       overrun_valid <= 1'b0;
 
-      if (boundary_valid) begin
+      if (index_clear) begin
+        state <= IDLE;
+      end else if (boundary_valid) begin
         state <= LEVEL_WAIT;
         tag <= boundary_tag;
         kind <= SYM_T1;
@@ -247,7 +272,7 @@ module dvr_fft_win_timer
         short_gi <= param.short_gi;
       end
 
-      if (slip_valid && slip_ack) begin
+      if (slip_valid && slip_ack && !boundary_valid) begin
         slips <= slip_insert ? slips - 1'b1 : slips + 1'b1;
       end
     end
@@ -255,18 +280,25 @@ module dvr_fft_win_timer
 
   // Slips wait for the next guard. The set taken with the acknowledge is at
   // most one ahead of write_index, so we keep SLIP_LEAD samples clear of the
-  // next window.
+  // next window. A raised request holds until its acknowledge, across a flush
+  // too, because the front end may take it in any cycle. Only a count restart
+  // withdraws it, in the cycle in which the front end restarts as well.
   assign lead = window_start - write_index;
-  assign slip_valid = slip_pending && (state == PLACE) && (guard_before != '0)
-                      && (lead >= SLIP_LEAD) && (lead <= INDEX_W'(guard_before));
+  assign slip_due = slip_pending && (state == PLACE) && !flush_hit && (guard_before != '0)
+                    && (lead >= SLIP_LEAD) && (lead <= INDEX_W'(guard_before));
+  assign slip_valid = !index_clear && (slip_raised || slip_due);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slip_pending <= 1'b0;
+      slip_raised  <= 1'b0;
       slip_insert  <= 1'b0;
-    end else if (boundary_valid || flush_hit || (state == IDLE)) begin
+    end else if (index_clear || (slip_valid && slip_ack)) begin
       slip_pending <= 1'b0;
-    end else if (slip_valid && slip_ack) begin
+      slip_raised  <= 1'b0;
+    end else if (slip_valid) begin
+      slip_raised <= 1'b1;
+    end else if (boundary_valid || flush_hit || (state == IDLE)) begin
       slip_pending <= 1'b0;
     end else if (slip_request_valid && (slip_request_tag == tag) && !slip_pending) begin
       slip_pending <= 1'b1;

@@ -17,10 +17,13 @@ pipeline's burst reader with its output FIFO.
 Sample indices
 --------------
 
-The unit counts the sets that arrive on ``samples`` from reset in a 16-bit wrapping write
-index, and set n is written to address n mod 256 of every chain's buffer. Every position in
-this note is such a sample index. The counts do not depend on the mode: in narrow mode a set
-arrives every 6 cycles instead of 3, and nothing else changes.
+The unit counts the sets that arrive on ``samples`` in a 16-bit wrapping write index, and
+every position in this note is such a sample index. The index starts at 0 after reset and
+after every restart of the sample count (see Count restart below). Set n is written to
+address (n + A) mod 256 of every chain's buffer, where the address offset A is 0 after reset
+and is moved at each restart so that the buffer address simply runs on. The counts do not
+depend on the mode: in narrow mode a set arrives every 6 cycles instead of 3, and nothing else
+changes.
 
 The boundary event carries the index of the first sample of the T1 window in ``data[15:0]``,
 counted the same way by the sync unit, which sees the same derotated stream. The window start
@@ -143,36 +146,47 @@ the reads of T1 and T2 then end about 10 cycles before H1 is complete, so H1 is 
 long as the boundary comes no later than about 43 samples after the end of T1. Windows that complete
 while the timer waits for the header result are queued when it arrives, and the windows
 right behind them wait until this backlog is read, at 128 cycles per symbol. With the header
-result 620 cycles after the header, the worst of these took 381 cycles in normal mode and
-none was held in narrow mode, where the result comes before D0 is complete.
+result 540 cycles after the header, the worst of these took 301 cycles in normal mode (361
+with the result 60 cycles later). In narrow mode the result comes 490 cycles after the header,
+before D0 is complete, and no window is held.
 
 Buffer budget
 -------------
 
-A write of index n replaces index n - 256, which must not belong to a window that is still
-queued or being placed. The checker asserts this on every write. The header result usually
-arrives when the buffer holds about 100 samples since the end of S1. If the header result
-has not come when 200 samples have arrived since the end of S1 (about 840 cycles after the
-last header sample in normal mode), or a complete window cannot be queued for 200 samples,
-the timer stops the packet and raises the overrun event with reason 2, before any sample of
-that window can be overwritten.
+Every write replaces the sample written 256 writes earlier, which must not belong to a window
+that is still queued or being placed. The checker asserts this on every write, counting the
+writes since reset, so that the rule also holds across a restart of the sample count. The
+header result usually arrives when the buffer holds about 100 samples since the end of S1. If
+the header result has not come when 200 samples have arrived since the end of S1 (about 840
+cycles after the last header sample in normal mode), or a complete window cannot be queued for
+200 samples, the timer stops the packet and raises the overrun event with reason 2, before any
+sample of that window can be overwritten.
 
 Slips
 -----
 
 The tracker asks for a slip on ``slip_request`` (``data[0]`` set for an insert) with the
-packet's tag, and the timer holds one request. The request goes to the front end on
-``slip_valid`` and ``slip_insert`` only while the timer is placing a window that has a guard
-in front of it and the write index is between the start of that guard and 3 samples before
-the window. The front end executes it on the next set it forwards, which is at most one
-sample after the write index, so the slip always lands in the guard. A slip that comes during
-a window is therefore executed on the first sample of the next guard.
+packet's tag, and the timer holds one request. The request is raised to the front end on
+``slip_valid`` and ``slip_insert`` once the timer is placing a window that has a guard in front
+of it and the write index is between the start of that guard and 3 samples before the window.
+The front end executes it on the next set it forwards, which is at most one sample after the
+write index, so the slip always lands in the guard. A slip that comes during a window is
+therefore executed on the first sample of the next guard.
+
+A raised request holds, with the same ``slip_insert``, until ``slip_ack``. A flush of the
+packet's tag does not withdraw it, because the front end may take it in any cycle, so a slip
+can still be executed up to one set after the packet has been flushed. The flush only stops
+new requests: a request that is pending but not yet raised is dropped, also when the flush
+comes in the cycle in which the request would have been raised. Only a restart of the sample
+count withdraws a raised request, in the first cycle of ``index_clear``, which is also the
+cycle in which the front end restarts and drops the handshake.
 
 A drop removes one set, so later windows start one air sample later. An insert repeats one
 set, so they start one air sample earlier. The window positions in sample indices do not
 change, and every window placed after the acknowledge carries the new slip count. The count
 starts at 0 at the boundary. There is no slip between T1 and T2, because they have no guard
-between them, and a request that is still pending when the packet ends is dropped.
+between them, and a request that is still pending but not raised when the packet ends is
+dropped.
 
 FD slots and overrun
 --------------------
@@ -192,12 +206,35 @@ Reason        Raised when
 Flush and packet changes
 ------------------------
 
-A flush of the packet's tag on ``pkt`` stops the timer and drops a pending slip. Queued
-windows of that tag are marked dead, and a reader skips a dead window at the start of its next
+A flush of the packet's tag on ``pkt`` stops the timer and drops a slip request that is not
+raised yet. Queued windows of that tag are marked dead from the cycle of the flush on, and a
+reader skips a dead window at the start of its next burst, which may be the window's second
 burst. A burst that has started always finishes with its 64 samples and ``last``, because the
 FFT frames by burst. A new boundary restarts the timer for the new tag even while an older
 packet is being placed, and the old packet's queued windows are still read unless its tag is
 flushed. The level pass of the new packet waits until the queue is empty.
+
+Count restart
+-------------
+
+``index_clear`` is high while ``CTRL.ENABLE`` is clear and for two cycles at every write that
+changes ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK``. The write index is held at 0 meanwhile, so the
+set after it has index 0, as in the sync unit's count. The restart closes the packet on air
+with cause 7, and packet control flushes its tag about two cycles later. Because the packet's
+window positions are in the old count, we stop it already in the first cycle of
+``index_clear``:
+
+- the timer goes idle and queues no window, starts no level pass and raises no overrun for it
+  (a window that completes in that cycle is not queued);
+- its queued windows are marked dead as at a flush, so no reader starts one of them;
+- a raised slip request is withdrawn and a pending one dropped.
+
+The packet on air is the one the timer is placing, or the one whose last window was queued in
+the two cycles before the restart, because packet control counts that window two cycles
+later. Packets that have left the air finish. Their windows that still wait in the queue keep
+their buffer addresses, and since the write address runs on across the restart, they are
+overwritten no sooner than without it. The level pass of a packet that has just received its
+boundary may still run to its end, but its result is not used.
 
 Ports
 -----
@@ -217,9 +254,9 @@ Ports
      - Clock and synchronous active-low reset
    * - ``index_clear``
      - in
-     - Holds the write index at 0, driven while ``CTRL.ENABLE`` is clear and for two cycles
-       after a mode or chain-mask change, so that the index restarts together with the sync
-       unit's count
+     - Restart of the sample count, high while ``CTRL.ENABLE`` is clear and for two cycles
+       after a mode or chain-mask change. Holds the write index at 0 and stops the packet on
+       air
    * - ``samples``
      - ``dvr_sample_if.dst``
      - Derotated sample sets, with the front end's drops and repeats applied
@@ -234,7 +271,7 @@ Ports
      - Slip request from the tracker, ``data[0]`` 1 for an insert and 0 for a drop
    * - ``slip_valid``, ``slip_insert``
      - out
-     - Slip command to the front end, held until ``slip_ack``
+     - Slip command to the front end, held until ``slip_ack`` or a count restart
    * - ``slip_ack``
      - in
      - Front end executes the command in this cycle
@@ -256,10 +293,15 @@ Verification
 ------------
 
 The testbench in ``dv/tb/fft_win`` drives the unit with a front-end model that sends one set
-every 3 or 6 cycles and drops or repeats a set on a slip acknowledge as ``dvr_fe`` does. Real
+every 3 or 6 cycles and drops or repeats a set on a slip acknowledge as ``dvr_fe`` does. For a
+count restart it raises ``index_clear`` and sends no set until it falls, and its packet
+control flushes the closed packet two cycles after the restart starts. Real
 ``dvr_fft`` instances take the bursts, so FFT stalls reach the unit through ``ready``. ``gen.py``
 lays out packets, computes every window from the placement rule above and the packet layout of
 the air interface, and predicts where each slip lands and which exponent each packet gets.
+Where a flush or a restart meets a packet, it also predicts which bursts were started before
+it, from the cycle each window is queued and the 128 cycles a reader spends on a window, and
+it refuses a layout in which such a start lies within 12 cycles of the flush or restart.
 Every sample carries its own air index and chain (``re`` = index mod 4096, ``im`` = chain x
 1024 + index / 4096, as 12-bit codes), except the first 32 samples of T1 in the level case,
 which have exactly chosen energies. The testbench checks the tag, exponent and every sample of
@@ -270,12 +312,15 @@ the data bursts read, in every case without a flush or an overrun.
 Latency is taken from the arrival of a window's last sample to the FFT's last bin of the
 window's second burst. With ``+check_latency`` every window except T1, T2 and the header
 backlog described above must stay within 220 cycles. The bound checker ``dvr_fft_win_chk``
-asserts that no write overwrites a queued or pending window, that every executed slip lies in
-a guard clear of the next window, the queue and level-pass rules, and the burst framing and
-hold rules on each reader.
+asserts that no write overwrites a queued or pending window, that the buffer address runs on
+across a restart, that no window is queued during ``index_clear``, that every executed slip
+lies in a guard clear of the next window and that a raised slip request holds until its
+acknowledge unless ``index_clear`` is high, the queue and level-pass rules, and the burst
+framing and hold rules on each reader.
 
-Run all cases with ``python3 dv/run_tests.py fft_win``. All 16 cases pass, with the figures
-below.
+Run all cases with ``python3 dv/run_tests.py fft_win``. All 26 cases pass, with the figures
+below. The header result comes 540 cycles after the header in normal mode and 490 in narrow
+mode unless the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -287,7 +332,7 @@ below.
      - Worst latency
      - T1 latency
    * - ``streams_large``, ``_narrow``
-     - 1, 2 and 4 streams, both guards, header result 620 cycles after the header
+     - 1, 2 and 4 streams, both guards
      - 280
      - 215
      - 374, 494
@@ -297,7 +342,7 @@ below.
      - 215
      - 374, 494
    * - ``header_large``, ``header_small_narrow``
-     - header result 30, 620 and 680 cycles after the header
+     - header result 30 cycles after the header, at the usual time and 60 cycles later
      - 148, 74
      - 215
      - 374, 494
@@ -328,6 +373,30 @@ below.
      - 168, 76
      - not checked
      - not checked
+   * - ``late_boundary_large``, ``_narrow``, ``late_boundary_small``, ``_narrow``
+     - boundary ages 194 to 196 samples
+     - 100, 50
+     - not checked
+     - not checked
+   * - ``restart_due_large``, ``restart_due_small_narrow``
+     - count restart above index 32,768 in the cycle D3 completes, for 40 cycles (a disable)
+       and for 2 cycles (a mode change), then a clean packet in the new count
+     - 68, 34
+     - 215
+     - 374, 494
+   * - ``restart_queue_large``, ``restart_queue_small_narrow``
+     - late header results queue D0 and D1 together. A restart closes the first packet while
+       D0 is read and D1 waits, and a second restart comes after the next packet has left the
+       air with the same backlog, whose D1 lies at buffer addresses 0 to 63
+     - 86, 43
+     - 215
+     - 374, 494
+   * - ``slip_flush_large``, ``slip_flush_small_narrow``
+     - flush in the cycle a drop request reaches its guard (dropped), and in narrow mode two
+       cycles after it is raised (executed), then a clean packet
+     - 64, 33
+     - 215
+     - 374, 494
 
 The unit lints clean with ``verilator --lint-only -Wall`` (with ``rtl/dvr_unit_lint.vlt``)
 and ``slang --allow-toplevel-iface-ports`` for both builds, and Yosys (``read_slang``,

@@ -10,8 +10,11 @@ module dvr_fft_win_chk
     input logic clk,
     input logic rst_n,
 
+    input logic        index_clear,
     input logic        sample_valid,
     input logic [15:0] write_index,
+    input logic [ 7:0] write_address,
+    input logic [ 7:0] push_address,
     input logic        boundary_valid,
     input logic [15:0] boundary_index,
 
@@ -43,14 +46,30 @@ module dvr_fft_win_chk
 
   default disable iff (!rst_n);
 
-  // Window starts in full sample indices, mirrored from the pushes
+  // Window starts counted in writes since reset. This count runs on across a
+  // restart of the sample index, and so must the buffer address.
+  logic [15:0] written;
+  logic [15:0] push_start;
   logic [15:0] shadow_start[QUEUE_DEPTH];
 
   always_ff @(posedge clk) begin
-    if (push) shadow_start[queue_write[PTR_W-2:0]] <= window_start;
+    if (!rst_n) written <= '0;
+    else if (sample_valid) written <= written + 1'b1;
   end
 
-  // A write of index n replaces n - 256, which must be older than every
+  assign push_start = written - (write_index - window_start);
+
+  always_ff @(posedge clk) begin
+    if (push) shadow_start[queue_write[PTR_W-2:0]] <= push_start;
+  end
+
+  address_runs_on :
+  assert property (sample_valid |-> write_address == written[7:0]);
+
+  push_address_matches :
+  assert property (push |-> push_address == push_start[7:0]);
+
+  // A write of count n replaces n - 256, which must be older than every
   // window still waiting to be read or still being placed
   logic overwrite_ok;
   logic [15:0] age;
@@ -60,7 +79,7 @@ module dvr_fft_win_chk
     age = '0;
     for (int p = 0; p < NUM_PIPES; p++) begin
       if (queue_read[p] != queue_write) begin
-        age = write_index - shadow_start[queue_read[p][PTR_W-2:0]];
+        age = written - shadow_start[queue_read[p][PTR_W-2:0]];
         if (!age[15] && age >= 16'(BUFFER_DEPTH)) overwrite_ok = 1'b0;
       end
     end
@@ -79,6 +98,9 @@ module dvr_fft_win_chk
   // Queue bookkeeping
   push_not_full :
   assert property (push |-> !queue_full);
+
+  no_push_in_restart :
+  assert property (index_clear |-> !push);
 
   for (genvar p = 0; p < NUM_PIPES; p++) begin : g_pipe
     advance_has_window :
@@ -107,8 +129,11 @@ module dvr_fft_win_chk
                    && after_guard_start < 16'(guard_before)
                    && !before_window[15] && before_window >= 16'(slip_insert ? 2 : 1));
 
+  // A raised request holds until its acknowledge, through a flush too. Only a
+  // restart of the sample count withdraws it.
   slip_stable :
-  assert property (slip_valid && !slip_ack |=> slip_valid && $stable(slip_insert));
+  assert property (disable iff (!rst_n || index_clear)
+                   slip_valid && !slip_ack |=> slip_valid && $stable(slip_insert));
 
   slip_one_at_a_time :
   assert property (slip_request_valid |-> !slip_valid);
@@ -180,8 +205,11 @@ bind dvr_fft_win dvr_fft_win_chk #(
 ) u_fft_win_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .index_clear       (index_clear),
     .sample_valid      (samples.valid),
     .write_index       (write_index),
+    .write_address     (write_address),
+    .push_address      (push_address),
     .boundary_valid    (boundary.valid),
     .boundary_index    (boundary.data[15:0]),
     .push              (push),

@@ -17,6 +17,8 @@ LEVEL_SPAN = 32
 LEVEL_STEPS = [13 << 21, 13 << 23, 13 << 25]
 FILLER = 300
 TAIL = 400
+READ_CYCLES = 128          # one window on one pipeline, both chains
+START_MARGIN = 12          # cycles an estimated read start keeps from a flush or restart
 
 
 @dataclass
@@ -25,13 +27,19 @@ class Packet:
     nss: int
     num_sym: int
     short_gi: bool = False
-    param_delay: int = 620     # cycles after the last header sample, -1 for never
+    param_delay: int = 540     # cycles after the last header sample, -1 for never
     boundary_delay: int = 40   # samples after the end of T1
     slips: list = field(default_factory=list)   # (request count offset from b, insert)
     fd_off: int = -1           # count offset from b where the FD slot flag drops
     flush: int = -1            # count offset from b of the flush
+    flush_write: int = -1      # count offset from b of the set written before the flush
+    flush_delay: int = 1       # cycles from that write to the flush
     level: list = None         # T1 energies per chain, None for index-coded samples
     b: int = 0                 # boundary, absolute count
+    lead: int = FILLER         # filler in front of the packet
+    align: int = -1            # b mod 256, -1 for any
+    restart: int = -1          # count offset from b of a sample count restart
+    restart_cycles: int = 2
 
 
 def windows(p):
@@ -103,9 +111,18 @@ def legacy_exponent(energies):
     return sum(1 for step in LEVEL_STEPS if level > step)
 
 
+def header_end(p):
+    return p.b + 2 * FFT + HDR_SYMS * (FFT + GI_LONG) - 1
+
+
+def param_delay_to(p, offset, cadence):
+    """Header result delay that brings the result when the set at b + offset arrives."""
+    return (p.b + offset - header_end(p) - 1) * cadence
+
+
 def build(case, chains, narrow):
     cadence = 6 if narrow else 3
-    late = 620
+    late = 490 if narrow else 540
     packets = []
     if case == "streams":
         streams = [1, 2, 4] if chains == 4 else [1, 2]
@@ -158,28 +175,115 @@ def build(case, chains, narrow):
         streams = [1, 4] if chains == 4 else [1, 2]
         packets = [Packet(n, nss, 4, short, late) for n, (nss, short) in
                    enumerate((s, g) for s in streams for g in (False, True))]
+    elif case == "restart_due":
+        # D3 completes with the set that arrives as the count restarts, at an
+        # index above 32,768 where the old count reads as a complete window
+        p0 = Packet(0, 2, 6, False, late, lead=40000)
+        starts = {(k, i): s for k, i, s in windows(p0)}
+        p0.restart = starts[("DATA", 3)] + FFT
+        if not narrow:
+            p0.restart_cycles = 40
+        packets = [p0, Packet(1, 1, 3, True, late)]
+    elif case == "restart_queue":
+        # A late header result queues D0 and D1 together. The first restart
+        # comes while D0 is read and D1 waits, and closes the packet. The
+        # second packet has only D0 and D1, so it has left the air when its
+        # restart comes, and both windows must still be read intact. Its D1
+        # lies at buffer addresses 0 to 63, which a write side restarted at 0
+        # would reach before D1 is read.
+        p0 = Packet(0, 1, 4, True)
+        p1 = Packet(1, 1, 2, True, align=64)
+        p2 = Packet(2, 2, 3, False, late)
+        packets = [p0, p1, p2]
+    elif case == "slip_flush":
+        # The flush comes in the cycle the drop request reaches its guard. In
+        # narrow mode it comes two cycles after the request is raised, which
+        # then still holds until its acknowledge.
+        p0 = Packet(0, 1, 6, False, late)
+        starts = {(k, i): s for k, i, s in windows(p0)}
+        p0.slips = [(starts[("DATA", 2)] + 20, False)]
+        p0.flush_write = starts[("DATA", 2)] + FFT - 1
+        p0.flush_delay = 3 if narrow else 1
+        p1 = Packet(1, 2, 3, True, late)
+        packets = [p0, p1]
     else:
         raise SystemExit(f"unknown case {case}")
 
     # Lay the packets out with filler in between
-    count = FILLER
+    count = 0
     for p in packets:
-        p.b = count + 192
-        count = p.b + packet_length(p) + FILLER
-    total_counts = count + TAIL
+        p.b = count + p.lead + 192
+        if p.align >= 0:
+            p.b += (p.align - p.b) % 256
+        count = p.b + packet_length(p)
+    total_counts = count + FILLER + TAIL
+
+    if case == "restart_queue":
+        # Header results when the sets at b + 540 arrive, restarts 8 sets later
+        for p in packets[:2]:
+            p.param_delay = param_delay_to(p, 540, cadence)
+            p.restart = 548
     return packets, total_counts, cadence
 
 
-def expected(packets, chains, total_counts, rng):
+def reader_starts(p, cadence):
+    """Cycles at which each window is queued and its first read issued, with set c arriving
+    at cycle c x cadence + 1, and whether they follow exactly from that arrival."""
+    starts = []
+    header_cycle = (header_end(p) + 1) * cadence
+    previous = None
+    for kind, index, start in windows(p):
+        ready = (p.b + start + FFT - 1) * cadence + 1
+        exact = True
+        if kind == "DATA" or (kind == "TRAIN" and index > 0):
+            if header_cycle + p.param_delay + 2 > ready:
+                ready = header_cycle + p.param_delay + 2
+                exact = False
+        begin = ready + 1
+        if previous is not None and previous + READ_CYCLES > begin:
+            begin = previous + READ_CYCLES
+            exact = False
+        starts.append((ready, begin, exact))
+        previous = begin
+    return starts
+
+
+def restart_closes(p):
+    """A restart closes the packet while its last window is still to come."""
+    return p.restart >= 0 and p.restart <= packet_length(p)
+
+
+def kill_cycle(p, cadence):
+    """Cycle from which the packet's windows are neither queued nor started, or None.
+
+    A reader that has started a window's first burst still skips its second one.
+    """
+    if restart_closes(p):
+        return (p.b + p.restart - 1) * cadence + 1
+    if p.flush_write >= 0:
+        return (p.b + p.flush_write) * cadence + 1 + p.flush_delay
+    return None
+
+
+def expected(packets, chains, total_counts, cadence, rng):
     """Stream values by air index and the bursts each pipeline must deliver."""
-    # Slip landing: the first sample of the guard after the window holding the request
+    # Slip landing: the first sample of the guard after the window holding the
+    # request. The request is raised when that sample is next, and the front end
+    # takes it with that set. A flush drops a request that is not raised yet,
+    # and a restart one that is not yet taken.
     slip_points = []
     for p in packets:
         wins = windows(p)
+        kill = kill_cycle(p, cadence)
         for request, insert in p.slips:
             for n, (kind, index, start) in enumerate(wins):
                 if start <= request < start + FFT:
-                    slip_points.append((p.b + start + FFT, insert))
+                    guard = start + FFT
+                    raised = (p.b + guard - 1) * cadence + 2
+                    taken = raised + cadence - 2
+                    if kill is not None and (taken if restart_closes(p) else raised) >= kill:
+                        break
+                    slip_points.append((p.b + guard, insert))
                     break
             else:
                 raise SystemExit("slip request outside a window")
@@ -211,11 +315,24 @@ def expected(packets, chains, total_counts, rng):
                         for n in range(LEVEL_SPAN)) for c in range(chains)]
         legacy = legacy_exponent(energies)
         ltf = N_LTF[p.nss]
-        for kind, index, start in windows(p):
+        kill = kill_cycle(p, cadence)
+        starts = reader_starts(p, cadence)
+        for n, (kind, index, start) in enumerate(windows(p)):
             s = p.b + start
             end = s + FFT - 1
             if p.flush >= 0 and end >= p.b + p.flush:
                 break
+            sides = 2
+            if kill is not None:
+                queued, begin, exact = starts[n]
+                if queued >= kill:
+                    break
+                sides = sum(1 for side in range(2) if begin + FFT * side < kill)
+                for side in range(2):
+                    if not exact and abs(begin + FFT * side - kill) < START_MARGIN:
+                        raise SystemExit(f"window {kind}{index} starts too close to its kill")
+                if sides == 0:
+                    break
             if p.fd_off >= 0 and end >= p.b + p.fd_off:
                 overruns.append((p.tag, 1))
                 break
@@ -227,7 +344,7 @@ def expected(packets, chains, total_counts, rng):
                         if point <= s and p.b <= point)
             exponent = legacy + (1 if kind in ("TRAIN", "DATA") else 0)
             for pipe in range(pipes):
-                for side in range(2):
+                for side in range(sides):
                     chain = 2 * pipe + side
                     values = [stream[chain][air_of(s + n)] for n in range(FFT)]
                     bursts[pipe].append((p.tag, KIND[kind], index, chain, slips, exponent,
@@ -245,7 +362,7 @@ def main():
     rng = np.random.default_rng(11)
 
     packets, total_counts, cadence = build(case, chains, narrow)
-    stream, bursts, overruns = expected(packets, chains, total_counts, rng)
+    stream, bursts, overruns = expected(packets, chains, total_counts, cadence, rng)
 
     outdir.mkdir(parents=True, exist_ok=True)
     with open(outdir / "stream.txt", "w") as f:
@@ -257,11 +374,13 @@ def main():
         f.write(f"{len(packets)} {total_counts} {cadence}\n")
         for p in packets:
             slips = p.slips + [(-1, 0)] * (3 - len(p.slips))
-            hdr_end = p.b + 2 * FFT + HDR_SYMS * (FFT + GI_LONG) - 1
-            fields = [p.tag, p.b, p.b + FFT + p.boundary_delay, hdr_end, p.param_delay,
+            fields = [p.tag, p.b, p.b + FFT + p.boundary_delay, header_end(p), p.param_delay,
                       N_LTF[p.nss], p.num_sym, int(p.short_gi), p.nss - 1,
                       p.b + p.fd_off if p.fd_off >= 0 else -1,
-                      p.b + p.flush if p.flush >= 0 else -1]
+                      p.b + p.flush if p.flush >= 0 else -1,
+                      p.b + p.flush_write if p.flush_write >= 0 else -1, p.flush_delay,
+                      p.b + p.restart if p.restart >= 0 else -1, p.restart_cycles,
+                      int(restart_closes(p))]
             for request, insert in slips:
                 fields += [p.b + request if request >= 0 else -1, int(insert)]
             f.write(" ".join(str(v) for v in fields) + "\n")

@@ -42,6 +42,11 @@ module tb_fft_win;
   int packet_nss_m1[MAX_PACKETS];
   int packet_fd_off[MAX_PACKETS];
   int packet_flush[MAX_PACKETS];
+  int packet_flush_write[MAX_PACKETS];
+  int packet_flush_delay[MAX_PACKETS];
+  int packet_restart[MAX_PACKETS];
+  int packet_restart_cycles[MAX_PACKETS];
+  int packet_restart_closes[MAX_PACKETS];
   int slip_at[MAX_PACKETS][MAX_SLIPS];
   int slip_kind[MAX_PACKETS][MAX_SLIPS];
 
@@ -88,7 +93,7 @@ module tb_fft_win;
     for (int k = 0; k < num_packets; k++) begin
       count = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           packet_tag[k],
           packet_b[k],
           packet_boundary_at[k],
@@ -99,9 +104,14 @@ module tb_fft_win;
           packet_short[k],
           packet_nss_m1[k],
           packet_fd_off[k],
-          packet_flush[k]
+          packet_flush[k],
+          packet_flush_write[k],
+          packet_flush_delay[k],
+          packet_restart[k],
+          packet_restart_cycles[k],
+          packet_restart_closes[k]
       );
-      if (count != 11) test_fail($sformatf("bad packet %0d", k));
+      if (count != 16) test_fail($sformatf("bad packet %0d", k));
       for (int s = 0; s < MAX_SLIPS; s++) begin
         count = $fscanf(fd, "%d %d", slip_at[k][s], slip_kind[k][s]);
         if (count != 2) test_fail($sformatf("bad slip of packet %0d", k));
@@ -147,13 +157,14 @@ module tb_fft_win;
   logic slip_insert;
   logic slip_ack;
   logic fd_slot_free;
+  logic index_clear = 1'b0;
 
   dvr_fft_win #(
       .NUM_CHAINS(NUM_CHAINS)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .index_clear (1'b0),
+      .index_clear (index_clear),
       .samples     (samples),
       .boundary    (boundary),
       .pkt         (pkt),
@@ -182,13 +193,19 @@ module tb_fft_win;
   end
 
   // Front end model: one set every cadence cycles, with the slip stage's drop
-  // and repeat behaviour
+  // and repeat behaviour. A restart of the sample count holds index_clear for
+  // its cycles and sends no set meanwhile, as the front end drops them, so
+  // the set after it has index 0.
   logic fe_tick = 1'b0;
   int tick_count = 0;
   int air = 0;
   int delivered = 0;
   bit repeat_pending = 0;
   longint arrival[];
+  int clear_left = 0;
+  int count_base = 0;
+  int restart_packet = -1;
+  bit restart_done[MAX_PACKETS];
 
   assign slip_ack = fe_tick && slip_valid;
 
@@ -221,8 +238,19 @@ module tb_fft_win;
           repeat_pending = slip_ack && slip_insert;
         end
       end
+      for (int k = 0; k < num_packets; k++) begin
+        if (packet_restart[k] >= 0 && !restart_done[k] && delivered == packet_restart[k]) begin
+          restart_done[k] = 1;
+          restart_packet = k;
+          clear_left = packet_restart_cycles[k];
+          count_base = delivered;
+        end
+      end
+      index_clear <= clear_left > 0;
+      if (clear_left > 0) clear_left--;
       tick_count = (tick_count + 1) % cadence;
-      fe_tick <= (tick_count == 0) && (delivered < total_counts) && (air < num_samples - 1);
+      fe_tick <= (tick_count == 0) && (delivered < total_counts) && (air < num_samples - 1)
+                 && clear_left == 0;
     end
   end
 
@@ -236,6 +264,10 @@ module tb_fft_win;
   int overruns_seen = 0;
   logic flush_pending = 1'b0;
   logic [TAG_W-1:0] flush_pending_tag;
+  int flush_wait[MAX_PACKETS];
+  int on_valid = 0;
+  int restart_flush_wait = 0;
+  logic index_clear_before = 1'b0;
 
   always @(posedge clk) begin
     boundary.valid <= 1'b0;
@@ -255,7 +287,7 @@ module tb_fft_win;
           boundary_sent[k] = 1;
           boundary.valid <= 1'b1;
           boundary.tag   <= TAG_W'(packet_tag[k]);
-          boundary.data  <= 16'(packet_b[k]);
+          boundary.data  <= 16'(packet_b[k] - count_base);
         end
         if (header_cycle[k] < 0 && delivered > packet_header_end[k]) header_cycle[k] = cycle;
         if (!param_sent[k] && packet_param_delay[k] >= 0 && header_cycle[k] >= 0
@@ -287,6 +319,33 @@ module tb_fft_win;
           flush_sent[k] = 1;
           pkt.flush_valid <= 1'b1;
           pkt.flush_tag   <= TAG_W'(packet_tag[k]);
+        end
+        // Exact flush, counted in cycles from the set on samples.valid
+        if (samples.valid && packet_flush_write[k] == on_valid) begin
+          flush_wait[k] = packet_flush_delay[k];
+        end
+        if (flush_wait[k] > 0) begin
+          flush_wait[k]--;
+          if (flush_wait[k] == 0) begin
+            pkt.flush_valid <= 1'b1;
+            pkt.flush_tag   <= TAG_W'(packet_tag[k]);
+          end
+        end
+      end
+      if (samples.valid) on_valid++;
+
+      // Packet control flushes the packet that a restart closes two cycles
+      // after the restart starts
+      if (index_clear && !index_clear_before && restart_packet >= 0
+          && packet_restart_closes[restart_packet] != 0) begin
+        restart_flush_wait = 2;
+      end
+      index_clear_before <= index_clear;
+      if (restart_flush_wait > 0) begin
+        restart_flush_wait--;
+        if (restart_flush_wait == 0) begin
+          pkt.flush_valid <= 1'b1;
+          pkt.flush_tag   <= TAG_W'(packet_tag[restart_packet]);
         end
       end
 
@@ -485,7 +544,8 @@ module tb_fft_win;
       bit flush_case = 0;
       int data_windows_sent = 0;
       for (int k = 0; k < num_packets; k++) begin
-        if (packet_flush[k] >= 0) flush_case = 1;
+        if (packet_flush[k] >= 0 || packet_flush_write[k] >= 0 || packet_restart_closes[k] != 0)
+          flush_case = 1;
         data_windows_sent += packet_sym[k];
       end
       if (data_windows_seen < data_windows_read ||
