@@ -853,8 +853,8 @@ cycles to each of them.
 The FD buffer holds the four training slots until the estimate pass has read them, about 400
 cycles after the last one. Two data symbols arrive in that time, so the buffer peaks at 6 of
 its 8 slots, and the detector, at 192 cycles per symbol against 216 on the air, then catches
-up. The window buffer holds the windows that wait for a late header result for at most 381
-cycles (``fft_win``), well inside the 200 samples after which a window counts as stale.
+up. The window buffer holds the windows that wait for the header result for at most 301
+cycles in normal mode (``fft_win``), well inside the 200 samples after which a window counts as stale.
 
 Memories
 --------
