@@ -744,6 +744,32 @@ def expected_from_receiver(case, traceback_depth=None, candidates=False):
     return [_expected_of(case, result) for result in rx.receive(case.samples, cfg)]
 
 
+def expected_from_sample(case, first, traceback_depth=None, candidates=False):
+    """Expected records of a receiver that starts at input sample first.
+
+    The model sees the capture from that sample on, as a receiver that is
+    enabled or restarted there while a packet may already be on air, and the
+    records keep the sample numbers of the whole capture. Normal mode only,
+    where input and processing samples are the same.
+    """
+    if case.narrow:
+        raise ValueError("expected_from_sample works in normal mode only")
+    sent = [replace(s, start=s.start - first) for s in case.sent if s.start >= first]
+    later = replace(case, samples=case.samples[:, first:], sent=sent, writes=[])
+    expected = expected_from_receiver(later, traceback_depth, candidates)
+    for e in expected:
+        _shift(e, first)
+    return expected
+
+
+def _shift(e, first):
+    e.start += first
+    if e.air is not None:
+        e.air = (e.air[0] + first, e.air[1] + first)
+    for other in e.alternates:
+        _shift(other, first)
+
+
 def closed_first(case, close, cause, traceback_depth=None):
     """The model's record of the capture's first packet closed on air at input sample close.
 
