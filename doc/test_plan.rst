@@ -621,6 +621,25 @@ packet on both.
        100 kHz of carrier offset
      - disable rule, snapshot
      - exists
+   * - ``on_air_enable``
+     - the receiver is disabled before a loud packet (300 bytes at MCS 0, -20 dBFS, 44 dB
+       SNR) and enabled 2,000 or 5,000 samples into its body, so it never sees the packet's
+       start. Three packets of 20 to 100 bytes at -34 dBFS and any MCS follow, each 300
+       samples after the one before, and each gives exactly its one decoded record, as the
+       model gives them from the enable on. Neither the loud body nor its end gives a record
+     - DC removal, packet tail
+     - exists
+   * - ``on_air_mask``
+     - the loud packet of ``on_air_enable`` fails its header CRC and closes with cause 2,
+       and chain 1 is switched off in ``CTRL.CHAIN_MASK`` 2,000 or 5,000 samples into its
+       body and on again 1,000 samples later. The quieter packets each give exactly their
+       one decoded record, as the model gives them from the second write on
+     - DC removal, packet tail
+     - exists
+   * - ``on_air_narrow``
+     - as ``on_air_mask`` with ``CTRL.NARROW`` set for the 1,000 samples instead
+     - DC removal, packet tail
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

@@ -794,6 +794,59 @@ def combined(*adjusts):
     return adjust
 
 
+def loud_then_quiet(seed, adjust):
+    # The loud packet of unfollowed_tail with its header CRC failing, then three
+    # quieter packets of 20 to 100 bytes, each 300 samples after the one before
+    return dict(name="hdr_crc_fail", seed=seed, causes=[2, 0, 0, 0], adjust=adjust,
+                settings=["first_level=-20", "first_mcs=0", "first_length=300", "level=-34",
+                          "snr=30", "gap=300", "follow=3", "spread=1", "mcs=2"])
+
+
+def restarted_in_body(flips, at, apart=1000):
+    """adjust function that writes CTRL with flips toggled at sample at of the loud packet's
+    body and writes it back apart samples later, so that the receiver searches again while
+    the body is on air.
+
+    With ENABLE among the flips the first write comes before the packet instead, so the
+    receiver is enabled in the body and never sees the packet's start. The records after
+    the last write come from the model run from that write on.
+    """
+    def adjust(case, expected):
+        loud = case.sent[0]
+        ctrl = cases.CTRL_ENABLE | case.chain_mask << cases.CTRL_CHAIN_MASK_LSB
+        first = loud.start - 200 if flips & cases.CTRL_ENABLE else loud.start + at
+        last = loud.start + at + (0 if flips & cases.CTRL_ENABLE else apart)
+        if last >= loud.start + loud.info.n_samples - 1000:
+            raise ValueError(f"the write at sample {last} is too near the loud packet's end")
+        case.writes = [(first, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
+                       (last, cases.CTRL_ADDRESS, ctrl, -1)]
+        later = cases.expected_from_sample(case, last, candidates=True)
+        cases.check_decoded(case, later, [cases.CAUSE_NONE] * (len(case.sent) - 1))
+        kept = [] if flips & cases.CTRL_ENABLE else expected[:1]
+        expected[:] = kept + later
+
+    return adjust
+
+
+def on_air_enable(chains, streams):
+    # The receiver is enabled 2,000 and 5,000 samples into the loud packet's body
+    return [loud_then_quiet(2300 + i, restarted_in_body(cases.CTRL_ENABLE, at))
+            for i, at in enumerate((2000, 5000))]
+
+
+def on_air_mask(chains, streams):
+    # Chain 1 is switched off and on again in the loud packet's body
+    flip = 2 << cases.CTRL_CHAIN_MASK_LSB
+    return [loud_then_quiet(seed, restarted_in_body(flip, at))
+            for seed, at in ((2310, 2000), (2312, 5000))]
+
+
+def on_air_narrow(chains, streams):
+    # Narrow mode for 1,000 samples of the loud packet's body
+    return [loud_then_quiet(2320 + i, restarted_in_body(cases.CTRL_NARROW, at))
+            for i, at in enumerate((2000, 5000))]
+
+
 def slip_loss(chains, streams):
     # Packets at +-40 ppm whose signal vanishes 3 to 20 symbols into the data, in
     # normal and narrow mode, so that the loss flush meets a slip request of the
@@ -865,6 +918,9 @@ SCENARIOS = {
     "restart_history": restart_history,
     "restart_narrow": restart_narrow,
     "restart_mask": restart_mask,
+    "on_air_enable": on_air_enable,
+    "on_air_mask": on_air_mask,
+    "on_air_narrow": on_air_narrow,
 }
 
 
