@@ -640,6 +640,16 @@ packet on both.
      - as ``on_air_mask`` with ``CTRL.NARROW`` set for the 1,000 samples instead
      - DC removal, packet tail
      - exists
+   * - ``noise_tail``
+     - with ``DET.THRESHOLD`` at 0x4C, a 300-sample tone 1.5 dB under the noise trips the
+       detector and times out with cause 1. Its end lowers the power by only 2.3 dB, as a
+       false trigger on noise does. 1,500 samples after the tone ``AGC.SEARCH_GAIN`` goes from
+       64 to 84, and the transceiver's offset of up to 20 LSB moves by up to 1 LSB per gain
+       step (``+dc_offset=20 +dc_slope=10``). The DC estimates must follow the new gain, so
+       the tone and a packet 6,000 samples after it give exactly one record each, as the
+       model gives them
+     - DC removal, packet tail
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

@@ -847,6 +847,43 @@ def on_air_narrow(chains, streams):
             for i, at in enumerate((2000, 5000))]
 
 
+# DET (THRESHOLD bits 7:0) and AGC (SEARCH_GAIN bits 14:8) with their reset values
+DET_ADDRESS = 0x010
+DET_RESET = 0x00002080
+AGC_ADDRESS = 0x014
+AGC_RESET = 0x00144014
+NOISE_TAIL_GAP = 6000
+
+
+def gain_after_timeout(threshold, search_gain, after):
+    """adjust function for noise_tail: DET.THRESHOLD at threshold for the model and the
+    design, and AGC.SEARCH_GAIN written after samples past the tone's end."""
+    def adjust(case, expected):
+        case.registers.append((DET_ADDRESS, DET_RESET & ~0xFF | threshold))
+        case.acquisition = sync.SyncConfig(threshold=threshold / 256)
+        again = cases.expected_from_receiver(case, candidates=True)
+        cases.check_decoded(case, again, [cases.CAUSE_ACQ_TIMEOUT, cases.CAUSE_NONE])
+        expected[:] = again
+        tone_end = case.sent[0].start - NOISE_TAIL_GAP
+        case.writes = [(tone_end + after, AGC_ADDRESS,
+                        AGC_RESET & ~0x7F00 | search_gain << 8, -1)]
+
+    return adjust
+
+
+def noise_tail(chains, streams):
+    # A 300-sample tone 1.5 dB under the noise trips the detector, whose threshold is
+    # lowered to 0.3, and times out. Its end lowers the power by only 2.3 dB, so to the
+    # tail rule it looks like a false trigger on noise. 1,500 samples after the tone the
+    # search gain goes from 64 to 84, and the runs give the transceiver an offset that
+    # moves by up to 1 LSB per gain step. The tone and the packet 6,000 samples after it
+    # give one record each.
+    return [dict(name="tone", seed=2401, causes="model",
+                 adjust=gain_after_timeout(0x4C, 84, 1500),
+                 settings=["tone_inr=-1.5", "tone_len=300", f"gap={NOISE_TAIL_GAP}",
+                           "level=-34", "snr=30", "mcs=2", "length=60"])]
+
+
 def slip_loss(chains, streams):
     # Packets at +-40 ppm whose signal vanishes 3 to 20 symbols into the data, in
     # normal and narrow mode, so that the loss flush meets a slip request of the
@@ -921,6 +958,7 @@ SCENARIOS = {
     "on_air_enable": on_air_enable,
     "on_air_mask": on_air_mask,
     "on_air_narrow": on_air_narrow,
+    "noise_tail": noise_tail,
 }
 
 
