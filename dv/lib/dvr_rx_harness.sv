@@ -665,7 +665,39 @@ module dvr_rx_harness
     else $display("close: ON_AIR reads 0 at wave sample %0d", xcvr.play_index);
   endtask
 
-  task automatic play_writes(string path);
+  function automatic void reset_problem(string what);
+    write_mismatches++;
+    $display("MISMATCH reset: %s", what);
+  endfunction
+
+  // A reset inside a case, after which the case's configuration is written
+  // again. Records after it count from sequence number 0 and detection times
+  // from the new first cycle.
+  task automatic reset_in_case(string config_file, int cycles, int sample);
+    logic [31:0] value;
+    longint since;
+    longint seen;
+    seen = host.packets_seen - packets_at_reset;
+    assert_reset();
+    release_reset(cycles);
+    scoreboard.first_seq -= int'(seen);
+    scoreboard.det_offset = xcvr.play_start_cycle - reset_xcvr_cycle;
+    $display("reset for %0d cycles at wave sample %0d, cycle %0d", cycles, sample, xcvr.cycle);
+
+    apb.read(REG_STATUS, value);
+    if (value[STATUS_ARMED] || value[STATUS_ON_AIR])
+      reset_problem($sformatf("STATUS %h in the first cycle after the reset", value));
+    if (file_exists(config_file)) apb.apply_config(config_file);
+
+    since = xcvr.cycle;
+    do apb.read(REG_STATUS, value); while (!value[STATUS_ARMED] && xcvr.cycle - since < REARM_CYCLES);
+    if (!value[STATUS_ARMED])
+      reset_problem($sformatf("detection not armed %0d cycles after the configuration",
+                              REARM_CYCLES));
+    else $display("armed %0d cycles after the configuration", xcvr.cycle - since);
+  endtask
+
+  task automatic play_writes(string path, string config_file);
     int fd;
     string line;
     bit enabled;
@@ -681,9 +713,19 @@ module dvr_rx_harness
       logic [31:0] data;
       int pending;
       int last;
+      int cycles;
       string option;
       if ($sscanf(line, "close %d %d", sample, last) == 2) begin
         check_close(sample, last);
+        writes_done++;
+        continue;
+      end
+      if ($sscanf(line, "reset %d %d", sample, cycles) == 2) begin
+        while (xcvr.play_index >= 0 && xcvr.play_index < sample) @(negedge clk);
+        if (xcvr.play_index < 0)
+          test_fail($sformatf("%s: the wave ended before sample %0d", path, sample));
+        reset_in_case(config_file, cycles, sample);
+        enabled = 1;
         writes_done++;
         continue;
       end
@@ -843,7 +885,7 @@ module dvr_rx_harness
             join_none
             if (writes_total > 0) begin
               fork
-                play_writes({dir, "/writes.txt"});
+                play_writes({dir, "/writes.txt"}, {dir, "/config.txt"});
               join_none
             end
             xcvr.play(wave);

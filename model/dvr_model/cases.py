@@ -943,11 +943,13 @@ def _write_line(item):
     """One line of writes.txt.
 
     An item is (sample, address, data, pending), optionally with "on_air" to
-    wait for STATUS.ON_AIR after the sample, or ("close", first, last) for a
-    packet on air that must leave the air between those two samples.
+    wait for STATUS.ON_AIR after the sample, ("close", first, last) for a
+    packet on air that must leave the air between those two samples, or
+    ("reset", sample, cycles) for rst_n held low that many cycles from the
+    sample, after which the testbench writes config.txt again.
     """
-    if item[0] == "close":
-        return f"close {item[1]} {item[2]}\n"
+    if item[0] in ("close", "reset"):
+        return f"{item[0]} {item[1]} {item[2]}\n"
     sample, address, data, pending, *option = item
     return " ".join([f"write {sample} {address:03x} {data:08x} {pending}"] + option) + "\n"
 
