@@ -650,6 +650,15 @@ packet on both.
        model gives them
      - DC removal, packet tail
      - exists
+   * - ``on_air_reset``
+     - the loud packet of ``on_air_mask`` gives its cause-2 record, and ``rst_n`` is held low
+       for 8 cycles 2,000 or 5,000 samples into its body. The testbench writes the
+       configuration again at once. ``STATUS`` shows neither ARMED nor ON_AIR in the first
+       cycle after the reset, and ARMED within 2 us of the writes. The quieter packets each
+       give exactly their one decoded record, numbered from sequence number 0, as the model
+       gives them from the ``CTRL`` write on
+     - DC removal, reset rules
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

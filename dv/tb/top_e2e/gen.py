@@ -884,6 +884,36 @@ def noise_tail(chains, streams):
                            "level=-34", "snr=30", "mcs=2", "length=60"])]
 
 
+# Cycles of rst_n low for on_air_reset
+RESET_CYCLES = 8
+
+
+def reset_in_body(at, cycles=RESET_CYCLES):
+    """adjust function that resets the receiver at samples into the loud packet's body.
+
+    The testbench writes config.txt again once rst_n is high, so the CTRL
+    write lands about two cycles after the release. The records after the
+    loud packet's own come from the model run from that write on.
+    """
+    def adjust(case, expected):
+        loud = case.sent[0]
+        sample = loud.start + at
+        if sample >= loud.start + loud.info.n_samples - 1000:
+            raise ValueError(f"the reset at sample {sample} is too near the loud packet's end")
+        case.writes = [("reset", sample, cycles)]
+        enabled = sample + -(-(cycles + 3) // CYCLES_PER_SAMPLE)
+        later = cases.expected_from_sample(case, enabled, candidates=True)
+        cases.check_decoded(case, later, [cases.CAUSE_NONE] * (len(case.sent) - 1))
+        expected[:] = expected[:1] + later
+
+    return adjust
+
+
+def on_air_reset(chains, streams):
+    # rst_n low for 8 cycles 2,000 and 5,000 samples into the loud packet's body
+    return [loud_then_quiet(2330 + i, reset_in_body(at)) for i, at in enumerate((2000, 5000))]
+
+
 def slip_loss(chains, streams):
     # Packets at +-40 ppm whose signal vanishes 3 to 20 symbols into the data, in
     # normal and narrow mode, so that the loss flush meets a slip request of the
@@ -959,6 +989,7 @@ SCENARIOS = {
     "on_air_mask": on_air_mask,
     "on_air_narrow": on_air_narrow,
     "noise_tail": noise_tail,
+    "on_air_reset": on_air_reset,
 }
 
 
