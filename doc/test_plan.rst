@@ -621,6 +621,85 @@ packet on both.
        100 kHz of carrier offset
      - disable rule, snapshot
      - exists
+   * - ``flush_chest``
+     - one stream, MCS 2, 300 bytes over a flat channel with ``PKT.LOSS_TIME`` 1, 2 and 3. The
+       signal vanishes 300 to 480 samples after the packet's first sample, in steps of 12, so
+       the loss flush falls near the cycle in which the packet's T2 slot completes. The packet
+       closes with cause 1, 2 or 5 as the model gives it, and the next packet, 600 samples
+       after the vanish, decodes
+     - flush, FD buffer
+     - exists
+   * - ``flush_track``
+     - packet A (MCS 0, 40 bytes, -55 dBFS) is preempted by packet B (10 dB stronger, MCS 2,
+       60 bytes) that starts 0 to 15 samples after the start of A's data symbol 6, so the
+       preemption lands near the cycle in which one of A's data slots reaches the tracker. A
+       closes with cause 4 and B decodes
+     - flush, preemption
+     - exists
+   * - ``acq_window``
+     - with ``ACQ.WINDOW`` at 0 and at 1, a lone 160-sample short training at 30 dB times out
+       at once with cause 1, as the model gives it with that window. ``ACQ`` goes back to its
+       reset value 40 samples after the burst, and a 300-byte MCS 4 packet that starts at the
+       burst's timeout under the reset window decodes
+     - acquisition timeout, re-arm
+     - exists
+   * - ``snapshot``
+     - ``PKT`` written once ``STATUS.ON_AIR`` reads 1 leaves the packet on air alone. A 400-byte
+       MCS 0 packet at 32 dB whose signal vanishes half way through data symbol 30 gets
+       ``LOSS_THRESHOLD`` or ``LOSS_TIME`` 255, and must still leave the air 160 to 200 samples
+       after the vanish with cause 5. A clean packet gets ``LOSS_THRESHOLD`` 0 and
+       ``LOSS_TIME`` 1 and decodes. With ``PREEMPT_MARGIN`` 0 written after a packet's
+       detection, a packet 3 dB stronger arriving 1,500 samples in (4.8 dB over the locked
+       level) does not preempt it
+     - snapshot rule
+     - exists
+   * - ``slip_loss``
+     - one-stream MCS 2 packets of 300 bytes at 34 dB and +40 or -40 ppm, whose signal vanishes
+       3 to 20 symbols into the data with the default ``PKT.LOSS_TIME``, in normal and narrow
+       mode. The loss flush then meets a slip request of the tracker on noise, and the slip
+       handshake checkers must hold. Each packet closes with cause 5 and the next one, at the
+       same clock offset, decodes
+     - slip handshake
+     - exists
+   * - ``two_path``
+     - 20 one-stream packets at MCS 5 to 7 and 100 to 400 bytes, at 38.6 dB over the fixed
+       two-path channel (one 50 ns draw that reaches every chain with the same response up to
+       a complex gain), with CFO up to 150 kHz and SCO up to 20 ppm of either sign. Every
+       packet decodes bit-exact as the model, which needs the T1 window at or before the first
+       path
+     - fine boundary
+     - exists
+   * - ``unfollowed_tail``
+     - a loud packet (300 bytes at MCS 0, -20 dBFS, 44 dB SNR) fails its header CRC and
+       closes with cause 2 while its body goes on. Four packets of 20 to 100 bytes at -34 dBFS
+       and MCS 2, 5, 0 and 3 follow, each 300 samples after the one before, and each gives
+       exactly its one decoded record
+     - DC removal, packet tail
+     - exists
+   * - ``late_chain_mask``
+     - with chains 0 and 1 enabled, ``CTRL.CHAIN_MASK`` drops chain 0 117 to 123 samples into a
+       32-byte MCS 3 packet at 32 dB over a flat channel. The packet closes with cause 7 as the
+       model gives it closed at the write, is detected again on chain 1 and decodes as the
+       model gives it on chain 1 alone. The window unit's boundary-age assertion must hold, and
+       the next packet decodes on both chains
+     - snapshot rule, boundary age
+     - exists
+   * - ``restart_history``
+     - a 2,000-byte MCS 0 packet preempted 85% into its payload by a 300-byte MCS 2 packet
+       10 dB stronger, then ``CTRL.ENABLE`` cleared two-thirds into the data of a 1,000-byte
+       MCS 3 packet, some 50,000 samples after the enable, where the sample count is large.
+       That packet gives one record with cause 7 as in ``disable``, the next packet decodes,
+       and no window of the closed packet is pushed after the restart
+     - sample count restart
+     - exists
+   * - ``restart_narrow``
+     - as ``restart_history`` with ``CTRL.NARROW`` set by the write instead
+     - sample count restart
+     - exists
+   * - ``restart_mask``
+     - as ``restart_history`` with chain 1 switched off by the write instead
+     - sample count restart
+     - exists
    * - ``on_air_enable``
      - the receiver is disabled before a loud packet (300 bytes at MCS 0, -20 dBFS, 44 dB
        SNR) and enabled 2,000 or 5,000 samples into its body, so it never sees the packet's
