@@ -142,11 +142,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.flush_chest_large`: the record of the packet closed by a signal loss in its header carries SCO 0 where the model, following the Interface page's rule (the last symbol reported before the loss run), gives 34 from header symbol 0, whose report lies only a few samples before the loss run. The design's close sample is not printed at the ports, so which side takes the wrong symbol is not settled. The cause-8 loss of the next packet that this case was written for is gone.
 - `top_e2e.flush_chest_small`: as `top_e2e.flush_chest_large`, SCO 0 against 43 and 74.
 - `top_e2e.slip_loss_small`: the record SCO of a narrow-mode packet closed by a signal loss is 158 and 220 where the model gives 115 and 161, on the old and the new RTL alike, which fits the design taking a later symbol report than the Interface page's rule allows. Not traced in the RTL.
-- `top_e2e.restart_mask_large`: the window unit still pushes a stale window after a `CTRL.CHAIN_MASK` change restarts the sample count (`no_pending_overwrite` fails). The timer is not mended yet.
-- `top_e2e.restart_mask_small`: as `top_e2e.restart_mask_large`.
-- `top_e2e.restart_narrow_large`: as `top_e2e.restart_mask_large`, with `CTRL.NARROW` changed.
-- `top_e2e.restart_narrow_small`: as `top_e2e.restart_narrow_large`.
-- `top_e2e.late_chain_mask_large`: the boundary age now stays inside the window checker's bound, but the packet detected again after the mask change reads a lower SINR than the model (133 against 144, 81 against 107) and one SCO differs by 70, because the design's late re-detection and the model's detection do not fall on the same set. The model's side of the re-detection has not been compared set by set.
+- `top_e2e.late_chain_mask_large`: the boundary age stays inside the window checker's bound, but the packet detected again after the mask change reads a lower SINR than the model (133 against 144, 81 against 107) and one SCO differs by 70, and from the fourth case on the re-detected packet closes with cause 1 and no payload, because the design's late re-detection and the model's detection do not fall on the same set. The model's side of the re-detection has not been compared set by set.
 - `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 127, 91 and 74 against 144, 115 and 89).
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
@@ -163,9 +159,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.34 mm² with macros against 25 mm² (1,498,913 cells, within 2.0 million). `make synth` fails on this miss. The figures are from the tree before the last receive-path mends, which change a few registers of the AGC, acquisition, chest and tracker.
-- A flush still withdraws a raised slip request without its acknowledge (`dvr_fft_win_timer`), against the front end's `a_request_held` and the window unit's `slip_stable`. No case shows it yet (`top_e2e.slip_loss_large` did not).
 - The DC estimates still learn a packet that is on air when the receiver is enabled, when reset ends, or when `CTRL.CHAIN_MASK` or `CTRL.NARROW` changes, and can then give extra records after it. No RTL change and no case yet.
-- A restart of the sample count does not flush a packet whose windows still wait to be read, and the writes start again at address 0 (found by reading the window unit, no case yet).
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. `make offsets` restarted on this tree and has run 632 small-build packets: zero offsets have 6, 3 and 1 errors in 100 packets at 7, 8 and 9 dB, so their 10% PER lies below 7 dB and needs a point at 6 dB, and +200 kHz with +40 ppm has 12 and 3 errors in 100 at 6 and 7 dB (its 8 dB point is partial). The other settings have their 8-packet scans only, and the large build has not started. The run resumes from `dv/tb/top_targets/offsets_results.tsv`, and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - Only `dvr_outbuf` has a layout (clean, `make pnr`). The other 18 units have not been laid out: `dvr_coef_store` stopped in its macro placement until its core was made flatter and larger, and now runs through its floorplan, the run of `dvr_fft_win` was not finished, and the units whose RTL changed in the release work waited for it to settle. Detailed routing of `dvr_outbuf` alone took 2.5 hours on four cores of the shared machine.
@@ -176,7 +170,6 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 ### Model and other weaknesses
 - A detection on noise that times out keeps its tail, and with it the hold of the DC estimates, until the next detection, because noise never falls 3 dB below its own locked level. A held estimate can be off after a gain change. No case covers it.
 - `top_e2e.flush_track` and `top_e2e.slip_loss_large` pass on the RTL before their mends too, so they do not show the faults they were written for. The unit cases `track.*_flush_pop` do.
-- `top_e2e.restart_history` (a disable instead of a mask change) does not show the stale window either.
 - `ACQ.FINE_FRACTION` is now taken at the detection, but no case writes it during acquisition.
 - With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
