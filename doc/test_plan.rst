@@ -738,6 +738,16 @@ packet on both.
        gives them from the ``CTRL`` write on
      - DC removal, reset rules
      - exists
+   * - ``fine_fraction``
+     - ``ACQ.FINE_FRACTION`` holds 4 at the detection and is written to 15 once
+       ``STATUS.ON_AIR`` reads 1, before the fine search, for MCS 7 packets at 32 dB over a
+       channel whose first path has half the amplitude of a second one 4 samples later.
+       The record must match the model with the snapshot's fraction, which takes the first
+       path. With the written fraction the model starts T1 two samples after the first path
+       and gives a record more than 1 dB of SINR or 2 ppm of SCO away, so a fraction read
+       after the detection fails the case
+     - snapshot rule
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

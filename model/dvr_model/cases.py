@@ -16,9 +16,10 @@ CTRL_ENABLE = 1 << 0
 CTRL_NARROW = 1 << 1
 CTRL_CHAIN_MASK_LSB = 4
 
-# ACQ (WINDOW bits 7:0) and PKT (PREEMPT_MARGIN 7:0, LOSS_THRESHOLD 15:8, LOSS_TIME 23:16)
+# ACQ (WINDOW bits 7:0, FINE_FRACTION 11:8) and PKT (PREEMPT_MARGIN 7:0, LOSS_THRESHOLD 15:8, LOSS_TIME 23:16)
 ACQ_ADDRESS = 0x018
 ACQ_RESET = 0x00000818
+ACQ_FINE_FRACTION_LSB = 8
 PKT_ADDRESS = 0x01C
 PKT_RESET = 0x040A0A06
 PKT_LOSS_THRESHOLD_LSB = 8
@@ -79,6 +80,12 @@ TWO_PATH_TAPS = np.array([
     [-0.261 - 0.942j, -0.346 - 0.084j, 0.813 - 0.177j, 0.013 - 0.095j, 0.000 - 0.146j,
      0.074 - 0.006j, -0.048 + 0.129j, 0.045 + 0.017j, -0.023 + 0.028j, -0.038 - 0.006j],
 ])
+
+
+# Delay of the strong path of the late_peak channel. It lies within the 4 positions
+# ahead of the peak that the first-path rule searches, so the fine fraction decides
+# whether the weak first path counts.
+LATE_PEAK_DELAY = 4
 
 
 @dataclass
@@ -174,7 +181,17 @@ def _channel(opts, rng, n_tx):
         return _singular(rng, n_rx, n_tx, opts)
     if kind == "two_path":
         return channel.Channel(TWO_PATH_TAPS[:n_rx, None, :].repeat(n_tx, axis=1))
+    if kind == "late_peak":
+        return _late_peak(rng, n_rx, n_tx)
     raise ValueError(f"unknown channel {kind}")
+
+
+def _late_peak(rng, n_rx, n_tx):
+    """A first path and one twice as strong LATE_PEAK_DELAY samples after it, random phases."""
+    taps = np.zeros((n_rx, n_tx, LATE_PEAK_DELAY + 1), complex)
+    taps[:, :, 0] = 0.5 * np.exp(2j * np.pi * rng.random((n_rx, n_tx)))
+    taps[:, :, LATE_PEAK_DELAY] = np.exp(2j * np.pi * rng.random((n_rx, n_tx)))
+    return channel.Channel(taps / np.sqrt(1.25))
 
 
 def _singular(rng, n_rx, n_tx, opts):

@@ -931,6 +931,62 @@ def slip_loss(chains, streams):
     return entries
 
 
+# ACQ.FINE_FRACTION fields for fine_fraction: 1/4 of the peak takes the weak first
+# path of the late_peak channel, and 15/16 takes only the strong path behind it
+FRACTION_KEPT = 4
+FRACTION_WRITTEN = 15
+# Record differences that the scoreboard must see between the two fractions
+SINR_APART = 4
+SCO_APART = 34
+
+
+def records_apart(first, second):
+    """Whether every candidate record of first differs from second beyond the tolerances."""
+    for candidate in [first] + first.alternates:
+        sinr = max(abs(a - b) for a, b in zip(candidate.sinr, second.sinr))
+        if (candidate.result == second.result and sinr <= SINR_APART
+                and abs(candidate.sco - second.sco) <= SCO_APART):
+            return False
+    return True
+
+
+def fraction_written(case, expected):
+    """adjust function for fine_fraction: the packet's snapshot holds FRACTION_KEPT,
+    and FRACTION_WRITTEN is written once the packet is on air, before the fine search.
+
+    The model must decode with the snapshot's fraction and give a record that the
+    scoreboard tells apart from the one with the written fraction.
+    """
+    from dataclasses import replace as copy_case
+
+    def records(fraction):
+        acquisition = sync.SyncConfig(first_fraction=fraction)
+        return cases.expected_from_receiver(copy_case(case, acquisition=acquisition),
+                                            candidates=True)
+
+    kept, written = records(FRACTION_KEPT), records(FRACTION_WRITTEN)
+    cases.check_decoded(case, kept)
+    if not records_apart(kept[0], written[0]):
+        raise ValueError("the written fraction leaves the record within the tolerances")
+    expected[:] = kept
+    acq = cases.ACQ_RESET & ~(0xF << cases.ACQ_FINE_FRACTION_LSB)
+    sent = case.sent[0]
+    case.registers.append((cases.ACQ_ADDRESS, acq | FRACTION_KEPT << cases.ACQ_FINE_FRACTION_LSB))
+    case.writes = [(sent.start + phy.STF_LEN + 10, cases.ACQ_ADDRESS,
+                    acq | FRACTION_WRITTEN << cases.ACQ_FINE_FRACTION_LSB, -1, "on_air"),
+                   (sent.start + sent.info.n_samples + 100, cases.ACQ_ADDRESS, cases.ACQ_RESET, -1)]
+
+
+def fine_fraction(chains, streams):
+    # ACQ.FINE_FRACTION written between the detection and the fine search of a
+    # packet over a channel whose strongest path lies 4 samples after a weaker
+    # first path. The snapshot's fraction takes the first path, and the written
+    # one would start T1 two samples after it, which costs several dB of SINR.
+    return [dict(single(2400 + i, 7, 100, extra=["channel=late_peak", "snr=32"]), redraw=3,
+                 adjust=fraction_written)
+            for i in range(3)]
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -990,6 +1046,7 @@ SCENARIOS = {
     "on_air_narrow": on_air_narrow,
     "noise_tail": noise_tail,
     "on_air_reset": on_air_reset,
+    "fine_fraction": fine_fraction,
 }
 
 
