@@ -748,6 +748,15 @@ packet on both.
        after the detection fails the case
      - snapshot rule
      - exists
+   * - ``restart_disable``
+     - the history of ``restart_history``, then ``CTRL.ENABLE`` cleared as the second-last
+       data window of a packet is queued, with the sample count above 32,768, and set again
+       2 samples later while the packet's last symbol is on air. No window of the closed
+       packet may be queued after the count restarts (``no_pending_overwrite``). The record
+       is the model's, closed at the write, with one data symbol fewer allowed, and the next
+       packet, 20 samples after the first one's end, decodes
+     - disable rule
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

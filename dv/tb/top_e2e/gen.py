@@ -987,6 +987,52 @@ def fine_fraction(chains, streams):
             for i in range(3)]
 
 
+# Samples kept between the close of restart_disable and every tracker report
+REPORT_MARGIN = 8
+
+
+def enabled_at_once(case, expected):
+    """adjust function for restart_disable: the model's record closed at the
+    disabling write, and the enable right behind it.
+
+    Sets must arrive again while the window queued just before the write is still
+    being read, because a window queued at the restart would wait behind it. So
+    the enable goes 2 samples after the write, while the last symbol is still on
+    air. The close falls at most 4 samples after a data window's
+    end. That window is flushed with the packet, which the scoreboard allows
+    (one data symbol and its words fewer). The tracker reports keep
+    REPORT_MARGIN samples, and the other events DISABLE_MARGIN.
+    """
+    disable, enable = case.writes[:2]
+    case.writes[1] = (disable[0] + 2,) + tuple(enable[1:])
+    close = disable[0] + 1
+    record, events = cases.closed_first(case, close, cases.CAUSE_DISABLED)
+    if not any(0 <= close - end <= 4 for end in events["windows"]):
+        raise ValueError(f"the close at sample {close} does not follow a data window's end")
+    times = [events[key] for key in ("detection", "falling_edge", "fine_join", "header",
+                                     "tracked", "sinr")]
+    near = [t for t in times if abs(close - t) < DISABLE_MARGIN]
+    near += [t for t in events["reports"] if abs(close - t) < REPORT_MARGIN]
+    if near:
+        raise ValueError(f"the close at sample {close} lies too near the events at {near}")
+    record.flush = "payload"
+    expected[0] = record
+
+
+def restart_disable(chains, streams):
+    # The history of restart_history, then CTRL.ENABLE cleared as the second-last
+    # data window of a packet is queued, while the window unit places the last
+    # one in a sample count above 32,768, and set again at once. The next packet
+    # follows 20 samples after the first one's end, which keeps the search from
+    # settling on the first packet's tail.
+    history = restart_history(chains, streams)[0]
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    write = data + (phy.n_sym(300, 3, 1) - 1) * phy.SYM_LONG - 3
+    changed = dict(name="disable", seed=1441, redraw=3, adjust=enabled_at_once,
+                   settings=["mcs=3", "length=300", "cfo=1e5", f"off={write}", "after=0"])
+    return [history, changed]
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -1047,6 +1093,7 @@ SCENARIOS = {
     "noise_tail": noise_tail,
     "on_air_reset": on_air_reset,
     "fine_fraction": fine_fraction,
+    "restart_disable": restart_disable,
 }
 
 
