@@ -757,6 +757,15 @@ packet on both.
        packet, 20 samples after the first one's end, decodes
      - disable rule
      - exists
+   * - ``slip_flush``
+     - narrow-mode MCS 2 packets of 300 bytes at 34 dB and -40 ppm whose signal vanishes
+       47 or 48 samples into a data symbol, drawn so that the loss flush comes in the cycle
+       in which a slip request of the tracker, on noise by then, is raised to the front end,
+       or while it waits for the next set. A raised request holds until its acknowledge
+       (``a_request_held``, ``slip_stable``), the packet closes with cause 5 and the next
+       packet decodes
+     - corner case
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

@@ -1033,6 +1033,24 @@ def restart_disable(chains, streams):
     return [history, changed]
 
 
+# Draws of slip_flush per chain count: seed, data symbols before the vanish,
+# samples into the next symbol and half-band phase
+SLIP_FLUSH_ROWS = {4: ((2209, 6, 47, 1), (2209, 6, 48, 1)), 2: ((2208, 6, 48, 0),)}
+
+
+def slip_flush(chains, streams):
+    # Narrow-mode packets at -40 ppm as in slip_loss, whose signal vanishes where
+    # the loss flush meets a slip request of the tracker on noise in the cycle it
+    # is raised to the front end, or while it waits for the next set. The flush
+    # lands within a set of that cycle only on these draws, and the phase is part
+    # of the draw.
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    return [dict(name="signal_loss", seed=seed, causes=[5, 0],
+                 settings=["mcs=2", "length=300", "snr=34", "sco=-40", "narrow=1",
+                           f"phase={phase}", f"lost_at={data + symbols * phy.SYM_LONG + into}"])
+            for seed, symbols, into, phase in SLIP_FLUSH_ROWS[chains]]
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -1094,6 +1112,7 @@ SCENARIOS = {
     "on_air_reset": on_air_reset,
     "fine_fraction": fine_fraction,
     "restart_disable": restart_disable,
+    "slip_flush": slip_flush,
 }
 
 
