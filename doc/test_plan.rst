@@ -766,6 +766,12 @@ packet on both.
        packet decodes
      - corner case
      - exists
+   * - ``flush_track_pop``
+     - ``flush_track`` on draws where packet B's detection flushes packet A in the cycle
+       after one of A's data slots is announced to the idle tracker. The tracker must not
+       pop that slot (``a_read_owned``), A closes with cause 4 and B decodes
+     - corner case
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

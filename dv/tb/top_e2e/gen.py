@@ -1051,6 +1051,25 @@ def slip_flush(chains, streams):
             for seed, symbols, into, phase in SLIP_FLUSH_ROWS[chains]]
 
 
+# Draws of flush_track_pop per chain count: seed and samples after the start
+# of packet A's data symbol 6
+FLUSH_TRACK_ROWS = {4: ((2501, 3), (2502, 0)), 2: ((2502, 0), (2502, 1))}
+
+
+def flush_track_pop(chains, streams):
+    # flush_track on draws where the preemption flushes packet A in the cycle
+    # after one of its data slots is announced to the idle tracker, so that the
+    # tracker would pop that slot in the cycle of the flush. A closes with cause 4
+    # and B decodes.
+    data = phy.PREAMBLE_LEN + phy.n_ltf(1) * phy.SYM_LONG
+    payload = phy.n_sym(40, 0, 1) * phy.SYM_LONG
+    symbol = 6
+    return [dict(name="preempt", seed=seed, causes=[4, 0],
+                 settings=["rise=10", "level=-55", "first_mcs=0", "first_length=40", "mcs=2",
+                           "length=60", f"at={(symbol * phy.SYM_LONG + offset + 0.5) / payload:.6f}"])
+            for seed, offset in FLUSH_TRACK_ROWS[chains]]
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -1113,6 +1132,7 @@ SCENARIOS = {
     "fine_fraction": fine_fraction,
     "restart_disable": restart_disable,
     "slip_flush": slip_flush,
+    "flush_track_pop": flush_track_pop,
 }
 
 
