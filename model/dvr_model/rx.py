@@ -1,5 +1,6 @@
 """Floating-point reference receiver: waveform in, payloads and status records out."""
 
+import copy
 from dataclasses import dataclass, field
 
 import numpy as np
@@ -99,6 +100,22 @@ HEADER_DELAY_CYCLES_NARROW = 490
 DETECT_DELAY_CYCLES = TRACK_DELAY_CYCLES + 24
 
 
+# Samples of the detector's count from the end of a symbol's window to the
+# tracker's report of it, earliest and latest, in normal and in narrow mode.
+# These are the spans measured on the design, not its budgets. A report also
+# waits for the estimate its symbol is measured against: header symbol 0 for the
+# fine boundary and the legacy estimate (samples from the start of T1), and data
+# symbol 0 for the MIMO estimate (cycles from the end of the last training
+# window). Each report comes 102 to 105 cycles after the one before.
+REPORT_AFTER_WINDOW = {False: (86, 88), True: (42, 43)}
+REPORT_AFTER_T1 = {False: (358, 370), True: (259, 272)}
+REPORT_AFTER_TRAINING_CYCLES = (537, 570)
+REPORT_GAP_CYCLES = (102, 105)
+
+# Samples by which the design's loss run may start before or after the model's
+LOSS_RUN_MARGIN = 1
+
+
 def _samples_after(cycles, scale):
     return int(round(cycles / (CYCLES_PER_SAMPLE * scale)))
 
@@ -142,6 +159,8 @@ class _Packet:
         self.samples = self.samples * np.exp(-2j * np.pi * acq.fine_cfo * ahead)
         self.tracker = Tracker()
         self.reports = []
+        self.spans = []
+        self.scale = scale
         self.position = acq.t1_start + phy.FFT_SIZE // 2
 
     def bins(self, start):
@@ -162,11 +181,67 @@ class _Packet:
         cycles = self.acq.cfo + self.tracker.freq / (2 * np.pi)
         return int(np.round(cycles * 2**24))
 
-    def track(self, window, pilot_bins, expected):
-        """Tracker update from the symbol whose window starts at window, noting when it reports."""
+    def track(self, window, pilot_bins, expected, waits=None):
+        """Tracker update from the symbol whose window starts at window, noting when it reports.
+
+        waits is the earliest and latest sample of an estimate the report waits for.
+        """
         self.tracker.update(pilot_bins, expected)
         ready = window + phy.FFT_SIZE + self.report_delay
         self.reports.append((ready, self.tracker.freq, self.tracker.rate, self.tracker.slips))
+
+        # span of the design's report, for the record of a signal loss
+        after = REPORT_AFTER_WINDOW[self.scale == 2]
+        span = [window + phy.FFT_SIZE + after[0], window + phy.FFT_SIZE + after[1]]
+        bounds = [waits] if waits else []
+        if self.spans:
+            gap = [cycles / (CYCLES_PER_SAMPLE * self.scale) for cycles in REPORT_GAP_CYCLES]
+            bounds.append((self.spans[-1][0] + gap[0], self.spans[-1][1] + gap[1]))
+        for early, late in bounds:
+            span = [max(span[0], early), max(span[1], late)]
+        self.spans.append(tuple(span))
+
+    def header_waits(self):
+        """Span of the fine boundary and legacy estimate that header symbol 0 waits for."""
+        after = REPORT_AFTER_T1[self.scale == 2]
+        return self.acq.t1_start + after[0], self.acq.t1_start + after[1]
+
+    def waits_after(self, sample, cycles):
+        """Span of an estimate ready the given earliest and latest cycles after sample."""
+        return tuple(sample + value / (CYCLES_PER_SAMPLE * self.scale) for value in cycles)
+
+    def loss_figures(self, sample, run_start):
+        """Figures of a signal-loss record, and those of the other symbols the design may take.
+
+        The record takes the last report before the loss run. Where a report's
+        span, or the run start within its margin, leaves the order open, every
+        choice that the spans allow gives a candidate.
+        """
+        def figures(count):
+            return self._figures(sample, self.reports[:count])
+
+        middle = [(early + late) / 2 for early, late in self.spans]
+        chosen = sum(1 for ready in middle if ready < run_start)
+        surely = sum(1 for _, late in self.spans if late < run_start - LOSS_RUN_MARGIN)
+        maybe = sum(1 for early, _ in self.spans if early < run_start + LOSS_RUN_MARGIN)
+        own = figures(chosen)
+        others = []
+        for count in range(surely, maybe + 1):
+            other = figures(count)
+            if other != own and other not in others:
+                others.append(other)
+        return own, others
+
+    def _figures(self, sample, known):
+        cycles = self.acq.coarse_cfo
+        if sample >= self.fine_join:
+            cycles += self.acq.fine_cfo
+        if not known:
+            return int(np.round(cycles * 2**24)), 0, 0
+        _, freq, rate, slips = known[-1]
+        cycles += freq / (2 * np.pi)
+        sco = int(np.clip(np.round(rate * 2**24), -32768, 32767))
+        return int(np.round(cycles * 2**24)), sco, -slips
 
     def figures_at(self, sample, cfg, tracked_until=None):
         """CFO, SCO and SLIPS of a record closed at sample, from what was known by then.
@@ -174,17 +249,8 @@ class _Packet:
         The tracker's part comes from its reports up to tracked_until, the
         acquisition part from what was known at the close.
         """
-        cycles = self.acq.coarse_cfo
-        if sample >= self.fine_join:
-            cycles += self.acq.fine_cfo
         limit = sample if tracked_until is None else tracked_until
-        known = [report for report in self.reports if report[0] <= limit]
-        if not known:
-            return int(np.round(cycles * 2**24)), 0, 0
-        _, freq, rate, slips = known[-1]
-        cycles += freq / (2 * np.pi)
-        sco = int(np.clip(np.round(rate * 2**24), -32768, 32767))
-        return int(np.round(cycles * 2**24)), sco, -slips
+        return self._figures(sample, [report for report in self.reports if report[0] <= limit])
 
     @property
     def sco_record(self):
@@ -203,7 +269,8 @@ def _decode_header(packet, legacy, header_start, closed):
         if bins is None:
             return None
         expected = legacy.H[:, phy.PILOT_BINS] * phy.pilots(0, n)[None, :]
-        packet.track(window, bins[:, phy.PILOT_BINS], expected)
+        waits = packet.header_waits() if n == 0 else None
+        packet.track(window, bins[:, phy.PILOT_BINS], expected, waits)
         bins = bins * packet.tracker.correction()[None, :]
         soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, hdr_coef, 1)
         llr = demap(soft[:, 0], sinr[:, 0], 1).reshape(-1)
@@ -263,9 +330,20 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
     def close_early():
         result.cause = stop_cause
         result.end = int(stop) * scale
+        if stop_cause != CAUSE_SIGNAL_LOST:
+            result.cfo, result.sco, result.slips = packet.figures_at(stop, cfg.acquisition)
+            return result
+
         # A signal-loss record keeps the tracker's figures from before the power fell
-        tracked_until = stop - cfg.acquisition.loss_time if stop_cause == CAUSE_SIGNAL_LOST else None
-        result.cfo, result.sco, result.slips = packet.figures_at(stop, cfg.acquisition, tracked_until)
+        run_start = stop - cfg.acquisition.loss_time + 1
+        own, others = packet.loss_figures(stop, run_start)
+        result.cfo, result.sco, result.slips = own
+        if cfg.candidates:
+            for figures in others:
+                other = copy.copy(result)
+                other.cfo, other.sco, other.slips = figures
+                other.alternates = []
+                result.alternates.append(other)
         return result
 
     # legacy estimate
@@ -356,11 +434,14 @@ def _receive_packet(raw, acq, chains, cfg, scale, close=None):
 
         # The first data symbol is measured against the MIMO estimate, so both loop
         # gains take their step from that estimate's epoch, not from the last window.
+        waits = None
         if i == 0:
             packet.tracker.measure_from(window - mimo_epoch)
+            training_end = training_windows[-1] + phy.FFT_SIZE
+            waits = packet.waits_after(training_end, REPORT_AFTER_TRAINING_CYCLES)
         pilot_values = np.array([phy.pilots(s, phy.HDR_SYMS + i) for s in range(nss)])
         expected = np.einsum("prs,sp->rp", pilot_channel, pilot_values)
-        packet.track(window, bins[:, phy.PILOT_BINS], expected)
+        packet.track(window, bins[:, phy.PILOT_BINS], expected, waits)
         bins = bins * packet.tracker.correction()[None, :]
         soft, sinr = mimo.detect(bins[:, phy.DATA_BINS].T, coef, entry.nbpsc)
         for s in range(nss):
@@ -494,10 +575,15 @@ def receive(samples, cfg=None):
             onset = preempt.plateau_start - scfg.corr_length - phy.STF_PERIOD + 1
             close = (preempt.index, CAUSE_PREEMPTED, onset)
         result = _receive_packet(raw, acq, chains, cfg, scale, close)
-        result.detected = detection.index * scale
         if cfg.candidates:
-            result.alternates = _alternates(raw, acq, detection, metric, products, coarse, sums,
-                                            chains, cfg, scale, close)
+            forced = _alternates(raw, acq, detection, metric, products, coarse, sums, chains, cfg,
+                                 scale, close)
+            result.alternates += [record for other in forced
+                                  for record in [other] + other.alternates]
+        for record in [result] + result.alternates:
+            record.detected = detection.index * scale
+        for record in result.alternates:
+            record.alternates = []
         results.append(result)
         if result.cause == CAUSE_PREEMPTED:
             detection = preempt

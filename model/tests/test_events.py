@@ -396,19 +396,52 @@ def test_signal_loss_record_keeps_the_figures_from_before_the_loss(monkeypatch):
     reports = []
     track = rx._Packet.track
 
-    def noting(self, window, pilot_bins, expected):
-        track(self, window, pilot_bins, expected)
-        reports.append(self.reports[-1])
+    def noting(self, window, pilot_bins, expected, waits=None):
+        track(self, window, pilot_bins, expected, waits)
+        reports.append((sum(self.spans[-1]) / 2,) + self.reports[-1][1:])
 
     monkeypatch.setattr(rx._Packet, "track", noting)
     case = cases.build("signal_loss", SEED, ["follow=0", "at=0.3"])
     record = receive(case)[0]
     assert record.cause == rx.CAUSE_SIGNAL_LOST
     cut = record.end - SUPERVISION.loss_time
-    before = [report for report in reports if report[0] <= cut]
+    before = [report for report in reports if report[0] < cut + 1]
     after = [report for report in reports if cut < report[0] <= record.end]
     assert before and after
     _, _, rate, slips = before[-1]
     assert record.sco == int(np.clip(np.round(rate * 2**24), -32768, 32767))
     assert record.slips == -slips
     assert record.sco != int(np.round(after[-1][2] * 2**24))
+
+
+def loss_record(settings, seed):
+    case = cases.build("signal_loss", seed, settings)
+    record = rx.receive(case.samples, cases._receiver_config(case, candidates=True))[0]
+    assert record.cause == rx.CAUSE_SIGNAL_LOST
+    return record
+
+
+def test_signal_loss_in_the_header_comes_before_its_first_report():
+    # Header symbol 0 waits for the fine boundary and the legacy estimate. Here
+    # the loss run starts after the symbol's window end plus the 95-sample
+    # budget, but before its earliest report, so the record has no tracked figures.
+    record = loss_record(["mcs=2", "length=300", "snr=30", "channel=flat", "loss_time=1",
+                          "lost_at=480", "rest=408", "n_rx=4", "streams=4"], 2015)
+    t1 = record.acq.t1_start
+    run_start = record.end - 16 + 1
+    window_end = t1 + 2 * phy.FFT_SIZE + phy.SYM_LONG
+    assert window_end + rx._samples_after(rx.TRACK_DELAY_CYCLES, 1) < run_start
+    assert run_start < t1 + rx.REPORT_AFTER_T1[False][0]
+    assert (record.sco, record.slips) == (0, 0) and record.alternates == []
+
+
+def test_signal_loss_near_a_report_gives_both_candidates():
+    # Narrow mode, and the loss run starts within a sample of data symbol 8's
+    # report, so the record of either symbol is a candidate
+    record = loss_record(["mcs=2", "length=300", "snr=34", "sco=40", "narrow=1",
+                          "lost_at=1300", "phase=0", "n_rx=2", "streams=2"], 2224)
+    assert len(record.alternates) == 1
+    other = record.alternates[0]
+    assert other.cause == record.cause and other.payload == record.payload
+    assert other.end == record.end and other.detected == record.detected
+    assert other.sco != record.sco
