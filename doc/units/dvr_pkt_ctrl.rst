@@ -111,6 +111,12 @@ output buffer writes the record.
 For example, a packet that closes with cause 2 in cycle n has its flush on ``pkt`` in cycle
 n + 2 and its record on ``record_valid`` in cycle n + 3.
 
+The other units learn of the close only from the flush, so they can still report on the tag
+in the two cycles between. An entry takes events only while it is open, which ends at the
+close, so these reports are ignored. We send the parameters and the fine boundary one cycle
+after an open entry takes them, and not at all when the entry closes in that cycle, so they
+reach the units at least two cycles before the tag's flush.
+
 Watchdog
 --------
 
@@ -157,6 +163,10 @@ CFO             acquisition frequency plus the tracker's last ``figure_cfo``
 SCO, SLIPS      the tracker's last figures, 0 without one
 GAIN            ``det_gain``
 ==============  ====================================================================
+
+The tracker sends no figures while the detector's loss monitor counts a run of low power
+(``figure_hold``), so the record of a packet closed by a signal loss keeps the figures of the
+last symbol reported before that run.
 
 The detector also reports a mean SINR for every header symbol, from the legacy rows in
 stream 0. Those reports come before the header result and are not a stream SINR of the
@@ -318,7 +328,8 @@ plateau, a false trigger and a weak packet that time out while the first packet 
 preemption after two data windows, a preemption after a good header whose header symbols
 reported a SINR (the record's SINR stays 0), signal loss, the watchdog before and after the header
 and in narrow mode against the formula above, a signal loss and a window overrun in the same
-cycle, a chain-mask change and a cleared enable, an FD overrun of a
+cycle, a good header, a figure and a data window between a signal-loss close and its flush
+(all ignored, no parameters), a chain-mask change and a cleared enable, an FD overrun of a
 draining packet and a window overrun of the packet on air, a preemption during acquisition, a signal loss after
 the boundary and before the header, a window overrun in the cycle of a good header (header
 kept, no parameters, SINR ignored), a full table with a lost
@@ -329,7 +340,8 @@ mid-traffic followed by a detection in the first cycle after reset.
 asserts that every detection is taken, that an entry is never taken twice, that each tag gets
 exactly one record and the records are written in detection order, that an early close
 flushes before its record and a normal one never flushes, that parameters go out once per
-packet, and that ``STATUS.IN_FLIGHT`` matches the scoreboard. After an abort of the packet on
+packet, that neither parameters nor a boundary go out for a tag in or after the cycle of its
+flush, and that ``STATUS.IN_FLIGHT`` matches the scoreboard. After an abort of the packet on
 air it asserts ``air_done`` in the next cycle and ``room`` within 120 cycles (2 us), unless the
 table is full, the output buffer has no space or the receiver is disabled. It also asserts
 that every detection is closed and gets its record. An ``acq_timeout`` closes the packet on air

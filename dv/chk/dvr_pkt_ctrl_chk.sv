@@ -21,6 +21,8 @@ module dvr_pkt_ctrl_chk
     input logic    [TAG_W-1:0] flush_tag,
     input logic                param_valid,
     input logic    [TAG_W-1:0] param_tag,
+    input logic                boundary_valid,
+    input logic    [TAG_W-1:0] boundary_tag,
     input logic                air_close,
     input cause_e              air_cause,
     input logic                air_done,
@@ -132,6 +134,17 @@ module dvr_pkt_ctrl_chk
       param_valid |-> outstanding[param_tag] && !params[param_tag])
   else $error("parameters of tag %0d twice", param_tag);
 
+  // No unit is started on a tag in or after the cycle of its flush
+  a_param_before_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      param_valid |-> !flushed[param_tag] && !(flush_valid && flush_tag == param_tag))
+  else $error("parameters of tag %0d at or after its flush", param_tag);
+
+  a_boundary_before_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      boundary_valid |-> !flushed[boundary_tag] && !(flush_valid && flush_tag == boundary_tag))
+  else $error("boundary of tag %0d at or after its flush", boundary_tag);
+
   a_mark :
   assert property (@(posedge clk) disable iff (!rst_n) record_valid |-> record.w0.mark == RECORD_MARK)
   else $error("record without mark");
@@ -234,29 +247,31 @@ module dvr_pkt_ctrl_chk
 endmodule
 
 bind dvr_pkt_ctrl dvr_pkt_ctrl_chk u_dvr_pkt_ctrl_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .enable       (cfg.enable),
-    .det_valid    (det_valid),
-    .reserve_valid(reserve_valid),
-    .reserve_tag  (reserve_tag),
-    .room         (room),
-    .space_ok     (space_ok),
-    .record_valid (record_valid),
-    .record_tag   (record_tag),
-    .record       (record),
-    .written_valid(written.valid),
-    .written_tag  (written.tag),
-    .flush_valid  (pkt.flush_valid),
-    .flush_tag    (pkt.flush_tag),
-    .param_valid  (pkt.param_valid),
-    .param_tag    (pkt.param_tag),
-    .air_close    (air_close),
-    .air_cause    (air_cause),
-    .air_done     (air_done),
-    .in_flight    (stat.in_flight),
-    .take         (take),
-    .on_air       (on_air),
-    .armed        (stat.armed),
-    .chains_on    (|cfg.chain_mask[NUM_CHAINS-1:0])
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enable        (cfg.enable),
+    .det_valid     (det_valid),
+    .reserve_valid (reserve_valid),
+    .reserve_tag   (reserve_tag),
+    .room          (room),
+    .space_ok      (space_ok),
+    .record_valid  (record_valid),
+    .record_tag    (record_tag),
+    .record        (record),
+    .written_valid (written.valid),
+    .written_tag   (written.tag),
+    .flush_valid   (pkt.flush_valid),
+    .flush_tag     (pkt.flush_tag),
+    .param_valid   (pkt.param_valid),
+    .param_tag     (pkt.param_tag),
+    .boundary_valid(boundary.valid),
+    .boundary_tag  (boundary.tag),
+    .air_close     (air_close),
+    .air_cause     (air_cause),
+    .air_done      (air_done),
+    .in_flight     (stat.in_flight),
+    .take          (take),
+    .on_air        (on_air),
+    .armed         (stat.armed),
+    .chains_on     (|cfg.chain_mask[NUM_CHAINS-1:0])
 );

@@ -1020,6 +1020,42 @@ module tb_pkt_ctrl;
     check_records("same cycle");
   endtask
 
+  // The units of a packet report until its flush, two cycles after the close.
+  // A good header, a figure and a data window in those cycles must stay out of
+  // the record, and the header must send no parameters, which would reach the
+  // units in the cycle of the flush.
+  task automatic scenario_after_close();
+    int a;
+    hdr_result_t r;
+    detect(a);
+    step(5);
+    fine(a);
+    step(30);
+    figures(a);
+    step(3);
+    signal_loss = 1'b1;
+    expect_close(a, CAUSE_SIGNAL_LOST);
+    step(1);
+
+    r = '0;
+    r.fields = random_fields(1);
+    r.crc_ok = 1'b1;
+    r.supported = 1'b1;
+    hdr_result.valid = 1'b1;
+    hdr_result.tag = TAG_W'(packets[a].tag);
+    hdr_result.data = 32'(r);
+    hdr_num_sym = SYM_W'(4);
+    hdr_num_ltf = ltf_count('0);
+    drive_figures(packets[a].tag, 5000, 300, 2);
+    step(1);
+
+    data_window.valid = 1'b1;
+    data_window.tag   = TAG_W'(packets[a].tag);
+    step(1);
+    wait_room(120);
+    check_records("after close");
+  endtask
+
   task automatic scenario_table_full();
     int id[MAX_PACKETS];
     for (int n = 0; n < MAX_PACKETS; n++) begin
@@ -1163,6 +1199,7 @@ module tb_pkt_ctrl;
     scenario_internal();
     scenario_early();
     scenario_same_cycle();
+    scenario_after_close();
     scenario_table_full();
     scenario_no_space();
     scenario_sinr_edges();
