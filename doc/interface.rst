@@ -637,8 +637,13 @@ The symbols tracked after the signal vanished are noise too, so the record does 
 figures from the last tracked symbol. SCO, SLIPS and the tracked part of CFO come from the
 last symbol that the tracker reported before the power fell below the loss level for the run
 that closed the packet, that is before the sample PKT.LOSS_TIME x 16 samples ahead of the
-close. A symbol is reported 284 cycles after the end of its window (the window and FFT
-budget and the tracker budget), which is about 95 samples, or 47 in narrow mode. The acquisition part of CFO is the one in
+close. A data symbol is reported 86 to 88 samples after the end of its window, or 42 to 43
+in narrow mode, counted as the detector counts samples. Header symbol 0 waits for the fine
+boundary and the legacy estimate and is reported 358 to 370 samples after the start of T1
+(259 to 272 in narrow mode). Data symbol 0 waits for the MIMO estimate, 537 to 570 cycles
+after the end of the last training window, and each report comes 102 to 105 cycles after the
+one before. For example, a loss run that starts 111 samples after the end of header symbol
+0's window, 39 samples before its earliest report, leaves SCO 0. The acquisition part of CFO is the one in
 force at the close. A packet with no symbol reported before that sample reports SCO 0,
 SLIPS 0 and the acquisition frequency alone.
 

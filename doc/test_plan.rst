@@ -804,8 +804,11 @@ host cannot hold off, and four packets are never decoding at once. A lost detect
 of a table entry is therefore covered by ``pkt_ctrl`` alone.
 
 A record that closes early carries what the design knows at the close, and the model times
-that knowledge with the design's budgets. A symbol's tracker figures count from 284 cycles
-after its window's last sample (220 for the window and FFT, 64 for the tracker). The header
+that knowledge with the design's budgets. In a signal-loss record the tracker figures count
+from the report times that the Interface page gives, and a symbol that those spans, or one
+sample at the start of the loss run, leave open gets a candidate record of its own, as under
+Boundary ties. In other early records a symbol's tracker figures count from 284 cycles after
+its window's last sample (220 for the window and FFT, 64 for the tracker). The header
 counts from 540 cycles after the last header sample in normal mode and from 490 in narrow
 mode, as the Interface page gives. The stream
 SINR counts once the first data symbol's mean has left the detector, 308 + 48 x N_ss cycles

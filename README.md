@@ -139,9 +139,6 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Failing tests
 - `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early.
-- `top_e2e.flush_chest_large`: the record of the packet closed by a signal loss in its header carries SCO 0 where the model, following the Interface page's rule (the last symbol reported before the loss run), gives 34 from header symbol 0, whose report lies only a few samples before the loss run. The design's close sample is not printed at the ports, so which side takes the wrong symbol is not settled. The cause-8 loss of the next packet that this case was written for is gone.
-- `top_e2e.flush_chest_small`: as `top_e2e.flush_chest_large`, SCO 0 against 43 and 74.
-- `top_e2e.slip_loss_small`: the record SCO of a narrow-mode packet closed by a signal loss is 158 and 220 where the model gives 115 and 161, on the old and the new RTL alike, which fits the design taking a later symbol report than the Interface page's rule allows. Not traced in the RTL.
 - `top_e2e.late_chain_mask_large`: the boundary age stays inside the window checker's bound, but the packet detected again after the mask change reads a lower SINR than the model (133 against 144, 81 against 107) and one SCO differs by 70, and from the fourth case on the re-detected packet closes with cause 1 and no payload, because the design's late re-detection and the model's detection do not fall on the same set. The model's side of the re-detection has not been compared set by set.
 - `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 127, 91 and 74 against 144, 115 and 89).
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
