@@ -33,7 +33,9 @@ gave K1 to K10: the DC estimates at a mode change, the gain copy's reset value, 
 path through two units, flat ports beside interfaces, a module over the size limit, a bench that
 did not replay, an untested disable, a mutant that does not build and the CI run time. Tracing
 the record SCO of the cases that failed on it gave T1, a gap in the scoreboard's rules for a
-fine boundary that sits on a tie. The table keeps the result. Top-level cases
+fine boundary that sits on a tie. Faults of the receive path shown at the ports with legal
+input gave H1 to H9, all faults of the design, and tracing the record of a packet closed by a
+signal loss gave H10, a fault of the model. The table keeps the result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
 
@@ -1188,22 +1190,36 @@ too. All of them are part of the test suite.
        (SCO 46 and -82). sco_study_small, listed for a tie of the same kind, passes with
        every record within 2 ppm of the model's own. 80 of the 574 ``top_e2e`` records carry
        a second candidate
-   * - R1
-     - A reader starts on a tag in the cycle that tag is flushed. The chest left ``ST_IDLE``
-       for a tag flushed in that cycle and read its freed T1 slot, and took a same-cycle T1
-       completion into its packet order. The tracker popped a flushed head into a job. The
-       next packet closed with cause 8.
+   * - H1
+     - A unit started on or queued a tag in the cycle that tag was flushed, or a flush undid
+       another tag's work in its own cycle. The chest left ``ST_IDLE`` for a tag flushed in
+       that cycle, read its freed T1 slot and took a same-cycle T1 completion into its order,
+       and the tracker popped a flushed head into a job, so the next packet closed with cause
+       8. In the tracker a flush also dropped another tag's pilot set completing in its cycle,
+       hid another tag's T1 announced in it and undid a loop started on another tag in it.
+       The detector could take a vector of a tag in its flush cycle, and the chest handed prep
+       one beat of it.
      - high
-     - The chest starts a pass only when its head tag is not flushed in the same cycle and
-       keeps such a completion out of its order. The tracker holds a head whose tag is
-       flushed in that cycle, so it is popped dead. The detector, demapper, deinterleaver,
-       payload and header units were read and already gate a start with that cycle's flush.
-       The prep and packet control were not audited.
-     - ``chest.flush_t1_*``, ``chest.flush_t2_*``, ``track.*_flush_pop``, ``top_e2e.flush_chest``
-     - fixed. The chest and track cases fail on the old RTL and pass. ``flush_chest`` no
-       longer gives cause 8 but fails on a record SCO (Known issues). ``flush_track`` does
-       not show the fault on the old RTL
-   * - R2
+     - The chest starts a pass only when its head tag is not flushed in the same cycle, keeps
+       such a completion out of its order and withholds its output beat in the flush cycle.
+       The tracker holds a head whose tag is flushed in that cycle, clears its pilot sets at
+       T1 only and keeps a loop that starts in a flush cycle. The detector reader drops a head
+       vector whose tag is flushed in that cycle. Read and found gating: the FD buffer
+       (``flushed``, ``completing``, ``start_overrun``), the detector reader's queue and reads
+       (``strobe_push``, ``slot_live``, ``job_flushed``), the detector core (``out_drop`` and
+       its per-tag counts), the demapper, deinterleaver, payload and header units, the window
+       readers, and packet control, which takes every event only while the tag is open and
+       sends parameters and the fine boundary only before the close (its checker asserts
+       both). Prep and the coefficient store have no flush input, and a flushed tag's rows are
+       never read.
+     - ``chest.flush_t1_*``, ``chest.flush_t2_*``, ``track.*_flush_pop``,
+       ``track.*_t1_other_flush``, ``track.*_legacy_other_flush``, ``track.*_mimo_other_flush``,
+       ``track.*_start_other_flush``, ``mimo.*_flush_take``, ``pkt_ctrl`` (after close),
+       ``top_e2e.flush_chest``, ``top_e2e.flush_track_pop``
+     - fixed. The chest, track and mimo cases and ``flush_track_pop`` fail on the old RTL and
+       pass, and ``flush_chest`` passes in both builds. The older ``flush_track`` scenario does
+       not show the fault
+   * - H2
      - On a fixed two-path channel (strong paths 2 samples apart) the limiter's sidelobes
        paired up to half of the largest pair 6 samples after the first path, so the T1
        window started 2 samples after the first path and MCS 5 to 7 payloads failed at 38.6 dB.
@@ -1214,7 +1230,7 @@ too. All of them are part of the test suite.
      - ``sync.twopath``, ``sync.small_twopath``, ``top_e2e.two_path``
      - fixed. The sync cases fail on the old RTL and pass, and ``two_path`` passes in both
        builds. In the legacy study no window moved later
-   * - R3
+   * - H3
      - ``ACQ.WINDOW`` 0 hung the receiver, because the timeout fired only when a set's index
        equalled the deadline, which lies behind the first set acquisition takes.
      - high
@@ -1222,7 +1238,7 @@ too. All of them are part of the test suite.
        at once and the search restarts.
      - ``sync.window0``, ``sync.small_window0``, ``top_e2e.acq_window``
      - fixed, all fail on the old RTL and pass
-   * - R4
+   * - H4
      - A packet closed early by a header CRC failure ended its tail at one full set 3 dB
        below the locked level, or by age while its body was on air, so the DC estimates
        learned the body and every later packet gave two or three records.
@@ -1233,7 +1249,7 @@ too. All of them are part of the test suite.
      - ``agc_det.tail_body``, ``agc_det.small_tail_body``, ``top_e2e.unfollowed_tail``
      - partly fixed. The agc_det cases fail on the old RTL and pass, and
        ``unfollowed_tail`` fails on the old RTL and passes
-   * - R5
+   * - H5
      - ``PKT.LOSS_THRESHOLD``, ``PKT.LOSS_TIME`` and ``PKT.PREEMPT_MARGIN`` written after a
        detection changed the monitors of the packet on air. ``ACQ.FINE_FRACTION`` was read
        live by ``dvr_sync`` in the same way.
@@ -1244,21 +1260,32 @@ too. All of them are part of the test suite.
      - ``agc_det.live_pkt``, ``agc_det.small_live_pkt``, ``top_e2e.snapshot``
      - fixed, the cases fail on the old RTL and pass. The fraction has no case that fails
        before
-   * - R6
-     - A restart of the sample count (mask or mode change, disable) let the window timer push
-       a window of the closed packet in the old count, and ``no_pending_overwrite`` failed.
+   * - H6
+     - A restart of the sample count (mask or mode change, disable) cleared the window unit's
+       write index while the timer kept the packet's next window start in the old count until
+       the flush two cycles later, so with a large count it queued a stale window and
+       ``no_pending_overwrite`` failed. Windows already queued stayed in place while the
+       writes began again at address 0 over them.
      - medium
-     - not mended (Known issues)
-     - ``top_e2e.restart_mask``, ``top_e2e.restart_narrow``
-     - open, both fail
-   * - R7
+     - The timer stops the packet in the first cycle of ``index_clear`` (no window, level pass
+       or overrun), and the packet's queued windows are marked dead at once. The buffer
+       address runs on across the restart, so windows of packets past the air are read
+       intact, and the checker asserts it (``dvr_fft_win`` page, Count restart).
+     - ``fft_win.restart_due_*``, ``fft_win.restart_queue_*``, ``top_e2e.restart_mask``,
+       ``top_e2e.restart_narrow``, ``top_e2e.restart_disable``
+     - fixed, all fail on the old RTL and pass
+   * - H7
      - A flush dropped a raised slip request without its acknowledge, against
        ``a_request_held`` and ``slip_stable``.
      - medium
-     - not mended (Known issues)
-     - ``top_e2e.slip_loss``
-     - open, the case does not show the fault
-   * - R8
+     - A raised request holds until ``slip_ack``. A flush only stops requests not yet raised,
+       and only a count restart withdraws a raised one, in the cycle in which the front end
+       restarts too. ``slip_stable`` is disabled during ``index_clear`` as ``a_request_held``
+       is during the front end's restart.
+     - ``fft_win.slip_flush_*``, ``top_e2e.slip_flush``
+     - fixed, all fail on the old RTL and pass. The older ``slip_loss`` scenario does not show
+       the fault
+   * - H8
      - After a late detection the fine boundary reached the window unit up to 196 samples
        after its T1 start, past the checker's 192.
      - low
@@ -1268,7 +1295,7 @@ too. All of them are part of the test suite.
      - ``fft_win.late_boundary_*``, ``top_e2e.late_chain_mask``
      - fixed in the checker. ``late_chain_mask`` no longer fires the assertion but fails on
        the re-detected packet's SINR (Known issues)
-   * - R9
+   * - H9
      - ``make synth`` timed the builds with ``rst_n`` false-pathed and passed on negative
        slack, and the area budget was counted on the synthesized netlist without the
        buffering that layout needs.
@@ -1279,6 +1306,19 @@ too. All of them are part of the test suite.
      - ``make synth``
      - fixed in the scripts. Both builds meet timing with the reset, and the large build
        misses the area budget (Known issues)
+   * - H10
+     - A signal-loss record's SCO differed between the design and the model (``flush_chest``
+       0 against 34, 43 and 74, ``slip_loss_small`` 158 and 220 against 115 and 161). The
+       design follows the Interface rule. The model placed every tracker report 284 cycles
+       after its window, where the design reports data symbols 86 to 88 samples after their
+       window (42 to 43 in narrow mode), header symbol 0 only after the fine boundary and the
+       legacy estimate, and data symbol 0 after the MIMO estimate.
+     - low
+     - The Interface page gives these report times, and the model times each report by them.
+       Where a span or one sample at the start of the loss run leaves the symbol open, it
+       writes a candidate record for each symbol (Test plan, Boundary ties). No RTL changed.
+     - ``top_e2e.flush_chest``, ``top_e2e.slip_loss``, the model's ``test_events.py``
+     - fixed, the three failing cases pass in both builds
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

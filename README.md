@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows R1 to R9); no figure of a target run by hand but `make synth` and `make pnr` has been measured since the release changes before them, and those two ran on the tree just before the mends.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H10); no figure of a target run by hand but `make synth` and `make pnr` has been measured since the release changes before them, and those two ran on the tree just before the mends.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
