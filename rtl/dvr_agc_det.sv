@@ -74,6 +74,15 @@ module dvr_agc_det
   // A 3 dB drop, exactly one octave in log units
   localparam int TAIL_DROP_LOG = 32;
 
+  // The search floor is the mean log power of each block of FLOOR_BLOCK full
+  // search sets off the air and outside tails and plateaus, and a set 3 dB
+  // below it moves it down at once. Narrow mode's half-band filter passes 0.48
+  // of white noise, so the floor moves by 3.2 dB there.
+  localparam int FLOOR_BLOCK = 256;
+  localparam int BLOCK_W = $clog2(FLOOR_BLOCK);
+  localparam int FLOOR_W = LOG_W + 3;
+  localparam int NARROW_LOG = 34;
+
   // 32 / (10 log10 2) and 10 log10 2 / 2, both scaled by 2^10
   localparam int LOG_PER_DB = 10885;
   localparam int DB16_PER_LOG = 1541;
@@ -188,13 +197,21 @@ module dvr_agc_det
   logic below_loss;
   logic [LOG_W:0] tail_log;
   logic tail_below;
+  logic signed [FLOOR_W-1:0] power_now;
+  logic signed [FLOOR_W-1:0] floor_log;
+  logic floor_known;
+  logic floor_low;
+  logic tail_unknown;
 
   assign level_now = LEVEL_W'(log_corr) - LEVEL_W'({log_power, 1'b0});
   assign fell = ready && !above;
   assign rise_locked = full && (LOG_W + 1)'(log_power) > locked_log + (LOG_W + 1)'(packet_preempt_log);
   assign rise_plateau = full && (LOG_W + 1)'(log_power) > plateau_log + (LOG_W + 1)'(preempt_log);
   assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(packet_loss_log) < locked_log;
-  assign tail_below = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log;
+  assign power_now = $signed({3'b0, log_power});
+  assign floor_low = floor_known && power_now <= floor_log + FLOOR_W'(TAIL_DROP_LOG);
+  assign tail_below = full && (floor_low ||
+      !tail_unknown && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log);
 
   // Plateau tracking
   logic [RUN_W-1:0] run;
@@ -353,6 +370,8 @@ module dvr_agc_det
   logic tail_end;
   logic [QUIET_W-1:0] tail_quiet;
   logic tail_drop;
+  logic search_was_on;
+  logic search_start;
 
   // Closes of the packet on air. A taken detection stays on air whatever
   // closes in flight, because packet control puts it on air at det_valid. Up
@@ -366,9 +385,85 @@ module dvr_agc_det
   assign timeout_close = acq_timeout && on_air && !in_flight;
   assign done_close = air_done && on_air && !in_flight && !det_after;
 
-  // A tail ends once the power has stayed down for TAIL_QUIET full sets in a
-  // row. Its age ends it only when no full set showed the packet's power,
-  // because a packet body can last far longer than 2^TAIL_W sets.
+  // Search floor. A mode or mask change moves it by the change in noise
+  // bandwidth and chain count, so that it holds across a disable or a restart
+  // of the search.
+  function automatic logic signed [FLOOR_W-1:0] chains_log(input logic [NUM_CHAINS-1:0] mask);
+    int count;
+    count = 0;
+    for (int c = 0; c < NUM_CHAINS; c++) count += int'(mask[c]);
+    case (count)
+      0, 1: return FLOOR_W'(0);
+      2: return FLOOR_W'(32);
+      3: return FLOOR_W'(51);
+      default: return FLOOR_W'(64);
+    endcase
+  endfunction
+
+  logic floor_sample;
+  logic floor_drop;
+  logic block_sample;
+  logic block_done;
+  logic [BLOCK_W-1:0] block_count;
+  logic [LOG_W+BLOCK_W-1:0] block_sum;
+  logic [LOG_W+BLOCK_W-1:0] block_total;
+  logic signed [FLOOR_W-1:0] floor_next;
+  logic signed [FLOOR_W-1:0] mode_step;
+
+  assign floor_sample = tick && full && search_on && !on_air && !in_flight;
+  assign floor_drop = floor_sample && floor_known && power_now + FLOOR_W'(TAIL_DROP_LOG) < floor_log;
+  assign block_sample = floor_sample && !tail_active && !above;
+  assign block_done = block_sample && block_count == '1;
+  assign block_total = block_sum + (LOG_W + BLOCK_W)'(log_power);
+
+  always_comb begin
+    mode_step = chains_log(cfg.chain_mask[NUM_CHAINS-1:0]) - chains_log(mask_seen[NUM_CHAINS-1:0]);
+    if (cfg.narrow && !narrow_seen) mode_step = mode_step - FLOOR_W'(NARROW_LOG);
+    if (!cfg.narrow && narrow_seen) mode_step = mode_step + FLOOR_W'(NARROW_LOG);
+  end
+
+  always_comb begin
+    floor_next = floor_log;
+    if (floor_drop) floor_next = power_now;
+    else if (block_done) floor_next = $signed({3'b0, block_total[LOG_W+BLOCK_W-1:BLOCK_W]});
+    if (gain_change) floor_next = floor_next + FLOOR_W'($signed(log_step(DB_W'(gain_next) - DB_W'(rf_gain))));
+    if (mode_change) floor_next = floor_next + mode_step;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_known <= 1'b0;
+      floor_log <= '0;
+      block_count <= '0;
+      block_sum <= '0;
+    end else begin
+      floor_log <= floor_next;
+      if (block_done && !floor_drop) floor_known <= 1'b1;
+      if (mode_change && cfg.chain_mask[NUM_CHAINS-1:0] == '0) floor_known <= 1'b0;
+
+      if (gain_change || mode_change || floor_drop) begin
+        block_count <= '0;
+        block_sum <= '0;
+      end else if (block_sample) begin
+        block_count <= block_count + 1'b1;
+        block_sum <= block_done ? '0 : block_total;
+      end
+    end
+  end
+
+  // Any start of the search can find a packet already on air, so it starts a
+  // tail of an unknown packet, which only the floor can end
+  always_ff @(posedge clk) begin
+    if (!rst_n) search_was_on <= 1'b0;
+    else search_was_on <= search_on;
+  end
+
+  assign search_start = search_on && !search_was_on && floor_known;
+
+  // A tail ends once the power has stayed 3 dB below the locked level, or
+  // within 3 dB of the floor, for TAIL_QUIET full sets in a row. Its age ends
+  // it only when no full set showed more, because a packet body can last far
+  // longer than 2^TAIL_W sets.
   assign tail_drop = tail_below && tail_quiet == QUIET_W'(TAIL_QUIET - 1);
   assign tail_end = tail_active && tick && (tail_drop || tail_age == '1 && !tail_seen);
 
@@ -401,6 +496,7 @@ module dvr_agc_det
       tail_age <= '0;
       tail_log <= '0;
       tail_quiet <= '0;
+      tail_unknown <= 1'b0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
       if (tick && ready) begin
@@ -466,9 +562,8 @@ module dvr_agc_det
       end
 
       // Packet tail. A packet that timed out or was closed early is still on
-      // air, and the DC estimates must not learn it, so the tail is held until
-      // the power stays 3 dB below the locked level, which follows every gain
-      // change.
+      // air, and the DC estimates must not learn it. The locked level follows
+      // every gain change.
       if (gain_change) tail_log <= tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
       if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
       if (tail_active && tick) begin
@@ -482,6 +577,14 @@ module dvr_agc_det
         tail_seen <= 1'b0;
         tail_age <= '0;
         tail_quiet <= '0;
+        tail_unknown <= 1'b0;
+      end
+      if (search_start) begin
+        tail_active <= 1'b1;
+        tail_seen <= 1'b0;
+        tail_age <= '0;
+        tail_quiet <= '0;
+        tail_unknown <= 1'b1;
       end
 
       // A lost packet is not followed either, so its tail starts from the lost
@@ -491,6 +594,7 @@ module dvr_agc_det
         tail_seen <= 1'b0;
         tail_age <= '0;
         tail_quiet <= '0;
+        tail_unknown <= 1'b0;
         tail_log <= (LOG_W + 1)'(log_power);
       end
       if (held && room) tail_active <= 1'b0;

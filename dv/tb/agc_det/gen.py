@@ -34,6 +34,10 @@ CASES = {
                              "interferer_freq=1e6"], 71),
     "lost": ("burst", ["count=2", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
     "tail_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
+    "enable_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
+    "mask_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
+    "narrow_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
+    "noise_tail": ("noise", ["duration=6000"], 32),
 }
 
 # Packets whose detection finds no record space. Packet control withholds room
@@ -47,6 +51,15 @@ HOLD_CHANGES = 6
 
 # Sets after the start of the packet at which packet control closes it early
 EARLY_CLOSE = {"tail_early": 400, "tail_body": 400}
+
+# Restarts of the search in the body of the packet: the kind and the sets
+# after the packet's start
+RESTART = {"enable_body": ("enable", 2000), "mask_body": ("mask", 2000),
+           "narrow_body": ("narrow", 2000)}
+
+# Set at which DET.THRESHOLD is written to 0 until the next detection, so that
+# the noise itself qualifies a plateau
+FORCE = {"noise_tail": 2000}
 
 
 def codes(x, gain):
@@ -98,6 +111,8 @@ def main(argv):
         detections = len(cases.expected_from_receiver(case))
     else:
         detections = len(case.sent)
+    if name in FORCE:
+        detections += 1
     lost = 1 if name in WITHHELD else 0
     detections -= lost
 
@@ -124,6 +139,11 @@ def main(argv):
         lines.append(f"withhold {index} {withheld.start + withheld.info.n_samples + after}")
     if name in EARLY_CLOSE:
         lines.append(f"close {packets[0].start + EARLY_CLOSE[name]}")
+    if name in RESTART:
+        kind, after = RESTART[name]
+        lines.append(f"restart {kind} {packets[0].start + after}")
+    if name in FORCE:
+        lines.append(f"force {FORCE[name]}")
     if name == "interferer":
         strongest = 10 * np.log10(np.max(np.mean(np.abs(capture) ** 2, axis=1)))
         hold = int(min(np.clip(SEARCH_GAIN + np.round(-TARGET - strongest), 0, 127), SEARCH_GAIN))

@@ -157,6 +157,8 @@ module tb_agc_det;
         void'($sscanf(line, "close %d", close_at));
         void'($sscanf(line, "withhold %d %d", withheld, withhold_until));
         void'($sscanf(line, "hold %d %d %d", hold_gain, hold_tolerance, hold_changes));
+        void'($sscanf(line, "restart %s %d", restart_kind, restart_at));
+        void'($sscanf(line, "force %d", force_at));
         status = $fgets(line, fd);
       end
     end
@@ -210,6 +212,19 @@ module tb_agc_det;
   int hold_changes = 0;
   int tail_first = -1;
   int tail_last = -1;
+
+  // A restart of the search in the body of the packet: its kind, the set it is
+  // due at and the set it came at, and the detections after it
+  string restart_kind = "";
+  int restart_at = -1;
+  int restart_sent = -1;
+  int restart_count = -1;
+  int restart_detections = 0;
+
+  // A detection on noise, forced by DET.THRESHOLD 0 from this set on until
+  // the detection
+  int force_at = -1;
+  bit forced = 1'b0;
   logic [GAIN_W-1:0] last_gain = 7'd64;
   logic det_last = 1'b0;
 
@@ -227,6 +242,7 @@ module tb_agc_det;
         sets_seen++;
         if (wave_first >= 0) sent = sets_seen - wave_first;
       end
+      if (det_valid && restart_sent >= 0) restart_detections++;
       if (det_valid) begin
         int p;
         int at;
@@ -355,6 +371,36 @@ module tb_agc_det;
     timeout_now = 1'b0;
     done_now = 1'b0;
 
+    // Restarts: a disable for 30 cycles, a mask change to the lower half of
+    // the chains, or NARROW set and cleared 3 cycles later. The bench has no
+    // decimator, so narrow mode would not change the noise as the front end
+    // does, and the case leaves it at once.
+    if (restart_at >= 0 && restart_sent < 0 && wave_first >= 0 && sent >= restart_at) begin
+      restart_sent  = sent;
+      restart_count = 0;
+      restart_now   = 1'b1;
+      $display("%s restart at set %0d", restart_kind, sent);
+      case (restart_kind)
+        "enable": cfg.enable = 1'b0;
+        "mask": cfg.chain_mask = MAX_CHAINS'((1 << (NUM_CHAINS / 2)) - 1);
+        "narrow": cfg.narrow = 1'b1;
+        default: test_fail({"unknown restart ", restart_kind});
+      endcase
+    end else if (restart_count >= 0) begin
+      restart_count++;
+      if (restart_kind == "narrow" && restart_count == 3) begin
+        cfg.narrow  = 1'b0;
+        restart_now = 1'b1;
+      end
+      if (restart_kind == "enable" && restart_count == 30) cfg.enable = 1'b1;
+    end
+
+    if (force_at >= 0 && !forced && wave_first >= 0 && sent >= force_at) begin
+      cfg.det_threshold = 8'h00;
+      forced = 1'b1;
+    end
+    if (forced && det_at.size() > 0) cfg.det_threshold = 8'h80;
+
     if (race_kind != "" && !race_done && race_count < 0 && dut.held && room && dut.on_air) begin
       race_count = 0;
       $display("preempting decision at set %0d, %s %0d cycles later", sent, race_kind, race_delay);
@@ -420,6 +466,40 @@ module tb_agc_det;
                packet_start[p], packet_end[p], lost_at[0], tail_rise[0], tail_fall[0]);
     end
     if (race_kind != "" && !race_done) test_fail("no preempting decision for the race");
+
+    // A restart in the body starts a tail that covers the rest of the packet,
+    // with no detection on the body or its end. Only the floor can end a tail
+    // of an unknown packet, so it ends once the 32-set window has left the
+    // packet and 32 sets more have stayed near the floor, 80 sets after the
+    // packet with the pipeline.
+    if (restart_at >= 0) begin
+      int rise = -1;
+      int fall = -1;
+      foreach (tail_rise[i]) if (rise < 0 && tail_rise[i] >= restart_sent) rise = tail_rise[i];
+      foreach (tail_fall[i]) if (fall < 0 && rise >= 0 && tail_fall[i] > rise) fall = tail_fall[i];
+      $display("%s restart at %0d, tail from %0d to %0d, packet ends at %0d", restart_kind,
+               restart_sent, rise, fall, packet_end[0]);
+      if (restart_sent < 0) test_fail("no restart");
+      if (restart_detections != 0)
+        test_fail($sformatf("%0d detections after the restart", restart_detections));
+      if (rise < 0 || rise > restart_sent + 64) test_fail("no tail after the restart");
+      if (fall < packet_end[0] || fall > packet_end[0] + 80)
+        test_fail($sformatf("tail ended at %0d, packet ends at %0d", fall, packet_end[0]));
+    end
+
+    // The tail of a detection on noise ends 32 to 64 sets after its timeout
+    if (force_at >= 0 && det_at.size() > 0) begin
+      int due = det_at[0] + timeout;
+      int rise = -1;
+      int fall = -1;
+      foreach (tail_rise[i]) if (rise < 0 && tail_rise[i] > due) rise = tail_rise[i];
+      foreach (tail_fall[i]) if (fall < 0 && rise >= 0 && tail_fall[i] > rise) fall = tail_fall[i];
+      $display("detection on noise at %0d, timeout at %0d, tail from %0d to %0d", det_at[0], due,
+               rise, fall);
+      if (rise < 0 || rise > due + 2) test_fail("no tail after the timeout");
+      if (fall < due + 32 || fall > due + 64)
+        test_fail($sformatf("tail of the timeout at %0d ended at %0d", due, fall));
+    end
 
     if (hold_gain >= 0) begin
       $display("hold: %0d gain changes, final gain %0d, law gives %0d", gain_changes.size(),
