@@ -186,6 +186,11 @@ module dvr_fe
     end
   end
 
+  // While an enabled chain makes its fast start, the settled chains pause
+  logic starting;
+
+  assign starting = |(~chain_settled & cfg_chain_mask);
+
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
     dvr_fe_dc #(
         .DC_SHIFT(DC_SHIFT)
@@ -194,6 +199,7 @@ module dvr_fe
         .rst_n     (rst_n),
         .clear     (dc_clear[c]),
         .hold      (dc_hold),
+        .pause     (starting),
         .relearn   (dc_relearn),
         .mark      (dc_mark),
         .rewind    (dc_rewind),

@@ -3,7 +3,9 @@
 // high the estimate then moves 2^-shift of the way towards the set. The shift
 // starts small after a clear or a relearn, so the estimate begins as a running
 // mean. Two snapshots of the estimate, taken on mark, let rewind return it to a
-// value from before a packet's short training.
+// value from before a packet's short training. When the level of the sets it
+// learns from falls 12 dB after a start, the estimate clears itself and starts
+// again, because it has learned a packet that nobody followed.
 module dvr_fe_dc
   import dvr_pkg::*;
 #(
@@ -13,6 +15,7 @@ module dvr_fe_dc
     input  logic    rst_n,
     input  logic    clear,
     input  logic    hold,
+    input  logic    pause,
     input  logic    relearn,
     input  logic    mark,
     input  logic    rewind,
@@ -32,6 +35,15 @@ module dvr_fe_dc
   localparam logic signed [ACC_W-1:0] HALF = ACC_W'(1) <<< (FRAC - 1);
   localparam logic signed [DIFF_W-1:0] SAMPLE_MAX = DIFF_W'((1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] SAMPLE_MIN = -DIFF_W'(1 <<< (SAMPLE_W - 1));
+
+  // Level blocks of 64 learned sets, |I| + |Q| of the step from the set
+  // before summed, so that no offset or change of offset counts. A block below
+  // a quarter of the largest block since the start ends the packet, when that
+  // one averaged 8 LSB or more, far above the noise at the search gain.
+  localparam int BLOCK_W = 6;
+  localparam int STEP_W = SAMPLE_W + 1;
+  localparam int LEVEL_W = STEP_W + 1 + BLOCK_W;
+  localparam logic [LEVEL_W-1:0] LEVEL_MIN = LEVEL_W'(8 << BLOCK_W);
 
   function automatic logic signed [SAMPLE_W-1:0] clip(input logic signed [DIFF_W-1:0] value);
     if (value > SAMPLE_MAX) return SAMPLE_MAX[SAMPLE_W-1:0];
@@ -55,17 +67,23 @@ module dvr_fe_dc
   logic update;
   logic restore;
   logic settle;
+  logic restart;
+  logic signed [SAMPLE_W-1:0] clean_re;
+  logic signed [SAMPLE_W-1:0] clean_im;
 
   // A cleared estimate stays fresh until its fast start is done. Rewinds and
   // marks wait for that, because a snapshot of a running mean over a few sets
   // carries enough noise to correlate at delay 16.
-  assign update  = in_valid && !hold;
+  // A pause holds a settled estimate at its full shift, because another chain's
+  // fast start may be running over a packet that nobody follows. A relearn
+  // goes on, so that it is done before the search starts.
+  assign update  = in_valid && !hold && !(pause && !fresh && learn_count == LEARN_DONE);
   assign restore = rewind && !fresh;
   assign settle  = fresh && learn_count == LEARN_DONE;
   assign settled = !fresh;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || restart) begin
       fresh <= 1'b1;
     end else if (settle) begin
       fresh <= 1'b0;
@@ -75,7 +93,7 @@ module dvr_fe_dc
   // The n-th unheld set after a clear or relearn moves the estimate by 2^-K
   // with K the bit length of n, limited at DC_SHIFT
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || restart) begin
       learn_count <= '0;
     end else if (restore) begin
       learn_count <= LEARN_DONE;
@@ -98,7 +116,7 @@ module dvr_fe_dc
   assign error_im = (ACC_W + 1)'($signed({in_sample.im, FRAC'(0)})) - (ACC_W + 1)'(acc_im);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || restart) begin
       acc_re <= '0;
       acc_im <= '0;
     end else if (restore) begin
@@ -113,7 +131,7 @@ module dvr_fe_dc
   // Snapshots, the older one is between one and two mark periods old. Both
   // take the estimate at the end of the fast start.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || restart) begin
       newer_re <= '0;
       newer_im <= '0;
       older_re <= '0;
@@ -136,7 +154,7 @@ module dvr_fe_dc
 
   // Rounded offset, one cycle behind the estimate
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n || restart) begin
       offset_re <= '0;
       offset_im <= '0;
     end else begin
@@ -146,10 +164,62 @@ module dvr_fe_dc
   end
 
   // Subtract and saturate
+  assign clean_re = clip(DIFF_W'(in_sample.re) - DIFF_W'(offset_re));
+  assign clean_im = clip(DIFF_W'(in_sample.im) - DIFF_W'(offset_im));
+
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      out_sample.re <= clip(DIFF_W'(in_sample.re) - DIFF_W'(offset_re));
-      out_sample.im <= clip(DIFF_W'(in_sample.im) - DIFF_W'(offset_im));
+      out_sample.re <= clean_re;
+      out_sample.im <= clean_im;
+    end
+  end
+
+  // Level watch. It runs from every clear or relearn to the next rewind and
+  // measures the sets the estimate learns from, but not the first set after a
+  // start.
+  logic watching;
+  logic measure;
+  logic block_end;
+  logic gone;
+  logic [BLOCK_W-1:0] block_count;
+  sample_t last_sample;
+  logic [STEP_W:0] magnitude;
+  logic [LEVEL_W-1:0] block_sum;
+  logic [LEVEL_W-1:0] block_total;
+  logic [LEVEL_W-1:0] block_peak;
+
+  function automatic logic [STEP_W-1:0] step_size(input logic signed [SAMPLE_W-1:0] now,
+                                                  input logic signed [SAMPLE_W-1:0] earlier);
+    logic signed [STEP_W-1:0] step;
+    step = STEP_W'(now) - STEP_W'(earlier);
+    return step < 0 ? STEP_W'(-step) : STEP_W'(step);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_sample <= '0;
+    else if (in_valid) last_sample <= in_sample;
+  end
+
+  assign magnitude = (STEP_W + 1)'(step_size(in_sample.re, last_sample.re)) +
+      (STEP_W + 1)'(step_size(in_sample.im, last_sample.im));
+  assign measure = watching && update && learn_count != '0 && !relearn;
+  assign block_total = block_sum + LEVEL_W'(magnitude);
+  assign block_end = measure && block_count == '1;
+  assign gone = block_end && block_peak >= LEVEL_MIN && {block_total, 2'b00} < {2'b00, block_peak};
+  assign restart = clear || gone;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart || relearn && !restore) begin
+      watching <= 1'b1;
+      block_count <= '0;
+      block_sum <= '0;
+      block_peak <= '0;
+    end else if (restore) begin
+      watching <= 1'b0;
+    end else if (measure) begin
+      block_count <= block_count + 1'b1;
+      block_sum <= block_end ? '0 : block_total;
+      if (block_end && block_total > block_peak) block_peak <= block_total;
     end
   end
 

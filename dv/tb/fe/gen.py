@@ -27,6 +27,8 @@ LATENCY_MAX = 30
 MARK_PERIOD = 160
 REWIND_DELAY = 120
 LEARN_DONE = 1 << (DC_SHIFT - 1)
+LEVEL_BLOCK = 64
+LEVEL_MIN = 8 * LEVEL_BLOCK
 RELEARN_START = 3000
 RELEARN_SETTLE = 16
 RELEARN_CHECK = 100
@@ -34,6 +36,8 @@ OFFSET_STEP = 200
 START_COUNT = 1200
 START_NOISE = 4.0
 MODE_COUNT = 1500
+BODY_COUNT = 1800
+BODY_NOISE = 200.0
 
 
 def adc(x):
@@ -104,7 +108,8 @@ def take_sets(valid, data_i, data_q, mask, chains):
 class DcState:
     """DC estimates of every chain and the shared snapshot period count. A
     chain is cleared while its mask bit is off and starts afresh when it is
-    enabled again. The unit's enable does not clear it."""
+    enabled again. The unit's enable does not clear it. Each chain also keeps
+    the level watch that runs from a clear or relearn to the next rewind."""
 
     def __init__(self, chains):
         self.acc = np.zeros((chains, 2), dtype=np.int64)
@@ -113,6 +118,18 @@ class DcState:
         self.learned = np.zeros(chains, dtype=np.int64)
         self.fresh = np.ones(chains, dtype=bool)
         self.count = 0
+        self.watching = np.ones(chains, dtype=bool)
+        self.block_count = np.zeros(chains, dtype=np.int64)
+        self.block_sum = np.zeros(chains, dtype=np.int64)
+        self.block_peak = np.zeros(chains, dtype=np.int64)
+        self.last = np.zeros((chains, 2), dtype=np.int64)
+        self.restarts = []
+
+    def watch(self, c):
+        self.watching[c] = True
+        self.block_count[c] = 0
+        self.block_sum[c] = 0
+        self.block_peak[c] = 0
 
     def clear(self, c):
         self.acc[c] = 0
@@ -120,6 +137,26 @@ class DcState:
         self.older[c] = 0
         self.learned[c] = 0
         self.fresh[c] = True
+        self.watch(c)
+
+    def level_gone(self, c, value):
+        """Takes the level of a learned set, |I| + |Q| of its step from the set
+        before, and tells whether its block ends below a quarter of the largest
+        block since the start, with that one at 8 LSB a set or more."""
+        if not self.watching[c] or self.learned[c] == 0:
+            return False
+        step = np.abs(value - self.last[c])
+        total = int(self.block_sum[c] + step[0] + step[1])
+        if self.block_count[c] < LEVEL_BLOCK - 1:
+            self.block_sum[c] = total
+            self.block_count[c] += 1
+            return False
+        if self.block_peak[c] >= LEVEL_MIN and 4 * total < self.block_peak[c]:
+            return True
+        self.block_peak[c] = max(self.block_peak[c], total)
+        self.block_sum[c] = 0
+        self.block_count[c] = 0
+        return False
 
 
 def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
@@ -128,7 +165,9 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
     2^-bitlength(k), up to the full shift. A cleared chain is fresh until its
     64th unheld set, and then both snapshots take its estimate; marks and
     rewinds pass a fresh chain by. A rewind after set n returns every settled
-    estimate to its older snapshot."""
+    estimate to its older snapshot. While an enabled chain is fresh, the
+    settled ones at the full shift hold. A chain whose learned level falls
+    12 dB clears itself."""
     chains = sets.shape[1]
     state.count = 0
     for c in range(chains):
@@ -140,9 +179,12 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
         if relearns[n]:
             state.learned[:] = 0
             state.count = 0
+            for c in range(chains):
+                state.watch(c)
         estimate = (state.acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
         out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
         was_fresh = state.fresh.copy()
+        starting = any(mask >> c & 1 and state.fresh[c] for c in range(chains))
         if not holds[n]:
             mark = state.count == period - 1
             state.count = 0 if mark else state.count + 1
@@ -152,6 +194,12 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
                 if mark and not state.fresh[c]:
                     state.older[c] = state.newer[c]
                     state.newer[c] = state.acc[c]
+                if starting and not state.fresh[c] and state.learned[c] == LEARN_DONE:
+                    continue
+                if state.level_gone(c, sets[n, c]):
+                    state.clear(c)
+                    state.restarts.append(n)
+                    continue
                 shift = min(DC_SHIFT, int(state.learned[c]).bit_length())
                 state.acc[c] = state.acc[c] + (((sets[n, c] << DC_FRAC) - state.acc[c]) >> shift)
                 state.learned[c] = min(state.learned[c] + 1, LEARN_DONE)
@@ -159,6 +207,7 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
                     state.newer[c] = state.acc[c]
                     state.older[c] = state.acc[c]
                     state.fresh[c] = False
+        state.last[:] = sets[n]
         if rewinds[n]:
             state.count = 0
             for c in range(chains):
@@ -166,6 +215,7 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
                     state.acc[c] = state.older[c]
                     state.newer[c] = state.older[c]
                     state.learned[c] = LEARN_DONE
+                    state.watching[c] = False
     return out
 
 
@@ -363,6 +413,60 @@ def case_mode(rng, chains, narrow):
     return valid, data_i, data_q, np.zeros(2 * MODE_COUNT, bool), [], [], measure
 
 
+def body_noise(rng, count, chains, offsets, body):
+    """Static offsets and noise, with a strong noise-like packet body over the sets in body."""
+    sigma = np.where((np.arange(count) >= body[0]) & (np.arange(count) < body[1]), BODY_NOISE,
+                     START_NOISE)[:, None]
+    noise = sigma * (rng.normal(size=(count, chains)) + 1j * rng.normal(size=(count, chains)))
+    return adc((noise + offsets[:, 0] + 1j * offsets[:, 1]) / FULL_SCALE)
+
+
+def case_body(rng, chains, narrow):
+    # The enable after reset comes in the body of a packet that nobody follows,
+    # so the fast start learns it. A detection 300 sets after the body rewinds
+    # every estimate and holds it, and the offsets must be those of the noise.
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    end = 500
+    detect = end + 300
+    wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (0, end))
+    valid = regular_valid(BODY_COUNT, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(BODY_COUNT, bool)
+    hold_sets[detect:] = True
+    measure = [f"rewind {detect - 1}"]
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
+def case_body_mask(rng, chains, narrow):
+    # The last chain is enabled in the body of a packet that the receiver
+    # followed until the mask change closed it. The other chains hold through
+    # the new chain's fast start, and the detector's tail of an unknown packet
+    # holds them all from its end until 80 sets after the body. A detection
+    # 300 sets later rewinds and holds, and the offsets must be those of the
+    # noise on every chain.
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    start, change, end = 300, 500, 900
+    detect = end + 300
+    wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (start, end))
+    first = regular_valid(change, 3, chains)
+    second = regular_valid(BODY_COUNT - change, 3, chains, lead=20)
+    valid = np.concatenate([first, second])
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(BODY_COUNT, bool)
+    hold_sets[start:change] = True
+    hold_sets[change + LEARN_DONE:end + 80] = True
+    hold_sets[detect:] = True
+    full = (1 << chains) - 1
+    measure = [f"mask {full >> 1}", f"mask_change {first.shape[0]} {full}", f"rewind {detect - 1}"]
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
 def case_sat(rng, chains, narrow):
     built = cases.build("single", 12, [f"n_rx={chains}", "level=0", "snr=30", "gap=300",
                                        "clip=1"])
@@ -513,6 +617,7 @@ def case_jump(rng, chains, narrow):
 
 
 CASES = dict(dc=case_dc, rewind=case_rewind, relearn=case_relearn, startup=case_startup, mode=case_mode,
+             body=case_body, body_mask=case_body_mask,
              sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
              slip=case_slip, rate=case_rate, restart=case_restart, jump=case_jump)
 
