@@ -125,6 +125,17 @@ packet tail of its own. The DC estimates hold through it and are
 rewound as at a detection, and the packet's end restarts the correlator, so that its end does
 not form a second plateau on noise.
 
+A packet tail covers the rest of a packet that is on air but not followed, so that the DC
+estimates do not learn it. Besides a lost detection, a tail starts at every acquisition
+timeout or other close of the packet on air, and at every start of the search (an enable, a
+mode or mask change, or the end of a DC fast start), because a packet may already be on air
+then. The detector keeps a search floor, the summed power that it sees on noise, and a tail
+ends once the summed power has stayed more than 3 dB below the packet's locked level, or
+within 3 dB of the floor, for 32 sets in a row. A false trigger on noise therefore releases
+the estimates 32 sets after its timeout. The floor is unknown after reset, and a fast start
+has to learn from whatever is on air, so the front end itself clears an estimate whose input
+level falls by 12 dB after a start, and starts it again on what follows.
+
 A plateau that stays above the threshold for more than 160 samples (the length of the short
 training) is not a packet. Once it passes 160 samples it is counted as a rejected long plateau,
 once, and no further detection is taken from it. A detection already taken from its start goes
@@ -693,18 +704,20 @@ gain change pulses ``dc_relearn``, after which the estimates start again as a ru
 An estimate's error scales with the signal at the gain it was learned at, so an estimate kept
 across a gain change would stand far above the noise or an interferer at the new gain. The
 estimates are held while a packet is on air or in its tail (``tail_active`` from
-``dvr_agc_det``, the rest of a packet that closed early), and for 16 sets (the transceiver's
+``dvr_agc_det``, see Packet detection), and for 16 sets (the transceiver's
 settling time) after every gain change and after the tail ends. Every detection also pulses
 ``dc_rewind``, which returns each estimate to a snapshot taken before any short training that
 can still be acquired, since the estimator has already run over part of it.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are
 kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable. They are
-cleared only at reset and while their chain is off, and a cleared estimate starts as a running
-mean over its first 64 sets. Until every enabled chain has finished that start, the front end
-keeps ``dc_settled`` low in the raw interface, the estimates take no snapshot and no rewind,
-and ``dvr_agc_det`` does not search, because a static offset that is still being learned
-correlates at delay 16 as well as a short training does.
+cleared only at reset, while their chain is off and when the signal they learned from after a
+start has gone (Packet detection), and a cleared estimate starts as a running mean over its
+first 64 sets. The settled chains pause while another chain makes that start. Until every
+enabled chain has finished that start, the front end keeps ``dc_settled`` low in the raw
+interface, the estimates take no snapshot and no rewind, and ``dvr_agc_det`` does not search,
+because a static offset that is still being learned correlates at delay 16 as well as a short
+training does.
 
 The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that

@@ -21,7 +21,8 @@ Ports
    * - ``cfg``
      - in
      - Live configuration (``cfg_t``). The search uses ``enable``, ``narrow``, ``chain_mask``,
-       ``det_*``, ``agc_*``, ``sat_step`` and ``preempt_margin``. The packet's monitors use
+       ``det_*``, ``agc_*``, ``sat_step`` and ``preempt_margin``, and the search floor
+       follows ``narrow`` and ``chain_mask``. The packet's monitors use
        ``preempt_margin``, ``loss_threshold`` and ``loss_time`` as they stood at its
        ``det_valid``, the packet's snapshot
    * - ``raw_in``
@@ -73,8 +74,8 @@ Ports
        tracker's record figures
    * - ``tail_active``
      - out
-     - A packet closed by ``acq_timeout`` or ``air_done`` may still be on air (register),
-       see Packet tail
+     - A packet closed by ``acq_timeout`` or ``air_done``, or one on air when the search
+       started, may still be on air (register), see Packet tail
 
 Set indices count every set that arrives while ``CTRL.ENABLE`` is set, from 0, and wrap at
 2^32. ``dvr_sync`` counts the derotated sets the same way, so an index means the same set in
@@ -299,33 +300,78 @@ packet early, for example on a header CRC failure or an unsupported header, and 
 whose acquisition times out keeps going as well. The rest of such a packet is still on air.
 The front end must not learn its DC estimates from it, and its end produces the same
 transient in the correlator as the end of a packet at the search gain. So ``tail_active``
-is set at every ``acq_timeout`` or ``air_done`` while a packet is on air. It stays set until
-32 full sets in a row show a summed power more than 3 dB below the locked level. The locked
-level for this test follows every later gain change, for example the return to the search
-gain at ``air_done``. A detection clears the tail.
+is set at every ``acq_timeout`` or ``air_done`` while a packet is on air. A full set of the
+tail is quiet when its summed power is more than 3 dB below the locked level, or no more than
+3 dB above the search floor described below. The tail ends after 32 quiet sets in a row. The
+locked level and the floor follow every later gain change, for example the return to the
+search gain at ``air_done``. A detection clears the tail.
 
 We need the 32 sets because the 32-set power of OFDM data dips 3 dB below the short
 training's level for a few sets now and then. In the bench's ``lost`` capture it did so for
 10 sets in a row about 1,300 sets into the 11,280-set packet. On the model's captures of 20
 draws of the same packet the longest dip ran to 16 sets with four chains and to 26 with one.
 
-When at least one full set of the tail was not below that level, the packet was still on
-air, and the end of the tail restarts the correlator like ``air_done`` does. Such a tail has
-no age limit, because a body can be much longer than any limit we could give it (a 4,095-byte
-packet at MCS 0 lasts 5.5 ms). A tail whose full sets were all below the level ends after
-4,096 sets at the latest. After a packet that ran to its end, the first full sets after the
-restart show the noise, so the tail ends 32 sets later without another restart. The receiver
-holds the DC estimates while ``tail_active`` is set, and for the settling time after it falls.
+When at least one full set of the tail was not quiet, the packet was still on air, and the
+end of the tail restarts the correlator like ``air_done`` does. Such a tail has no age limit,
+because a body can be much longer than any limit we could give it (a 4,095-byte packet at
+MCS 0 lasts 5.5 ms). A tail whose full sets were all quiet ends after 4,096 sets at the
+latest. After a packet that ran to its end, the first full sets after the restart show the
+noise, so the tail ends 32 sets later without another restart. The receiver holds the DC
+estimates while ``tail_active`` is set, and for the settling time after it falls.
 
-Note that a false trigger on noise looks like a packet to this rule, because the noise does
-not drop below its own locked level. Its tail lasts until the next detection, and the DC
-estimates stay held at the value they were rewound to at the false trigger.
+A detection on noise that times out locks a level that the noise never falls 3 dB below, but
+the noise stays within 3 dB of the floor, so its tail ends 32 full sets after the timeout. In
+the bench's ``noise_tail`` case it ends exactly then, and the receiver releases the DC
+estimates 16 sets later.
 
 A lost detection outside a packet on air leaves a packet that nothing follows either, so it
 starts a tail as well, from the summed power of the lost plateau. Without it the DC
 estimates learn the lost packet, and the end of the packet qualifies a plateau on noise that
 counts as a second lost detection. The receiver also rewinds the DC estimates at a lost
 detection, as it does at a detection.
+
+Search floor
+~~~~~~~~~~~~
+
+The search floor is the summed power that the search sees on noise, in the log units of
+``log_power``. Full sets count when the search runs, no packet is on air or in flight, no
+tail is active and the set is not above the detection threshold. The floor is the mean log
+power of every block of 256 such sets, and a full set off the air more than 3 dB below it
+takes its place at once and starts a new block. The floor is unknown from reset until the
+first block is done (12.8 us of search in normal mode).
+
+The floor moves with every gain change by the step in log units, like the locked level. It is
+kept across a disable and a restart of the search, and a mode or mask change moves it by the
+change in noise bandwidth and chain count (an octave, 32 units, per doubling of the enabled
+chains, 51 units for three against one, and 34 units for the 0.48 of white noise that the
+half-band filter of narrow mode passes). A mask with no chain makes it unknown again.
+
+We take the mean rather than the least power of a block, because the 32-set power of noise
+on one chain spreads by 0.7 dB (one standard deviation), and the least of a block lies 1.8 dB
+below the mean. On 200,000 sets of simulated noise on one chain, 4 % of the sets stood more
+than 3 dB above the least of their block, so a tail on noise could wait long for 32 quiet sets
+in a row. No set stood 3 dB above the mean.
+
+Tail of an unknown packet
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every start of the search with a known floor starts a tail: a rising ``CTRL.ENABLE``, the end
+of a mode or mask change, and the rise of ``raw_in.dc_settled``. A packet may already be on
+air then, and nothing follows it, so the DC estimates must not learn it. Such a tail has no
+locked level, so only sets near the floor are quiet. On noise it ends after the correlator's
+refill and 32 quiet sets, in the bench 83 sets after an enable and 98 after a mask change.
+Over the body of a packet it ends once the 32-set window has left the packet and 32 quiet
+sets have followed, about 70 sets after the packet's last sample, and the end restarts the
+correlator as above. A packet that arrives meanwhile is detected as usual, and the detection
+clears the tail.
+
+The tail cannot help when the floor is still unknown, after the first enable after reset,
+nor while a newly enabled chain makes its fast start, which has to learn from whatever is on
+air. The front end then looks after the estimates itself (see ``dvr_fe``, DC removal).
+
+Note that a rise of the noise by more than 3 dB while the search is stopped, for example
+while the receiver is disabled, looks like a packet to this rule. The tail then lasts until
+the next detection, with the DC estimates held at values that were right before the stop.
 
 Monitors
 --------
@@ -484,8 +530,8 @@ and the design's estimate between 2 early and 4 late in the runs below.
        detection, at most 6 gain changes, and a final gain within 3 dB of the rise law on
        the capture's strongest-chain power (44 with four chains, 48 with two)
    * - ``small_*``
-     - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer`` and ``lost`` with two
-       chains
+     - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer``, ``lost``,
+       ``enable_body``, ``mask_body``, ``narrow_body`` and ``noise_tail`` with two chains
    * - ``preempt``
      - The model's ``preempt`` case: a packet 10 dB stronger arrives in the middle of the
        first one's payload and is taken with ``det_preempt``
@@ -495,6 +541,17 @@ and the design's estimate between 2 early and 4 late in the runs below.
    * - ``race_done``, ``race_done_after``
      - ``preempt`` with ``air_done`` for the first packet 1 and 3 cycles after the decision,
        the latter from a close in the cycle of ``det_valid``
+   * - ``enable_body``, ``mask_body``, ``narrow_body``
+     - The ``lost`` packet with room, detected as usual, then 2,000 sets into it
+       ``CTRL.ENABLE`` cleared for 30 cycles, ``CTRL.CHAIN_MASK`` set to the lower half of the
+       chains, or ``CTRL.NARROW`` set and cleared 3 cycles later (the bench has no decimator,
+       so narrow mode would not change the noise). The tail of an unknown packet must rise
+       within 64 sets of the change and end 0 to 80 sets after the packet's last sample, with
+       no detection after the change. It ends 70 sets after the packet in every run.
+   * - ``noise_tail``
+     - Noise only, with ``DET.THRESHOLD`` written to 0 at set 2,000 and back to 0x80 at the
+       detection, so that the noise itself qualifies a plateau. The detection times out, and
+       its tail must end 32 to 64 sets after the timeout. It ends after 32.
    * - ``race_mode``, ``race_mode_decision``
      - ``preempt`` with ``CTRL.NARROW`` changed in the cycle of ``det_valid`` and of the
        decision. The detection is dropped, and the packet is taken again after the restart,
