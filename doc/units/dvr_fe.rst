@@ -39,7 +39,7 @@ Ports
      - Transceiver strobes and 12-bit codes, chain c in bit c and bits 12c+11 to 12c
    * - ``dc_hold``
      - in
-     - 1 freezes the DC estimates (packet on air, gain settling)
+     - 1 freezes the DC estimates (packet on air or in its tail, gain settling)
    * - ``dc_rewind``
      - in
      - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
@@ -145,9 +145,9 @@ modes.
 
 An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates
 are kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable. A
-chain's estimate and snapshots are cleared to 0 at reset and while the chain is not enabled.
-A chain that is enabled again therefore starts from 0, and the other chains keep their
-estimates. We keep them across ``cfg_enable`` too, because a fast start that runs while a packet
+chain's estimate and snapshots are cleared to 0 at reset, while the chain is not enabled and
+by the level watch described below. A chain that is enabled again therefore starts from 0,
+and the other chains keep their estimates. We keep them across ``cfg_enable`` too, because a fast start that runs while a packet
 arrives learns the packet's short training as offset (a part period of it has a mean of about
 an eighth of its amplitude over 64 sets), and the detector then takes the residual for a
 plateau.
@@ -235,6 +235,30 @@ relearn the estimate always belongs to the gain in use, and a transceiver whose 
 changes with the gain is followed as well. Learning only at the search gain, as an earlier
 version did, left a held gain with a frozen estimate (for example the offset of 60 LSB of
 ``top_e2e.interferer_dc``, never learned while the interferer held the gain down).
+
+The receiver holds the estimates through the tail of a packet that it finds on air when the
+search starts (``dvr_agc_det``, Packet tail), but only once the detector knows the noise floor
+and the estimates have settled. Two cases are left to the front end. The fast start after
+reset, or of a chain that is enabled again, learns from whatever is on air, and with a packet
+body there the estimate ends up with an error of about an eighth of the body's level per
+rail. So every start, a clear or a ``dc_relearn``, begins a level watch of its own chain,
+which a rewind ends. The watch sums the absolute values of I and Q of the step from the
+previous set (so no offset, nor a change of it, counts) over blocks of 64 sets that update the
+estimate, leaving out the first set after the start. When a block ends below a quarter of the largest block since the
+start, and that one averaged 8 LSB a set or more, the signal that the estimate learned from
+has gone. The chain then clears itself, its estimate and both snapshots, and makes a new fast
+start on what follows, so ``dc_settled`` falls for 64 sets. Noise at the search gain stays
+well below 8 LSB a set, so noise alone never clears a chain. Over the ``body`` case the clear
+came 76 sets after the body (set 576), and a detection 300 sets after the body rewound every
+chain to within 1 LSB of its offset.
+
+While an enabled chain makes its fast start, the settled chains at the full shift pause,
+because a packet that nobody follows may be on air (a chain enabled in the middle of one). The
+search is stopped then anyway, and the detector's tail takes over once the new chain has
+settled. A chain in the fast start of a relearn goes on, so that it is done before the search
+starts. When it paused as well, its relearn ran on the first sets after the new chain had
+settled, which in ``top_e2e.late_chain_mask`` were the short training of the next packet, and
+that packet's RSSI read 5 dB high.
 
 The snapshots are not touched by a relearn. A packet whose short training clips at the
 current gain steps the gain down and relearns on the short training itself, and its
@@ -443,6 +467,19 @@ schedule and that ``dc_rewind`` comes only with ``dc_settled``. Run it with
        step. Bit-exact, and the rms residual from 100 sets after the hold within 1.5 LSB on
        every rail.
      - Last residual above 3 LSB at most 55 sets after the step, rms 0.5 to 0.8 LSB
+   * - ``body_large``, ``body_small``
+     - Noise of 4 LSB rms per rail with the ``dc`` offsets and a body of 200 LSB rms per rail
+       from the enable to set 500, then a rewind and a hold from set 800. Bit-exact, and the
+       residual during the hold within the ``startup`` limits.
+     - Residual 0 or 1 LSB. Without the watch the residual was 7 LSB (4 LSB small)
+   * - ``body_mask_large``, ``body_mask_small``
+     - The ``body`` stimulus with the body from set 300 to 900 and the last chain enabled at
+       set 500, held from 300 to 500 (the packet on air that the mask change closes) and from
+       the new chain's settle to 80 sets after the body (the detector's tail), then a rewind
+       and a hold from set 1,200. Bit-exact, and the residual during the hold within the
+       ``startup`` limits on every chain.
+     - Residual 0 LSB, the new chain cleared 144 sets after the body. Without the watch and
+       the hold of the settled chains the residual was 28 LSB (45 LSB small)
    * - ``startup_large``, ``startup_narrow``, ``startup_small``
      - Noise of 4 LSB rms per rail with the ``dc`` offsets from the enable on. Bit-exact, the
        residual from raw set 64 within 1.5 LSB rms and 3 LSB on every rail, and
