@@ -376,9 +376,47 @@ Flushes
 Prep has no flush input. A subcarrier that is inside prep when its tag is flushed goes on
 through every stage, and its rows are written with its tag. The chest withholds its beat in
 the flush cycle itself, so nothing of the tag enters prep from then on. The detector has dropped the tag
-by then and never asks for those rows, and the next pass overwrites them. The chest stops
-sending a flushed pass, so prep can see a pass end without its last subcarrier. The store's
-row count then still belongs to the cut pass when the next pass starts.
+by then and never asks for those rows. The chest stops sending a flushed pass, so prep can
+see a pass end without its last subcarrier. This leaves nothing behind in prep, because a pass
+is recognised by its subcarrier 0 and not by the ``last`` of the pass before it.
+
+When a packet closes early, the store keeps ``wr_tag``, ``wr_legacy`` and ``rows_written`` of
+its last pass, cut or complete, until the next pass writes its first row. That pass can belong to a later packet with the same tag,
+because tags come round after four packets and a packet that times out in acquisition never
+reaches the chest. Only legacy rows can be met this way. A packet's data vectors come after
+its own header, whose legacy pass has replaced whatever was in the store. For a header vector
+the first row of the new pass wins the race by a fixed margin, so no vector reads the rows
+of the old packet. The detector takes a header vector only after the tracker's phase of
+header symbol 0, and the tracker waits for the legacy pilot set, which the chest hands over
+on ``chmat`` just ahead of data beat 0. Prep is empty by then, because the chest's sum pass
+for the new packet alone takes longer than the last row of the pass before. Counted from the
+fourth pilot beat:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Event
+     - Small build
+     - Large build
+   * - Data beat 0 taken by prep
+     - 2
+     - 2
+   * - New pass in ``wr_tag``, ``wr_legacy`` and ``rows_written``
+     - 48
+     - 48
+   * - Tracker strobe of header symbol 0 (``corr_valid``)
+     - 51
+     - 59
+   * - First header vector at the detector
+     - 56
+     - 64
+
+This leaves 8 cycles in the small build and 16 in the large one. Only the chest's two reads
+for data beat 0 can shorten it, by up to 2 cycles each when both other readers of the FD
+buffer ask at once, so at least 4 and 12 cycles remain. Every other wait makes the header
+later. Note that a faster tracker
+or reader, or a longer one-stream plan, must keep the first row ahead of the header vector.
 
 Ports
 -----
@@ -480,11 +518,6 @@ the header, with ``legacy`` high on every beat, and after the header result the 
 with ``legacy`` low. The flag travels down the QR pipeline with the tag, and ``wr_legacy`` takes
 it with the same timing as ``wr_tag``. The detector needs the flag because the row count alone
 does not show which pass is in the store.
-
-Prep has no flush input. When the current tag is flushed, the chest drops the rest of its pass,
-so prep may see a pass end without ``last``. The rows already inside still go out with the
-flushed tag, which the detector ignores. Nothing else is left behind, because a pass is
-recognised by its subcarrier 0 and not by the ``last`` of the pass before it.
 
 Coefficient store
 -----------------
