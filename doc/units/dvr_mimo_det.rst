@@ -82,7 +82,10 @@ store would be equalized with them, because the legacy count of 48 already cover
 subcarriers. The rule has one consequence for the system. Prep must not start the MIMO pass of
 a tag before the detector has taken the last vector of its header, or the header would wait
 for legacy rows that are gone. The MIMO pass follows the header result, which comes after that
-point.
+point. Tag and pass do not tell apart two packets that get the same tag, and the rows of an
+early-closed packet stay in the store until the next pass writes its first row. When that
+pass is the header pass of a new packet on the same tag, its first row always lands before
+the packet's first header vector can be taken (``dvr_mimo_prep`` page, Flushes).
 
 Flushes
 -------
