@@ -35,7 +35,7 @@ did not replay, an untested disable, a mutant that does not build and the CI run
 the record SCO of the cases that failed on it gave T1, a gap in the scoreboard's rules for a
 fine boundary that sits on a tie. Faults of the receive path shown at the ports with legal
 input gave H1 to H9, all faults of the design, and tracing the record of a packet closed by a
-signal loss gave H10, a fault of the model. The table keeps the result. Top-level cases
+signal loss gave H10, a fault of the model. Reading prep's flush path again gave H11. The table keeps the result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
 
@@ -1319,6 +1319,24 @@ too. All of them are part of the test suite.
        writes a candidate record for each symbol (Test plan, Boundary ties). No RTL changed.
      - ``top_e2e.flush_chest``, ``top_e2e.slip_loss``, the model's ``test_events.py``
      - fixed, the three failing cases pass in both builds
+   * - H11
+     - Prep has no flush input, so a packet that closes early (a cut pass, or a header failure
+       after a full legacy pass) leaves ``wr_tag``, ``wr_legacy`` and ``rows_written`` of its
+       last pass in the coefficient store. After acquisition timeouts a later packet can get
+       the same tag, and its header vectors could match those legacy rows before its own
+       legacy pass has written a row.
+     - low
+     - None needed, by a timing margin. The detector takes a header vector only after the
+       tracker's phase for header symbol 0, which waits for the new legacy pilot set that the
+       chest hands over 2 cycles before data beat 0. Counted from the fourth pilot beat, the
+       new pass's first row is in the store at cycle 48 and the first header vector reaches
+       the detector at cycle 56 (small build) or 64 (large), and FD-buffer waits can take at
+       most 4 of those cycles (``dvr_mimo_prep`` page, Flushes). A cut MIMO pass is replaced
+       by the packet's own legacy pass before any data vector.
+     - ``a_rows_current`` (``dv/chk/dvr_rx_rows_chk.sv``) in every ``top_e2e`` and
+       ``top_targets`` case
+     - closed. The assertion holds in every case and fires when the first row is 9 cycles
+       later in ``top_e2e.smoke_small``
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

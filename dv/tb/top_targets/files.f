@@ -20,6 +20,7 @@ dv/chk/dvr_ram_1p_chk.sv
 dv/chk/dvr_ram_2p_chk.sv
 dv/chk/dvr_regs_chk.sv
 dv/chk/dvr_rx_chk.sv
+dv/chk/dvr_rx_rows_chk.sv
 dv/chk/dvr_sync_chk.sv
 dv/chk/dvr_tag_queue_chk.sv
 dv/chk/dvr_track_chk.sv
