@@ -166,8 +166,9 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Model and other weaknesses
 - A detection on noise that times out keeps its tail, and with it the hold of the DC estimates, until the next detection, because noise never falls 3 dB below its own locked level. A held estimate can be off after a gain change. No case covers it.
-- `top_e2e.flush_track` and `top_e2e.slip_loss_large` pass on the RTL before their mends too, so they do not show the faults they were written for. The unit cases `track.*_flush_pop` do.
-- `ACQ.FINE_FRACTION` is now taken at the detection, but no case writes it during acquisition.
+- `top_e2e.flush_track` and `top_e2e.slip_loss` pass on the RTL before the flush and slip mends too, so they do not show the faults they were written for. `top_e2e.flush_track_pop` and `top_e2e.slip_flush` do, on fixed draws that were seen to hit the cycle.
+- The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
+- Rows of a closed packet whose tag comes back are kept from the detector by timing alone: the new pass's first row reaches the coefficient store 4 (small build) and 12 (large) cycles before the first header vector at the least. `a_rows_current` checks it in every top-level case.
 - With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
 - For a timeout record's coarse estimate the model does not follow the return towards the search gain 160 sets after a timeout, nor the restart that comes with it.
