@@ -3,9 +3,9 @@
 // high the estimate then moves 2^-shift of the way towards the set. The shift
 // starts small after a clear or a relearn, so the estimate begins as a running
 // mean. Two snapshots of the estimate, taken on mark, let rewind return it to a
-// value from before a packet's short training. When the level of the sets it
-// learns from falls 12 dB after a start, the estimate clears itself and starts
-// again, because it has learned a packet that nobody followed.
+// value from before a packet's short training. When the input level falls
+// 18 dB below the level the estimate learned from after a start, it clears
+// itself and starts again, because it has learned a packet that nobody followed.
 module dvr_fe_dc
   import dvr_pkg::*;
 #(
@@ -17,6 +17,8 @@ module dvr_fe_dc
     input  logic    hold,
     input  logic    pause,
     input  logic    relearn,
+    input  logic    raise,
+    input  logic    watch,
     input  logic    mark,
     input  logic    rewind,
     input  logic    in_valid,
@@ -36,11 +38,14 @@ module dvr_fe_dc
   localparam logic signed [DIFF_W-1:0] SAMPLE_MAX = DIFF_W'((1 <<< (SAMPLE_W - 1)) - 1);
   localparam logic signed [DIFF_W-1:0] SAMPLE_MIN = -DIFF_W'(1 <<< (SAMPLE_W - 1));
 
-  // Level blocks of 64 learned sets, |I| + |Q| of the step from the set
+  // Level blocks of 16 sets, |I| + |Q| of the step from the set
   // before summed, so that no offset or change of offset counts. A block below
-  // a quarter of the largest block since the start ends the packet, when that
-  // one averaged 8 LSB or more, far above the noise at the search gain.
-  localparam int BLOCK_W = 6;
+  // an eighth of the largest block since the start ends the packet, when that
+  // one averaged 8 LSB or more, far above the noise at the search gain. Short
+  // blocks clear the chain well before the residual of a learned body can
+  // qualify a plateau, and the eighth keeps a body that fills only half the
+  // band in narrow mode from clearing it.
+  localparam int BLOCK_W = 4;
   localparam int STEP_W = SAMPLE_W + 1;
   localparam int LEVEL_W = STEP_W + 1 + BLOCK_W;
   localparam logic [LEVEL_W-1:0] LEVEL_MIN = LEVEL_W'(8 << BLOCK_W);
@@ -174,11 +179,18 @@ module dvr_fe_dc
     end
   end
 
-  // Level watch. It runs from every clear or relearn to the next rewind and
-  // measures the sets the estimate learns from, but not the first set after a
-  // start.
+  // Level watch. It runs from every clear, relearn or start of the search to
+  // the next rewind and measures every set after the first one the estimate
+  // learns from. Only a block of learned sets can raise the peak, but any
+  // block can end it, because a learned body often ends while a tail or
+  // another chain's fast start holds this chain. A relearn that raises the
+  // gain keeps the peak, because it often follows the end of the body that had
+  // pushed the gain down, and a fresh peak would hide the fall.
   logic watching;
+  logic keep_peak;
   logic measure;
+  logic block_learned;
+  logic learned_all;
   logic block_end;
   logic gone;
   logic [BLOCK_W-1:0] block_count;
@@ -202,24 +214,28 @@ module dvr_fe_dc
 
   assign magnitude = (STEP_W + 1)'(step_size(in_sample.re, last_sample.re)) +
       (STEP_W + 1)'(step_size(in_sample.im, last_sample.im));
-  assign measure = watching && update && learn_count != '0 && !relearn;
+  assign measure = watching && in_valid && learn_count != '0 && !relearn;
+  assign learned_all = block_learned && update;
   assign block_total = block_sum + LEVEL_W'(magnitude);
   assign block_end = measure && block_count == '1;
-  assign gone = block_end && block_peak >= LEVEL_MIN && {block_total, 2'b00} < {2'b00, block_peak};
+  assign gone = block_end && block_peak >= LEVEL_MIN && {block_total, 3'b000} < {3'b000, block_peak};
   assign restart = clear || gone;
+  assign keep_peak = relearn && raise && watching && !restart && !watch;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart || relearn && !restore) begin
+    if (!rst_n || restart || watch || relearn && !restore) begin
       watching <= 1'b1;
       block_count <= '0;
       block_sum <= '0;
-      block_peak <= '0;
+      block_learned <= 1'b1;
+      if (!rst_n || !keep_peak) block_peak <= '0;
     end else if (restore) begin
       watching <= 1'b0;
     end else if (measure) begin
       block_count <= block_count + 1'b1;
       block_sum <= block_end ? '0 : block_total;
-      if (block_end && block_total > block_peak) block_peak <= block_total;
+      block_learned <= block_end || learned_all;
+      if (block_end && learned_all && block_total > block_peak) block_peak <= block_total;
     end
   end
 

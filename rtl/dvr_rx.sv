@@ -173,11 +173,13 @@ module dvr_rx
   logic                lost_det;
   logic [SETTLE_W-1:0] dc_settle;
   logic                dc_relearn;
+  logic                dc_raise;
   logic                dc_restart;
   logic                dc_hold;
 
   assign dc_busy = stat.on_air || tail_active;
   assign dc_relearn = rf_gain != gain_before;
+  assign dc_raise = rf_gain > gain_before;
   assign dc_restart = dc_relearn || (busy_before && !dc_busy);
   assign dc_hold = dc_busy || dc_restart || dc_settle != '0;
 
@@ -230,6 +232,7 @@ module dvr_rx
       .dc_hold       (dc_hold),
       .dc_rewind     (det_valid || lost_det),
       .dc_relearn    (dc_relearn),
+      .dc_raise      (dc_raise),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),

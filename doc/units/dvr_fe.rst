@@ -46,6 +46,10 @@ Ports
    * - ``dc_relearn``
      - in
      - One-cycle pulse at a gain change, makes every DC estimate learn afresh with a fast start
+   * - ``dc_raise``
+     - in
+     - High with a ``dc_relearn`` pulse whose change raised the gain, keeps the level watch's
+       peak
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
@@ -238,19 +242,37 @@ version did, left a held gain with a frozen estimate (for example the offset of 
 
 The receiver holds the estimates through the tail of a packet that it finds on air when the
 search starts (``dvr_agc_det``, Packet tail), but only once the detector knows the noise floor
-and the estimates have settled. Two cases are left to the front end. The fast start after
-reset, or of a chain that is enabled again, learns from whatever is on air, and with a packet
-body there the estimate ends up with an error of about an eighth of the body's level per
-rail. So every start, a clear or a ``dc_relearn``, begins a level watch of its own chain,
-which a rewind ends. The watch sums the absolute values of I and Q of the step from the
-previous set (so no offset, nor a change of it, counts) over blocks of 64 sets that update the
-estimate, leaving out the first set after the start. When a block ends below a quarter of the largest block since the
-start, and that one averaged 8 LSB a set or more, the signal that the estimate learned from
-has gone. The chain then clears itself, its estimate and both snapshots, and makes a new fast
-start on what follows, so ``dc_settled`` falls for 64 sets. Noise at the search gain stays
-well below 8 LSB a set, so noise alone never clears a chain. Over the ``body`` case the clear
-came 76 sets after the body (set 576), and a detection 300 sets after the body rewound every
-chain to within 1 LSB of its offset.
+and the estimates have settled. The other cases are left to the front end. A settled estimate
+over which the search starts in a packet body learns the body at the full shift, and the fast
+start after reset, or of a chain that is enabled again, learns it as a running mean with an
+error of about an eighth of the body's level per rail. Either way its residual correlates at
+delay 16 once the body has gone.
+
+So every start of an estimate (a clear or a ``dc_relearn``) and every restart of the unit
+(reset, an enable, a mode or mask change) begins a level watch of each chain, which a rewind
+ends. The watch sums the absolute values of I and Q of the step from the previous set, so
+that no offset, nor a change of it, counts, over blocks of 16 sets from the second set that
+the estimate learns from after the start. The peak is the largest block since the start whose
+sets all updated the estimate. A block, held and paused sets included, that ends below an
+eighth of the peak, with the peak at 8 LSB a set or more, means that the signal the estimate
+learned from has gone. The chain then clears itself, its estimate and both snapshots, and
+makes a new fast start on what follows, so ``dc_settled`` falls for at least 64 sets. Noise
+at the search gain stays well below 8 LSB a set, so noise alone never clears a chain.
+
+The clear has to come before the detector takes the residual for a plateau, which with the
+reset ``DET`` fields happens about 70 sets after the body. Blocks of 16 sets clear the chain 16
+to 32 sets after the body (set 528 in the ``body`` case, 28 sets after it). Over such short
+blocks of a noise-like body the smallest block stays above a fifth of the peak in normal mode,
+but in narrow mode, where the body fills half the band at the capture rate, it comes close to
+an eighth, hence the 18 dB fall. Held sets count because a learned body often ends while the
+detector's tail or another chain's fast start holds the chain, and the residual would
+otherwise qualify a plateau as soon as the hold ends.
+
+A ``dc_relearn`` with ``dc_raise`` high keeps the peak of a running watch. The AGC lowers the
+gain for a loud body and raises it again once the body has gone, so this relearn often comes
+just after the fall. It learns the noise afresh, but the snapshots still hold values from the
+body, and a fresh peak would hide the fall from the watch. A relearn that lowers the gain
+starts with no peak, because the signal that caused the step goes on at a lower level.
 
 While an enabled chain makes its fast start, the settled chains at the full shift pause,
 because a packet that nobody follows may be on air (a chain enabled in the middle of one). The
@@ -437,7 +459,8 @@ checks the clip flag of every raw set and the counter strobes and measures the f
 from the RTL outputs. The runs cover
 the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
 spacing, repeat placement, the slip handshake, the counter strobes, the derotation
-schedule and that ``dc_rewind`` comes only with ``dc_settled``. Run it with
+schedule, that ``dc_rewind`` comes only with ``dc_settled`` and that ``dc_raise`` comes only
+with ``dc_relearn``. Run it with
 ``python3 dv/run_tests.py fe``.
 
 .. list-table::
@@ -478,8 +501,29 @@ schedule and that ``dc_rewind`` comes only with ``dc_settled``. Run it with
        the new chain's settle to 80 sets after the body (the detector's tail), then a rewind
        and a hold from set 1,200. Bit-exact, and the residual during the hold within the
        ``startup`` limits on every chain.
-     - Residual 0 LSB, the new chain cleared 144 sets after the body. Without the watch and
-       the hold of the settled chains the residual was 28 LSB (45 LSB small)
+     - Residual 0 or 1 LSB, the new chain cleared 16 sets after the body. Without the watch
+       and the hold of the settled chains the residual was 28 LSB (45 LSB small)
+   * - ``body_hold_large``, ``body_hold_small``
+     - The ``body_mask`` run, with the residual also checked from 32 sets after the hold that
+       ends 80 sets after the body
+     - Residual at most 0.66 LSB rms, largest 1 LSB. When the watch measured learned sets
+       only, the new chain was still at 16.8 LSB rms (14.4 LSB small)
+   * - ``enable_body_large``, ``enable_body_small``
+     - The ``body`` noise and offsets, a rewind and a 100-set hold at set 300 (the watch ends
+       there and no relearn follows), then a disable from set 600, and the enable again in a
+       body that lasts to set 1,100. A rewind and a hold from set 1,400. Bit-exact, and the
+       residual from 64 sets after the body and during the hold within the ``startup``
+       limits.
+     - Residual at most 1.24 LSB rms, largest 2 LSB, every chain cleared 27 sets after the
+       body. Without the watch from the enable, 2.0 LSB rms during the hold (2.4 LSB rms and
+       5 LSB from 64 sets after the body, small)
+   * - ``relearn_body_large``, ``relearn_body_small``
+     - The ``body`` noise and offsets with a body from set 300 to 1,100, a relearn that lowers
+       the gain 20 sets into it and one with ``dc_raise`` 4 sets after it, each with 16 held
+       sets, then a rewind and a hold from set 1,400. Bit-exact, and the residual during the
+       hold within the ``startup`` limits.
+     - Residual 0 or 1 LSB, every chain cleared 36 sets after the body. With a fresh peak at
+       the raise, the rewind found a snapshot from the body, 11 LSB off (6 LSB small)
    * - ``startup_large``, ``startup_narrow``, ``startup_small``
      - Noise of 4 LSB rms per rail with the ``dc`` offsets from the enable on. Bit-exact, the
        residual from raw set 64 within 1.5 LSB rms and 3 LSB on every rail, and

@@ -18,6 +18,8 @@ module dvr_fe_chk
     input logic [NUM_CHAINS-1:0] sat_inc,
     input logic                  drop_inc,
     input logic                  dc_rewind,
+    input logic                  dc_relearn,
+    input logic                  dc_raise,
     input logic                  dc_settled
 );
 
@@ -74,6 +76,10 @@ module dvr_fe_chk
   a_rewind_settled :
   assert property (@(posedge clk) disable iff (!rst_n) dc_rewind |-> dc_settled);
 
+  // A raise marks a relearn
+  a_raise_relearn :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_raise |-> dc_relearn);
+
   // Known control outputs
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -99,6 +105,8 @@ bind dvr_fe dvr_fe_chk #(
     .sat_inc       (sat_inc),
     .drop_inc      (drop_inc),
     .dc_rewind     (dc_rewind),
+    .dc_relearn    (dc_relearn),
+    .dc_raise      (dc_raise),
     .dc_settled    (raw_out.dc_settled)
 );
 

@@ -27,7 +27,7 @@ LATENCY_MAX = 30
 MARK_PERIOD = 160
 REWIND_DELAY = 120
 LEARN_DONE = 1 << (DC_SHIFT - 1)
-LEVEL_BLOCK = 64
+LEVEL_BLOCK = 16
 LEVEL_MIN = 8 * LEVEL_BLOCK
 RELEARN_START = 3000
 RELEARN_SETTLE = 16
@@ -109,7 +109,8 @@ class DcState:
     """DC estimates of every chain and the shared snapshot period count. A
     chain is cleared while its mask bit is off and starts afresh when it is
     enabled again. The unit's enable does not clear it. Each chain also keeps
-    the level watch that runs from a clear or relearn to the next rewind."""
+    the level watch that runs from a clear, relearn or restart of the unit to
+    the next rewind."""
 
     def __init__(self, chains):
         self.acc = np.zeros((chains, 2), dtype=np.int64)
@@ -122,14 +123,17 @@ class DcState:
         self.block_count = np.zeros(chains, dtype=np.int64)
         self.block_sum = np.zeros(chains, dtype=np.int64)
         self.block_peak = np.zeros(chains, dtype=np.int64)
+        self.block_learned = np.ones(chains, dtype=bool)
         self.last = np.zeros((chains, 2), dtype=np.int64)
         self.restarts = []
 
-    def watch(self, c):
+    def watch(self, c, keep=False):
+        if not (keep and self.watching[c]):
+            self.block_peak[c] = 0
         self.watching[c] = True
         self.block_count[c] = 0
         self.block_sum[c] = 0
-        self.block_peak[c] = 0
+        self.block_learned[c] = True
 
     def clear(self, c):
         self.acc[c] = 0
@@ -139,27 +143,32 @@ class DcState:
         self.fresh[c] = True
         self.watch(c)
 
-    def level_gone(self, c, value):
-        """Takes the level of a learned set, |I| + |Q| of its step from the set
-        before, and tells whether its block ends below a quarter of the largest
-        block since the start, with that one at 8 LSB a set or more."""
+    def level_gone(self, c, value, learns):
+        """Takes the level of a set after the start, |I| + |Q| of its step from
+        the set before, and tells whether its block ends below an eighth of the
+        largest block since the start, with that one at 8 LSB a set or more.
+        Only a block whose sets all updated the estimate raises the largest."""
         if not self.watching[c] or self.learned[c] == 0:
             return False
         step = np.abs(value - self.last[c])
         total = int(self.block_sum[c] + step[0] + step[1])
+        learned = self.block_learned[c] and learns
         if self.block_count[c] < LEVEL_BLOCK - 1:
             self.block_sum[c] = total
             self.block_count[c] += 1
+            self.block_learned[c] = learned
             return False
-        if self.block_peak[c] >= LEVEL_MIN and 4 * total < self.block_peak[c]:
+        if self.block_peak[c] >= LEVEL_MIN and 8 * total < self.block_peak[c]:
             return True
-        self.block_peak[c] = max(self.block_peak[c], total)
+        if learned:
+            self.block_peak[c] = max(self.block_peak[c], total)
         self.block_sum[c] = 0
         self.block_count[c] = 0
+        self.block_learned[c] = True
         return False
 
 
-def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
+def remove_dc(sets, holds, rewinds, relearns, raises, narrow, mask, state):
     """DC removal with snapshots every STF_LEN unheld sets (twice that in narrow
     mode). After a clear or a relearn the k-th unheld set steps by
     2^-bitlength(k), up to the full shift. A cleared chain is fresh until its
@@ -167,12 +176,15 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
     rewinds pass a fresh chain by. A rewind after set n returns every settled
     estimate to its older snapshot. While an enabled chain is fresh, the
     settled ones at the full shift hold. A chain whose learned level falls
-    12 dB clears itself."""
+    18 dB clears itself, also while it holds, and a relearn that raises the
+    gain keeps the level seen before it. The watch restarts with the unit."""
     chains = sets.shape[1]
     state.count = 0
     for c in range(chains):
         if not mask >> c & 1:
             state.clear(c)
+        else:
+            state.watch(c)
     period = MARK_PERIOD * (2 if narrow else 1)
     out = np.zeros_like(sets)
     for n in range(sets.shape[0]):
@@ -180,33 +192,35 @@ def remove_dc(sets, holds, rewinds, relearns, narrow, mask, state):
             state.learned[:] = 0
             state.count = 0
             for c in range(chains):
-                state.watch(c)
+                state.watch(c, keep=raises[n])
         estimate = (state.acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
         out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
         was_fresh = state.fresh.copy()
         starting = any(mask >> c & 1 and state.fresh[c] for c in range(chains))
+        mark = not holds[n] and state.count == period - 1
         if not holds[n]:
-            mark = state.count == period - 1
             state.count = 0 if mark else state.count + 1
-            for c in range(chains):
-                if not mask >> c & 1:
-                    continue
-                if mark and not state.fresh[c]:
-                    state.older[c] = state.newer[c]
-                    state.newer[c] = state.acc[c]
-                if starting and not state.fresh[c] and state.learned[c] == LEARN_DONE:
-                    continue
-                if state.level_gone(c, sets[n, c]):
-                    state.clear(c)
-                    state.restarts.append(n)
-                    continue
-                shift = min(DC_SHIFT, int(state.learned[c]).bit_length())
-                state.acc[c] = state.acc[c] + (((sets[n, c] << DC_FRAC) - state.acc[c]) >> shift)
-                state.learned[c] = min(state.learned[c] + 1, LEARN_DONE)
-                if state.fresh[c] and state.learned[c] == LEARN_DONE:
-                    state.newer[c] = state.acc[c]
-                    state.older[c] = state.acc[c]
-                    state.fresh[c] = False
+        for c in range(chains):
+            if not mask >> c & 1:
+                continue
+            if mark and not state.fresh[c]:
+                state.older[c] = state.newer[c]
+                state.newer[c] = state.acc[c]
+            learns = not holds[n] and not (starting and not state.fresh[c]
+                                           and state.learned[c] == LEARN_DONE)
+            if state.level_gone(c, sets[n, c], learns):
+                state.clear(c)
+                state.restarts.append(n)
+                continue
+            if not learns:
+                continue
+            shift = min(DC_SHIFT, int(state.learned[c]).bit_length())
+            state.acc[c] = state.acc[c] + (((sets[n, c] << DC_FRAC) - state.acc[c]) >> shift)
+            state.learned[c] = min(state.learned[c] + 1, LEARN_DONE)
+            if state.fresh[c] and state.learned[c] == LEARN_DONE:
+                state.newer[c] = state.acc[c]
+                state.older[c] = state.acc[c]
+                state.fresh[c] = False
         state.last[:] = sets[n]
         if rewinds[n]:
             state.count = 0
@@ -467,6 +481,72 @@ def case_body_mask(rng, chains, narrow):
     return valid, data_i, data_q, hold_sets, [], [], measure
 
 
+def case_body_hold(rng, chains, narrow):
+    # The body_mask run, checked from 32 sets after the hold. The new chain
+    # learned the body in its fast start, and the body ends while the tail
+    # holds it, so the fall must clear it during the hold. Otherwise its
+    # residual is still there when the tail ends and qualifies a plateau.
+    valid, data_i, data_q, hold_sets, nco, slips, measure = case_body_mask(rng, chains, narrow)
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    released = 900 + 80
+    detect = 900 + 300
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {released + 32} {detect}")
+    return valid, data_i, data_q, hold_sets, nco, slips, measure
+
+
+def case_enable_body(rng, chains, narrow):
+    # A detection at set 300 rewinds the estimates, which ends their level
+    # watch, and no gain change follows. The unit is then disabled and enabled
+    # again in the body of a packet that nobody follows, so the settled
+    # estimates learn the body at the full shift. They must be clean again 64
+    # sets after the body, before the detector could take their residual for a
+    # plateau, and a detection 300 sets after the body rewinds and holds.
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    packet, off, end = 300, 600, 1100
+    detect = end + 300
+    wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (off, end))
+    first = regular_valid(off, 3, chains)
+    second = regular_valid(BODY_COUNT - off, 3, chains, lead=200)
+    valid = np.concatenate([first, second])
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(BODY_COUNT, bool)
+    hold_sets[packet:packet + 100] = True
+    hold_sets[detect:] = True
+    measure = [f"rewind {packet - 1}", f"disable {first.shape[0]} {first.shape[0] + 150}",
+               f"rewind {detect - 1}"]
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {end + LEARN_DONE} {detect}")
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
+def case_relearn_body(rng, chains, narrow):
+    # The body of a packet that nobody follows pushes the gain down 20 sets in,
+    # and the gain rises again 4 sets after the body. Both changes relearn, and
+    # the rise must keep the level seen in the body, so that the watch still
+    # sees the fall and clears the snapshots taken during the body. A detection
+    # 300 sets after the body rewinds and holds.
+    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    start, end = 300, 1100
+    down, rise = start + 20, end + 4
+    detect = end + 300
+    wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (start, end))
+    valid = regular_valid(BODY_COUNT, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(BODY_COUNT, bool)
+    hold_sets[down:down + RELEARN_SETTLE] = True
+    hold_sets[rise:rise + RELEARN_SETTLE] = True
+    hold_sets[detect:] = True
+    measure = [f"relearn {down}", f"raise {rise}", f"rewind {detect - 1}"]
+    for c in range(chains):
+        for rail in range(2):
+            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
 def case_sat(rng, chains, narrow):
     built = cases.build("single", 12, [f"n_rx={chains}", "level=0", "snr=30", "gap=300",
                                        "clip=1"])
@@ -617,7 +697,9 @@ def case_jump(rng, chains, narrow):
 
 
 CASES = dict(dc=case_dc, rewind=case_rewind, relearn=case_relearn, startup=case_startup, mode=case_mode,
-             body=case_body, body_mask=case_body_mask,
+             body=case_body, body_mask=case_body_mask, enable_body=case_enable_body,
+             body_hold=case_body_hold,
+             relearn_body=case_relearn_body,
              sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
              slip=case_slip, rate=case_rate, restart=case_restart, jump=case_jump)
 
@@ -639,13 +721,20 @@ def main():
     if name == "sat":
         mask = ((1 << chains) - 1) & ~2
 
-    # The mask or the mode may change once, which restarts the unit. The DC
-    # estimates of the chains enabled on both sides of the change are kept.
+    # The mask or the mode may change once, or the unit may be disabled for a
+    # while, which restarts it. The DC estimates of the chains enabled on both
+    # sides of the change are kept.
     mask_wire = np.full(valid.shape[0], mask, dtype=np.int64)
     mode_wire = np.full(valid.shape[0], int(narrow), dtype=np.int64)
+    off_wire = np.zeros(valid.shape[0], dtype=np.int64)
     bounds = [0, valid.shape[0]]
     segments = [(mask, narrow)]
     for line in measure:
+        if line.startswith("disable "):
+            at, until = (int(v) for v in line.split()[1:])
+            off_wire[at:until] = 1
+            bounds = [0, at, valid.shape[0]]
+            segments = [(mask, narrow), (mask, narrow)]
         if line.startswith("mask_change "):
             at, new_mask = (int(v) for v in line.split()[1:])
             mask_wire[at:] = new_mask
@@ -689,19 +778,25 @@ def main():
                     rewinds[n] = True
                     hold_wire[set_cycles[n] + 3] |= 2
 
-        # a relearn pulse comes in the DC stage cycle of its set, which is held
+        # a relearn pulse comes in the DC stage cycle of its set, which is held,
+        # and a raise of the gain comes with it
         relearns = np.zeros(sets.shape[0], dtype=bool)
+        raises = np.zeros(sets.shape[0], dtype=bool)
         for line in measure:
-            if line.startswith("relearn "):
+            if line.startswith(("relearn ", "raise ")):
                 n = int(line.split()[1]) - first_set
                 if 0 <= n < sets.shape[0]:
                     relearns[n] = True
                     hold_wire[set_cycles[n] + 2] |= 4
+                    if line.startswith("raise "):
+                        raises[n] = True
+                        hold_wire[set_cycles[n] + 2] |= 16
 
         # The clip flag comes from the captured codes, over both sets of a pair
         # in narrow mode
         clipped = np.any((sets == CODE_MIN) | (sets == CODE_MAX), axis=(1, 2))
-        clean = remove_dc(sets, holds, rewinds, relearns, segment_narrow, segment_mask, dc_state)
+        clean = remove_dc(sets, holds, rewinds, relearns, raises, segment_narrow, segment_mask,
+                          dc_state)
         if segment_narrow:
             raw_list.append(decimate(clean))
             input_list.append(decimate(sets))
@@ -718,7 +813,7 @@ def main():
             nco.append(("restart", sum(x.shape[0] for x in raw_list), 0))
 
     for t in range(valid.shape[0]):
-        hold_wire[t] |= 8 * mode_wire[t]
+        hold_wire[t] |= 8 * mode_wire[t] | 32 * off_wire[t]
 
     sets = np.concatenate(set_list)
     raw = np.concatenate(raw_list)
@@ -759,7 +854,7 @@ def main():
         f.write(f"latency {LATENCY_MAX}\n")
         for line in measure:
             if not line.startswith(("mask ", "mask_change ", "mode_change ", "rewind ",
-                                    "relearn ")):
+                                    "relearn ", "raise ", "disable ")):
                 f.write(line + "\n")
         f.write("end\n")
     print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "

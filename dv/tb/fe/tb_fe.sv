@@ -31,6 +31,7 @@ module tb_fe;
   logic dc_hold = 1'b0;
   logic dc_rewind = 1'b0;
   logic dc_relearn = 1'b0;
+  logic dc_raise = 1'b0;
   logic signed [FREQ_W-1:0] nco_freq = '0;
   logic nco_reset = 1'b0;
   logic nco_jump_valid = 1'b0;
@@ -58,6 +59,7 @@ module tb_fe;
       .dc_hold       (dc_hold),
       .dc_rewind     (dc_rewind),
       .dc_relearn    (dc_relearn),
+      .dc_raise      (dc_raise),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),
@@ -442,6 +444,8 @@ module tb_fe;
         dc_rewind <= stim_hold[current][1];
         dc_relearn <= stim_hold[current][2];
         cfg_narrow <= stim_hold[current][3];
+        dc_raise <= stim_hold[current][4];
+        cfg_enable <= !stim_hold[current][5];
         cfg_chain_mask <= NUM_CHAINS'(stim_mask[current]);
       end else begin
         adc_valid <= '0;
