@@ -132,9 +132,12 @@ mode or mask change, or the end of a DC fast start), because a packet may alread
 then. The detector keeps a search floor, the summed power that it sees on noise, and a tail
 ends once the summed power has stayed more than 3 dB below the packet's locked level, or
 within 3 dB of the floor, for 32 sets in a row. A false trigger on noise therefore releases
-the estimates 32 sets after its timeout. The floor is unknown after reset, and a fast start
-has to learn from whatever is on air, so the front end itself clears an estimate whose input
-level falls by 12 dB after a start, and starts it again on what follows.
+the estimates 32 sets after its timeout. The floor is unknown until the search has seen 256
+quiet sets after reset, and a fast start has to learn from whatever is on air, so the front
+end watches the level of every chain from each start of its estimate and each start of the
+search. It clears an estimate whose input level falls by 18 dB, held sets included, and starts
+it again on what follows. The clear comes 16 to 32 sets after the end of a body, before the
+estimate's residual can qualify a plateau (``dvr_fe``, DC removal).
 
 A plateau that stays above the threshold for more than 160 samples (the length of the short
 training) is not a packet. Once it passes 160 samples it is counted as a rejected long plateau,
@@ -701,6 +704,8 @@ The DC estimates need care, because noise at the search gain is under 1 LSB rms 
 offset of 1 LSB already looks like a delay-16 correlation above the detection threshold. The
 front end learns its estimates between packets at whatever gain the AGC holds, and every
 gain change pulses ``dc_relearn``, after which the estimates start again as a running mean.
+A relearn that raises the gain also raises ``dc_raise``, so that the front end's level watch
+keeps the level that it saw before the change.
 An estimate's error scales with the signal at the gain it was learned at, so an estimate kept
 across a gain change would stand far above the noise or an interferer at the new gain. The
 estimates are held while a packet is on air or in its tail (``tail_active`` from

@@ -365,9 +365,12 @@ sets have followed, about 70 sets after the packet's last sample, and the end re
 correlator as above. A packet that arrives meanwhile is detected as usual, and the detection
 clears the tail.
 
-The tail cannot help when the floor is still unknown, after the first enable after reset,
-nor while a newly enabled chain makes its fast start, which has to learn from whatever is on
-air. The front end then looks after the estimates itself (see ``dvr_fe``, DC removal).
+The tail cannot help when the floor is still unknown, which is the case until the search has
+seen 256 quiet sets after reset, nor while a newly enabled chain makes its fast start, which has
+to learn from whatever is on air. The front end then looks after the estimates itself (see
+``dvr_fe``, DC removal). A floor learned while such a body is on air lies at the
+body's power, so a tail that starts over the body ends as it would on noise, and the first set
+3 dB below that floor after the body moves it down.
 
 Note that a rise of the noise by more than 3 dB while the search is stopped, for example
 while the receiver is disabled, looks like a packet to this rule. The tail then lasts until
