@@ -1241,14 +1241,28 @@ too. All of them are part of the test suite.
    * - H4
      - A packet closed early by a header CRC failure ended its tail at one full set 3 dB
        below the locked level, or by age while its body was on air, so the DC estimates
-       learned the body and every later packet gave two or three records.
+       learned the body and every later packet gave two or three records. The same records
+       followed a packet that was on air at an enable, at the end of reset or at a mode or
+       mask change, which no tail follows. A detection on noise that timed out kept its tail,
+       and the hold of the estimates, until the next detection.
      - high
-     - Every tail ends only after 32 full sets in a row below the level, and by age only when
-       no set of it showed the packet's power. A packet on air at enable, at the end of
-       reset or at a mode or mask change is not mended (Known issues).
-     - ``agc_det.tail_body``, ``agc_det.small_tail_body``, ``top_e2e.unfollowed_tail``
-     - partly fixed. The agc_det cases fail on the old RTL and pass, and
-       ``unfollowed_tail`` fails on the old RTL and passes
+     - Every tail ends only after 32 full sets in a row 3 dB below the locked level or within
+       3 dB of a search floor learned on noise, and by age only when no set of it stood above
+       both. Every start of the search with a known floor starts a tail of an unknown packet.
+       The front end watches each chain's level from every start of its estimate and of the
+       search, in blocks of 16 sets (held ones included), and clears the estimate and its
+       snapshots when a block falls below an eighth of the largest learned block, 16 to 32
+       sets after a body. A relearn that raises the gain keeps that level, and settled chains
+       pause during another chain's fast start (``dvr_agc_det`` page, Packet tail;
+       ``dvr_fe`` page, DC removal).
+     - ``agc_det.tail_body``, ``agc_det.enable_body``, ``agc_det.mask_body``,
+       ``agc_det.narrow_body``, ``agc_det.noise_tail`` (each with its ``small_`` run),
+       ``fe.body_*``, ``fe.body_mask_*``, ``fe.body_hold_*``, ``fe.enable_body_*``,
+       ``fe.relearn_body_*``, ``top_e2e.unfollowed_tail``, ``top_e2e.noise_tail``,
+       ``top_e2e.on_air_enable``, ``top_e2e.on_air_mask``, ``top_e2e.on_air_narrow``,
+       ``top_e2e.on_air_reset``
+     - fixed. The unit cases fail on the old RTL and pass. The top-level cases fail on the old
+       RTL and pass, but for ``on_air_narrow_small``, which passes on both
    * - H5
      - ``PKT.LOSS_THRESHOLD``, ``PKT.LOSS_TIME`` and ``PKT.PREEMPT_MARGIN`` written after a
        detection changed the monitors of the packet on air. ``ACQ.FINE_FRACTION`` was read

@@ -156,7 +156,6 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.34 mm² with macros against 25 mm² (1,498,913 cells, within 2.0 million). `make synth` fails on this miss. The figures are from the tree before the last receive-path mends, which change a few registers of the AGC, acquisition, chest and tracker.
-- The DC estimates still learn a packet that is on air when the receiver is enabled, when reset ends, or when `CTRL.CHAIN_MASK` or `CTRL.NARROW` changes, and can then give extra records after it. No RTL change and no case yet.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. `make offsets` restarted on this tree and has run 632 small-build packets: zero offsets have 6, 3 and 1 errors in 100 packets at 7, 8 and 9 dB, so their 10% PER lies below 7 dB and needs a point at 6 dB, and +200 kHz with +40 ppm has 12 and 3 errors in 100 at 6 and 7 dB (its 8 dB point is partial). The other settings have their 8-packet scans only, and the large build has not started. The run resumes from `dv/tb/top_targets/offsets_results.tsv`, and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
 - Only `dvr_outbuf` has a layout (clean, `make pnr`). The other 18 units have not been laid out: `dvr_coef_store` stopped in its macro placement until its core was made flatter and larger, and now runs through its floorplan, the run of `dvr_fft_win` was not finished, and the units whose RTL changed in the release work waited for it to settle. Detailed routing of `dvr_outbuf` alone took 2.5 hours on four cores of the shared machine.
@@ -165,9 +164,10 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
-- A detection on noise that times out keeps its tail, and with it the hold of the DC estimates, until the next detection, because noise never falls 3 dB below its own locked level. A held estimate can be off after a gain change. No case covers it.
 - `top_e2e.flush_track` and `top_e2e.slip_loss` pass on the RTL before the flush and slip mends too, so they do not show the faults they were written for. `top_e2e.flush_track_pop` and `top_e2e.slip_flush` do, on fixed draws that were seen to hit the cycle.
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
+- The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
+- The front end's level watch clears a chain 16 to 32 sets after a body ends, ahead of a plateau on the learned residual for the reset `DET` fields. A much shorter `DET.PLATEAU` could let the residual qualify first. No case runs it.
 - Rows of a closed packet whose tag comes back are kept from the detector by timing alone: the new pass's first row reaches the coefficient store 4 (small build) and 12 (large) cycles before the first header vector at the least. `a_rows_current` checks it in every top-level case.
 - With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
