@@ -139,8 +139,9 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Failing tests
 - `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early.
-- `top_e2e.late_chain_mask_large`: the boundary age stays inside the window checker's bound, but the packet detected again after the mask change reads a lower SINR than the model (133 against 144, 81 against 107) and one SCO differs by 70, and from the fourth case on the re-detected packet closes with cause 1 and no payload, because the design's late re-detection and the model's detection do not fall on the same set. The model's side of the re-detection has not been compared set by set.
-- `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 127, 91 and 74 against 144, 115 and 89).
+- `top_e2e.late_chain_mask_large`: a fault of the case's expectation. The mask change restarts the search, so the design detects the packet again 12 to 15 sets after its short training ended (`det_index` 54), past the 150 samples within which the Microarchitecture page (Acquisition) promises a decode, while the expected record is the model's on chain 1 over the whole capture, detected 62 sets into the packet. Cases 0 to 2 decode on the model's T1 but with a coarse CFO several kHz off over T1 and T2 (SINR 133, 44 and 81 against 144, 47 and 107), cases 3 to 5 take the edge 48 to 57 sets late and close with cause 1, and case 6 closes with cause 2. The window checker's boundary-age bound, which the case was written for, holds.
+- `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 128, 91 and 73 against 144, 115 and 89, and cause 1 in cases 3 and 5). In cases 4 and 6 the late plateau does not qualify, so the packet is not detected again and the next packet is compared against its missing record.
+- `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
 ### Coverage shortfalls and mutants
