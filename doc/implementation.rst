@@ -13,12 +13,13 @@ Synthesis
 per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125 C) and fast
 (1.32 V, -40 C) corners. Every module keeps its hierarchy and multipliers are Booth-mapped.
 
-The builds below were synthesized and timed on the tree before the last receive-path mends,
-with the reset timed and hold repaired before timing (Microarchitecture, Synthesis), on an
-eight-core machine that also ran layouts. The large build took 6 minutes of synthesis and 36 of
-timing with ``SYN_JOBS=2``, most of the timing in the hold repair, and the small build 4 and
-12. ``make synth`` failed on the large build's area (see Area). The unit table further down
-is from an earlier run of the large build.
+The builds below were synthesized and timed on the final tree, with the reset timed and hold
+repaired before timing (Microarchitecture, Synthesis), on an eight-core machine that also ran
+a layout. With ``SYN_JOBS=3`` and the module netlists of an earlier run of the same day reused
+where a module had not changed, the large build took 5 minutes of synthesis and 46 of timing,
+most of the timing in the hold repair, and the small build 2 and 13. ``make synth`` fails on
+the large build's area (see Area). The unit table further down is from an earlier run of the
+large build.
 
 .. list-table:: Builds on the final tree
    :header-rows: 1
@@ -28,32 +29,32 @@ is from an earlier run of the large build.
      - Large build
      - Small build
    * - Cells, synthesized
-     - 1,384,280
-     - 795,180
+     - 1,387,439
+     - 798,704
    * - Cells without buffers
-     - 1,381,398
-     - 793,688
+     - 1,384,555
+     - 797,210
    * - Cells, timed with buffers
-     - 1,498,913
-     - 861,450
+     - 1,502,272
+     - 865,130
    * - Area with macros, synthesized (mm2)
-     - 23.71
-     - 13.69
+     - 23.76
+     - 13.73
    * - Area with macros, timed with buffers (mm2)
-     - 25.34
-     - 14.62
+     - 25.39
+     - 14.66
    * - Flops
-     - 148,374
-     - 92,664
+     - 148,729
+     - 92,887
    * - SRAM macros
      - 73 (48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
      - 34 (17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
    * - Multipliers
-     - 262
-     - 146
+     - 263
+     - 147
    * - Setup slack, slow / fast corner (ns)
-     - 3.78 / 9.28
-     - 4.56 / 9.33
+     - 3.83 / 9.28
+     - 4.42 / 9.33
    * - Hold slack, slow / fast corner (ns)
      - 0.005 / 0.010
      - 0.002 / 0.017
@@ -67,9 +68,9 @@ Area
 
 The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros,
 counted on the timed netlist, which carries the buffering and hold repair that layout needs.
-The large build misses it with 1,498,913 cells and 25.34 mm2, of which 1.58 mm2 are buffers
-(4,348 of them from hold repair). As synthesized it is 1,384,280 cells and 23.71 mm2. The small
-build's timed netlist is 14.62 mm2.
+The large build misses it with 1,502,272 cells and 25.39 mm2, of which 1.58 mm2 are buffers
+(4,351 of them from hold repair). As synthesized it is 1,387,439 cells and 23.76 mm2. The small
+build's timed netlist is 14.66 mm2.
 
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
 64-step window, to 69,663. The prep takes 40 of the large build's 73 macros, because its
@@ -260,9 +261,16 @@ stores its scaled estimate at the last read of a subcarrier, which takes the sca
 paths, and its own synthesis (``make synth SYN_TOPS=dvr_chest``) gives 3.91 ns where it gave
 1.18 ns.
 
-On the final tree the worst path of both builds runs from the chest's step count into the
-smoothing rows, with 3.57 ns in the large build and 4.42 ns in the small one. No register pair
-has less than 3 ns, and in the large build the prep follows with 4.57 ns.
+On the final tree the worst path of both builds runs into the chest's smoothing rows, from
+its pass state with 3.83 ns in the large build and from the stream count with 4.42 ns in the
+small one. No register pair has less than 3 ns.
+
+These paths shrink in layout, where wires and clock skew are real. The chest laid out at the
+small build's size keeps 1.41 ns on its worst setup path (Place and route). At the large
+build's size it reached clock tree synthesis with a worst setup slack of -0.48 ns (total
+-76 ns) on the path from ``acc_ready`` through the smoothing gain into ``out_rows``, and that
+run was stopped there, so the large build's chest needs a register stage in its smoothing
+path before its layout can close. That stage has not been added (README, Known issues).
 
 Before hold repair the worst hold miss of every unit was at an SRAM macro input (-0.67 ns at
 the fast corner). After it no path misses, and the reset paths, timed with the port's input
@@ -352,8 +360,9 @@ report, for example ``make pnr PNR_UNITS="dvr_outbuf dvr_fdbuf"``. It runs on ``
 cores (2 by default). Every unit uses the one template ``syn/pnr/config.mk``, which takes the
 sources, SRAM macros and synthesis settings of ``make synth`` from ``syn/config.mk``, so a
 unit's netlist is the one ``make synth`` gives. A unit's parameters come from
-``PNR_PARAMS_<unit>`` in the Makefile (the large build's sizes) and any floorplan setting of
-its own from ``PNR_SETTINGS_<unit>``.
+``PNR_PARAMS_<unit>`` in the Makefile and any floorplan setting of its own from
+``PNR_SETTINGS_<unit>``. A unit is laid out at the large build's size up to about 80,000
+cells, and past that (the chest, the sync unit and the detector) at the small build's.
 
 Every run is timed with the SDC of ``make synth`` at 60 MHz. Inputs arrive between 2% and 20%
 of the period after the clock edge, and outputs must settle 20% of the period before the next
@@ -419,6 +428,13 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
      - ``NUM_STREAMS`` 4
      - Clean. 1,340 cells and 0.02 mm2 in a 0.03 mm2 core (65%), every net routed, no
        detailed-routing violation. Setup slack 8.81 / 9.51 ns and hold slack 0.34 / 0.19 ns
+   * - ``dvr_chest``
+     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2
+     - Clean, on the final tree. 61,529 cells and 0.68 mm2 in a 1.19 mm2 core (57%), every
+       net routed, no detailed-routing violation. Setup slack 1.41 / 8.79 ns and hold slack
+       0.46 / 0.19 ns. The flow's steps took 1.4 hours on four cores. A run at the large
+       build's size was stopped after clock tree synthesis with -0.48 ns of setup slack (see
+       Timing)
 
 The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
 repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
@@ -429,8 +445,8 @@ violations and 17 antenna violations and was stopped while it repaired them. The
 from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
 violation in a few passes.
 
-The units in the table above were laid out on the tree before the last receive-path mends,
-which changed none of them. The other units have not been laid out. A unit's layout holds
+The chest was laid out on the final tree. The other units in the table above were laid out on
+the tree before the last receive-path mends, which changed none of them. A unit's layout holds
 only while its RTL does not change. The macro rows of three units need a
 flatter core than the square one that 50% utilization gives (two 685 um macros of
 ``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
@@ -451,11 +467,12 @@ have not been tried to the end.
      - ``dvr_fft`` is clean (39,696 cells, 0.50 mm2 in a 0.85 mm2 core, setup 6.96 / 9.28 ns,
        hold 0.46 / 0.19 ns, 0.6 hours). ``dvr_coef_store`` stopped in clock tree synthesis,
        where the hold repair at its macro inputs reached the flow's buffer limit (RSZ-0060)
-   * - ``dvr_fft_win``, ``dvr_pkt_ctrl``, ``dvr_fdbuf``, ``dvr_agc_det``, ``dvr_deint``,
-       ``dvr_demap``
-     - Not run. Their RTL changed in the release work, or was open to change while the
-       last receive-path faults were mended, so they were left until it settled.
-   * - ``dvr_fe``, ``dvr_sync``, ``dvr_track``, ``dvr_chest``, ``dvr_mimo_det``,
-       ``dvr_mimo_prep``
-     - Not run. These are the large arithmetic units, to be laid out at reduced sizes (the
-       small build's parameters first) once the units with macros have clean layouts.
+   * - ``dvr_track``
+     - Run on the final tree at the large build's size. Detailed routing reached no violation,
+       and the antenna repairs after it were still routing when this page was written
+   * - ``dvr_fft_win``, ``dvr_agc_det``
+     - Queued behind the tracker on the final tree, not finished
+   * - ``dvr_pkt_ctrl``, ``dvr_fdbuf``, ``dvr_deint``, ``dvr_demap``, ``dvr_fe``,
+       ``dvr_sync``, ``dvr_mimo_det``, ``dvr_mimo_prep``
+     - Not run. The last receive-path mends changed the front end, the window unit, the
+       detector's reader and the AGC, and the units with the most changed RTL went first

@@ -58,15 +58,15 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H10); no figure of a target run by hand but `make synth` and `make pnr` has been measured since the release changes before them, and those two ran on the tree just before the mends.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H11). `make synth`, `make latency` and `make sweep` ran on this tree, and `make pnr` laid out the chest on it. `make detect`, `make impl_loss` and `make offsets` have no figure from this tree.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
-| last sample to last payload byte, 1 to 4 streams, both guards, normal and narrow mode, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us), every payload and record field passing in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes of the tree before this one | `make latency` |
+| last sample to last payload byte, 1 to 4 streams, both guards, normal and narrow mode, short and 4,095-byte packets | at most 20 us (1,200 cycles) | 598 to 868 cycles (10.0 to 14.5 us) in 72 cases. Every payload and record field passes but one payload CRC flag of one large-build case, where the model's record on a tied boundary fails its CRC and the design's payload passes (Known issues) | `make latency` |
 | payloads at 30 dB, one stream, every MCS, both guards, normal and narrow mode | bit-exact | bit-exact in every case run | `top_e2e.smoke`, `mcs`, `short_guard` |
 | payloads at 40 dB, two to four streams, every MCS | bit-exact | bit-exact, every record field within its tolerance in both builds | `top_e2e.mcs_streams` |
 | longest packet: four streams, MCS 7, short guard, 4,095 bytes at 30 dB | bit-exact within 20 us | bit-exact, 856 cycles (14.3 us) | `top_e2e.max_packet` |
-| long sweep, 192 one-stream cases per build, narrow mode on both half-band phases | payloads bit-exact, records within tolerance | passes in both builds. Measured before the chest, noise-variance, front-end clipping and demapper changes of the tree before this one | `make sweep` |
+| long sweep, 192 one-stream cases per build, narrow mode on both half-band phases | payloads bit-exact, records within tolerance | passes in both builds, 192 records each with no mismatch | `make sweep` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build (`top_targets.detect`). With 1,000 packets per build (`make detect`) 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws with a 3 dB mean 951 (large) and 907 (small) of 1,000, where the model detects 952 and 907. Measured before the front-end, acquisition, chest and noise-variance changes of the tree before this one | `top_targets.detect`, `make detect` |
 | loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. On this tree 632 small-build packets have run (see Known issues). An earlier run of 1,008 small-build packets on an earlier tree put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
@@ -85,12 +85,12 @@ The benches named below run in `make test` on every CI run, and the other target
 | channel matrices into prep, and detector output with four streams | one subcarrier per 2 x N_ss cycles, 192 cycles per symbol | exactly 2, 4, 6 and 8 cycles for 1 to 4 streams, 192 cycles | `chest`, `mimo` |
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every case | `sync` |
 | Viterbi final traceback, and input stalls over 10,000 steps at one step per cycle | at most 150 cycles, no stall | 101 cycles with the 96-step window (69 with 64 steps), no stall at rates 1/2, 2/3 and 3/4 | `viterbi` |
-| line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.8% of branches (large), 98.3% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
+| line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.2% of lines and 97.8% of branches (large), 98.2% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
-| mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, in a run of both targets on this tree before its last front-end change (the DC estimates kept across a disable). `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
-| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,498,913 cells and 25.34 mm² with 73 macros (1,384,280 cells and 23.71 mm² as synthesized), on the tree before the last receive-path mends | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have not been laid out | `make pnr` |
-| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.78 / 9.28 ns (large) and 4.56 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast), on the tree before the last receive-path mends | `make synth` |
+| mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
+| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,272 cells and 25.39 mm² with 73 macros (1,387,439 cells and 23.76 mm² as synthesized) | `make synth` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_chest` at the small build's size on this tree, and `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on the tree before the last mends, which did not change them (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
+| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.83 / 9.28 ns (large) and 4.42 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
 
 ## Build and test
 
@@ -117,10 +117,10 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of every unit but `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` (`make pnr`),
-- the large build's area within its budget, and the mends of the open receive-path faults under Known issues,
+- a clean layout of every unit but `dvr_chest`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
+- the large build's area within its budget,
 - a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
-- the offset-tolerance figure (`make offsets`), and the `make impl_loss`, `make detect`, `make latency`, `make sweep` and `make synth` figures on this tree (`make synth` ran on the tree before the last receive-path mends).
+- the offset-tolerance figure (`make offsets`), and the `make impl_loss` and `make detect` figures on this tree.
 
 ## Repository layout
 
@@ -156,12 +156,13 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Rows M041 and M042 were added by hand during the chest rework, not drawn by the script.
 
 ### Missed targets and unfinished work
-- The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.34 mm² with macros against 25 mm² (1,498,913 cells, within 2.0 million). `make synth` fails on this miss. The figures are from the tree before the last receive-path mends, which change a few registers of the AGC, acquisition, chest and tracker.
+- The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,272 cells, within 2.0 million). `make synth` fails on this miss.
+- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis (total -76 ns) and that layout was stopped. Synthesis gives the path 3.83 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
-- Offset tolerance has no loss figure. `make offsets` restarted on this tree and has run 632 small-build packets: zero offsets have 6, 3 and 1 errors in 100 packets at 7, 8 and 9 dB, so their 10% PER lies below 7 dB and needs a point at 6 dB, and +200 kHz with +40 ppm has 12 and 3 errors in 100 at 6 and 7 dB (its 8 dB point is partial). The other settings have their 8-packet scans only, and the large build has not started. The run resumes from `dv/tb/top_targets/offsets_results.tsv`, and needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one).
-- Only `dvr_outbuf` has a layout (clean, `make pnr`). The other 18 units have not been laid out: `dvr_coef_store` stopped in its macro placement until its core was made flatter and larger, and now runs through its floorplan, the run of `dvr_fft_win` was not finished, and the units whose RTL changed in the release work waited for it to settle. Detailed routing of `dvr_outbuf` alone took 2.5 hours on four cores of the shared machine.
+- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one, and `make offsets` was restarted on it only at the end, beside a layout. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
+- Layout: `dvr_chest` (small build's size), `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. The run of `dvr_track` on this tree was in its antenna repairs when the tree was written, `dvr_fft_win` and `dvr_agc_det` were queued behind it, and `dvr_pkt_ctrl`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_fe`, `dvr_sync`, `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
-- The runs of `make impl_loss` and `make detect` were made before the front-end, acquisition, chest and noise-variance changes of the tree before this one, those of `make latency` and `make sweep` before its chest, noise-variance, front-end clipping and demapper changes, and `make synth` before the release changes. None of them has been rerun on this tree, because the layout and offset runs held the machine.
+- `make impl_loss` and `make detect` were last run on trees before the front-end, acquisition, chest and noise-variance changes of the release work, and have not been rerun on this tree, because the layout and synthesis runs held the machine.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
