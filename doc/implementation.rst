@@ -435,6 +435,12 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        0.46 / 0.19 ns. The flow's steps took 1.4 hours on four cores. A run at the large
        build's size was stopped after clock tree synthesis with -0.48 ns of setup slack (see
        Timing)
+   * - ``dvr_track``
+     - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
+     - Clean, on the final tree. 77,575 cells and 0.99 mm2 in a 1.59 mm2 core (62%), every
+       net routed, no detailed-routing violation after two antenna repairs. Setup slack
+       1.54 / 8.43 ns and hold slack 0.36 / 0.16 ns. The flow's steps took 1.6 hours on four
+       cores
 
 The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
 repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
@@ -445,7 +451,7 @@ violations and 17 antenna violations and was stopped while it repaired them. The
 from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
 violation in a few passes.
 
-The chest was laid out on the final tree. The other units in the table above were laid out on
+The chest and the tracker were laid out on the final tree. The other units in the table above were laid out on
 the tree before the last receive-path mends, which changed none of them. A unit's layout holds
 only while its RTL does not change. The macro rows of three units need a
 flatter core than the square one that 50% utilization gives (two 685 um macros of
@@ -467,11 +473,8 @@ have not been tried to the end.
      - ``dvr_fft`` is clean (39,696 cells, 0.50 mm2 in a 0.85 mm2 core, setup 6.96 / 9.28 ns,
        hold 0.46 / 0.19 ns, 0.6 hours). ``dvr_coef_store`` stopped in clock tree synthesis,
        where the hold repair at its macro inputs reached the flow's buffer limit (RSZ-0060)
-   * - ``dvr_track``
-     - Run on the final tree at the large build's size. Detailed routing reached no violation,
-       and the antenna repairs after it were still routing when this page was written
    * - ``dvr_fft_win``, ``dvr_agc_det``
-     - Queued behind the tracker on the final tree, not finished
+     - Started on the final tree after the tracker, not finished
    * - ``dvr_pkt_ctrl``, ``dvr_fdbuf``, ``dvr_deint``, ``dvr_demap``, ``dvr_fe``,
        ``dvr_sync``, ``dvr_mimo_det``, ``dvr_mimo_prep``
      - Not run. The last receive-path mends changed the front end, the window unit, the

@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H11). `make synth`, `make latency` and `make sweep` ran on this tree, and `make pnr` laid out the chest on it. `make detect`, `make impl_loss` and `make offsets` have no figure from this tree.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H11). `make synth`, `make latency` and `make sweep` ran on this tree, and `make pnr` laid out the chest and the tracker on it. `make detect`, `make impl_loss` and `make offsets` have no figure from this tree.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -89,7 +89,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
 | size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,272 cells and 25.39 mm² with 73 macros (1,387,439 cells and 23.76 mm² as synthesized) | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_chest` at the small build's size on this tree, and `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on the tree before the last mends, which did not change them (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_chest` at the small build's size and `dvr_track` at the large build's on this tree, and `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on the tree before the last mends, which did not change them (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
 | setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.83 / 9.28 ns (large) and 4.42 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
 
 ## Build and test
@@ -117,7 +117,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of every unit but `dvr_chest`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
+- a clean layout of every unit but `dvr_chest`, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
 - the large build's area within its budget,
 - a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
 - the offset-tolerance figure (`make offsets`), and the `make impl_loss` and `make detect` figures on this tree.
@@ -160,7 +160,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis (total -76 ns) and that layout was stopped. Synthesis gives the path 3.83 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one, and `make offsets` was restarted on it only at the end, beside a layout. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout: `dvr_chest` (small build's size), `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. The run of `dvr_track` on this tree was in its antenna repairs when the tree was written, `dvr_fft_win` and `dvr_agc_det` were queued behind it, and `dvr_pkt_ctrl`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_fe`, `dvr_sync`, `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
+- Layout: `dvr_chest` (small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. The runs of `dvr_fft_win` and `dvr_agc_det` on this tree were not finished, and `dvr_pkt_ctrl`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_fe`, `dvr_sync`, `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - `make impl_loss` and `make detect` were last run on trees before the front-end, acquisition, chest and noise-variance changes of the release work, and have not been rerun on this tree, because the layout and synthesis runs held the machine.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
