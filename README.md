@@ -159,7 +159,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,272 cells, within 2.0 million). `make synth` fails on this miss.
 - At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis (total -76 ns) and that layout was stopped. Synthesis gives the path 3.83 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
-- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one, and `make offsets` was restarted on it only at the end, beside a layout. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
+- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one, and `make offsets` was restarted on it only at the end, beside a layout, where it ran 484 small-build packets (its scans and the first points at 6 dB) before it was stopped. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
 - Layout: `dvr_chest` (small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. The runs of `dvr_fft_win` and `dvr_agc_det` on this tree were not finished, and `dvr_pkt_ctrl`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_fe`, `dvr_sync`, `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - `make impl_loss` and `make detect` were last run on trees before the front-end, acquisition, chest and noise-variance changes of the release work, and have not been rerun on this tree, because the layout and synthesis runs held the machine.
