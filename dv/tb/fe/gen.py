@@ -38,6 +38,13 @@ START_NOISE = 4.0
 MODE_COUNT = 1500
 BODY_COUNT = 1800
 BODY_NOISE = 200.0
+# Transceiver offsets per chain and rail, in LSB
+OFFSETS = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])
+# body_mask: body start, mask change and body end, the detector's hold after the
+# body and the detection after it, in sets
+MASK_BODY = (300, 500, 900)
+MASK_TAIL = 80
+MASK_DETECT = 300
 
 
 def adc(x):
@@ -327,7 +334,7 @@ def case_dc(rng, chains, narrow):
     wave = built.samples.T
     start = built.sent[0].start
     end = start + built.sent[0].info.n_samples
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    offsets = OFFSETS[:chains]
     # The offsets step on after the fast start, which the full-shift loop then follows
     step = (np.arange(wave.shape[0]) >= OFFSET_STEP)[:, None]
     wave_i, wave_q = adc(wave + step * (offsets[:, 0] + 1j * offsets[:, 1]) / FULL_SCALE)
@@ -370,7 +377,7 @@ def case_relearn(rng, chains, narrow):
     count = 4500
     sigma = np.where(np.arange(count) < RELEARN_START, 400.0, 10.0)[:, None]
     noise = rng.normal(size=(count, chains)) + 1j * rng.normal(size=(count, chains))
-    before = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    before = OFFSETS[:chains]
     after = np.array([[-40, 70], [110, -30], [-80, -60], [30, 120]])[:chains]
     offsets = np.where(np.arange(count)[:, None, None] < RELEARN_START, before, after)
     wave = (sigma * noise + offsets[..., 0] + 1j * offsets[..., 1]) / FULL_SCALE
@@ -395,16 +402,14 @@ def offset_noise(rng, count, chains, offsets):
 def case_startup(rng, chains, narrow):
     # Static offsets and noise from the enable on. The fast start must leave
     # the estimate of a 64-set mean, and the unit settled from there.
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    offsets = OFFSETS[:chains]
     wave_i, wave_q = offset_noise(rng, START_COUNT, chains, offsets)
     valid = regular_valid(START_COUNT, 3, chains)
     data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
     first = LEARN_DONE
     last = START_COUNT // (2 if narrow else 1) - 1
     measure = [] if narrow else [f"settled {LEARN_DONE}"]
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {first} {last}")
+    measure += dc_start(offsets, first, last)
     return valid, data_i, data_q, np.zeros(START_COUNT, bool), [], [], measure
 
 
@@ -412,7 +417,7 @@ def case_mode(rng, chains, narrow):
     # Narrow mode until the estimates have converged, then normal mode from
     # an idle gap. The estimates must hold across the change, so the first
     # normal-mode sets are as clean as the last narrow ones.
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    offsets = OFFSETS[:chains]
     wave_i, wave_q = offset_noise(rng, 2 * MODE_COUNT, chains, offsets)
     first = regular_valid(MODE_COUNT, 3, chains)
     second = regular_valid(MODE_COUNT, 3, chains, lead=20)
@@ -421,10 +426,14 @@ def case_mode(rng, chains, narrow):
     change = first.shape[0]
     start = MODE_COUNT // 2
     measure = [f"mode_change {change} 0"]
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {start} {start + MODE_COUNT - 1}")
+    measure += dc_start(offsets, start, start + MODE_COUNT - 1)
     return valid, data_i, data_q, np.zeros(2 * MODE_COUNT, bool), [], [], measure
+
+
+def dc_start(offsets, first, last):
+    """Checks of every chain's and rail's estimate against its offset over sets first to last."""
+    return [f"dc_start {c} {rail} {offsets[c, rail]} {first} {last}"
+            for c in range(offsets.shape[0]) for rail in range(2)]
 
 
 def body_noise(rng, count, chains, offsets, body):
@@ -439,7 +448,7 @@ def case_body(rng, chains, narrow):
     # The enable after reset comes in the body of a packet that nobody follows,
     # so the fast start learns it. A detection 300 sets after the body rewinds
     # every estimate and holds it, and the offsets must be those of the noise.
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    offsets = OFFSETS[:chains]
     end = 500
     detect = end + 300
     wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (0, end))
@@ -448,9 +457,7 @@ def case_body(rng, chains, narrow):
     hold_sets = np.zeros(BODY_COUNT, bool)
     hold_sets[detect:] = True
     measure = [f"rewind {detect - 1}"]
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    measure += dc_start(offsets, detect, BODY_COUNT)
     return valid, data_i, data_q, hold_sets, [], [], measure
 
 
@@ -461,9 +468,9 @@ def case_body_mask(rng, chains, narrow):
     # holds them all from its end until 80 sets after the body. A detection
     # 300 sets later rewinds and holds, and the offsets must be those of the
     # noise on every chain.
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
-    start, change, end = 300, 500, 900
-    detect = end + 300
+    offsets = OFFSETS[:chains]
+    start, change, end = MASK_BODY
+    detect = end + MASK_DETECT
     wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (start, end))
     first = regular_valid(change, 3, chains)
     second = regular_valid(BODY_COUNT - change, 3, chains, lead=20)
@@ -471,13 +478,11 @@ def case_body_mask(rng, chains, narrow):
     data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
     hold_sets = np.zeros(BODY_COUNT, bool)
     hold_sets[start:change] = True
-    hold_sets[change + LEARN_DONE:end + 80] = True
+    hold_sets[change + LEARN_DONE:end + MASK_TAIL] = True
     hold_sets[detect:] = True
     full = (1 << chains) - 1
     measure = [f"mask {full >> 1}", f"mask_change {first.shape[0]} {full}", f"rewind {detect - 1}"]
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    measure += dc_start(offsets, detect, BODY_COUNT)
     return valid, data_i, data_q, hold_sets, [], [], measure
 
 
@@ -487,12 +492,8 @@ def case_body_hold(rng, chains, narrow):
     # holds it, so the fall must clear it during the hold. Otherwise its
     # residual is still there when the tail ends and qualifies a plateau.
     valid, data_i, data_q, hold_sets, nco, slips, measure = case_body_mask(rng, chains, narrow)
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
-    released = 900 + 80
-    detect = 900 + 300
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {released + 32} {detect}")
+    end = MASK_BODY[2]
+    measure += dc_start(OFFSETS[:chains], end + MASK_TAIL + 32, end + MASK_DETECT)
     return valid, data_i, data_q, hold_sets, nco, slips, measure
 
 
@@ -503,7 +504,7 @@ def case_enable_body(rng, chains, narrow):
     # estimates learn the body at the full shift. They must be clean again 64
     # sets after the body, before the detector could take their residual for a
     # plateau, and a detection 300 sets after the body rewinds and holds.
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    offsets = OFFSETS[:chains]
     packet, off, end = 300, 600, 1100
     detect = end + 300
     wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (off, end))
@@ -516,10 +517,8 @@ def case_enable_body(rng, chains, narrow):
     hold_sets[detect:] = True
     measure = [f"rewind {packet - 1}", f"disable {first.shape[0]} {first.shape[0] + 150}",
                f"rewind {detect - 1}"]
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {end + LEARN_DONE} {detect}")
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    measure += dc_start(offsets, end + LEARN_DONE, detect)
+    measure += dc_start(offsets, detect, BODY_COUNT)
     return valid, data_i, data_q, hold_sets, [], [], measure
 
 
@@ -529,7 +528,7 @@ def case_relearn_body(rng, chains, narrow):
     # the rise must keep the level seen in the body, so that the watch still
     # sees the fall and clears the snapshots taken during the body. A detection
     # 300 sets after the body rewinds and holds.
-    offsets = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])[:chains]
+    offsets = OFFSETS[:chains]
     start, end = 300, 1100
     down, rise = start + 20, end + 4
     detect = end + 300
@@ -541,9 +540,7 @@ def case_relearn_body(rng, chains, narrow):
     hold_sets[rise:rise + RELEARN_SETTLE] = True
     hold_sets[detect:] = True
     measure = [f"relearn {down}", f"raise {rise}", f"rewind {detect - 1}"]
-    for c in range(chains):
-        for rail in range(2):
-            measure.append(f"dc_start {c} {rail} {offsets[c, rail]} {detect} {BODY_COUNT}")
+    measure += dc_start(offsets, detect, BODY_COUNT)
     return valid, data_i, data_q, hold_sets, [], [], measure
 
 
