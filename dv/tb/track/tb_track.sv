@@ -453,6 +453,16 @@ module tb_track;
     nco_clear = 1'b0;
   endtask
 
+  // Counts and the NCO back to idle before the next packet
+  task automatic clear_between_packets();
+    corrections = 0;
+    figures = 0;
+    for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
+    pulse_nco_clear();
+    repeat (100) @(posedge clk);
+    #1;
+  endtask
+
   // One packet from T1 up to symbol count - 1
   task automatic run_packet(input int count);
     write_burst(SYM_T1, 0, 0, -1);
@@ -553,12 +563,7 @@ module tb_track;
       if (flush_offset >= 0)
         $display("flush %0d cycles after symbol %0d was announced", flush_offset, flush_at);
       else $display("flush during symbol %0d, %0d cycles after it landed", flush_at, flush_delay);
-      corrections = 0;
-      figures = 0;
-      for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
-      pulse_nco_clear();
-      repeat (100) @(posedge clk);
-      #1;
+      clear_between_packets();
     end
 
     // A packet that ends without a flush, then the full packet on the same or the next tag
@@ -577,12 +582,7 @@ module tb_track;
         fail($sformatf("%0d corrections on the first packet, expected %0d", corrections,
                        first_symbols));
       end
-      corrections = 0;
-      figures = 0;
-      for (int m = 0; m < MAX_SYMBOLS + 4; m++) slip_step_at[m] = 0;
-      pulse_nco_clear();
-      repeat (100) @(posedge clk);
-      #1;
+      clear_between_packets();
       other_armed = reuse > 0;
       handover_armed = handover > 0;
       if (handover > 0) tag_now = (TAG + 1) % MAX_PACKETS;
