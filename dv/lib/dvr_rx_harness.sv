@@ -613,16 +613,17 @@ module dvr_rx_harness
     end
   end
 
-  function automatic void write_problem(string what);
+  // A mismatch of the harness's own checks, counted with the write checks
+  function automatic void case_problem(string kind, string what);
     write_mismatches++;
-    $display("MISMATCH disable: %s", what);
+    $display("MISMATCH %s: %s", kind, what);
   endfunction
 
   task automatic check_status(string when, bit armed, bit check_on_air);
     logic [31:0] value;
     apb.read(REG_STATUS, value);
     if (value[STATUS_ARMED] != armed || (check_on_air && value[STATUS_ON_AIR]))
-      write_problem($sformatf(
+      case_problem("disable", $sformatf(
                     "STATUS %h %s, expected ARMED %0b%s",
                     value,
                     when,
@@ -633,11 +634,6 @@ module dvr_rx_harness
 
   localparam int ON_AIR_WAIT_CYCLES = 3000;
 
-  function automatic void close_problem(string what);
-    write_mismatches++;
-    $display("MISMATCH close: %s", what);
-  endfunction
-
   // A write marked on_air waits until STATUS.ON_AIR reads 1
   task automatic wait_on_air(int sample);
     logic [31:0] value;
@@ -645,8 +641,8 @@ module dvr_rx_harness
     since = xcvr.cycle;
     do apb.read(REG_STATUS, value); while (!value[STATUS_ON_AIR] && xcvr.cycle - since < ON_AIR_WAIT_CYCLES);
     if (!value[STATUS_ON_AIR])
-      close_problem($sformatf("no packet on air within %0d cycles of sample %0d", ON_AIR_WAIT_CYCLES,
-                              sample));
+      case_problem("close", $sformatf("no packet on air within %0d cycles of sample %0d",
+                                      ON_AIR_WAIT_CYCLES, sample));
   endtask
 
   // The packet on air must leave it between wave samples first and last
@@ -655,20 +651,15 @@ module dvr_rx_harness
     while (xcvr.play_index >= 0 && xcvr.play_index < first) @(negedge clk);
     apb.read(REG_STATUS, value);
     if (!value[STATUS_ON_AIR]) begin
-      close_problem($sformatf("STATUS.ON_AIR reads 0 at sample %0d", first));
+      case_problem("close", $sformatf("STATUS.ON_AIR reads 0 at sample %0d", first));
       return;
     end
     do apb.read(REG_STATUS, value);
     while (value[STATUS_ON_AIR] && xcvr.play_index >= 0 && xcvr.play_index <= last);
     if (value[STATUS_ON_AIR])
-      close_problem($sformatf("the packet is still on air after sample %0d", last));
+      case_problem("close", $sformatf("the packet is still on air after sample %0d", last));
     else $display("close: ON_AIR reads 0 at wave sample %0d", xcvr.play_index);
   endtask
-
-  function automatic void reset_problem(string what);
-    write_mismatches++;
-    $display("MISMATCH reset: %s", what);
-  endfunction
 
   // A reset inside a case, after which the case's configuration is written
   // again. Records after it count from sequence number 0 and detection times
@@ -686,13 +677,13 @@ module dvr_rx_harness
 
     apb.read(REG_STATUS, value);
     if (value[STATUS_ARMED] || value[STATUS_ON_AIR])
-      reset_problem($sformatf("STATUS %h in the first cycle after the reset", value));
+      case_problem("reset", $sformatf("STATUS %h in the first cycle after the reset", value));
     if (file_exists(config_file)) apb.apply_config(config_file);
 
     since = xcvr.cycle;
     do apb.read(REG_STATUS, value); while (!value[STATUS_ARMED] && xcvr.cycle - since < REARM_CYCLES);
     if (!value[STATUS_ARMED])
-      reset_problem($sformatf("detection not armed %0d cycles after the configuration",
+      case_problem("reset", $sformatf("detection not armed %0d cycles after the configuration",
                               REARM_CYCLES));
     else $display("armed %0d cycles after the configuration", xcvr.cycle - since);
   endtask
@@ -741,8 +732,7 @@ module dvr_rx_harness
 
       // A record still to come shows that its packet drains at the write
       if (pending >= 0 && scoreboard.received > pending)
-        write_problem(
-            $sformatf(
+        case_problem("disable", $sformatf(
             "the record of packet %0d arrived before the write at sample %0d", pending, sample));
       if (address == 32'(REG_CTRL) && !enabled && data[CTRL_ENABLE]) begin
         check_status("before the enable", 0, 1);
@@ -765,7 +755,7 @@ module dvr_rx_harness
         apb.read(REG_STATUS, value);
         while (!value[STATUS_ARMED] && xcvr.cycle - since < REARM_CYCLES);
         if (!value[STATUS_ARMED])
-          write_problem($sformatf("detection not armed %0d cycles after the enable", REARM_CYCLES));
+          case_problem("disable", $sformatf("detection not armed %0d cycles after the enable", REARM_CYCLES));
         else $display("armed %0d cycles after the enable", xcvr.cycle - since);
         enabled = 1;
       end
