@@ -24,6 +24,7 @@ module dvr_agc_det
     input logic room,
     input logic acq_timeout,
     input logic air_done,
+    input logic air_left,
     input logic boundary_valid,
 
     output logic [GAIN_W-1:0] rf_gain,
@@ -196,7 +197,10 @@ module dvr_agc_det
   logic rise_plateau;
   logic below_loss;
   logic [LOG_W:0] tail_log;
+  logic tail_fall;
   logic tail_below;
+  logic tail_loud;
+  logic body_end;
   logic signed [FLOOR_W-1:0] power_now;
   logic signed [FLOOR_W-1:0] floor_log;
   logic floor_known;
@@ -210,8 +214,8 @@ module dvr_agc_det
   assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(packet_loss_log) < locked_log;
   assign power_now = $signed({3'b0, log_power});
   assign floor_low = floor_known && power_now <= floor_log + FLOOR_W'(TAIL_DROP_LOG);
-  assign tail_below = full && (floor_low ||
-      !tail_unknown && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log);
+  assign tail_fall = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log;
+  assign tail_below = full && (floor_low || !tail_unknown && tail_fall);
 
   // Plateau tracking
   logic [RUN_W-1:0] run;
@@ -247,7 +251,7 @@ module dvr_agc_det
   assign take_new = qualify_now && !on_air && !wait_rearm;
   assign take_progress = pending_take && above && qualified && !plateau_restart && !long_done;
   assign take_preempt = qualify_now && on_air && rise_locked;
-  assign held = tick && ready && search_on && (take_new || take_progress || take_preempt);
+  assign held = tick && ready && search_on && !body_end && (take_new || take_progress || take_preempt);
 
   // Gain law and RSSI, two cycles after the deciding set
   logic decide1;
@@ -467,6 +471,13 @@ module dvr_agc_det
   assign tail_drop = tail_below && tail_quiet == QUIET_W'(TAIL_QUIET - 1);
   assign tail_end = tail_active && tick && (tail_drop || tail_age == '1 && !tail_seen);
 
+  // The end of the body restarts the correlator at the first full set 3 dB
+  // under the tail's level, so that the products of noise against the body's
+  // last sets never form a plateau. The level is the locked one, or for an
+  // unknown packet the highest full set of the tail. A dip of the body
+  // restarts it as well, which costs no more than a refill.
+  assign body_end = tail_active && tick && tail_loud && tail_fall;
+
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
   // The power has been below the loss level since the last tick or longer
@@ -493,6 +504,7 @@ module dvr_agc_det
       loss_armed <= 1'b0;
       tail_active <= 1'b0;
       tail_seen <= 1'b0;
+      tail_loud <= 1'b0;
       tail_age <= '0;
       tail_log <= '0;
       tail_quiet <= '0;
@@ -562,19 +574,26 @@ module dvr_agc_det
       end
 
       // Packet tail. A packet that timed out or was closed early is still on
-      // air, and the DC estimates must not learn it. The locked level follows
-      // every gain change.
-      if (gain_change) tail_log <= tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
-      if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
+      // air, and the DC estimates must not learn it. One that left the air at
+      // its end has no tail. The locked level follows every gain change, and
+      // an unknown packet's level starts again after one.
       if (tail_active && tick) begin
         if (tail_age != '1) tail_age <= tail_age + 1'b1;
         if (full && !tail_below) tail_seen <= 1'b1;
+        if (full && !tail_fall) tail_loud <= 1'b1;
+        if (body_end) tail_loud <= 1'b0;
+        if (tail_unknown && full && (LOG_W + 1)'(log_power) > tail_log) tail_log <= (LOG_W + 1)'(log_power);
         tail_quiet <= tail_below ? tail_quiet + 1'b1 : '0;
       end
+      if (gain_change) begin
+        tail_log <= tail_unknown ? '0 : tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
+      end
+      if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
       if (tail_end) tail_active <= 1'b0;
-      if (timeout_close || done_close) begin
+      if (timeout_close || done_close && !air_left) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
+        tail_loud <= 1'b0;
         tail_age <= '0;
         tail_quiet <= '0;
         tail_unknown <= 1'b0;
@@ -582,7 +601,9 @@ module dvr_agc_det
       if (search_start) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
+        tail_loud <= 1'b0;
         tail_age <= '0;
+        tail_log <= '0;
         tail_quiet <= '0;
         tail_unknown <= 1'b1;
       end
@@ -592,6 +613,7 @@ module dvr_agc_det
       if (held && !room && !on_air) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
+        tail_loud <= 1'b0;
         tail_age <= '0;
         tail_quiet <= '0;
         tail_unknown <= 1'b0;
@@ -677,8 +699,8 @@ module dvr_agc_det
   // decided on after it. The end of a packet restarts as well when its gain was
   // the search gain, because products of noise against the packet's last sets,
   // normalized by the noise power alone, would qualify a plateau. For the same
-  // reason the end of a tail that still carried the packet restarts.
-  assign restart = rst_n && (((gain_change || done_close || (tail_end && tail_seen) || settle_rise) &&
+  // reason the end of a body in a tail restarts, and no plateau is taken then.
+  assign restart = rst_n && (((gain_change || done_close || body_end || settle_rise) &&
       cfg.enable) || mode_change);
 
   always_ff @(posedge clk) begin

@@ -32,6 +32,7 @@ module dvr_pkt_ctrl
     input  logic                       signal_loss,
     output logic                       room,
     output logic                       air_done,
+    output logic                       air_left,
 
     // Acquisition
     input  logic                         acq_timeout,
@@ -236,15 +237,18 @@ module dvr_pkt_ctrl
       on_air    <= 1'b0;
       air_tag   <= '0;
       air_done  <= 1'b0;
+      air_left  <= 1'b0;
       acq_abort <= 1'b0;
     end else begin
       air_done  <= 1'b0;
+      air_left  <= 1'b0;
       acq_abort <= 1'b0;
       if (air_close && air_cause != CAUSE_ACQ_TIMEOUT && air_cause != CAUSE_PREEMPTED) begin
         air_done  <= 1'b1;
         acq_abort <= !boundary_seen[air_tag];
       end else if (air_leave && !air_close) begin
         air_done <= 1'b1;
+        air_left <= 1'b1;
       end
       if (take) begin
         on_air  <= 1'b1;

@@ -155,20 +155,23 @@ module dvr_rx
   logic [NUM_CHAINS-1:0]    sat_inc;
   logic                     drop_inc;
 
-  // DC estimates are held while a packet is on air or in its tail after an
-  // early close, and for the transceiver's settling time after every gain
-  // change and after the packet, so that neither a gain step nor the packet
-  // enters them. Every detection rewinds them to a snapshot from before its
-  // short training. They learn at whatever gain the search holds, and every
-  // gain change makes them learn afresh, because an estimate's noise scales
-  // with the signal at the gain it was learned at. Kept across a step down,
-  // it would stand far above the signal and the detector would take it for
-  // a plateau.
+  // DC estimates are held while a packet is on air or in its tail, and for
+  // the transceiver's settling time after every gain change and after the
+  // packet, so that neither a gain step nor the packet enters them. Every
+  // detection rewinds them to their older snapshot. They learn at whatever
+  // gain the search holds, and every gain change makes them learn afresh,
+  // because an estimate's noise scales with the signal at the gain it was
+  // learned at. Kept across a step down, it would stand far above the signal
+  // and the detector would take it for a plateau. A packet that leaves the
+  // air at its end makes them learn afresh too, because the snapshot it was
+  // rewound to may hold a signal that nobody followed, an interferer or the
+  // short training that a fast start ran over.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
   logic                busy_before;
   logic                dc_busy;
+  logic                air_left;
   logic                tail_active;
   logic                lost_det;
   logic [SETTLE_W-1:0] dc_settle;
@@ -178,7 +181,7 @@ module dvr_rx
   logic                dc_hold;
 
   assign dc_busy = stat.on_air || tail_active;
-  assign dc_relearn = rf_gain != gain_before;
+  assign dc_relearn = rf_gain != gain_before || air_left;
   assign dc_raise = rf_gain > gain_before;
   assign dc_restart = dc_relearn || (busy_before && !dc_busy);
   assign dc_hold = dc_busy || dc_restart || dc_settle != '0;
@@ -275,6 +278,7 @@ module dvr_rx
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
+      .air_left      (air_left),
       .boundary_valid(boundary_valid),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
@@ -647,6 +651,7 @@ module dvr_rx
       .signal_loss   (signal_loss),
       .room          (room),
       .air_done      (air_done),
+      .air_left      (air_left),
       .acq_timeout   (acq_timeout),
       .nco_update    (nco_update),
       .nco_freq      (acq_freq),

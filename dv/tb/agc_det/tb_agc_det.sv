@@ -83,6 +83,7 @@ module tb_agc_det;
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
+      .air_left      (end_air),
       .boundary_valid(1'b0),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),

@@ -24,6 +24,7 @@ module tb_pkt_ctrl;
   logic signal_loss;
   logic room;
   logic air_done;
+  logic air_left;
   logic acq_timeout;
   logic nco_update;
   logic signed [FREQ_W-1:0] nco_freq;
@@ -80,6 +81,7 @@ module tb_pkt_ctrl;
       .signal_loss   (signal_loss),
       .room          (room),
       .air_done      (air_done),
+      .air_left      (air_left),
       .acq_timeout   (acq_timeout),
       .nco_update    (nco_update),
       .nco_freq      (nco_freq),
