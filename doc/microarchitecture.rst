@@ -122,17 +122,23 @@ one more record beyond those already reserved. A qualified plateau while detecti
 only for lack of a table entry or record space is a lost detection, which is counted once per
 plateau. The lost packet is never on air, so a lost detection outside a packet on air starts a
 packet tail of its own. The DC estimates hold through it and are
-rewound as at a detection, and the packet's end restarts the correlator, so that its end does
-not form a second plateau on noise.
+rewound as at a detection, and the end of its body restarts the correlator, so that its end
+does not form a second plateau on noise.
 
 A packet tail covers the rest of a packet that is on air but not followed, so that the DC
 estimates do not learn it. Besides a lost detection, a tail starts at every acquisition
-timeout or other close of the packet on air, and at every start of the search (an enable, a
-mode or mask change, or the end of a DC fast start), because a packet may already be on air
-then. The detector keeps a search floor, the summed power that it sees on noise, and a tail
-ends once the summed power has stayed more than 3 dB below the packet's locked level, or
-within 3 dB of the floor, for 32 sets in a row. A false trigger on noise therefore releases
-the estimates 32 sets after its timeout. The floor is unknown until the search has seen 256
+timeout or early close of the packet on air (every close but the packet leaving the air at
+its end, which leaves nothing on air), and at every start of the search (an enable, a mode or
+mask change, or the end of a DC fast start), because a packet may already be on air then.
+The detector keeps a search floor, the summed power that it sees on noise, and a tail ends
+once the summed power has stayed more than 3 dB below the packet's locked level, or within 3
+dB of the floor, for 32 sets in a row. A false trigger on noise therefore releases the
+estimates 32 sets after its timeout. The end of the body restarts the correlator at the
+first set of the tail that lies more than 3 dB under the tail's level after one that did not,
+the level being the locked one, the lost plateau's, or for an unknown packet the highest set
+of the tail, and no plateau is taken in that set. Otherwise the products of noise against the
+body's last sets would qualify a plateau within the 32 quiet sets. With the refill after that
+restart a tail ends about 100 to 125 sets after its body. The floor is unknown until the search has seen 256
 quiet sets after reset, and a fast start has to learn from whatever is on air, so the front
 end watches the level of every chain from each start of its estimate and each start of the
 search. It clears an estimate whose input level falls by 18 dB, held sets included, and starts
@@ -707,12 +713,19 @@ gain change pulses ``dc_relearn``, after which the estimates start again as a ru
 A relearn that raises the gain also raises ``dc_raise``, so that the front end's level watch
 keeps the level that it saw before the change.
 An estimate's error scales with the signal at the gain it was learned at, so an estimate kept
-across a gain change would stand far above the noise or an interferer at the new gain. The
-estimates are held while a packet is on air or in its tail (``tail_active`` from
+across a gain change would stand far above the noise or an interferer at the new gain. The estimates are held while a packet is on air or in its tail (``tail_active`` from
 ``dvr_agc_det``, see Packet detection), and for 16 sets (the transceiver's
-settling time) after every gain change and after the tail ends. Every detection also pulses
-``dc_rewind``, which returns each estimate to a snapshot taken before any short training that
-can still be acquired, since the estimator has already run over part of it.
+settling time) after every gain change and after the packet or its tail ends. Every detection
+also pulses ``dc_rewind``, which returns each estimate to its older snapshot, taken one to two
+snapshot periods earlier, since the estimator has already run over part of the short training.
+That snapshot predates the short training when the estimate was learning noise before it. When
+the estimate learned a signal that nobody followed shortly before the packet, such as an
+interferer, a body that the search restarted in, or the packet's own short training during a
+fast start after an enable, a chain enable, a clear by the level watch or a reset, the
+snapshot holds that signal instead, several LSB away from the noise's own offset. A packet
+that leaves the air at its end therefore pulses ``dc_relearn`` as well, and the estimates
+start again as a running mean on what follows it, whatever they held. After a packet that is
+not followed to its end they go on from the rewound value once its tail ends.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are
 kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable. They are

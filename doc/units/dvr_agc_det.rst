@@ -37,7 +37,10 @@ Ports
      - Strobe, the packet on air closed with cause 1
    * - ``air_done``
      - in
-     - Strobe, the packet on air closed for any other cause or left the air
+          - Strobe, the packet on air closed for any other cause or left the air
+   * - ``air_left``
+     - in
+     - Strobe with ``air_done``, the packet left the air at its end
    * - ``boundary_valid``
      - in
      - Strobe from ``dvr_sync``, the fine boundary of the packet on air was found
@@ -74,8 +77,8 @@ Ports
        tracker's record figures
    * - ``tail_active``
      - out
-     - A packet closed by ``acq_timeout`` or ``air_done``, or one on air when the search
-       started, may still be on air (register), see Packet tail
+          - A packet closed by ``acq_timeout`` or early by ``air_done``, a lost packet, or one
+       on air when the search started, may still be on air (register), see Packet tail
 
 Set indices count every set that arrives while ``CTRL.ENABLE`` is set, from 0, and wrap at
 2^32. ``dvr_sync`` counts the derotated sets the same way, so an index means the same set in
@@ -100,8 +103,8 @@ The logarithms use a leading-one detector and a 64-entry table of the six bits b
 they are in units of 1/32 with an error below 0.012 (0.04 dB). All levels below are compared
 in this log domain.
 
-After every gain change, and at ``air_done`` even when the gain stays, the correlator drops
-the sets in flight, ignores the next 16 sets, and refills its sums from zero. A product counts only once both of its sets arrived after the
+After every gain change, at ``air_done`` even when the gain stays, and at the end of a
+body in a tail (see Packet tail), the correlator drops the sets in flight, ignores the next 16 sets, and refills its sums from zero. A product counts only once both of its sets arrived after the
 restart, and the power of a set counts only when its product does, so C and E always cover the
 same sets. A set is ready once 8 products are in the sums, and full once 32 are. Only ready
 sets take part in plateau decisions, and only full sets in the power monitors.
@@ -295,12 +298,13 @@ bench places the T1 window on the true T1 start.
 Packet tail
 -----------
 
-Packet control raises ``air_done`` at the end of the packet, but also when it closes the
-packet early, for example on a header CRC failure or an unsupported header, and a packet
-whose acquisition times out keeps going as well. The rest of such a packet is still on air.
-The front end must not learn its DC estimates from it, and its end produces the same
-transient in the correlator as the end of a packet at the search gain. So ``tail_active``
-is set at every ``acq_timeout`` or ``air_done`` while a packet is on air. A full set of the
+Packet control raises ``air_done`` at the end of the packet, with ``air_left``, but also
+when it closes the packet early, for example on a header CRC failure or an unsupported
+header, and a packet whose acquisition times out keeps going as well. The rest of such a
+packet is still on air. The front end must not learn its DC estimates from it, and its end
+produces the same transient in the correlator as the end of a packet at the search gain. So
+``tail_active`` is set at every ``acq_timeout``, and at every ``air_done`` without
+``air_left``, while a packet is on air. A packet that left the air has no tail. A full set of the
 tail is quiet when its summed power is more than 3 dB below the locked level, or no more than
 3 dB above the search floor described below. The tail ends after 32 quiet sets in a row. The
 locked level and the floor follow every later gain change, for example the return to the
@@ -311,13 +315,24 @@ training's level for a few sets now and then. In the bench's ``lost`` capture it
 10 sets in a row about 1,300 sets into the 11,280-set packet. On the model's captures of 20
 draws of the same packet the longest dip ran to 16 sets with four chains and to 26 with one.
 
-When at least one full set of the tail was not quiet, the packet was still on air, and the
-end of the tail restarts the correlator like ``air_done`` does. Such a tail has no age limit,
-because a body can be much longer than any limit we could give it (a 4,095-byte packet at
-MCS 0 lasts 5.5 ms). A tail whose full sets were all quiet ends after 4,096 sets at the
-latest. After a packet that ran to its end, the first full sets after the restart show the
-noise, so the tail ends 32 sets later without another restart. The receiver holds the DC
-estimates while ``tail_active`` is set, and for the settling time after it falls.
+When at least one full set of the tail was not quiet, the packet was still on air. Such a
+tail has no age limit, because a body can be much longer than any limit we could give it (a
+4,095-byte packet at MCS 0 lasts 5.5 ms). A tail whose full sets were all quiet ends after
+4,096 sets at the latest. The receiver holds the DC estimates while ``tail_active`` is set,
+and for the settling time after it falls.
+
+The end of the body restarts the correlator like ``air_done`` does. The tail's level is the
+locked level, the lost plateau's power for a lost packet, or the highest full set so far for
+an unknown packet (below), which starts again after a gain change. A full set more than 3 dB
+under that level, after a full set of the tail that was not (``tail_loud``), is the end of the
+body (``body_end``), and it restarts the correlator. No plateau is taken in that tick, as in
+every tick of a restart. The 32-set power falls 3 dB once about half of its window has left
+the body, before the products of noise against the body's last sets have run 32 sets above
+the threshold. An earlier version restarted only at the end of the tail, 32 quiet sets after
+the body, by which time that transient could qualify a plateau, and once the tail's end fell
+in the very tick of the decision. A dip of the body restarts the correlator as well, which
+costs only its refill. After the restart the sums are not full for 48 sets, and a tail ends
+after its 32 quiet sets that follow.
 
 A detection on noise that times out locks a level that the noise never falls 3 dB below, but
 the noise stays within 3 dB of the floor, so its tail ends 32 full sets after the timeout. In
@@ -360,9 +375,8 @@ of a mode or mask change, and the rise of ``raw_in.dc_settled``. A packet may al
 air then, and nothing follows it, so the DC estimates must not learn it. Such a tail has no
 locked level, so only sets near the floor are quiet. On noise it ends after the correlator's
 refill and 32 quiet sets, in the bench 83 sets after an enable and 98 after a mask change.
-Over the body of a packet it ends once the 32-set window has left the packet and 32 quiet
-sets have followed, about 70 sets after the packet's last sample, and the end restarts the
-correlator as above. A packet that arrives meanwhile is detected as usual, and the detection
+Over the body of a packet the end of the body restarts the correlator as above, and the tail
+ends once the sums are full again and 32 quiet sets have followed. A packet that arrives meanwhile is detected as usual, and the detection
 clears the tail.
 
 The tail cannot help when the floor is still unknown, which is the case until the search has

@@ -45,7 +45,8 @@ Ports
      - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
    * - ``dc_relearn``
      - in
-     - One-cycle pulse at a gain change, makes every DC estimate learn afresh with a fast start
+          - One-cycle pulse at a gain change or when a packet leaves the air at its end, makes
+       every DC estimate learn afresh with a fast start
    * - ``dc_raise``
      - in
      - High with a ``dc_relearn`` pulse whose change raised the gain, keeps the level watch's
@@ -210,8 +211,8 @@ with ``dc_hold`` low, counted at the DC stage, the newer snapshot takes the esti
 older one takes the newer. In narrow mode the period is 320 sets, because the estimator
 runs at 20 MS/s there. A ``dc_rewind`` pulse copies the older snapshot into the estimate and
 into the newer snapshot and restarts the period count. The older snapshot is between one and
-two periods old, counted in unheld sets, so it predates nearly every short training that can
-still be acquired. A detection up to 17 sets after the end of its short training, which the
+two periods old, counted in unheld sets, so when the estimate was learning before the
+packet it predates nearly every short training that can still be acquired. A detection up to 17 sets after the end of its short training, which the
 hidden-edge rule of ``dvr_agc_det`` still acquires, can find up to 17 of its sets in the older
 snapshot, where the loop gain of 2^-7 keeps their weight small. A rewind
 acts on the sets whose DC stage comes at least 2 cycles after the pulse, and the set in the
@@ -222,10 +223,25 @@ The receiver pulses ``dc_rewind`` with every detection. A false detection on noi
 to an estimate that is just as good, and a preempting detection finds both snapshots equal
 to the value restored at the first detection, because they do not move during the hold.
 
+A snapshot holds whatever the estimate learned before it, and that may be a signal that
+nobody followed. A fast start that runs over a packet's short training (the packet arrives
+within 64 sets of an enable, a chain enable, a clear by the level watch or the end of a
+reset) ends with both snapshots at the estimate it learned there, and an estimate that has
+learned an interferer carries it in every snapshot until the level watch clears it. A
+detection soon after rewinds to such a value. In the top-level runs a fast start that began 3
+sets before a 40 dB packet ended 3 to 6 LSB from the estimate that noise alone gives. The
+packet is decoded with it, since the residual lands on the unused DC subcarrier, but held
+through the packet and on into the search after it, the residual qualified a plateau about 75
+sets after the packet. So the receiver also pulses ``dc_relearn`` when a packet leaves the
+air at its end (``air_left`` from packet control), and the estimates start again as a running
+mean on the sets after the settling hold, whatever they held before. Such a packet has no
+tail. After a packet that timed out or was closed early the estimates stay held through its
+tail and go on from the rewound value.
+
 The receiver also holds the estimates while ``dvr_agc_det`` reports the tail of a packet that
 timed out or was closed early. Between packets they learn at whatever gain the AGC holds, and
 the receiver pulses ``dc_relearn`` with every change of ``rf_gain``, in the first cycle of
-the settling hold that follows it.
+the settling hold that follows it, and when a packet leaves the air at its end (above).
 
 The relearn is needed because the estimator's own noise is the input noise divided by 16
 (K = 7), so an estimate carries noise on the scale of the gain it was learned at. After a

@@ -58,9 +58,10 @@ One packet at a time is on air. It goes on air with its detection and leaves whe
 was good and as many data windows as N_SYM have been taken, or when it closes. On leaving, or
 on any close except causes 1 and 4, ``air_done`` pulses for one cycle so that the detector
 re-arms and the AGC returns to the search gain. For cause 1 the detector already sees
-``acq_timeout``, and for cause 4 the new packet is on air in the same cycle. ``acq_abort``
-pulses with ``air_done`` when the packet closes before its fine boundary, so the sync unit
-stops searching.
+``acq_timeout``, and for cause 4 the new packet is on air in the same cycle. ``air_left``
+pulses with ``air_done`` when the packet leaves, and not at a close, so that the detector
+starts no tail and the DC estimates learn afresh. ``acq_abort`` pulses with ``air_done``
+when the packet closes before its fine boundary, so the sync unit stops searching.
 
 The fine boundary from ``dvr_sync`` goes out on ``boundary`` one cycle later with the tag of
 the packet on air and the index in ``data``. This is the event the window unit starts its
@@ -244,9 +245,12 @@ Ports
    * - ``lost_det``, ``long_plateau``, ``signal_loss``
      - in
      - Detector events
-   * - ``room``, ``air_done``
+      * - ``room``, ``air_done``
      - out
      - Table entry and record space free, packet left the air or closed
+   * - ``air_left``
+     - out
+     - With ``air_done``, the packet left the air at its end
    * - ``acq_timeout``, ``nco_update``, ``nco_freq``
      - in
      - From ``dvr_sync``: acquisition timeout, acquisition frequency
