@@ -328,10 +328,9 @@ under that level, after a full set of the tail that was not (``tail_loud``), is 
 body (``body_end``), and it restarts the correlator. No plateau is taken in that tick, as in
 every tick of a restart. The 32-set power falls 3 dB once about half of its window has left
 the body, before the products of noise against the body's last sets have run 32 sets above
-the threshold. An earlier version restarted only at the end of the tail, 32 quiet sets after
-the body, by which time that transient could qualify a plateau, and once the tail's end fell
-in the very tick of the decision. A dip of the body restarts the correlator as well, which
-costs only its refill. After the restart the sums are not full for 48 sets, and a tail ends
+the threshold, whereas 32 quiet sets after the body that transient can already have
+qualified a plateau. A dip of the body restarts the correlator as well, which costs only its
+refill. After the restart the sums are not full for 48 sets, and a tail ends
 after its 32 quiet sets that follow.
 
 A detection on noise that times out locks a level that the noise never falls 3 dB below, but

@@ -228,11 +228,11 @@ nobody followed. A fast start that runs over a packet's short training (the pack
 within 64 sets of an enable, a chain enable, a clear by the level watch or the end of a
 reset) ends with both snapshots at the estimate it learned there, and an estimate that has
 learned an interferer carries it in every snapshot until the level watch clears it. A
-detection soon after rewinds to such a value. In the top-level runs a fast start that began 3
-sets before a 40 dB packet ended 3 to 6 LSB from the estimate that noise alone gives. The
-packet is decoded with it, since the residual lands on the unused DC subcarrier, but held
-through the packet and on into the search after it, the residual qualified a plateau about 75
-sets after the packet. So the receiver also pulses ``dc_relearn`` when a packet leaves the
+detection soon after rewinds to such a value. A fast start that begins 3 sets before a 40 dB
+packet ends 3 to 6 LSB from the estimate that noise alone gives. The packet is decoded with
+it, since the residual lands on the unused DC subcarrier, but held on into the search after
+the packet, the residual would qualify a plateau there, about 75 sets after the packet with
+the reset ``DET`` fields. So the receiver also pulses ``dc_relearn`` when a packet leaves the
 air at its end (``air_left`` from packet control), and the estimates start again as a running
 mean on the sets after the settling hold, whatever they held before. Such a packet has no
 tail. After a packet that timed out or was closed early the estimates stay held through its
