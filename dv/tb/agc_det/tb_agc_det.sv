@@ -12,6 +12,22 @@ module tb_agc_det;
   localparam int COARSE_EARLY = 8;
   localparam int COARSE_LATE = 8;
 
+  // Latest end of a tail over a body, in sets after the packet's end. The end
+  // of the body restarts the correlator at the first full set 3 dB under the
+  // tail's level, at the latest 31 sets after the packet's end, where the
+  // window first holds none of it. The unit decides on a set when the bench
+  // has counted 5 sets past it (13 cycles), and the restart comes then. The
+  // correlator ignores the next 16 sets, and its sums are full with the 48th
+  // set after those (16 to fill the delay line, 32 products). The tail ends at
+  // the decision on the 32nd quiet full set from there. A dip of the body that
+  // restarts the correlator near the packet's end can only end it earlier. A
+  // gain change after the body would add a refill, and no case has one.
+  localparam int DECISION_SETS = 5;
+  localparam int FULL_SETS = STF_PERIOD + 32;
+  localparam int TAIL_QUIET = 32;
+  localparam int TAIL_AFTER_END = 31 + DECISION_SETS + SETTLE_SAMPLES + FULL_SETS - 1 +
+      TAIL_QUIET - 1 + DECISION_SETS;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #HALF_PERIOD clk = ~clk;
@@ -21,6 +37,7 @@ module tb_agc_det;
   logic acq_timeout = 1'b0;
   logic close_air = 1'b0;
   logic end_air = 1'b0;
+  logic left_air = 1'b0;
   logic close_done;
   logic air_done;
   logic [GAIN_W-1:0] rf_gain;
@@ -83,7 +100,7 @@ module tb_agc_det;
       .room          (room),
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
-      .air_left      (end_air),
+      .air_left      (left_air),
       .boundary_valid(1'b0),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
@@ -193,6 +210,7 @@ module tb_agc_det;
   int lost_count = 0;
   int timeout_due = -1;
   int done_due = -1;
+  bit done_left = 1'b0;
 
   // Early close by packet control, and the tail it must leave until the packet ends
   int close_at = -1;
@@ -252,9 +270,12 @@ module tb_agc_det;
         det_gains.push_back(int'(det_gain));
         det_rssis.push_back(det_rssi);
         p = packet_of(at);
-        if (p < 0) timeout_due = at + timeout;
-        else if (close_at >= 0) done_due = close_at;
-        else done_due = packet_end[p];
+        if (p < 0) begin
+          timeout_due = at + timeout;
+        end else begin
+          done_due  = (close_at >= 0) ? close_at : packet_end[p];
+          done_left = close_at < 0;
+        end
         $display("detection at %0d gain %0d preempt %0d packet %0d", at, det_gain, det_preempt, p);
       end
       if (coarse_valid) begin
@@ -286,9 +307,12 @@ module tb_agc_det;
   // Packet control stand-in: a timeout or the end of the packet in the cycle
   // after the set. Like packet control, it puts every detection on air, and the
   // closes of the race runs and the restart of the search raise air_done one
-  // cycle after they close the packet on air.
+  // cycle after they close the packet on air. Only a packet that leaves the
+  // air at its end raises air_left with air_done. The early close of the tail
+  // runs comes on the same path and leaves it low.
   bit   timeout_now = 1'b0;
   bit   done_now = 1'b0;
+  bit   left_now = 1'b0;
   bit   restart_now = 1'b0;
   logic control_on_air;
 
@@ -358,6 +382,7 @@ module tb_agc_det;
       end
       if (sent - 1 == done_due) begin
         done_now = 1'b1;
+        left_now = done_left;
         done_due = -1;
       end
     end
@@ -367,10 +392,12 @@ module tb_agc_det;
     room = !(withhold_until >= 0 && (wave_first < 0 || sent <= withhold_until));
     acq_timeout = timeout_now;
     end_air = done_now;
+    left_air = done_now && left_now;
     close_air = 1'b0;
     restart_now = 1'b0;
     timeout_now = 1'b0;
     done_now = 1'b0;
+    left_now = 1'b0;
 
     // Restarts: a disable for 30 cycles, a mask change to the lower half of
     // the chains, or NARROW set and cleared 3 cycles later. The bench has no
@@ -449,8 +476,8 @@ module tb_agc_det;
       test_fail($sformatf("%0d lost detections, expected %0d", lost_count, want_lost));
 
     // A detection lost for lack of room starts a tail that covers the whole lost
-    // packet, however long, and ends within 64 sets after it without a second
-    // lost detection on the end of the packet
+    // packet, however long, and ends by TAIL_AFTER_END without a second lost
+    // detection on the end of the packet
     if (withheld >= 0) begin
       int p = withheld;
       if (lost_count != 1 || packet_of(lost_at[0]) != p)
@@ -459,7 +486,8 @@ module tb_agc_det;
         test_fail($sformatf(
                   "no tail from the lost detection at %0d, tails rise at %p", lost_at[0], tail_rise
                   ));
-      if (tail_fall.size() == 0 || tail_fall[0] < packet_end[p] || tail_fall[0] > packet_end[p] + 64)
+      if (tail_fall.size() == 0 || tail_fall[0] < packet_end[p] ||
+          tail_fall[0] > packet_end[p] + TAIL_AFTER_END)
         test_fail(
             $sformatf(
             "tail of the lost packet ended at %p, packet ends at %0d", tail_fall, packet_end[p]));
@@ -469,10 +497,10 @@ module tb_agc_det;
     if (race_kind != "" && !race_done) test_fail("no preempting decision for the race");
 
     // A restart in the body starts a tail that covers the rest of the packet,
-    // with no detection on the body or its end. Only the floor can end a tail
-    // of an unknown packet, so it ends once the 32-set window has left the
-    // packet and 32 sets more have stayed near the floor, 80 sets after the
-    // packet with the pipeline.
+    // with no detection on the body or its end. Only sets near the floor are
+    // quiet in a tail of an unknown packet, and its level is its highest full
+    // set, so the end of the body restarts the correlator as in any tail and
+    // the tail ends by TAIL_AFTER_END.
     if (restart_at >= 0) begin
       int rise = -1;
       int fall = -1;
@@ -484,7 +512,7 @@ module tb_agc_det;
       if (restart_detections != 0)
         test_fail($sformatf("%0d detections after the restart", restart_detections));
       if (rise < 0 || rise > restart_sent + 64) test_fail("no tail after the restart");
-      if (fall < packet_end[0] || fall > packet_end[0] + 80)
+      if (fall < packet_end[0] || fall > packet_end[0] + TAIL_AFTER_END)
         test_fail($sformatf("tail ended at %0d, packet ends at %0d", fall, packet_end[0]));
     end
 
@@ -511,12 +539,12 @@ module tb_agc_det;
         test_fail($sformatf("final gain %0d, expected %0d", rf_gain, hold_gain));
     end
 
-    // The tail must cover the rest of the packet and end within 64 sets of it
+    // The tail must cover the rest of the packet and end by TAIL_AFTER_END
     if (close_at >= 0) begin
       $display("early close at %0d, tail from %0d to %0d, packet ends at %0d", close_at,
                tail_first, tail_last, packet_end[0]);
       if (tail_first < 0 || tail_first > close_at + 2) test_fail("no tail after the early close");
-      if (tail_last < packet_end[0] || tail_last > packet_end[0] + 64)
+      if (tail_last < packet_end[0] || tail_last > packet_end[0] + TAIL_AFTER_END)
         test_fail($sformatf("tail ended at %0d, packet ends at %0d", tail_last, packet_end[0]));
     end
 
