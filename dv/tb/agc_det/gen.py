@@ -2,6 +2,7 @@
 """Stimulus and expected values for the AGC and detection bench, from the reference model."""
 
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -38,6 +39,7 @@ CASES = {
     "mask_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
     "narrow_body": ("burst", ["count=1", "gap=3000", "mcs=0", "length=400", "snr=30"], 81),
     "noise_tail": ("noise", ["duration=6000"], 32),
+    "leave": ("burst", ["count=4", "gap=2000", "mcs=0", "length=100", "snr=30"], 101),
 }
 
 # Packets whose detection finds no record space. Packet control withholds room
@@ -61,6 +63,33 @@ RESTART = {"enable_body": ("enable", 2000), "mask_body": ("mask", 2000),
 # the noise itself qualifies a plateau
 FORCE = {"noise_tail": 2000}
 
+# Trains of packets whose acquisition times out while the body goes on, the
+# DET.PLATEAU the bench writes for them, and their seeds. Without drops, a fresh packet
+# stands alone on noise for every offset. With drops, one packet is sent again
+# and again, each time followed offset samples after its end by the same short
+# packet drop dB weaker, one pair for every drop and offset.
+#
+# In tail_meet the weak packet overlaps the end of the body. Its sets count as
+# quiet, being more than 3 dB under the locked level, and its plateau qualifies
+# about when the tail has seen 32 quiet sets. The exact set moves with the drop
+# and the offset, but not steadily, so the pairs sweep both to make an exact
+# meet likely. The end of the body restarts the correlator, and the weak
+# packets are taken late in their short training. The overlap stays under 20
+# samples, because a longer one lets the weak plateau run 9 sets or more before
+# the restart. The refill holds that plateau, and it is then taken on a set
+# that is not yet full, which measures its power low.
+#
+# In tail_transient a plateau of 16 sets is short enough for the products of
+# noise against the body's last sets to qualify one.
+TRAINS = {
+    "tail_meet": dict(drops=(4.5, 5.0, 5.5, 6.0, 6.5, 7.0), offsets=range(-19, -7),
+                      plateau=32, seed=91),
+    "tail_transient": dict(drops=(), offsets=range(6), plateau=16, seed=91),
+}
+TRAIN_SETTINGS = ["mcs=0", "length=100", "level=-30", "snr=30", "channel=flat"]
+TRAIN_GAP = 400
+TRAIN_REST = 1500
+
 
 def codes(x, gain):
     scaled = FULL_SCALE * x * 10 ** ((gain - SEARCH_GAIN) / 20)
@@ -75,9 +104,13 @@ def clips(x, gain):
     return any(bool(np.isin(part, rails).any()) for part in codes(x, gain))
 
 
-def expected_packet(capture, start):
-    """Saturation steps, detection gain and RSSI for a packet whose STF starts at start."""
-    stf = capture[:, start + phy.STF_PERIOD:start + phy.STF_LEN]
+def expected_packet(capture, start, first=0):
+    """Saturation steps, detection gain and RSSI for a packet whose STF starts at start.
+
+    Only the samples from first on count, so that a packet overlapping the end of
+    the one before it is measured on its own.
+    """
+    stf = capture[:, max(start + phy.STF_PERIOD, first):start + phy.STF_LEN]
     steps = []
     gain = SEARCH_GAIN
     while clips(stf, gain) and gain > 0:
@@ -88,6 +121,35 @@ def expected_packet(capture, start):
     target = int(np.clip(gain + np.round(-TARGET - strongest), 0, 127))
     rssi = [int(np.clip(np.round(10 * np.log10(p)), -127, 127)) for p in power]
     return steps, target, rssi
+
+
+def timeout_train(name, chains):
+    """Capture of a train, and the indices of the packets whose acquisition times out."""
+    train = TRAINS[name]
+    opts = cases.parse_settings("burst", TRAIN_SETTINGS + [f"n_rx={chains}"])
+    rng = np.random.default_rng(train["seed"])
+    if train["drops"]:
+        body, sent, link = cases._packet(opts, rng)
+        weak, weak_sent, _ = cases._packet(dict(opts, length=20), rng, link=link)
+        pairs = [(drop, offset) for drop in train["drops"] for offset in train["offsets"]]
+    else:
+        pairs = [(None, offset) for offset in train["offsets"]]
+    parts = []
+    expire = []
+    start = TRAIN_GAP
+    for drop, offset in pairs:
+        if drop is None:
+            body, sent, _ = cases._packet(opts, rng)
+        expire.append(len(parts))
+        parts.append((body, replace(sent), start))
+        start += body.shape[1]
+        if drop is not None:
+            start += offset
+            parts.append((weak * 10 ** (-drop / 20), replace(weak_sent), start))
+            start += weak.shape[1]
+        start += TRAIN_REST
+    capture = cases._assemble(opts, rng, parts, start)
+    return cases._finish(opts, capture, [p[1] for p in parts]), expire
 
 
 def long_plateaus(capture):
@@ -102,12 +164,19 @@ def main(argv):
     options = dict(arg.split("=", 1) for arg in argv[2:] if "=" in arg)
     name = options.get("case", "mp10")
     chains = int(options.get("chains", "4"))
-    kind, settings, seed = CASES[name]
-    case = cases.build(kind, seed, settings + [f"n_rx={chains}"])
+    expire = []
+    if name in TRAINS:
+        kind, settings = "burst", TRAIN_SETTINGS
+        case, expire = timeout_train(name, chains)
+    else:
+        kind, settings, seed = CASES[name]
+        case = cases.build(kind, seed, settings + [f"n_rx={chains}"])
     capture = case.samples
 
     # Records the model receiver gives, one per detection
-    if kind in ("stray_trigger", "tone", "noise") or name.startswith("tail"):
+    if name in TRAINS:
+        detections = len(case.sent)
+    elif kind in ("stray_trigger", "tone", "noise") or name.startswith("tail"):
         detections = len(cases.expected_from_receiver(case))
     else:
         detections = len(case.sent)
@@ -125,9 +194,11 @@ def main(argv):
     lines = [f"chains {chains}", f"timeout {TIMEOUT}", f"tolerance {tolerance}",
              f"detections {detections}", f"long {long_plateaus(capture)}", f"lost {lost}",
              f"packets {len(packets)}"]
+    first = 0
     for sent in packets:
-        steps, target, rssi = expected_packet(capture, sent.start)
+        steps, target, rssi = expected_packet(capture, sent.start, first if name in TRAINS else 0)
         end = sent.start + sent.info.n_samples
+        first = end
         rssi += [-128] * (4 - len(rssi))
         lines.append(f"packet {sent.start} {end} {target} " + " ".join(str(v) for v in rssi))
         lines.append(f"steps {len(steps)}")
@@ -144,6 +215,10 @@ def main(argv):
         lines.append(f"restart {kind} {packets[0].start + after}")
     if name in FORCE:
         lines.append(f"force {FORCE[name]}")
+    lines += [f"expire {index}" for index in expire]
+    lines += [f"late {index + 1}" for index in expire if name in TRAINS and TRAINS[name]["drops"]]
+    if name in TRAINS:
+        lines.append(f"plateau {TRAINS[name]['plateau']}")
     if name == "interferer":
         strongest = 10 * np.log10(np.max(np.mean(np.abs(capture) ** 2, axis=1)))
         hold = int(min(np.clip(SEARCH_GAIN + np.round(-TARGET - strongest), 0, 127), SEARCH_GAIN))

@@ -170,6 +170,7 @@ module tb_agc_det;
     begin
       string line;
       int status;
+      int value;
       status = $fgets(line, fd);
       while (status != 0) begin
         void'($sscanf(line, "close %d", close_at));
@@ -177,6 +178,9 @@ module tb_agc_det;
         void'($sscanf(line, "hold %d %d %d", hold_gain, hold_tolerance, hold_changes));
         void'($sscanf(line, "restart %s %d", restart_kind, restart_at));
         void'($sscanf(line, "force %d", force_at));
+        if ($sscanf(line, "expire %d", value) == 1) expire[value] = 1'b1;
+        if ($sscanf(line, "late %d", value) == 1) late[value] = 1'b1;
+        void'($sscanf(line, "plateau %d", plateau));
         status = $fgets(line, fd);
       end
     end
@@ -216,10 +220,12 @@ module tb_agc_det;
   int close_at = -1;
 
   // Packet whose detection finds no record space, which packet control
-  // withholds until the set given, and the tails seen as first and last set
+  // withholds until the set given, the sets at which a packet left the air at
+  // its end, and the tails seen as first and last set
   int withheld = -1;
   int withhold_until = -1;
   int lost_at[$];
+  int leave_at[$];
   int tail_rise[$];
   int tail_fall[$];
   logic tail_last_seen = 1'b0;
@@ -239,6 +245,12 @@ module tb_agc_det;
   int restart_sent = -1;
   int restart_count = -1;
   int restart_detections = 0;
+
+  // Packets whose acquisition times out while the body goes on, packets taken
+  // late in their short training, and the DET.PLATEAU of the run
+  bit expire[int];
+  bit late[int];
+  int plateau = 32;
 
   // A detection on noise, forced by DET.THRESHOLD 0 from this set on until
   // the detection
@@ -270,7 +282,7 @@ module tb_agc_det;
         det_gains.push_back(int'(det_gain));
         det_rssis.push_back(det_rssi);
         p = packet_of(at);
-        if (p < 0) begin
+        if (p < 0 || expire.exists(p)) begin
           timeout_due = at + timeout;
         end else begin
           done_due  = (close_at >= 0) ? close_at : packet_end[p];
@@ -292,6 +304,7 @@ module tb_agc_det;
         $display("lost detection at set %0d", sent);
       end
       if (tail_active && !tail_last_seen) tail_rise.push_back(sent);
+      if (left_air && control_on_air) leave_at.push_back(sent);
       if (!tail_active && tail_last_seen) tail_fall.push_back(sent);
       tail_last_seen <= tail_active;
       det_last <= det_valid;
@@ -496,6 +509,17 @@ module tb_agc_det;
     end
     if (race_kind != "" && !race_done) test_fail("no preempting decision for the race");
 
+    // Nothing of a packet that left the air at its end is still on air, so no
+    // tail may rise with its air_done
+    foreach (leave_at[i]) begin
+      foreach (tail_rise[j]) begin
+        if (tail_rise[j] >= leave_at[i] && tail_rise[j] <= leave_at[i] + 2)
+          test_fail($sformatf("tail at %0d after the packet left the air at %0d", tail_rise[j],
+                              leave_at[i]));
+      end
+    end
+    $display("%0d packets left the air at their end", leave_at.size());
+
     // A restart in the body starts a tail that covers the rest of the packet,
     // with no detection on the body or its end. Only sets near the floor are
     // quiet in a tail of an unknown packet, and its level is its highest full
@@ -593,6 +617,10 @@ module tb_agc_det;
       // then hide in the correlator's refill, and the unit places a hidden
       // edge's boundary 11 sets after the detection. Otherwise only the early
       // bound is checked, because a late take's boundary comes late by design.
+      // The late packets of a train are taken so close to the end of their
+      // short training that the edge hides or shows in the refill's partial
+      // window, so their boundary only has to lie between the detection and
+      // the late bound.
       begin
         int found = 0;
         bit restarted = race_kind == "mode" && p == num_packets - 1;
@@ -602,7 +630,10 @@ module tb_agc_det;
             found++;
             $display("packet %0d: detection %0d gain %0d coarse error %0d", p,
                      det_at[d] - packet_start[p], det_gains[d], error);
-            if (!(restarted && coarse_at[i] == det_at[d] + 11) && (error < -COARSE_EARLY || error > COARSE_LATE && !restarted)) begin
+            if (late.exists(p)) begin
+              if (coarse_at[i] <= det_at[d] || error > COARSE_LATE)
+                test_fail($sformatf("packet %0d coarse boundary off by %0d", p, error));
+            end else if (!(restarted && coarse_at[i] == det_at[d] + 11) && (error < -COARSE_EARLY || error > COARSE_LATE && !restarted)) begin
               test_fail($sformatf("packet %0d coarse boundary off by %0d", p, error));
             end
           end
@@ -618,7 +649,7 @@ module tb_agc_det;
     cfg.enable = 1'b1;
     cfg.chain_mask = MAX_CHAINS'((1 << NUM_CHAINS) - 1);
     cfg.det_threshold = 8'h80;
-    cfg.det_plateau = 8'h20;
+    cfg.det_plateau = 8'(plateau);
     cfg.agc_target = 8'h14;
     cfg.agc_search_gain = 7'h40;
     cfg.sat_step = 8'h14;
