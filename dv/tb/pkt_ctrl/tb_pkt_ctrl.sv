@@ -169,6 +169,8 @@ module tb_pkt_ctrl;
     int params;
     bit dropped;
     int unsigned boundary_time;
+    bit leaves;
+    int left;
   } packet_t;
 
   packet_t packets[$];
@@ -254,6 +256,25 @@ module tb_pkt_ctrl;
         boundary_wait++;
         if (boundary_wait > 3) fail("boundary event missing");
       end
+    end
+  end
+
+  // The packet on air leaves it at its end once its last data window is in,
+  // and only then comes air_left, always with air_done. Every detection puts
+  // its packet on air.
+  int air_index;
+  int count_left;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      air_index = -1;
+      count_left = 0;
+    end else if (air_left) begin
+      if (!air_done) fail("air_left without air_done");
+      if (air_index < 0 || !packets[air_index].leaves)
+        fail($sformatf("air_left for packet %0d, which has not reached its end", air_index));
+      packets[air_index].left++;
+      count_left++;
     end
   end
 
@@ -357,6 +378,7 @@ module tb_pkt_ctrl;
     seq_next++;
     packets.push_back(p);
     index = packets.size() - 1;
+    air_index = index;
   endtask
 
   task automatic acquire(int index, int freq);
@@ -495,10 +517,14 @@ module tb_pkt_ctrl;
     header(index, 1'b1, 1'b1, num_sym, nss);
     step(4);
     for (int n = 0; n < num_sym; n++) begin
+      if (n == num_sym - 1) packets[index].leaves = 1'b1;
       window(index);
       step(3);
     end
     step(2);
+    if (packets[index].left != 1)
+      fail($sformatf("packet %0d: %0d air_left strobes after its last data window", index,
+                     packets[index].left));
   endtask
 
   task automatic finish(int index, bit crc_ok = 1'b1);
@@ -613,6 +639,8 @@ module tb_pkt_ctrl;
         end
         fail($sformatf("%s: record %0d differs in%s", name, k, field_report(got[k], want)));
       end
+      if (packets[i].left != int'(packets[i].leaves))
+        fail($sformatf("%s: packet %0d saw %0d air_left strobes", name, i, packets[i].left));
       if (packets[i].flushes != (packets[i].cause == CAUSE_NONE ? 0 : 1))
         fail($sformatf("%s: packet %0d saw %0d flushes", name, i, packets[i].flushes));
       if (packets[i].params != ((packets[i].header && packets[i].crc_ok && packets[i].supported &&
@@ -1206,7 +1234,8 @@ module tb_pkt_ctrl;
     scenario_no_space();
     scenario_sinr_edges();
     check_counts("counts", lost_sent, long_sent);
-    $display("%0d records checked before reset", checked);
+    $display("%0d records checked before reset, %0d packets left the air at their end", checked,
+             count_left);
     scenario_passed_on();
     scenario_reset();
     check_counts("after reset", 0, 0);
