@@ -80,11 +80,15 @@ FORCE = {"noise_tail": 2000}
 # that is not yet full, which measures its power low.
 #
 # In tail_transient a plateau of 16 sets is short enough for the products of
-# noise against the body's last sets to qualify one.
+# noise against the body's last sets to qualify one. tail_dip is the same with
+# a fade in every body, dip giving its length, the samples from its end to the
+# body's end and its depth in dB. The fade restarts the correlator as if the
+# body had ended, and the real end comes while the correlator refills.
 TRAINS = {
     "tail_meet": dict(drops=(4.5, 5.0, 5.5, 6.0, 6.5, 7.0), offsets=range(-19, -7),
                       plateau=32, seed=91),
     "tail_transient": dict(drops=(), offsets=range(6), plateau=16, seed=91),
+    "tail_dip": dict(drops=(), offsets=range(6), plateau=16, seed=91, dip=(24, 38, 20)),
 }
 TRAIN_SETTINGS = ["mcs=0", "length=100", "level=-30", "snr=30", "channel=flat"]
 TRAIN_GAP = 400
@@ -140,6 +144,11 @@ def timeout_train(name, chains):
     for drop, offset in pairs:
         if drop is None:
             body, sent, _ = cases._packet(opts, rng)
+        if "dip" in train:
+            length, before, depth = train["dip"]
+            end = body.shape[1] - before
+            body = body.copy()
+            body[:, end - length:end] *= 10 ** (-depth / 20)
         expire.append(len(parts))
         parts.append((body, replace(sent), start))
         start += body.shape[1]
