@@ -4,7 +4,8 @@
 // rules, the gain law, RSSI, the coarse boundary from the falling edge of the
 // correlation, and the power-rise and signal-loss monitors. Every gain change
 // and the end of every packet restarts the correlator, so a plateau never spans
-// two gains or the end of a packet.
+// two gains or the end of a packet, and the end of a body in a packet's tail
+// keeps the search blind until its products have left the sums.
 module dvr_agc_det
   import dvr_pkg::*;
 #(
@@ -22,9 +23,10 @@ module dvr_agc_det
     dvr_raw_if.dst raw_in,
 
     input logic room,
-    input logic acq_timeout,
+        input logic acq_timeout,
     input logic air_done,
     input logic air_left,
+
     input logic boundary_valid,
 
     output logic [GAIN_W-1:0] rf_gain,
@@ -65,8 +67,15 @@ module dvr_agc_det
   // A tail ends only after this many full sets in a row below the drop level,
   // because a 32-set window of OFDM data can dip 3 dB below the locked power
   // for a few sets
-  localparam int TAIL_QUIET = 32;
+    localparam int TAIL_QUIET = 32;
   localparam int QUIET_W = $clog2(TAIL_QUIET);
+
+  // After a body's end in a tail no plateau runs for this many sets, the
+  // 16 sets of products that pair noise with the body's last sets and the
+  // 32 sets that such a product stays in the sums
+  localparam int BLIND_SETS = 48;
+  localparam int BLIND_W = $clog2(BLIND_SETS + 1);
+
 
   // A falling edge hidden by the refill after the detection's gain change puts
   // the coarse boundary this many sets after the detection
@@ -196,11 +205,13 @@ module dvr_agc_det
   logic rise_locked;
   logic rise_plateau;
   logic below_loss;
-  logic [LOG_W:0] tail_log;
-  logic tail_fall;
+    logic [LOG_W:0] tail_log;
   logic tail_below;
-  logic tail_loud;
+  logic [LOG_W:0] tail_peak;
   logic body_end;
+  logic [BLIND_W-1:0] blind_count;
+  logic blind;
+
   logic signed [FLOOR_W-1:0] power_now;
   logic signed [FLOOR_W-1:0] floor_log;
   logic floor_known;
@@ -214,8 +225,17 @@ module dvr_agc_det
   assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(packet_loss_log) < locked_log;
   assign power_now = $signed({3'b0, log_power});
   assign floor_low = floor_known && power_now <= floor_log + FLOOR_W'(TAIL_DROP_LOG);
-  assign tail_fall = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log;
-  assign tail_below = full && (floor_low || !tail_unknown && tail_fall);
+    assign tail_below = full && (floor_low ||
+      !tail_unknown && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log);
+
+  // The end of a body in a tail: a full set 3 dB under the highest one since
+  // the tail started, the last gain change or the last such fall. Every
+  // further 3 dB of the fall comes again, so the blind time runs from the
+  // last of them.
+  assign body_end = tail_active && tick && full &&
+      (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_peak;
+  assign blind = body_end || blind_count != '0;
+
 
   // Plateau tracking
   logic [RUN_W-1:0] run;
@@ -236,7 +256,8 @@ module dvr_agc_det
     else run_next = run + 1'b1;
   end
 
-  assign qualify_now = above && !(qualified && !plateau_restart) && run_next == plateau_length;
+    assign qualify_now = above && !blind && !(qualified && !plateau_restart) && run_next == plateau_length;
+
 
   // Detection decisions
   logic on_air;
@@ -251,7 +272,8 @@ module dvr_agc_det
   assign take_new = qualify_now && !on_air && !wait_rearm;
   assign take_progress = pending_take && above && qualified && !plateau_restart && !long_done;
   assign take_preempt = qualify_now && on_air && rise_locked;
-  assign held = tick && ready && search_on && !body_end && (take_new || take_progress || take_preempt);
+    assign held = tick && ready && search_on && !blind && (take_new || take_progress || take_preempt);
+
 
   // Gain law and RSSI, two cycles after the deciding set
   logic decide1;
@@ -471,13 +493,6 @@ module dvr_agc_det
   assign tail_drop = tail_below && tail_quiet == QUIET_W'(TAIL_QUIET - 1);
   assign tail_end = tail_active && tick && (tail_drop || tail_age == '1 && !tail_seen);
 
-  // The end of the body restarts the correlator at the first full set 3 dB
-  // under the tail's level, so that the products of noise against the body's
-  // last sets never form a plateau. The level is the locked one, or for an
-  // unknown packet the highest full set of the tail. A dip of the body
-  // restarts it as well, which costs no more than a refill.
-  assign body_end = tail_active && tick && tail_loud && tail_fall;
-
   assign falling_edge = tick && coarse_active && ready && level_now < level_det - LEVEL_W'(64);
 
   // The power has been below the loss level since the last tick or longer
@@ -504,15 +519,16 @@ module dvr_agc_det
       loss_armed <= 1'b0;
       tail_active <= 1'b0;
       tail_seen <= 1'b0;
-      tail_loud <= 1'b0;
       tail_age <= '0;
       tail_log <= '0;
-      tail_quiet <= '0;
+            tail_quiet <= '0;
       tail_unknown <= 1'b0;
+      tail_peak <= '0;
+      blind_count <= '0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
       if (tick && ready) begin
-        run <= run_next;
+        run <= blind ? '0 : run_next;
         if (!above || plateau_restart) qualified <= 1'b0;
         if (qualify_now) begin
           qualified   <= 1'b1;
@@ -573,27 +589,20 @@ module dvr_agc_det
         locked_log <= power_log1 + log_step(delta_hold);
       end
 
-      // Packet tail. A packet that timed out or was closed early is still on
+            // Packet tail. A packet that timed out or was closed early is still on
       // air, and the DC estimates must not learn it. One that left the air at
-      // its end has no tail. The locked level follows every gain change, and
-      // an unknown packet's level starts again after one.
+      // its end has no tail. The locked level follows every gain change.
+      if (gain_change) tail_log <= tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
+      if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
       if (tail_active && tick) begin
         if (tail_age != '1) tail_age <= tail_age + 1'b1;
         if (full && !tail_below) tail_seen <= 1'b1;
-        if (full && !tail_fall) tail_loud <= 1'b1;
-        if (body_end) tail_loud <= 1'b0;
-        if (tail_unknown && full && (LOG_W + 1)'(log_power) > tail_log) tail_log <= (LOG_W + 1)'(log_power);
         tail_quiet <= tail_below ? tail_quiet + 1'b1 : '0;
       end
-      if (gain_change) begin
-        tail_log <= tail_unknown ? '0 : tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
-      end
-      if (det_valid) tail_log <= power_log1 + log_step(delta_hold);
       if (tail_end) tail_active <= 1'b0;
       if (timeout_close || done_close && !air_left) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
-        tail_loud <= 1'b0;
         tail_age <= '0;
         tail_quiet <= '0;
         tail_unknown <= 1'b0;
@@ -601,19 +610,27 @@ module dvr_agc_det
       if (search_start) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
-        tail_loud <= 1'b0;
         tail_age <= '0;
-        tail_log <= '0;
         tail_quiet <= '0;
         tail_unknown <= 1'b1;
       end
+
+      // Body's end and the blind time after it
+      if (tail_active && tick && full && (body_end || (LOG_W + 1)'(log_power) > tail_peak)) begin
+        tail_peak <= (LOG_W + 1)'(log_power);
+      end
+      if (gain_change || timeout_close || done_close || search_start || held && !room) begin
+        tail_peak <= '0;
+      end
+      if (body_end) blind_count <= BLIND_W'(BLIND_SETS);
+      else if (tick && blind_count != '0) blind_count <= blind_count - 1'b1;
+
 
       // A lost packet is not followed either, so its tail starts from the lost
       // plateau's level
       if (held && !room && !on_air) begin
         tail_active <= 1'b1;
         tail_seen <= 1'b0;
-        tail_loud <= 1'b0;
         tail_age <= '0;
         tail_quiet <= '0;
         tail_unknown <= 1'b0;
@@ -695,13 +712,13 @@ module dvr_agc_det
 
   assign gain_change = gain_next != rf_gain;
 
-  // Restart in the cycle of the change, so no set taken at the old gain is
+    // Restart in the cycle of the change, so no set taken at the old gain is
   // decided on after it. The end of a packet restarts as well when its gain was
   // the search gain, because products of noise against the packet's last sets,
-  // normalized by the noise power alone, would qualify a plateau. For the same
-  // reason the end of a body in a tail restarts, and no plateau is taken then.
-  assign restart = rst_n && (((gain_change || done_close || body_end || settle_rise) &&
-      cfg.enable) || mode_change);
+  // normalized by the noise power alone, would qualify a plateau. A body that
+  // ends in a tail makes the search blind instead (above).
+  assign restart = rst_n && (((gain_change || done_close || settle_rise) && cfg.enable) ||
+      mode_change);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -12,21 +12,6 @@ module tb_agc_det;
   localparam int COARSE_EARLY = 8;
   localparam int COARSE_LATE = 8;
 
-  // Latest end of a tail over a body, in sets after the packet's end. The end
-  // of the body restarts the correlator at the first full set 3 dB under the
-  // tail's level, at the latest 31 sets after the packet's end, where the
-  // window first holds none of it. The unit decides on a set when the bench
-  // has counted 5 sets past it (13 cycles), and the restart comes then. The
-  // correlator ignores the next 16 sets, and its sums are full with the 48th
-  // set after those (16 to fill the delay line, 32 products). The tail ends at
-  // the decision on the 32nd quiet full set from there. A dip of the body that
-  // restarts the correlator near the packet's end can only end it earlier. A
-  // gain change after the body would add a refill, and no case has one.
-  localparam int DECISION_SETS = 5;
-  localparam int FULL_SETS = STF_PERIOD + 32;
-  localparam int TAIL_QUIET = 32;
-  localparam int TAIL_AFTER_END = 31 + DECISION_SETS + SETTLE_SAMPLES + FULL_SETS - 1 +
-      TAIL_QUIET - 1 + DECISION_SETS;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -489,8 +474,8 @@ module tb_agc_det;
       test_fail($sformatf("%0d lost detections, expected %0d", lost_count, want_lost));
 
     // A detection lost for lack of room starts a tail that covers the whole lost
-    // packet, however long, and ends by TAIL_AFTER_END without a second lost
-    // detection on the end of the packet
+        // packet, however long, and ends within 64 sets after it without a second
+    // lost detection on the end of the packet
     if (withheld >= 0) begin
       int p = withheld;
       if (lost_count != 1 || packet_of(lost_at[0]) != p)
@@ -499,8 +484,7 @@ module tb_agc_det;
         test_fail($sformatf(
                   "no tail from the lost detection at %0d, tails rise at %p", lost_at[0], tail_rise
                   ));
-      if (tail_fall.size() == 0 || tail_fall[0] < packet_end[p] ||
-          tail_fall[0] > packet_end[p] + TAIL_AFTER_END)
+      if (tail_fall.size() == 0 || tail_fall[0] < packet_end[p] || tail_fall[0] > packet_end[p] + 64)
         test_fail(
             $sformatf(
             "tail of the lost packet ended at %p, packet ends at %0d", tail_fall, packet_end[p]));
@@ -521,10 +505,10 @@ module tb_agc_det;
     $display("%0d packets left the air at their end", leave_at.size());
 
     // A restart in the body starts a tail that covers the rest of the packet,
-    // with no detection on the body or its end. Only sets near the floor are
-    // quiet in a tail of an unknown packet, and its level is its highest full
-    // set, so the end of the body restarts the correlator as in any tail and
-    // the tail ends by TAIL_AFTER_END.
+        // with no detection on the body or its end. Only the floor can end a tail
+    // of an unknown packet, so it ends once the 32-set window has left the
+    // packet and 32 sets more have stayed near the floor, 80 sets after the
+    // packet with the pipeline.
     if (restart_at >= 0) begin
       int rise = -1;
       int fall = -1;
@@ -536,7 +520,7 @@ module tb_agc_det;
       if (restart_detections != 0)
         test_fail($sformatf("%0d detections after the restart", restart_detections));
       if (rise < 0 || rise > restart_sent + 64) test_fail("no tail after the restart");
-      if (fall < packet_end[0] || fall > packet_end[0] + TAIL_AFTER_END)
+      if (fall < packet_end[0] || fall > packet_end[0] + 80)
         test_fail($sformatf("tail ended at %0d, packet ends at %0d", fall, packet_end[0]));
     end
 
@@ -563,12 +547,12 @@ module tb_agc_det;
         test_fail($sformatf("final gain %0d, expected %0d", rf_gain, hold_gain));
     end
 
-    // The tail must cover the rest of the packet and end by TAIL_AFTER_END
+    // The tail must cover the rest of the packet and end within 64 sets of it
     if (close_at >= 0) begin
       $display("early close at %0d, tail from %0d to %0d, packet ends at %0d", close_at,
                tail_first, tail_last, packet_end[0]);
       if (tail_first < 0 || tail_first > close_at + 2) test_fail("no tail after the early close");
-      if (tail_last < packet_end[0] || tail_last > packet_end[0] + TAIL_AFTER_END)
+      if (tail_last < packet_end[0] || tail_last > packet_end[0] + 64)
         test_fail($sformatf("tail ended at %0d, packet ends at %0d", tail_last, packet_end[0]));
     end
 
