@@ -122,8 +122,8 @@ one more record beyond those already reserved. A qualified plateau while detecti
 only for lack of a table entry or record space is a lost detection, which is counted once per
 plateau. The lost packet is never on air, so a lost detection outside a packet on air starts a
 packet tail of its own. The DC estimates hold through it and are
-rewound as at a detection, and the end of its body restarts the correlator, so that its end
-does not form a second plateau on noise.
+rewound as at a detection, and the end of its body keeps the search blind for a while, so
+that its end does not form a second plateau on noise.
 
 A packet tail covers the rest of a packet that is on air but not followed, so that the DC
 estimates do not learn it. Besides a lost detection, a tail starts at every acquisition
@@ -133,12 +133,11 @@ mask change, or the end of a DC fast start), because a packet may already be on 
 The detector keeps a search floor, the summed power that it sees on noise, and a tail ends
 once the summed power has stayed more than 3 dB below the packet's locked level, or within 3
 dB of the floor, for 32 sets in a row. A false trigger on noise therefore releases the
-estimates 32 sets after its timeout. The end of the body restarts the correlator at the
-first set of the tail that lies more than 3 dB under the tail's level after one that did not,
-the level being the locked one, the lost plateau's, or for an unknown packet the highest set
-of the tail, and no plateau is taken in that set. Otherwise the products of noise against the
-body's last sets would qualify a plateau within the 32 quiet sets. With the refill after that
-restart a tail ends about 100 to 125 sets after its body. The floor is unknown until the search has seen 256
+estimates 32 sets after its timeout. A set of a tail 3 dB under the highest set since the
+tail started, the last gain change or the last such fall is the end of a body, and it keeps
+the search blind for 48 sets: no plateau runs, qualifies or is taken. Otherwise the products
+of noise against the body's last sets, which stay in the 32-set sums for 48 sets, would
+qualify a plateau on noise. The floor is unknown until the search has seen 256
 quiet sets after reset, and a fast start has to learn from whatever is on air, so the front
 end watches the level of every chain from each start of its estimate and each start of the
 search. It clears an estimate whose input level falls by 18 dB, held sets included, and starts

@@ -103,8 +103,8 @@ The logarithms use a leading-one detector and a 64-entry table of the six bits b
 they are in units of 1/32 with an error below 0.012 (0.04 dB). All levels below are compared
 in this log domain.
 
-After every gain change, at ``air_done`` even when the gain stays, and at the end of a
-body in a tail (see Packet tail), the correlator drops the sets in flight, ignores the next 16 sets, and refills its sums from zero. A product counts only once both of its sets arrived after the
+After every gain change, and at ``air_done`` even when the gain stays, the correlator drops
+the sets in flight, ignores the next 16 sets, and refills its sums from zero. A product counts only once both of its sets arrived after the
 restart, and the power of a set counts only when its product does, so C and E always cover the
 same sets. A set is ready once 8 products are in the sums, and full once 32 are. Only ready
 sets take part in plateau decisions, and only full sets in the power monitors.
@@ -321,17 +321,20 @@ tail has no age limit, because a body can be much longer than any limit we could
 4,096 sets at the latest. The receiver holds the DC estimates while ``tail_active`` is set,
 and for the settling time after it falls.
 
-The end of the body restarts the correlator like ``air_done`` does. The tail's level is the
-locked level, the lost plateau's power for a lost packet, or the highest full set so far for
-an unknown packet (below), which starts again after a gain change. A full set more than 3 dB
-under that level, after a full set of the tail that was not (``tail_loud``), is the end of the
-body (``body_end``), and it restarts the correlator. No plateau is taken in that tick, as in
-every tick of a restart. The 32-set power falls 3 dB once about half of its window has left
-the body, before the products of noise against the body's last sets have run 32 sets above
-the threshold, whereas 32 quiet sets after the body that transient can already have
-qualified a plateau. A dip of the body restarts the correlator as well, which costs only its
-refill. After the restart the sums are not full for 48 sets, and a tail ends
-after its 32 quiet sets that follow.
+The end of a body produces the same transient as the end of a packet at the search gain, but
+the tail ends only 32 quiet sets later, and a restart then would come after the transient
+had qualified its plateau, or in the very tick of the decision. So the tail does not restart
+the correlator. Instead ``tail_peak`` keeps the highest full set of the tail since it
+started, since the last gain change or since the last fall, and a full set more than 3 dB
+under it is the end of a body (``body_end``). It sets ``tail_peak`` to that set and keeps
+the search blind for 48 sets (``blind_count``): the plateau's run stays at 0 and nothing
+qualifies or is taken. The products that pair noise with the body's last sets are formed for
+16 sets after its last sample and stay in the 32-set sums for 32 sets more, and the 32-set
+power falls 3 dB once about half of its window has left the body, so each further 3 dB of
+the fall starts the blind time again and the last start comes as the power reaches the
+noise. A dip of the body makes the search blind as well, which only delays a plateau that
+starts in it. A packet whose short training begins in the last sets of the body is taken
+once the blind time is over, up to 48 sets later than its plateau would have allowed.
 
 A detection on noise that times out locks a level that the noise never falls 3 dB below, but
 the noise stays within 3 dB of the floor, so its tail ends 32 full sets after the timeout. In
@@ -374,8 +377,9 @@ of a mode or mask change, and the rise of ``raw_in.dc_settled``. A packet may al
 air then, and nothing follows it, so the DC estimates must not learn it. Such a tail has no
 locked level, so only sets near the floor are quiet. On noise it ends after the correlator's
 refill and 32 quiet sets, in the bench 83 sets after an enable and 98 after a mask change.
-Over the body of a packet the end of the body restarts the correlator as above, and the tail
-ends once the sums are full again and 32 quiet sets have followed. A packet that arrives meanwhile is detected as usual, and the detection
+Over the body of a packet it ends once the 32-set window has left the packet and 32 quiet
+sets have followed, about 70 sets after the packet's last sample, and the end of the body
+keeps the search blind as above. A packet that arrives meanwhile is detected as usual, and the detection
 clears the tail.
 
 The tail cannot help when the floor is still unknown, which is the case until the search has
@@ -484,7 +488,7 @@ Verification
 
 The testbench ``dv/tb/agc_det`` plays model waveforms through the library's ``dvr_wave`` and
 ``dvr_xcvr_model``, the same path as the top-level tests, and stands in for packet control. It
-ends a real packet with ``air_done`` at its last sample and times any other detection out 384
+ends a real packet with ``air_done`` and ``air_left`` at its last sample and times any other detection out 384
 sets after it. Like packet control it puts every ``det_valid`` on air, and it fails a run when
 a detection comes without ``det_preempt`` while its packet is on air, or when the gain moves
 away from the detection's gain before the packet closes. Expected values come from
@@ -531,9 +535,8 @@ and the design's estimate between 2 early and 4 late in the runs below.
        it: one detection and none on the transient at its end
    * - ``tail_early``
      - The ``tail`` packet closed by ``air_done`` 400 sets after its start. ``tail_active``
-       must be set from the close to the packet's end and fall within 64 sets after it, and
-       no detection may follow. Without the restart at the end of the tail, a detection on
-       noise followed 48 sets after the packet.
+              must be set from the close to the packet's end and fall within 64 sets after it, and
+       no detection may follow
    * - ``lost``
      - Two MCS 0 packets of 400 bytes, 3,000 sets apart, with ``room`` low from the start to
        200 sets after the first one ends. The first packet gives exactly one lost detection
@@ -546,8 +549,9 @@ and the design's estimate between 2 early and 4 late in the runs below.
        detection, at most 6 gain changes, and a final gain within 3 dB of the rise law on
        the capture's strongest-chain power (44 with four chains, 48 with two)
    * - ``small_*``
-     - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer``, ``lost``,
-       ``enable_body``, ``mask_body``, ``narrow_body`` and ``noise_tail`` with two chains
+          - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer``, ``lost``,
+       ``enable_body``, ``mask_body``, ``narrow_body``, ``noise_tail``, ``tail_meet``,
+       ``tail_transient``, ``tail_dip`` and ``leave`` with two chains
    * - ``preempt``
      - The model's ``preempt`` case: a packet 10 dB stronger arrives in the middle of the
        first one's payload and is taken with ``det_preempt``
@@ -567,7 +571,22 @@ and the design's estimate between 2 early and 4 late in the runs below.
    * - ``noise_tail``
      - Noise only, with ``DET.THRESHOLD`` written to 0 at set 2,000 and back to 0x80 at the
        detection, so that the noise itself qualifies a plateau. The detection times out, and
-       its tail must end 32 to 64 sets after the timeout. It ends after 32.
+              its tail must end 32 to 64 sets after the timeout. It ends after 32.
+   * - ``leave``
+     - Four MCS 0 packets 2,000 sets apart, each leaving the air at its end: no tail may
+       rise with their ``air_done``, a check that every case makes
+   * - ``tail_meet``
+     - 72 pairs of an MCS 0 packet whose acquisition times out while its body goes on and
+       the same packet 4.5 to 7 dB weaker, starting 8 to 19 samples before the first one
+       ends, so that the weak plateau qualifies about when the tail has seen 32 quiet sets.
+       Every weak packet must be detected, and nothing else
+   * - ``tail_transient``
+     - Six timed-out MCS 0 packets on noise with ``DET.PLATEAU`` 16, short enough for the
+       products of noise against a body's last sets to qualify a plateau: no detection after
+       a body
+   * - ``tail_dip``
+     - ``tail_transient`` with each body faded 20 dB for 24 samples ending 38 samples before
+       its end, so that the fall of the fade comes first
    * - ``race_mode``, ``race_mode_decision``
      - ``preempt`` with ``CTRL.NARROW`` changed in the cycle of ``det_valid`` and of the
        decision. The detection is dropped, and the packet is taken again after the restart,
@@ -591,7 +610,8 @@ monitor runs only after a boundary that came with no detection in flight since t
 taken decision (``a_loss_own_boundary``). The ``race_*`` runs
 fire the first of these, or ``no_decision_in_restart`` and the bench's gain check, when the
 rules of Detection in flight are taken out. It also asserts that no plateau is taken and no
-detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``). The bench has
+detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``), and that a
+packet that left the air starts no tail (``no_tail_after_end``). The bench has
 no front end and holds that flag high, so this assertion is checked in the ``top_e2e`` runs.
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``

@@ -322,7 +322,8 @@ reservation order with the ``written`` event. Each scenario is a script of event
 testbench builds the expected record of every detection from the script alone, including an
 independent SINR conversion in real arithmetic. It compares every record word, checks that
 each early close flushed its tag once and each good header was broadcast once with the right
-parameters, and compares the counter strobes with the script.
+parameters, that ``air_left`` comes with ``air_done`` once for every packet that took its last
+data window and never otherwise, and compares the counter strobes with the script.
 
 The scenarios run back to back in both builds (cases ``large`` and ``small``): normal packets
 with a good and a bad payload CRC and a stale figure after the close, header CRC failure and

@@ -73,17 +73,14 @@ FORCE = {"noise_tail": 2000}
 # quiet, being more than 3 dB under the locked level, and its plateau qualifies
 # about when the tail has seen 32 quiet sets. The exact set moves with the drop
 # and the offset, but not steadily, so the pairs sweep both to make an exact
-# meet likely. The end of the body restarts the correlator, and the weak
-# packets are taken late in their short training. The overlap stays under 20
-# samples, because a longer one lets the weak plateau run 9 sets or more before
-# the restart. The refill holds that plateau, and it is then taken on a set
-# that is not yet full, which measures its power low.
+# meet likely. The end of the body keeps the search blind for 48 sets, and the
+# weak packets are taken late in their short training.
 #
 # In tail_transient a plateau of 16 sets is short enough for the products of
 # noise against the body's last sets to qualify one. tail_dip is the same with
 # a fade in every body, dip giving its length, the samples from its end to the
 # body's end and its depth in dB. The fade restarts the correlator as if the
-# body had ended, and the real end comes while the correlator refills.
+# body had ended, and the real end comes 38 samples later.
 TRAINS = {
     "tail_meet": dict(drops=(4.5, 5.0, 5.5, 6.0, 6.5, 7.0), offsets=range(-19, -7),
                       plateau=32, seed=91),
