@@ -35,7 +35,10 @@ did not replay, an untested disable, a mutant that does not build and the CI run
 the record SCO of the cases that failed on it gave T1, a gap in the scoreboard's rules for a
 fine boundary that sits on a tie. Faults of the receive path shown at the ports with legal
 input gave H1 to H9, all faults of the design, and tracing the record of a packet closed by a
-signal loss gave H10, a fault of the model. Reading prep's flush path again gave H11. The table keeps the result. Top-level cases
+signal loss gave H10, a fault of the model. Reading prep's flush path again gave H11. Two
+more receive-path faults shown at the ports, a packet detected after the DC estimates had
+learned a signal that nobody followed and the tail's end against a plateau decision, gave H12
+and H13. The table keeps the result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
 
@@ -1351,6 +1354,41 @@ too. All of them are part of the test suite.
        ``top_targets`` case
      - closed. The assertion holds in every case and fires when the first row is 9 cycles
        later in ``top_e2e.smoke_small``
+   * - H12
+     - A packet detected after the DC estimates had learned a signal that nobody followed
+       left a detection on noise after its end. Its detection rewound the estimates to a
+       snapshot that held that signal: the end of a fast start that ran over the packet's own
+       short training (after an enable, a chain enable, a reset or a clear by the level
+       watch), or an interferer, also across a mode or mask change in it. The estimates stayed
+       held through the packet and the tail that followed it while the search ran on the
+       residual, and a cause-1 record with an RSSI 10 to 15 dB over the noise came 53 to 156
+       sets after the packet.
+     - high
+     - A packet that leaves the air at its end has no tail, and packet control's ``air_left``
+       pulses ``dc_relearn``, so the estimates start again as a running mean on what follows
+       the packet, whatever the snapshot held (Microarchitecture, Top-level connections;
+       ``dvr_fe`` page, DC removal). After a packet that is not followed to its end they go on
+       from the rewound value once its tail ends, as Packet detection allows.
+     - ``top_e2e.dc_enable``, ``top_e2e.dc_chain_enable``, ``top_e2e.dc_reset``,
+       ``top_e2e.dc_watch_clear``, ``top_e2e.dc_interferer``, ``top_e2e.dc_narrow``,
+       ``top_e2e.dc_mask``, ``agc_det.leave`` (with its ``small_`` run), ``pkt_ctrl``
+       (``air_left``), ``no_tail_after_end``, ``relearn_on_change``
+     - fixed. Every top-level case fails on the old RTL in both builds and passes, and so do
+       the ``leave`` runs
+   * - H13
+     - The end of a tail restarted the correlator 32 quiet sets after the body, when the
+       products of noise against the body's last sets could already have qualified a plateau
+       on noise, and once the restart fell in the tick of that decision, against
+       ``no_decision_in_restart``.
+     - medium
+     - The tail restarts nothing. A full set 3 dB under the highest one of the tail since its
+       start, a gain change or the last such fall is the end of a body, and the search stays
+       blind for 48 sets after it, the time those products stay in the sums: no plateau runs,
+       qualifies or is taken (``dvr_agc_det`` page, Packet tail). ``no_decision_in_restart``
+       is unchanged.
+     - ``agc_det.tail_meet``, ``agc_det.tail_transient``, ``agc_det.tail_dip`` (each with its
+       ``small_`` run)
+     - fixed, all six fail on the old RTL and pass
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

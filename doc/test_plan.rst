@@ -772,6 +772,45 @@ packet on both.
        pop that slot (``a_read_owned``), A closes with cause 4 and B decodes
      - corner case
      - exists
+   * - ``dc_enable``
+     - an 80-byte MCS 2 packet at 40 dB (-24 dBFS) over a flat channel, with 2,600 samples of
+       noise around it. The estimates are cleared by a mask with no chain, and
+       ``CTRL.ENABLE`` is set 3 to 40 samples before the packet, so that their fast start runs
+       over its short training. The packet gives its decoded record and nothing follows it
+     - DC removal, packet's end
+     - exists
+   * - ``dc_chain_enable``
+     - the ``dc_enable`` packet with chain 0 alone searching and the other chains enabled 3 to
+       40 samples before it
+     - DC removal, packet's end
+     - exists
+   * - ``dc_reset``
+     - the ``dc_enable`` packet with ``rst_n`` low for 8 cycles so that the configuration
+       written after it enables the receiver 3 to 40 samples before the packet
+     - DC removal, packet's end
+     - exists
+   * - ``dc_watch_clear``
+     - 1,000 sets of another packet's data at -34 dBFS, with no preamble, end 16 to 76
+       samples before the ``dc_enable`` packet. The level watch clears the estimates after
+       the body, and their fast start runs over the packet's short training. Only the
+       packet's record may come
+     - DC removal, packet's end
+     - exists
+   * - ``dc_interferer``
+     - a wideband noise burst 30 dB over the noise for 1,000 sets, then a 100-byte MCS 2
+       packet at 30 dB 0 to 48 samples after it. The estimates learn the burst, and only the
+       packet's record may come
+     - DC removal, packet's end
+     - exists
+   * - ``dc_narrow``
+     - the bursts of ``dc_interferer`` with ``CTRL.NARROW`` set for 200 of their sets, so
+       that the search restarts over a signal that the estimates have learned
+     - DC removal, packet's end
+     - exists
+   * - ``dc_mask``
+     - the bursts of ``dc_interferer`` with chain 1 switched off for 200 of their sets
+     - DC removal, packet's end
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode
