@@ -9,7 +9,7 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "model"))
-from dvr_model import cases, phy, sync, tx  # noqa: E402
+from dvr_model import cases, channel, phy, sync, tx  # noqa: E402
 
 # Output buffer words, and the words a record takes and reserves
 BUFFER_WORDS = 2048
@@ -1070,6 +1070,173 @@ def flush_track_pop(chains, streams):
             for seed, offset in FLUSH_TRACK_ROWS[chains]]
 
 
+# Samples of noise before and after the packet of the dc_ cases, and the packet's
+# level in dBFS. A detection on a DC residual comes about 80 sets after the
+# packet's end.
+DC_GAP = 2600
+DC_LEVEL = -24
+# Signal that nobody follows ahead of the packet in the burst and body cases:
+# its length in sets and its level in dBFS, 30 dB over the noise
+UNFOLLOWED_SETS = 1000
+UNFOLLOWED_LEVEL = -34
+# Sets from the start of the burst to the CTRL write of dc_narrow and dc_mask,
+# and from there to the write that restores CTRL
+BURST_WRITE = 400
+FLIP_SETS = 200
+
+
+def dc_packet(seed, adjust, level=DC_LEVEL, snr=40, length=80):
+    return dict(name="single", seed=seed, adjust=adjust,
+                settings=["mcs=2", f"length={length}", f"snr={snr}", f"level={level}",
+                          "channel=flat", f"gap={DC_GAP}"])
+
+
+def burst_packet(seed, adjust):
+    return dc_packet(seed, adjust, level=UNFOLLOWED_LEVEL, snr=30, length=100)
+
+
+def ctrl_of(mask, enable=cases.CTRL_ENABLE):
+    return enable | mask << cases.CTRL_CHAIN_MASK_LSB
+
+
+def with_ctrl(case, *values):
+    """case.registers with its CTRL writes replaced by values, in order."""
+    kept = [(address, data) for address, data in case.registers if address != cases.CTRL_ADDRESS]
+    return kept + [(cases.CTRL_ADDRESS, value) for value in values]
+
+
+def decoded_from(case, expected, first):
+    """Set expected to the model's records from input sample first on, which must be
+    the packet's alone, decoded."""
+    later = cases.expected_from_sample(case, first, candidates=True)
+    cases.check_decoded(case, later)
+    expected[:] = later
+
+
+def enabled_before(lead):
+    """adjust function for dc_enable: CTRL.ENABLE set lead samples before the packet,
+    after every estimate has been cleared."""
+    def adjust(case, expected):
+        # No chain enabled clears the estimates and the search floor, as a reset does
+        case.registers = with_ctrl(case, 0, ctrl_of(case.chain_mask, 0))
+        at = case.sent[0].start - lead
+        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
+        decoded_from(case, expected, at)
+
+    return adjust
+
+
+def dc_enable(chains, streams):
+    # The fast start of the estimates after the enable runs over the packet's short training
+    leads = (3, 3, 3, 3, 10, 20, 30, 40)
+    return [dc_packet(7001 + i, enabled_before(lead)) for i, lead in enumerate(leads)]
+
+
+def chain_enabled_before(lead):
+    """adjust function for dc_chain_enable: chain 0 alone searches, and the other
+    chains are enabled lead samples before the packet."""
+    def adjust(case, expected):
+        case.registers = with_ctrl(case, ctrl_of(1))
+        at = case.sent[0].start - lead
+        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
+        decoded_from(case, expected, at)
+
+    return adjust
+
+
+def dc_chain_enable(chains, streams):
+    # The chains above chain 0 make their fast start over the packet's short training
+    leads = (3, 3, 3, 3, 10, 20, 30, 40)
+    return [dc_packet(7101 + i, chain_enabled_before(lead)) for i, lead in enumerate(leads)]
+
+
+def reset_before(lead, cycles=RESET_CYCLES):
+    """adjust function for dc_reset: rst_n low for cycles, so that the configuration
+    written after it enables the receiver lead samples before the packet."""
+    def adjust(case, expected):
+        enabled = case.sent[0].start - lead
+        sample = enabled - -(-(cycles + 3) // CYCLES_PER_SAMPLE)
+        case.writes = [("reset", sample, cycles)]
+        decoded_from(case, expected, enabled)
+
+    return adjust
+
+
+def dc_reset(chains, streams):
+    # The fast start after a reset runs over the packet's short training
+    leads = (3, 3, 3, 3, 10, 20, 30, 40)
+    return [dc_packet(7201 + i, reset_before(lead)) for i, lead in enumerate(leads)]
+
+
+def unfollowed_end(case, gap):
+    """Start and end (last sample plus one) of the signal ending gap samples before the packet."""
+    end = case.sent[0].start - gap
+    return end - UNFOLLOWED_SETS, end
+
+
+def body_before(gap, seed):
+    """adjust function for dc_watch_clear: the data of another packet, without its
+    preamble, ending gap samples before the packet."""
+    def adjust(case, expected):
+        chains = case.samples.shape[0]
+        other = cases.build("single", seed, ["mcs=2", "length=300", f"level={UNFOLLOWED_LEVEL}",
+                                             "snr=90", "channel=flat", "gap=0", f"n_rx={chains}"])
+        data = other.sent[0].info.offsets["data"]
+        first, end = unfollowed_end(case, gap)
+        case.samples[:, first:end] += other.samples[:, data:data + UNFOLLOWED_SETS]
+        decoded_from(case, expected, 0)
+
+    return adjust
+
+
+def dc_watch_clear(chains, streams):
+    # A body whose preamble was missed ends 16 to 76 sets before a packet 10 dB
+    # stronger. The level watch clears the estimates after the body, and their fast
+    # start runs over the packet's short training.
+    return [dc_packet(7601 + i, body_before(gap, 8601 + i))
+            for i, gap in enumerate(range(16, 77))]
+
+
+def burst_before(gap, seed, flips=0):
+    """adjust function for the burst cases: wideband noise on every chain ending gap
+    samples before the packet. The CTRL bits of flips are toggled BURST_WRITE sets
+    into the burst and written back FLIP_SETS later."""
+    def adjust(case, expected):
+        first, end = unfollowed_end(case, gap)
+        rng = np.random.default_rng(seed)
+        power = channel.db_to_power(UNFOLLOWED_LEVEL)
+        case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
+        if not flips:
+            decoded_from(case, expected, 0)
+            return
+        ctrl = ctrl_of(case.chain_mask)
+        write = first + BURST_WRITE
+        case.writes = [(write, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
+                       (write + FLIP_SETS, cases.CTRL_ADDRESS, ctrl, -1)]
+        decoded_from(case, expected, write + FLIP_SETS)
+
+    return adjust
+
+
+def dc_interferer(chains, streams):
+    # A noise burst that qualifies no plateau, then a packet 0 to 48 sets after it
+    return [burst_packet(7301 + i, burst_before(gap, 8301 + i))
+            for i, gap in enumerate(range(0, 49, 4))]
+
+
+def dc_narrow(chains, streams):
+    # The bursts of dc_interferer with narrow mode for 200 of their sets, so that the
+    # search restarts over a signal that the estimates have learned
+    return [burst_packet(7401 + i, burst_before(gap, 8401 + i, cases.CTRL_NARROW))
+            for i, gap in enumerate(range(0, 49, 4))]
+
+
+def dc_mask(chains, streams):
+    # The bursts of dc_interferer with chain 1 off for 200 of their sets
+    return [burst_packet(7501 + i, burst_before(gap, 8501 + i, 2 << cases.CTRL_CHAIN_MASK_LSB))
+            for i, gap in enumerate(range(0, 49, 4))]
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -1133,6 +1300,13 @@ SCENARIOS = {
     "restart_disable": restart_disable,
     "slip_flush": slip_flush,
     "flush_track_pop": flush_track_pop,
+    "dc_enable": dc_enable,
+    "dc_chain_enable": dc_chain_enable,
+    "dc_reset": dc_reset,
+    "dc_watch_clear": dc_watch_clear,
+    "dc_interferer": dc_interferer,
+    "dc_narrow": dc_narrow,
+    "dc_mask": dc_mask,
 }
 
 
