@@ -1235,6 +1235,52 @@ def dc_mask(chains, streams):
     # The bursts of dc_interferer with chain 1 off for 200 of their sets
     return [burst_packet(7501 + i, burst_before(gap, 8501 + i, 2 << cases.CTRL_CHAIN_MASK_LSB))
             for i, gap in enumerate(range(0, 49, 4))]
+def mask_restarted(case, expected):
+    """adjust function for tail_meet: the close at the mask write, then the records of
+    the model run from that write on with the written chains, and from the write that
+    restores the mask on with every chain.
+
+    The model's receiver starts at the write itself, without the 16 sets that the
+    detector ignores after its restart, and takes the packet up again from what is
+    left of its short training. Its record of the packet gets the fields and air
+    time of the close.
+    """
+    from dataclasses import replace as copy_case
+    dropped, restored = case.writes[:2]
+    record, _ = cases.closed_first(case, dropped[0] + 1, cases.CAUSE_DISABLED)
+    record.flush = "acquisition"
+    written = dropped[2] >> cases.CTRL_CHAIN_MASK_LSB & 0xF
+    kept = cases.expected_from_sample(copy_case(case, chain_mask=written), dropped[0],
+                                      candidates=True)
+    kept = [e for e in kept if e.start < restored[0]]
+    for e in kept:
+        for candidate in [e] + e.alternates:
+            if candidate.air is None and abs(candidate.start - record.start) <= phy.STF_LEN:
+                candidate.start, candidate.fields, candidate.air = (record.start, record.fields,
+                                                                    record.air)
+    later = cases.expected_from_sample(case, restored[0], candidates=True)
+    expected[:] = [record] + kept + later
+
+
+# Draws of tail_meet per chain count: seed, samples into the packet of the mask
+# write and payload bytes
+TAIL_MEET_ROWS = {4: ((2030, 120, 56), (2303, 121, 32), (2606, 122, 20)),
+                  2: ((2113, 119, 44), (2169, 122, 32), (2251, 120, 56), (2693, 121, 44))}
+
+
+def tail_meet(chains, streams):
+    # Every chain on, then all but the last one dropped 119 to 122 samples into
+    # a short packet. The packet closes with cause 7, is detected again on the
+    # last chain after its short training and times out while its body goes on.
+    # On these draws the transient of the body's end qualifies a plateau in the
+    # tick in which the tail's 32nd quiet set ends the tail. The mask goes back
+    # 300 samples after the body, and a packet follows 200 samples later.
+    mask = (1 << chains) - 1
+    return [dict(name="disable", seed=seed, causes="model", adjust=mask_restarted,
+                 settings=[f"mask={mask:#x}", "mcs=3", f"length={length}", "snr=32",
+                           "channel=flat", f"flip={mask >> 1 << cases.CTRL_CHAIN_MASK_LSB:#x}",
+                           f"off={offset}", "rest=300", "after=200"])
+            for seed, offset, length in TAIL_MEET_ROWS[chains]]
 
 
 SCENARIOS = {
@@ -1307,6 +1353,7 @@ SCENARIOS = {
     "dc_interferer": dc_interferer,
     "dc_narrow": dc_narrow,
     "dc_mask": dc_mask,
+    "tail_meet": tail_meet,
 }
 
 
