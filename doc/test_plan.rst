@@ -811,6 +811,16 @@ packet on both.
      - the bursts of ``dc_interferer`` with chain 1 switched off for 200 of their sets
      - DC removal, packet's end
      - exists
+   * - ``tail_meet``
+     - every chain on, then all but the last one dropped from ``CTRL.CHAIN_MASK`` 119 to 122
+       samples into a 20- to 56-byte MCS 3 packet at 32 dB over a flat channel, on draws
+       where the packet, detected again after its short training, times out while its body
+       goes on and the transient of the body's end would qualify a plateau at the tail's 32nd
+       quiet set. ``no_decision_in_restart`` must hold. The mask goes back 300 samples after
+       the body and a packet follows 200 samples later. The records are the model's closed at
+       the write, from the write on with the remaining chain, and from the restoring write on
+     - packet tail
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode
