@@ -2,7 +2,8 @@
 // packet on air and the start of its loss monitor, with the correlator cut
 // out, so its set strobe, flags and logarithms are free inputs. Packet control is played by its contract: a
 // detection goes on air at det_valid and stays until acq_timeout or a close,
-// which air_done follows one cycle later.
+// which air_done follows one cycle later, with air_left when air_end marked the
+// close as the packet leaving the air at its end.
 module dvr_agc_det_formal
   import dvr_pkg::*;
 #(
@@ -18,7 +19,8 @@ module dvr_agc_det_formal
     input logic          raw_dc_settled,
     input logic          room,
     input logic          acq_timeout,
-    input logic          air_close,
+        input logic          air_close,
+    input logic          air_end,
     input logic          boundary_valid
 );
 
@@ -46,7 +48,8 @@ module dvr_agc_det_formal
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
-  logic air_done;
+    logic air_done;
+  logic air_left;
 
   dvr_agc_det #(
       .NUM_CHAINS(NUM_CHAINS)
@@ -57,7 +60,8 @@ module dvr_agc_det_formal
       .raw_in        (raw_in),
       .room          (room),
       .acq_timeout   (acq_timeout),
-      .air_done      (air_done),
+            .air_done      (air_done),
+      .air_left      (air_left),
       .boundary_valid(boundary_valid),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
@@ -106,10 +110,12 @@ module dvr_agc_det_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pkt_on_air <= 1'b0;
+            pkt_on_air <= 1'b0;
       air_done   <= 1'b0;
+      air_left   <= 1'b0;
     end else begin
       air_done <= pkt_on_air && !acq_timeout && (air_close || !searching);
+      air_left <= pkt_on_air && !acq_timeout && air_close && searching && air_end;
       if (det_valid) pkt_on_air <= 1'b1;
       else if (acq_timeout || air_close || !searching) pkt_on_air <= 1'b0;
     end

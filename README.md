@@ -141,6 +141,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early.
 - `top_e2e.late_chain_mask_large`: a fault of the case's expectation. The mask change restarts the search, so the design detects the packet again 12 to 15 sets after its short training ended (`det_index` 54), past the 150 samples within which the Microarchitecture page (Acquisition) promises a decode, while the expected record is the model's on chain 1 over the whole capture, detected 62 sets into the packet. Cases 0 to 2 decode on the model's T1 but with a coarse CFO several kHz off over T1 and T2 (SINR 133, 44 and 81 against 144, 47 and 107), cases 3 to 5 take the edge 48 to 57 sets late and close with cause 1, and case 6 closes with cause 2. The window checker's boundary-age bound, which the case was written for, holds.
 - `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 128, 91 and 73 against 144, 115 and 89, and cause 1 in cases 3 and 5). In cases 4 and 6 the late plateau does not qualify, so the packet is not detected again and the next packet is compared against its missing record.
+- `top_e2e.tail_meet_large`: a fault of the case's expectation, as in `top_e2e.late_chain_mask_large`. The mask write 119 to 122 samples into the packet restarts the search, the design detects the packet again after its short training and its acquisition times out (cause 1), while the expected record is the model's, which starts at the write without the 16 sets that the detector ignores after a restart and decodes the packet. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws. Started 24 sets after the write (the restart's 16 ignored sets and 8 products), the model misses the packet and times out on a later plateau on noise, with another RSSI, gain and CFO, so that is not the fix either.
+- `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, in all four of its draws.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
@@ -170,6 +172,9 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
 - The front end's level watch clears a chain 16 to 32 sets after a body ends, ahead of a plateau on the learned residual for the reset `DET` fields. A much shorter `DET.PLATEAU` could let the residual qualify first. No case runs it.
+- After a packet that is not followed to its end (an acquisition timeout or an early close), the DC estimates go on from the value that its detection rewound them to once its tail ends. When that value holds a signal that nobody followed, its residual can still qualify a plateau after such a packet, which Packet detection on the Microarchitecture page allows for the end of a packet that is not followed. No case runs it.
+- The end of a body in a tail keeps the search blind for 48 sets, and so does every 3 dB dip of the body under its highest set. A packet whose short training starts in the last sets of a body that nobody follows, or in such a dip, is taken up to 48 sets later than its plateau would allow, so one that starts late in a dip of a long body can be missed. `agc_det.tail_meet` takes all 144 of its late packets. Dips are the more frequent over a tail of an unknown packet, whose level is its highest set.
+- With `DET.PLATEAU` 16 the detection bench once saw a plateau qualify on the partial windows of an OFDM body after a timeout's return to the search gain (one of 60 packets), and coarse boundaries of packets taken late in a refill come out early in the partial window (12 sets early was seen). Both come from the refill after a gain change and are older than the blind time.
 - Rows of a closed packet whose tag comes back are kept from the detector by timing alone: the new pass's first row reaches the coefficient store 4 (small build) and 12 (large) cycles before the first header vector at the least. `a_rows_current` checks it in every top-level case.
 - With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
