@@ -712,7 +712,8 @@ gain change pulses ``dc_relearn``, after which the estimates start again as a ru
 A relearn that raises the gain also raises ``dc_raise``, so that the front end's level watch
 keeps the level that it saw before the change.
 An estimate's error scales with the signal at the gain it was learned at, so an estimate kept
-across a gain change would stand far above the noise or an interferer at the new gain. The estimates are held while a packet is on air or in its tail (``tail_active`` from
+across a gain change would stand far above the noise or an interferer at the new gain. The
+estimates are held while a packet is on air or in its tail (``tail_active`` from
 ``dvr_agc_det``, see Packet detection), and for 16 sets (the transceiver's
 settling time) after every gain change and after the packet or its tail ends. Every detection
 also pulses ``dc_rewind``, which returns each estimate to its older snapshot, taken one to two

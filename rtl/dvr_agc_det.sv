@@ -23,10 +23,9 @@ module dvr_agc_det
     dvr_raw_if.dst raw_in,
 
     input logic room,
-        input logic acq_timeout,
+    input logic acq_timeout,
     input logic air_done,
     input logic air_left,
-
     input logic boundary_valid,
 
     output logic [GAIN_W-1:0] rf_gain,
@@ -67,7 +66,7 @@ module dvr_agc_det
   // A tail ends only after this many full sets in a row below the drop level,
   // because a 32-set window of OFDM data can dip 3 dB below the locked power
   // for a few sets
-    localparam int TAIL_QUIET = 32;
+  localparam int TAIL_QUIET = 32;
   localparam int QUIET_W = $clog2(TAIL_QUIET);
 
   // After a body's end in a tail no plateau runs for this many sets, the
@@ -75,7 +74,6 @@ module dvr_agc_det
   // 32 sets that such a product stays in the sums
   localparam int BLIND_SETS = 48;
   localparam int BLIND_W = $clog2(BLIND_SETS + 1);
-
 
   // A falling edge hidden by the refill after the detection's gain change puts
   // the coarse boundary this many sets after the detection
@@ -205,13 +203,12 @@ module dvr_agc_det
   logic rise_locked;
   logic rise_plateau;
   logic below_loss;
-    logic [LOG_W:0] tail_log;
+  logic [LOG_W:0] tail_log;
   logic tail_below;
   logic [LOG_W:0] tail_peak;
   logic body_end;
   logic [BLIND_W-1:0] blind_count;
   logic blind;
-
   logic signed [FLOOR_W-1:0] power_now;
   logic signed [FLOOR_W-1:0] floor_log;
   logic floor_known;
@@ -225,7 +222,7 @@ module dvr_agc_det
   assign below_loss = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(packet_loss_log) < locked_log;
   assign power_now = $signed({3'b0, log_power});
   assign floor_low = floor_known && power_now <= floor_log + FLOOR_W'(TAIL_DROP_LOG);
-    assign tail_below = full && (floor_low ||
+  assign tail_below = full && (floor_low ||
       !tail_unknown && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_log);
 
   // The end of a body in a tail: a full set 3 dB under the highest one since
@@ -235,7 +232,6 @@ module dvr_agc_det
   assign body_end = tail_active && tick && full &&
       (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_peak;
   assign blind = body_end || blind_count != '0;
-
 
   // Plateau tracking
   logic [RUN_W-1:0] run;
@@ -256,8 +252,8 @@ module dvr_agc_det
     else run_next = run + 1'b1;
   end
 
-    assign qualify_now = above && !blind && !(qualified && !plateau_restart) && run_next == plateau_length;
-
+  assign qualify_now = above && !blind && !(qualified && !plateau_restart) &&
+      run_next == plateau_length;
 
   // Detection decisions
   logic on_air;
@@ -272,8 +268,8 @@ module dvr_agc_det
   assign take_new = qualify_now && !on_air && !wait_rearm;
   assign take_progress = pending_take && above && qualified && !plateau_restart && !long_done;
   assign take_preempt = qualify_now && on_air && rise_locked;
-    assign held = tick && ready && search_on && !blind && (take_new || take_progress || take_preempt);
-
+  assign held = tick && ready && search_on && !blind &&
+      (take_new || take_progress || take_preempt);
 
   // Gain law and RSSI, two cycles after the deciding set
   logic decide1;
@@ -521,7 +517,7 @@ module dvr_agc_det
       tail_seen <= 1'b0;
       tail_age <= '0;
       tail_log <= '0;
-            tail_quiet <= '0;
+      tail_quiet <= '0;
       tail_unknown <= 1'b0;
       tail_peak <= '0;
       blind_count <= '0;
@@ -589,7 +585,7 @@ module dvr_agc_det
         locked_log <= power_log1 + log_step(delta_hold);
       end
 
-            // Packet tail. A packet that timed out or was closed early is still on
+      // Packet tail. A packet that timed out or was closed early is still on
       // air, and the DC estimates must not learn it. One that left the air at
       // its end has no tail. The locked level follows every gain change.
       if (gain_change) tail_log <= tail_log + log_step(DB_W'(gain_next) - DB_W'(rf_gain));
@@ -624,7 +620,6 @@ module dvr_agc_det
       end
       if (body_end) blind_count <= BLIND_W'(BLIND_SETS);
       else if (tick && blind_count != '0) blind_count <= blind_count - 1'b1;
-
 
       // A lost packet is not followed either, so its tail starts from the lost
       // plateau's level
@@ -712,7 +707,7 @@ module dvr_agc_det
 
   assign gain_change = gain_next != rf_gain;
 
-    // Restart in the cycle of the change, so no set taken at the old gain is
+  // Restart in the cycle of the change, so no set taken at the old gain is
   // decided on after it. The end of a packet restarts as well when its gain was
   // the search gain, because products of noise against the packet's last sets,
   // normalized by the noise power alone, would qualify a plateau. A body that

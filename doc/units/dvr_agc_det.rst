@@ -37,7 +37,7 @@ Ports
      - Strobe, the packet on air closed with cause 1
    * - ``air_done``
      - in
-          - Strobe, the packet on air closed for any other cause or left the air
+     - Strobe, the packet on air closed for any other cause or left the air
    * - ``air_left``
      - in
      - Strobe with ``air_done``, the packet left the air at its end
@@ -77,7 +77,7 @@ Ports
        tracker's record figures
    * - ``tail_active``
      - out
-          - A packet closed by ``acq_timeout`` or early by ``air_done``, a lost packet, or one
+     - A packet closed by ``acq_timeout`` or early by ``air_done``, a lost packet, or one
        on air when the search started, may still be on air (register), see Packet tail
 
 Set indices count every set that arrives while ``CTRL.ENABLE`` is set, from 0, and wrap at
@@ -304,7 +304,8 @@ header, and a packet whose acquisition times out keeps going as well. The rest o
 packet is still on air. The front end must not learn its DC estimates from it, and its end
 produces the same transient in the correlator as the end of a packet at the search gain. So
 ``tail_active`` is set at every ``acq_timeout``, and at every ``air_done`` without
-``air_left``, while a packet is on air. A packet that left the air has no tail. A full set of the
+``air_left``, while a packet is on air. A packet that left the air has no tail. A full set of
+the
 tail is quiet when its summed power is more than 3 dB below the locked level, or no more than
 3 dB above the search floor described below. The tail ends after 32 quiet sets in a row. The
 locked level and the floor follow every later gain change, for example the return to the
@@ -379,7 +380,8 @@ locked level, so only sets near the floor are quiet. On noise it ends after the 
 refill and 32 quiet sets, in the bench 83 sets after an enable and 98 after a mask change.
 Over the body of a packet it ends once the 32-set window has left the packet and 32 quiet
 sets have followed, about 70 sets after the packet's last sample, and the end of the body
-keeps the search blind as above. A packet that arrives meanwhile is detected as usual, and the detection
+keeps the search blind as above. A packet that arrives meanwhile is detected as usual, and the
+detection
 clears the tail.
 
 The tail cannot help when the floor is still unknown, which is the case until the search has
@@ -488,7 +490,8 @@ Verification
 
 The testbench ``dv/tb/agc_det`` plays model waveforms through the library's ``dvr_wave`` and
 ``dvr_xcvr_model``, the same path as the top-level tests, and stands in for packet control. It
-ends a real packet with ``air_done`` and ``air_left`` at its last sample and times any other detection out 384
+ends a real packet with ``air_done`` and ``air_left`` at its last sample and times any other
+detection out 384
 sets after it. Like packet control it puts every ``det_valid`` on air, and it fails a run when
 a detection comes without ``det_preempt`` while its packet is on air, or when the gain moves
 away from the detection's gain before the packet closes. Expected values come from
@@ -535,7 +538,7 @@ and the design's estimate between 2 early and 4 late in the runs below.
        it: one detection and none on the transient at its end
    * - ``tail_early``
      - The ``tail`` packet closed by ``air_done`` 400 sets after its start. ``tail_active``
-              must be set from the close to the packet's end and fall within 64 sets after it, and
+       must be set from the close to the packet's end and fall within 64 sets after it, and
        no detection may follow
    * - ``lost``
      - Two MCS 0 packets of 400 bytes, 3,000 sets apart, with ``room`` low from the start to
@@ -549,7 +552,7 @@ and the design's estimate between 2 early and 4 late in the runs below.
        detection, at most 6 gain changes, and a final gain within 3 dB of the rise law on
        the capture's strongest-chain power (44 with four chains, 48 with two)
    * - ``small_*``
-          - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer``, ``lost``,
+     - ``mp10``, ``tone``, ``stray``, ``stray_late``, ``interferer``, ``lost``,
        ``enable_body``, ``mask_body``, ``narrow_body``, ``noise_tail``, ``tail_meet``,
        ``tail_transient``, ``tail_dip`` and ``leave`` with two chains
    * - ``preempt``
@@ -571,7 +574,7 @@ and the design's estimate between 2 early and 4 late in the runs below.
    * - ``noise_tail``
      - Noise only, with ``DET.THRESHOLD`` written to 0 at set 2,000 and back to 0x80 at the
        detection, so that the noise itself qualifies a plateau. The detection times out, and
-              its tail must end 32 to 64 sets after the timeout. It ends after 32.
+       its tail must end 32 to 64 sets after the timeout. It ends after 32.
    * - ``leave``
      - Four MCS 0 packets 2,000 sets apart, each leaving the air at its end: no tail may
        rise with their ``air_done``, a check that every case makes

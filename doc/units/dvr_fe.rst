@@ -45,7 +45,7 @@ Ports
      - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
    * - ``dc_relearn``
      - in
-          - One-cycle pulse at a gain change or when a packet leaves the air at its end, makes
+     - One-cycle pulse at a gain change or when a packet leaves the air at its end, makes
        every DC estimate learn afresh with a fast start
    * - ``dc_raise``
      - in
@@ -212,7 +212,8 @@ older one takes the newer. In narrow mode the period is 320 sets, because the es
 runs at 20 MS/s there. A ``dc_rewind`` pulse copies the older snapshot into the estimate and
 into the newer snapshot and restarts the period count. The older snapshot is between one and
 two periods old, counted in unheld sets, so when the estimate was learning before the
-packet it predates nearly every short training that can still be acquired. A detection up to 17 sets after the end of its short training, which the
+packet it predates nearly every short training that can still be acquired. A detection up
+to 17 sets after the end of its short training, which the
 hidden-edge rule of ``dvr_agc_det`` still acquires, can find up to 17 of its sets in the older
 snapshot, where the loop gain of 2^-7 keeps their weight small. A rewind
 acts on the sets whose DC stage comes at least 2 cycles after the pulse, and the set in the

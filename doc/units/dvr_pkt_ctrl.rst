@@ -245,7 +245,7 @@ Ports
    * - ``lost_det``, ``long_plateau``, ``signal_loss``
      - in
      - Detector events
-      * - ``room``, ``air_done``
+   * - ``room``, ``air_done``
      - out
      - Table entry and record space free, packet left the air or closed
    * - ``air_left``

@@ -74,7 +74,8 @@ module dvr_agc_det_chk
   // A packet that left the air at its end has no rest on air to cover
   no_tail_after_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dvr_agc_det.done_close && dvr_agc_det.air_left && !dvr_agc_det.tail_active |=> !dvr_agc_det.tail_active);
+      dvr_agc_det.done_close && dvr_agc_det.air_left && !dvr_agc_det.tail_active
+      |=> !dvr_agc_det.tail_active);
 
   detection_or_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !(det_valid && lost_det));

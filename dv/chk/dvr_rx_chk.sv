@@ -32,7 +32,7 @@ module dvr_rx_chk
     input logic                                m_axis_tuser,
     input logic                                m_axis_tlast,
     input logic                                irq,
-        input logic                                dc_relearn,
+    input logic                                dc_relearn,
     input logic                                air_left
 );
 
@@ -64,10 +64,11 @@ module dvr_rx_chk
   assert property (@(posedge clk) !rst_n |=> rf_gain == GAIN_W'(RESET_GAIN))
   else fail($sformatf("rf_gain %0d after a reset cycle", rf_gain));
 
-    // The DC estimates relearn only on a change of the gain, which rests at
+  // The DC estimates relearn only on a change of the gain, which rests at
   // its reset value through a reset, or after a packet that left the air
   relearn_on_change :
-  assert property (@(posedge clk) reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain) || air_left)
+  assert property (@(posedge clk)
+      reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain) || air_left)
   else fail($sformatf("dc_relearn with rf_gain %0d unchanged", rf_gain));
 
   // Known outputs
@@ -194,6 +195,6 @@ bind dvr_rx dvr_rx_chk #(
     .m_axis_tuser (m_axis_tuser),
     .m_axis_tlast (m_axis_tlast),
     .irq          (irq),
-        .dc_relearn   (dc_relearn),
+    .dc_relearn   (dc_relearn),
     .air_left     (air_left)
 );

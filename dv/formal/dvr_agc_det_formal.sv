@@ -19,7 +19,7 @@ module dvr_agc_det_formal
     input logic          raw_dc_settled,
     input logic          room,
     input logic          acq_timeout,
-        input logic          air_close,
+    input logic          air_close,
     input logic          air_end,
     input logic          boundary_valid
 );
@@ -48,7 +48,7 @@ module dvr_agc_det_formal
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
-    logic air_done;
+  logic air_done;
   logic air_left;
 
   dvr_agc_det #(
@@ -60,7 +60,7 @@ module dvr_agc_det_formal
       .raw_in        (raw_in),
       .room          (room),
       .acq_timeout   (acq_timeout),
-            .air_done      (air_done),
+      .air_done      (air_done),
       .air_left      (air_left),
       .boundary_valid(boundary_valid),
       .rf_gain       (rf_gain),
@@ -110,7 +110,7 @@ module dvr_agc_det_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-            pkt_on_air <= 1'b0;
+      pkt_on_air <= 1'b0;
       air_done   <= 1'b0;
       air_left   <= 1'b0;
     end else begin

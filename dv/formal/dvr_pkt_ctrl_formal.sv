@@ -56,9 +56,8 @@ module dvr_pkt_ctrl_formal
   dvr_word_if words ();
 
   logic room;
-    logic air_done;
+  logic air_done;
   logic air_left;
-
   logic acq_abort;
   logic reserve_valid;
   logic [TAG_W-1:0] reserve_tag;
@@ -111,9 +110,8 @@ module dvr_pkt_ctrl_formal
       .long_plateau  (1'b0),
       .signal_loss   (signal_loss),
       .room          (room),
-            .air_done      (air_done),
+      .air_done      (air_done),
       .air_left      (air_left),
-
       .acq_timeout   (acq_timeout),
       .nco_update    (1'b0),
       .nco_freq      ('0),

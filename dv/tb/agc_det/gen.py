@@ -79,7 +79,7 @@ FORCE = {"noise_tail": 2000}
 # In tail_transient a plateau of 16 sets is short enough for the products of
 # noise against the body's last sets to qualify one. tail_dip is the same with
 # a fade in every body, dip giving its length, the samples from its end to the
-# body's end and its depth in dB. The fade restarts the correlator as if the
+# body's end and its depth in dB. The fade makes the search blind as if the
 # body had ended, and the real end comes 38 samples later.
 TRAINS = {
     "tail_meet": dict(drops=(4.5, 5.0, 5.5, 6.0, 6.5, 7.0), offsets=range(-19, -7),

@@ -474,7 +474,7 @@ module tb_agc_det;
       test_fail($sformatf("%0d lost detections, expected %0d", lost_count, want_lost));
 
     // A detection lost for lack of room starts a tail that covers the whole lost
-        // packet, however long, and ends within 64 sets after it without a second
+    // packet, however long, and ends within 64 sets after it without a second
     // lost detection on the end of the packet
     if (withheld >= 0) begin
       int p = withheld;
@@ -505,7 +505,7 @@ module tb_agc_det;
     $display("%0d packets left the air at their end", leave_at.size());
 
     // A restart in the body starts a tail that covers the rest of the packet,
-        // with no detection on the body or its end. Only the floor can end a tail
+    // with no detection on the body or its end. Only the floor can end a tail
     // of an unknown packet, so it ends once the 32-set window has left the
     // packet and 32 sets more have stayed near the floor, 80 sets after the
     // packet with the pipeline.
@@ -617,7 +617,8 @@ module tb_agc_det;
             if (late.exists(p)) begin
               if (coarse_at[i] <= det_at[d] || error > COARSE_LATE)
                 test_fail($sformatf("packet %0d coarse boundary off by %0d", p, error));
-            end else if (!(restarted && coarse_at[i] == det_at[d] + 11) && (error < -COARSE_EARLY || error > COARSE_LATE && !restarted)) begin
+            end else if (!(restarted && coarse_at[i] == det_at[d] + 11) &&
+                         (error < -COARSE_EARLY || error > COARSE_LATE && !restarted)) begin
               test_fail($sformatf("packet %0d coarse boundary off by %0d", p, error));
             end
           end

@@ -1272,9 +1272,10 @@ def tail_meet(chains, streams):
     # Every chain on, then all but the last one dropped 119 to 122 samples into
     # a short packet. The packet closes with cause 7, is detected again on the
     # last chain after its short training and times out while its body goes on.
-        # On these draws the transient of the body's end would qualify a plateau at
-    # the tail's 32nd quiet set, where a restart at the tail's end would meet it. The mask goes back
-    # 300 samples after the body, and a packet follows 200 samples later.
+    # On these draws the transient of the body's end would qualify a plateau at
+    # the tail's 32nd quiet set, where a restart at the tail's end would meet it.
+    # The mask goes back 300 samples after the body, and a packet follows 200
+    # samples later.
     mask = (1 << chains) - 1
     return [dict(name="disable", seed=seed, causes="model", adjust=mask_restarted,
                  settings=[f"mask={mask:#x}", "mcs=3", f"length={length}", "snr=32",
