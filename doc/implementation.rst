@@ -430,17 +430,37 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        detailed-routing violation. Setup slack 8.81 / 9.51 ns and hold slack 0.34 / 0.19 ns
    * - ``dvr_chest``
      - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2
-     - Clean, on the final tree. 61,529 cells and 0.68 mm2 in a 1.19 mm2 core (57%), every
+     - Clean. 61,529 cells and 0.68 mm2 in a 1.19 mm2 core (57%), every
        net routed, no detailed-routing violation. Setup slack 1.41 / 8.79 ns and hold slack
        0.46 / 0.19 ns. The flow's steps took 1.4 hours on four cores. A run at the large
        build's size was stopped after clock tree synthesis with -0.48 ns of setup slack (see
        Timing)
    * - ``dvr_track``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
-     - Clean, on the final tree. 77,575 cells and 0.99 mm2 in a 1.59 mm2 core (62%), every
+     - Clean. 77,575 cells and 0.99 mm2 in a 1.59 mm2 core (62%), every
        net routed, no detailed-routing violation after two antenna repairs. Setup slack
        1.54 / 8.43 ns and hold slack 0.36 / 0.16 ns. The flow's steps took 1.6 hours on four
        cores
+   * - ``dvr_fft_win``
+     - ``NUM_CHAINS`` 4, ``CORE_ASPECT_RATIO`` 0.4
+     - Clean, on the final tree. 23,163 cells and 0.69 mm2 with its four macros in a 1.26 mm2
+       core (55%), every net routed, no detailed-routing violation. Setup slack 5.63 / 8.44 ns
+       and hold slack 0.02 / 0.03 ns. The flow's steps took 0.3 hours on four cores
+   * - ``dvr_deint``
+     - none (one per stream in both builds)
+     - Clean, on the final tree. 37,212 cells and 0.54 mm2 in a 0.79 mm2 core (68%), every net
+       routed, no detailed-routing violation. Setup slack 6.00 / 9.17 ns and hold slack
+       0.46 / 0.19 ns. 0.7 hours
+   * - ``dvr_demap``
+     - none (one per stream in both builds)
+     - Clean, on the final tree. 17,679 cells and 0.17 mm2 in a 0.32 mm2 core (54%), every net
+       routed, no detailed-routing violation. Setup slack 5.87 / 8.94 ns and hold slack
+       0.38 / 0.19 ns. 0.4 hours
+   * - ``dvr_fdbuf``
+     - ``NUM_CHAINS`` 4, ``CORE_ASPECT_RATIO`` 0.55
+     - Clean, on the final tree. 8,907 cells and 0.72 mm2 with its four macros in a 1.36 mm2
+       core (53%), every net routed, no detailed-routing violation. Setup slack 3.88 / 9.03 ns
+       and hold slack 0.04 / 0.04 ns. 0.3 hours
 
 The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
 repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
@@ -451,8 +471,11 @@ violations and 17 antenna violations and was stopped while it repaired them. The
 from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
 violation in a few passes.
 
-The chest and the tracker were laid out on the final tree. The other units in the table above were laid out on
-the tree before the last receive-path mends, which changed none of them. A unit's layout holds
+The window unit, the FD buffer, the deinterleaver and the demapper were laid out on the final
+tree. The chest and the tracker were laid out on the tree before the last two mends of the
+detector's tail and the DC relearn (design review rows H12 and H13), and the other units in
+the table above on the tree before the receive-path mends before those; none of those mends
+changed them. A unit's layout holds
 only while its RTL does not change. The macro rows of three units need a
 flatter core than the square one that 50% utilization gives (two 685 um macros of
 ``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
