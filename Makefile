@@ -207,8 +207,8 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core makes
 # room for each row (five 703 um macros in each row of the coefficient store, four in the
 # lower row of the detector, two 703 um or 685 um macros in the others). The coefficient
-# store's macros take most of its area, so
-# its core is also sized for 35 % to leave a band for the logic between the two rows.
+# store's macros take most of its area, so its core is also sized for 35 % to leave a band
+# for the logic between the two rows.
 PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55

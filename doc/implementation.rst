@@ -15,9 +15,9 @@ per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125
 
 The builds below were synthesized and timed on the final tree, with the reset timed and hold
 repaired before timing (Microarchitecture, Synthesis), on an eight-core machine that also ran
-a layout. With ``SYN_JOBS=3`` and the module netlists of an earlier run of the same day reused
-where a module had not changed, the large build took 5 minutes of synthesis and 46 of timing,
-most of the timing in the hold repair, and the small build 2 and 13. ``make synth`` fails on
+two layouts and the offsets run. With ``SYN_JOBS=3`` and no module netlist reused, the large
+build took 6 minutes of synthesis and 55 of timing, most of the timing in the hold repair, and
+the small build 5 and 17. ``make synth`` fails on
 the large build's area (see Area). The unit table further down is from an earlier run of the
 large build.
 
@@ -29,23 +29,23 @@ large build.
      - Large build
      - Small build
    * - Cells, synthesized
-     - 1,387,439
-     - 798,704
+     - 1,387,602
+     - 798,895
    * - Cells without buffers
-     - 1,384,555
-     - 797,210
+     - 1,384,718
+     - 797,401
    * - Cells, timed with buffers
-     - 1,502,272
-     - 865,130
+     - 1,502,418
+     - 865,374
    * - Area with macros, synthesized (mm2)
      - 23.76
      - 13.73
    * - Area with macros, timed with buffers (mm2)
      - 25.39
-     - 14.66
+     - 14.67
    * - Flops
-     - 148,729
-     - 92,887
+     - 148,748
+     - 92,906
    * - SRAM macros
      - 73 (48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
      - 34 (17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
@@ -53,10 +53,10 @@ large build.
      - 263
      - 147
    * - Setup slack, slow / fast corner (ns)
-     - 3.83 / 9.28
+     - 3.87 / 9.28
      - 4.42 / 9.33
    * - Hold slack, slow / fast corner (ns)
-     - 0.005 / 0.010
+     - 0.004 / 0.010
      - 0.002 / 0.017
 
 "Timed" counts the netlist after the timing step has removed ABC's few buffers and
@@ -68,9 +68,9 @@ Area
 
 The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros,
 counted on the timed netlist, which carries the buffering and hold repair that layout needs.
-The large build misses it with 1,502,272 cells and 25.39 mm2, of which 1.58 mm2 are buffers
-(4,351 of them from hold repair). As synthesized it is 1,387,439 cells and 23.76 mm2. The small
-build's timed netlist is 14.66 mm2.
+The large build misses it with 1,502,418 cells and 25.39 mm2, of which 117,700 cells are
+buffers (4,347 of them from hold repair). As synthesized it is 1,387,602 cells and 23.76 mm2.
+The small build's timed netlist is 14.67 mm2.
 
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
 64-step window, to 69,663. The prep takes 40 of the large build's 73 macros, because its
@@ -262,7 +262,7 @@ paths, and its own synthesis (``make synth SYN_TOPS=dvr_chest``) gives 3.91 ns w
 1.18 ns.
 
 On the final tree the worst path of both builds runs into the chest's smoothing rows, from
-its pass state with 3.83 ns in the large build and from the stream count with 4.42 ns in the
+its pass state with 3.87 ns in the large build and from the stream count with 4.42 ns in the
 small one. No register pair has less than 3 ns.
 
 These paths shrink in layout, where wires and clock skew are real. The chest laid out at the
@@ -461,6 +461,11 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
      - Clean, on the final tree. 8,907 cells and 0.72 mm2 with its four macros in a 1.36 mm2
        core (53%), every net routed, no detailed-routing violation. Setup slack 3.88 / 9.03 ns
        and hold slack 0.04 / 0.04 ns. 0.3 hours
+   * - ``dvr_pkt_ctrl``
+     - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
+     - Clean, on the final tree. 14,583 cells and 0.21 mm2 in a 0.33 mm2 core (63%), every net
+       routed, no detailed-routing violation. Setup slack 7.57 / 9.04 ns and hold slack
+       0.33 / 0.19 ns. 0.3 hours
 
 The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
 repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
@@ -471,8 +476,8 @@ violations and 17 antenna violations and was stopped while it repaired them. The
 from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
 violation in a few passes.
 
-The window unit, the FD buffer, the deinterleaver and the demapper were laid out on the final
-tree. The chest and the tracker were laid out on the tree before the last two mends of the
+The window unit, the FD buffer, the deinterleaver, the demapper and packet control were laid
+out on the final tree. The chest and the tracker were laid out on the tree before the last two mends of the
 detector's tail and the DC relearn (design review rows H12 and H13), and the other units in
 the table above on the tree before the receive-path mends before those; none of those mends
 changed them. A unit's layout holds
@@ -496,9 +501,14 @@ have not been tried to the end.
      - ``dvr_fft`` is clean (39,696 cells, 0.50 mm2 in a 0.85 mm2 core, setup 6.96 / 9.28 ns,
        hold 0.46 / 0.19 ns, 0.6 hours). ``dvr_coef_store`` stopped in clock tree synthesis,
        where the hold repair at its macro inputs reached the flow's buffer limit (RSZ-0060)
-   * - ``dvr_fft_win``, ``dvr_agc_det``
-     - Started on the final tree after the tracker, not finished
-   * - ``dvr_pkt_ctrl``, ``dvr_fdbuf``, ``dvr_deint``, ``dvr_demap``, ``dvr_fe``,
-       ``dvr_sync``, ``dvr_mimo_det``, ``dvr_mimo_prep``
-     - Not run. The last receive-path mends changed the front end, the window unit, the
-       detector's reader and the AGC, and the units with the most changed RTL went first
+   * - ``dvr_agc_det``
+     - Its lower row of four 703 um macros needs a flat core. At 50% and aspect 0.25 (the
+       Makefile's setting) the timing repair after global routing left -0.08 ns of setup
+       slack on ``floor_log`` (from -1.73 ns before repair), and detailed routing still had
+       about 25,000 violations after three passes when the run was stopped. A second run at
+       35% and aspect 0.35 had only started
+   * - ``dvr_fe``
+     - No setup violation after global routing, in detailed routing when its run was
+       stopped
+   * - ``dvr_sync``, ``dvr_mimo_det``, ``dvr_mimo_prep``
+     - Not run

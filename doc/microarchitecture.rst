@@ -170,10 +170,11 @@ detection re-arms within 2 us (unless ``CTRL.ENABLE`` was cleared). The AGC retu
 search gain, and its 0.8 us of settling is part of that time. The correlator restarts at
 that moment whether the gain changes or not, so no product pairs the packet with what follows
 it. After a strong packet ends, such products normalized by the noise power alone would
-otherwise form a plateau on noise. The end of a packet that is no longer followed, after a
-header failure or a preemption, can still give that transient and a detection. That
-detection closes as a short training with nothing after it does (Packet control), with cause
-1, or with cause 2 or 5 when the check for T2 passes on noise.
+otherwise form a plateau on noise. The end of a packet that is no longer followed after an
+early close lies in its tail, whose blind time keeps that transient from qualifying (above).
+The end of a preempted packet has no tail and can still give that transient and
+a detection. That detection closes as a short training with nothing after it does (Packet
+control), with cause 1, or with cause 2 or 5 when the check for T2 passes on noise.
 
 Preemption
 ~~~~~~~~~~
