@@ -1113,12 +1113,16 @@ def decoded_from(case, expected, first):
     expected[:] = later
 
 
-def enabled_before(lead):
-    """adjust function for dc_enable: CTRL.ENABLE set lead samples before the packet,
-    after every estimate has been cleared."""
+# Samples between the enabling write, or the end of reset, and the packet in the
+# enable, chain-enable and reset cases
+DC_LEADS = (3, 3, 3, 3, 10, 20, 30, 40)
+
+
+def enabled_before(lead, start_ctrl):
+    """adjust function for dc_enable and dc_chain_enable: CTRL holds the start_ctrl
+    writes, and CTRL with every chain enabled is written lead samples before the packet."""
     def adjust(case, expected):
-        # No chain enabled clears the estimates and the search floor, as a reset does
-        case.registers = with_ctrl(case, 0, ctrl_of(case.chain_mask, 0))
+        case.registers = with_ctrl(case, *start_ctrl(case))
         at = case.sent[0].start - lead
         case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
         decoded_from(case, expected, at)
@@ -1127,27 +1131,22 @@ def enabled_before(lead):
 
 
 def dc_enable(chains, streams):
-    # The fast start of the estimates after the enable runs over the packet's short training
-    leads = (3, 3, 3, 3, 10, 20, 30, 40)
-    return [dc_packet(7001 + i, enabled_before(lead)) for i, lead in enumerate(leads)]
+    # The fast start of the estimates after the enable runs over the packet's short
+    # training. No chain enabled first clears the estimates and the search floor, as a
+    # reset does.
+    def cleared(case):
+        return 0, ctrl_of(case.chain_mask, 0)
 
-
-def chain_enabled_before(lead):
-    """adjust function for dc_chain_enable: chain 0 alone searches, and the other
-    chains are enabled lead samples before the packet."""
-    def adjust(case, expected):
-        case.registers = with_ctrl(case, ctrl_of(1))
-        at = case.sent[0].start - lead
-        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
-        decoded_from(case, expected, at)
-
-    return adjust
+    return [dc_packet(7001 + i, enabled_before(lead, cleared)) for i, lead in enumerate(DC_LEADS)]
 
 
 def dc_chain_enable(chains, streams):
-    # The chains above chain 0 make their fast start over the packet's short training
-    leads = (3, 3, 3, 3, 10, 20, 30, 40)
-    return [dc_packet(7101 + i, chain_enabled_before(lead)) for i, lead in enumerate(leads)]
+    # Chain 0 alone searches, and the chains above it make their fast start over the
+    # packet's short training
+    def first(case):
+        return (ctrl_of(1),)
+
+    return [dc_packet(7101 + i, enabled_before(lead, first)) for i, lead in enumerate(DC_LEADS)]
 
 
 def reset_before(lead, cycles=RESET_CYCLES):
@@ -1164,8 +1163,7 @@ def reset_before(lead, cycles=RESET_CYCLES):
 
 def dc_reset(chains, streams):
     # The fast start after a reset runs over the packet's short training
-    leads = (3, 3, 3, 3, 10, 20, 30, 40)
-    return [dc_packet(7201 + i, reset_before(lead)) for i, lead in enumerate(leads)]
+    return [dc_packet(7201 + i, reset_before(lead)) for i, lead in enumerate(DC_LEADS)]
 
 
 def unfollowed_end(case, gap):
