@@ -1364,11 +1364,11 @@ too. All of them are part of the test suite.
        residual, and a cause-1 record with an RSSI 10 to 15 dB over the noise came 53 to 156
        sets after the packet.
      - high
-     - A packet that leaves the air at its end has no tail, and packet control's ``air_left``
-       pulses ``dc_relearn``, so the estimates start again as a running mean on what follows
-       the packet, whatever the snapshot held (Microarchitecture, Top-level connections;
-       ``dvr_fe`` page, DC removal). After a packet that is not followed to its end they go on
-       from the rewound value once its tail ends, as Packet detection allows.
+     - A packet that leaves the air at its end has no tail (``air_left`` from packet
+       control), and the end of its time on air pulses ``dc_relearn``, so the estimates start
+       again as a running mean on what follows the packet, whatever the snapshot held
+       (Microarchitecture, Top-level connections; ``dvr_fe`` page, DC removal). H14 gives
+       every other end of a packet the same relearn.
      - ``top_e2e.dc_enable``, ``top_e2e.dc_chain_enable``, ``top_e2e.dc_reset``,
        ``top_e2e.dc_watch_clear``, ``top_e2e.dc_interferer``, ``top_e2e.dc_narrow``,
        ``top_e2e.dc_mask``, ``agc_det.leave`` (with its ``small_`` run), ``pkt_ctrl``

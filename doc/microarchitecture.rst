@@ -723,10 +723,12 @@ That snapshot predates the short training when the estimate was learning noise b
 the estimate learned a signal that nobody followed shortly before the packet, such as an
 interferer, a body that the search restarted in, or the packet's own short training during a
 fast start after an enable, a chain enable, a clear by the level watch or a reset, the
-snapshot holds that signal instead, several LSB away from the noise's own offset. A packet
-that leaves the air at its end therefore pulses ``dc_relearn`` as well, and the estimates
-start again as a running mean on what follows it, whatever they held. After a packet that is
-not followed to its end they go on from the rewound value once its tail ends.
+snapshot holds that signal instead, several LSB away from the noise's own offset. So the
+receiver also pulses ``dc_relearn`` when the hold that follows a rewind ends, with the
+packet's time on air or with its tail, however the packet ended, and the estimates start
+again as a running mean on what follows, whatever they held. A rewind to such a snapshot
+therefore lasts only until the end of its packet. A tail that no detection started (a start
+of the search) leaves the estimates as they were.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are
 kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable. They are

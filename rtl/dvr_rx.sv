@@ -162,39 +162,45 @@ module dvr_rx
   // gain the search holds, and every gain change makes them learn afresh,
   // because an estimate's noise scales with the signal at the gain it was
   // learned at. Kept across a step down, it would stand far above the signal
-  // and the detector would take it for a plateau. A packet that leaves the
-  // air at its end makes them learn afresh too, because the snapshot it was
-  // rewound to may hold a signal that nobody followed, an interferer or the
-  // short training that a fast start ran over.
+  // and the detector would take it for a plateau. The end of the hold after
+  // a rewind makes them learn afresh too, however the packet ended, because
+  // the snapshot may hold a signal that nobody followed, an interferer or
+  // the short training that a fast start ran over.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
   logic                busy_before;
   logic                dc_busy;
+  logic                hold_end;
+  logic                rewound;
   logic                air_left;
   logic                tail_active;
   logic                lost_det;
   logic [SETTLE_W-1:0] dc_settle;
+  logic                dc_rewind;
   logic                dc_relearn;
   logic                dc_raise;
-  logic                dc_restart;
   logic                dc_hold;
 
   assign dc_busy = stat.on_air || tail_active;
-  assign dc_relearn = rf_gain != gain_before || air_left;
+  assign hold_end = busy_before && !dc_busy;
+  assign dc_rewind = det_valid || lost_det;
+  assign dc_relearn = rf_gain != gain_before || hold_end && rewound;
   assign dc_raise = rf_gain > gain_before;
-  assign dc_restart = dc_relearn || (busy_before && !dc_busy);
-  assign dc_hold = dc_busy || dc_restart || dc_settle != '0;
+  assign dc_hold = dc_busy || hold_end || dc_relearn || dc_settle != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_before <= GAIN_RESET;
       busy_before <= 1'b0;
+      rewound <= 1'b0;
       dc_settle <= '0;
     end else begin
       gain_before <= rf_gain;
       busy_before <= dc_busy;
-      if (dc_restart) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
+      if (dc_rewind) rewound <= 1'b1;
+      else if (hold_end) rewound <= 1'b0;
+      if (hold_end || dc_relearn) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
       else if (raw.valid && dc_settle != '0) dc_settle <= dc_settle - 1'b1;
     end
   end
@@ -233,7 +239,7 @@ module dvr_rx
       .adc_i         (adc_i),
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
-      .dc_rewind     (det_valid || lost_det),
+      .dc_rewind     (dc_rewind),
       .dc_relearn    (dc_relearn),
       .dc_raise      (dc_raise),
       .nco_freq      (nco_freq),

@@ -319,8 +319,9 @@ draws of the same packet the longest dip ran to 16 sets with four chains and to 
 When at least one full set of the tail was not quiet, the packet was still on air. Such a
 tail has no age limit, because a body can be much longer than any limit we could give it (a
 4,095-byte packet at MCS 0 lasts 5.5 ms). A tail whose full sets were all quiet ends after
-4,096 sets at the latest. The receiver holds the DC estimates while ``tail_active`` is set,
-and for the settling time after it falls.
+4,096 sets at the latest. The receiver holds the DC estimates while ``tail_active`` is set
+and for the settling time after it falls, and after the tail of a detection or a lost
+detection it makes them learn afresh from there (``dvr_fe``, DC removal).
 
 The end of a body produces the same transient as the end of a packet at the search gain, but
 the tail ends only 32 quiet sets later, and a restart then would come after the transient

@@ -45,8 +45,8 @@ Ports
      - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
    * - ``dc_relearn``
      - in
-     - One-cycle pulse at a gain change or when a packet leaves the air at its end, makes
-       every DC estimate learn afresh with a fast start
+     - One-cycle pulse at a gain change or when the hold after a rewind ends, makes every DC
+       estimate learn afresh with a fast start
    * - ``dc_raise``
      - in
      - High with a ``dc_relearn`` pulse whose change raised the gain, keeps the level watch's
@@ -232,17 +232,18 @@ learned an interferer carries it in every snapshot until the level watch clears 
 detection soon after rewinds to such a value. A fast start that begins 3 sets before a 40 dB
 packet ends 3 to 6 LSB from the estimate that noise alone gives. The packet is decoded with
 it, since the residual lands on the unused DC subcarrier, but held on into the search after
-the packet, the residual would qualify a plateau there, about 75 sets after the packet with
-the reset ``DET`` fields. So the receiver also pulses ``dc_relearn`` when a packet leaves the
-air at its end (``air_left`` from packet control), and the estimates start again as a running
-mean on the sets after the settling hold, whatever they held before. Such a packet has no
-tail. After a packet that timed out or was closed early the estimates stay held through its
-tail and go on from the rewound value.
+the packet or its tail, the residual would qualify a plateau there, about 75 sets after the
+packet's end with the reset ``DET`` fields. So the receiver also pulses ``dc_relearn`` when
+the hold that follows a rewind ends (the packet's time on air and any tail of it), however
+the packet ended, and the estimates start again as a running mean on the sets after the
+settling hold, whatever they held before. The snapshots keep their values until the next
+marks, so a detection within two snapshot periods of such a relearn can still rewind to the
+old value, and the end of that packet relearns again.
 
 The receiver also holds the estimates while ``dvr_agc_det`` reports the tail of a packet that
 timed out or was closed early. Between packets they learn at whatever gain the AGC holds, and
 the receiver pulses ``dc_relearn`` with every change of ``rf_gain``, in the first cycle of
-the settling hold that follows it, and when a packet leaves the air at its end (above).
+the settling hold that follows it, and when the hold after a rewind ends (above).
 
 The relearn is needed because the estimator's own noise is the input noise divided by 16
 (K = 7), so an estimate carries noise on the scale of the gain it was learned at. After a

@@ -33,7 +33,9 @@ module dvr_rx_chk
     input logic                                m_axis_tlast,
     input logic                                irq,
     input logic                                dc_relearn,
-    input logic                                air_left
+    input logic                                rewind,
+    input logic                                on_air,
+    input logic                                tail_active
 );
 
   task automatic fail(string what);
@@ -64,12 +66,28 @@ module dvr_rx_chk
   assert property (@(posedge clk) !rst_n |=> rf_gain == GAIN_W'(RESET_GAIN))
   else fail($sformatf("rf_gain %0d after a reset cycle", rf_gain));
 
-  // The DC estimates relearn only on a change of the gain, which rests at
-  // its reset value through a reset, or after a packet that left the air
+  // The DC estimates relearn on a change of the gain, which rests at its
+  // reset value through a reset, and when the hold of a detected packet ends
+  // (on air or in its tail, however it ended), and at no other time
+  logic hold_before;
+  logic detected;
+  wire  hold_ended = hold_before && !(on_air || tail_active);
+
+  always_ff @(posedge clk) begin
+    hold_before <= rst_n && (on_air || tail_active);
+    if (!rst_n) detected <= 1'b0;
+    else if (rewind) detected <= 1'b1;
+    else if (hold_ended) detected <= 1'b0;
+  end
+
   relearn_on_change :
   assert property (@(posedge clk)
-      reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain) || air_left)
-  else fail($sformatf("dc_relearn with rf_gain %0d unchanged", rf_gain));
+      reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain) || hold_ended && detected)
+  else fail($sformatf("dc_relearn with rf_gain %0d unchanged and no packet ended", rf_gain));
+
+  relearn_after_packet :
+  assert property (@(posedge clk) reset_seen && rst_n && hold_ended && detected |-> dc_relearn)
+  else fail("the hold of a detected packet ended without a relearn");
 
   // Known outputs
   known_controls :
@@ -196,5 +214,7 @@ bind dvr_rx dvr_rx_chk #(
     .m_axis_tlast (m_axis_tlast),
     .irq          (irq),
     .dc_relearn   (dc_relearn),
-    .air_left     (air_left)
+    .rewind       (det_valid || lost_det),
+    .on_air       (stat.on_air),
+    .tail_active  (tail_active)
 );
