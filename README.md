@@ -171,6 +171,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
 - The front end's level watch clears a chain 16 to 32 sets after a body ends, ahead of a plateau on the learned residual for the reset `DET` fields. A much shorter `DET.PLATEAU` could let the residual qualify first. No case runs it.
+- A DC relearn whose fast start has run for only a few sets when a start of the search (an enable, a mode or mask change) holds the estimates again keeps that few-set mean through the search's tail of an unknown packet. Over a loud signal its residual can qualify a plateau in that tail. It needs the restart within about 1 us after the settling hold of a gain change or of the end of a detected packet. No case in the suite runs it, but a relearn at the end of every tail of an unknown packet, which this rules out, gave such a detection in `top_e2e.dc_narrow`.
 - The end of a body in a tail keeps the search blind for 48 sets, and so does every 3 dB dip of the body under its highest set. A packet whose short training starts in the last sets of a body that nobody follows, or in such a dip, is taken up to 48 sets later than its plateau would allow, so one that starts late in a dip of a long body can be missed. `agc_det.tail_meet` takes all 144 of its late packets. Dips are the more frequent over a tail of an unknown packet, whose level is its highest set.
 - With `DET.PLATEAU` 16 the detection bench once saw a plateau qualify on the partial windows of an OFDM body after a timeout's return to the search gain (one of 60 packets), and coarse boundaries of packets taken late in a refill come out early in the partial window (12 sets early was seen). Both come from the refill after a gain change and are older than the blind time.
 - Rows of a closed packet whose tag comes back are kept from the detector by timing alone: the new pass's first row reaches the coefficient store 4 (small build) and 12 (large) cycles before the first header vector at the least. `a_rows_current` checks it in every top-level case.
