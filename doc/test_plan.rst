@@ -811,6 +811,34 @@ packet on both.
      - the bursts of ``dc_interferer`` with chain 1 switched off for 200 of their sets
      - DC removal, packet's end
      - exists
+   * - ``dc_unfollowed``
+     - a 100-byte MCS 0 packet at 40 dB (-24 dBFS) over a flat channel that is not followed
+       to its end. Its header CRC fails, its header gives MCS 9, or its short training comes
+       alone with fresh noise in place of the rest. ``DET.PLATEAU`` is 8, the start is cleared
+       as in ``dc_enable`` and ``CTRL.ENABLE`` is set 3 or 11 samples before the packet, so that
+       the fast start runs over the short training. The packet gives its record with cause 2, 3
+       or 1, and nothing may follow in the 2,600 samples of noise after the body (5,720 after a
+       short training alone). After a body the model's records are taken up to its end, and the
+       model started 48 sets after it must find nothing. RSSI and GAIN are held to 5
+       (``+rssi_tol=5 +gain_tol=5``), because the plateau of 8 qualifies before the sums have
+       refilled after the fast start
+     - DC removal, packet's end
+     - exists
+   * - ``dc_unfollowed_plateau``
+     - ``dc_unfollowed`` with the reset ``DET.PLATEAU``. Five short trainings alone start 3 to
+       23 samples after the enable, four of them on draws where a residual qualified. A header
+       CRC failure starts 3 samples and an MCS 9 header 11 samples after the enable, on draws
+       that the model locks at the search gain, so that no gain change at the packet's end
+       relearns the estimates. Each packet gives only its own record
+     - DC removal, packet's end
+     - exists
+   * - ``dc_interferer_unfollowed``
+     - the bursts of ``dc_interferer`` end 0 to 48 samples before the packets of
+       ``dc_unfollowed``, with the receiver enabled throughout: header CRC failures and MCS 9
+       headers on draws locked at the search gain, and short trainings alone. The estimates
+       learn the burst, and each packet gives only its own record
+     - DC removal, packet's end
+     - exists
    * - ``tail_meet``
      - every chain on, then all but the last one dropped from ``CTRL.CHAIN_MASK`` 119 to 122
        samples into a 20- to 56-byte MCS 3 packet at 32 dB over a flat channel, on draws

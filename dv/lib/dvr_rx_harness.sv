@@ -512,6 +512,7 @@ module dvr_rx_harness
     if ($value$plusargs("host_ready=%d", value))
       host.set_backpressure(value, plusarg_int("host_seed", 1));
     if ($value$plusargs("rssi_tol=%d", value)) scoreboard.rssi_tol = value;
+    if ($value$plusargs("gain_tol=%d", value)) scoreboard.gain_tol = value;
     if ($value$plusargs("sinr_tol=%d", value)) scoreboard.sinr_tol = value;
     if ($value$plusargs("cfo_tol_hz=%d", value)) scoreboard.cfo_tol_hz = value;
     if ($value$plusargs("sco_tol=%d", value)) scoreboard.sco_tol = value;

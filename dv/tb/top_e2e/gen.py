@@ -1195,15 +1195,22 @@ def dc_watch_clear(chains, streams):
             for i, gap in enumerate(range(16, 77))]
 
 
+def add_burst(case, gap, seed):
+    """Add the wideband noise of the burst cases, ending gap samples before the packet,
+    and return its first sample."""
+    first, end = unfollowed_end(case, gap)
+    rng = np.random.default_rng(seed)
+    power = channel.db_to_power(UNFOLLOWED_LEVEL)
+    case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
+    return first
+
+
 def burst_before(gap, seed, flips=0):
     """adjust function for the burst cases: wideband noise on every chain ending gap
     samples before the packet. The CTRL bits of flips are toggled BURST_WRITE sets
     into the burst and written back FLIP_SETS later."""
     def adjust(case, expected):
-        first, end = unfollowed_end(case, gap)
-        rng = np.random.default_rng(seed)
-        power = channel.db_to_power(UNFOLLOWED_LEVEL)
-        case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
+        first = add_burst(case, gap, seed)
         if not flips:
             decoded_from(case, expected, 0)
             return
@@ -1233,6 +1240,163 @@ def dc_mask(chains, streams):
     # The bursts of dc_interferer with chain 1 off for 200 of their sets
     return [burst_packet(7501 + i, burst_before(gap, 8501 + i, 2 << cases.CTRL_CHAIN_MASK_LSB))
             for i, gap in enumerate(range(0, 49, 4))]
+
+
+# DET.PLATEAU (bits 15:8) of dc_unfollowed, and the samples between the enabling
+# write and the packet there
+DET_PLATEAU_LSB = 8
+SHORT_PLATEAU = 8
+UNFOLLOWED_LEADS = (3, 11)
+# Sets that the search stays blind after the end of a body in a packet tail
+TAIL_BLIND = 48
+
+
+def own_records_from(case, expected, first):
+    """Set expected to the model's records from input sample first on, one per packet
+    sent, each with the cause it was sent with.
+
+    The model has no packet tail, so it also searches the end of a body that nobody
+    follows, where the receiver stays blind for TAIL_BLIND sets, and a short
+    DET.PLATEAU qualifies on that transient. After such a body the records are the
+    model's up to the body's end, and the model started at the end of the blind time
+    must find nothing.
+    """
+    from dataclasses import replace as copy_case
+    last = case.sent[-1]
+    if last.info is None or last.cause == cases.CAUSE_NONE:
+        later = cases.expected_from_sample(case, first, candidates=True)
+    else:
+        end = last.start + last.info.n_samples
+        cut = copy_case(case, samples=case.samples[:, :end])
+        later = cases.expected_from_sample(cut, first, candidates=True)
+        found = cases.expected_from_sample(case, end + TAIL_BLIND)
+        if found:
+            raise ValueError(f"the model finds {len(found)} records on the noise after "
+                             f"the body that ends at sample {end}")
+    cases.check_decoded(case, later, [sent.cause for sent in case.sent])
+    expected[:] = later
+
+
+def training_alone(noise, seed):
+    """adjust function that keeps the packet's short training alone, with fresh noise
+    (noise dBFS per chain) in place of everything after it. Its record is a timeout."""
+    def adjust(case, expected):
+        sent = case.sent[0]
+        cut = sent.start + phy.STF_LEN
+        chains, total = case.samples.shape
+        rng = np.random.default_rng(seed)
+        case.samples[:, cut:] = channel.awgn(rng, chains, total - cut, channel.db_to_power(noise))
+        case.sent = [cases.Sent(start=sent.start, info=None, narrow=False,
+                                rssi=[cases.RSSI_ABSENT] * 4, cfo=sent.cfo, sco=0,
+                                cause=cases.CAUSE_ACQ_TIMEOUT, hdr_crc_ok=0, pay_crc_ok=0,
+                                delivered=0)]
+
+    return adjust
+
+
+def unfollowed_packet(kind, seed, adjust, noise_seed, level=DC_LEVEL, snr=40):
+    """A 100-byte MCS 0 packet that nobody follows to its end: its header CRC fails
+    (crc), its header gives MCS 9 (mcs), or its short training comes alone (stf)."""
+    settings = ["mcs=0", "length=100", f"snr={snr}", f"level={level}", "channel=flat",
+                f"gap={DC_GAP}"]
+    if kind == "crc":
+        return dict(name="hdr_crc_fail", seed=seed, adjust=adjust, causes=[cases.CAUSE_HDR_CRC],
+                    settings=settings + ["follow=0"])
+    if kind == "mcs":
+        return dict(name="unsupported", seed=seed, adjust=adjust,
+                    causes=[cases.CAUSE_UNSUPPORTED], settings=settings + ["kind=mcs", "follow=0"])
+    return dict(name="single", seed=seed, settings=settings,
+                adjust=combined(training_alone(level - snr, noise_seed), adjust))
+
+
+def search_gain_draws(seed, chains, count):
+    """The first count seeds from seed on whose unfollowed_packet the model locks at the
+    search gain."""
+    found = []
+    for draw in range(seed, seed + 400):
+        entry = unfollowed_packet("crc", draw, None, 0)
+        case = cases.build(entry["name"], draw, entry["settings"] + [f"n_rx={chains}"])
+        if cases.locked_gain(case.sent[0].rssi) == sync.SEARCH_GAIN:
+            found.append(draw)
+        if len(found) == count:
+            return found
+    raise ValueError(f"fewer than {count} draws from seed {seed} lock at the search gain")
+
+
+def with_plateau(case, plateau):
+    """Write DET.PLATEAU, and give the model the same plateau."""
+    case.registers.append((DET_ADDRESS, DET_RESET & ~(0xFF << DET_PLATEAU_LSB)
+                           | plateau << DET_PLATEAU_LSB))
+    case.acquisition = sync.SyncConfig(plateau=plateau)
+
+
+def unfollowed_enable(lead, plateau=None):
+    """adjust function for dc_unfollowed: a cleared start as in dc_enable, DET.PLATEAU
+    at plateau, and every chain enabled lead samples before the packet."""
+    def adjust(case, expected):
+        if plateau is not None:
+            with_plateau(case, plateau)
+        case.registers = with_ctrl(case, 0, ctrl_of(case.chain_mask, 0))
+        at = case.sent[0].start - lead
+        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
+        own_records_from(case, expected, at)
+
+    return adjust
+
+
+def dc_unfollowed(chains, streams):
+    # The fast start after the enable runs over the short training of a packet that
+    # is not followed to its end. With DET.PLATEAU at 8 a residual of that training
+    # qualifies soonest on the noise after it.
+    rows = itertools.product(("crc", "mcs", "stf"), UNFOLLOWED_LEADS)
+    return [unfollowed_packet(kind, 7701 + i, unfollowed_enable(lead, SHORT_PLATEAU), 8701 + i)
+            for i, (kind, lead) in enumerate(rows)]
+
+
+# Lone short trainings of dc_unfollowed_plateau per chain count: seed and lead
+PLATEAU_TRAINING_ROWS = {2: ((7812, 3), (7848, 9), (7816, 11), (7851, 15), (7811, 23)),
+                         4: ((7834, 3), (7881, 9), (7885, 17), (7896, 17), (7811, 23))}
+
+
+def dc_unfollowed_plateau(chains, streams):
+    # dc_unfollowed with the reset DET.PLATEAU, where a residual qualifies on fewer
+    # draws. The short trainings before the one at 23 samples are draws where one did,
+    # and the header packets lock at the search gain, so that no gain change at their
+    # end relearns the estimates.
+    entries = [unfollowed_packet("stf", seed, unfollowed_enable(lead), seed + 1000)
+               for seed, lead in PLATEAU_TRAINING_ROWS[chains]]
+    crc, mcs = search_gain_draws(7851, chains, 2)
+    entries.append(unfollowed_packet("crc", crc, unfollowed_enable(3), 0))
+    entries.append(unfollowed_packet("mcs", mcs, unfollowed_enable(11), 0))
+    return entries
+
+
+def burst_then_unfollowed(gap, seed):
+    """adjust function for dc_interferer_unfollowed: the burst of dc_interferer, ending
+    gap samples before the packet."""
+    def adjust(case, expected):
+        add_burst(case, gap, seed)
+        own_records_from(case, expected, 0)
+
+    return adjust
+
+
+def dc_interferer_unfollowed(chains, streams):
+    # The bursts of dc_interferer ahead of packets that are not followed to their end,
+    # at the level of dc_unfollowed. The header packets lock at the search gain as in
+    # dc_unfollowed_plateau. The last two short trainings are draws where a residual
+    # qualified with two chains.
+    rows = [("crc", gap) for gap in (0, 16, 32, 48)] + [("mcs", gap) for gap in (8, 24, 40)]
+    seeds = search_gain_draws(7901, chains, len(rows))
+    entries = [unfollowed_packet(kind, seed, burst_then_unfollowed(gap, seed + 1000), 0)
+               for (kind, gap), seed in zip(rows, seeds)]
+    trainings = [(7951 + i, gap) for i, gap in enumerate(range(0, 49, 8))]
+    trainings += [(7960, 16), (7967, 16)]
+    entries += [unfollowed_packet("stf", seed, burst_then_unfollowed(gap, seed + 1000), seed + 2000)
+                for seed, gap in trainings]
+    return entries
+
+
 def mask_restarted(case, expected):
     """adjust function for tail_meet: the close at the mask write, then the records of
     the model run from that write on with the written chains, and from the write that
@@ -1352,6 +1516,9 @@ SCENARIOS = {
     "dc_interferer": dc_interferer,
     "dc_narrow": dc_narrow,
     "dc_mask": dc_mask,
+    "dc_unfollowed": dc_unfollowed,
+    "dc_unfollowed_plateau": dc_unfollowed_plateau,
+    "dc_interferer_unfollowed": dc_interferer_unfollowed,
     "tail_meet": tail_meet,
 }
 

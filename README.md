@@ -143,6 +143,12 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 128, 91 and 73 against 144, 115 and 89, and cause 1 in cases 3 and 5). In cases 4 and 6 the late plateau does not qualify, so the packet is not detected again and the next packet is compared against its missing record.
 - `top_e2e.tail_meet_large`: a fault of the case's expectation, as in `top_e2e.late_chain_mask_large`. The mask write 119 to 122 samples into the packet restarts the search, the design detects the packet again after its short training and its acquisition times out (cause 1), while the expected record is the model's, which starts at the write without the 16 sets that the detector ignores after a restart and decodes the packet. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws. Started 24 sets after the write (the restart's 16 ignored sets and 8 products), the model misses the packet and times out on a later plateau on noise, with another RSSI, gain and CFO, so that is not the fix either.
 - `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, in all four of its draws.
+- `top_e2e.dc_unfollowed_small`: in cases 0 to 3 (header CRC failure and MCS 9, enabled 3 and 11 samples before the packet) a cause-1 record with the strongest RSSI 7 to 11 dB over the noise and GAIN 97 to 101 comes 93 sets after the body's end, and in case 5 (short training alone, enabled 11 samples before it) one comes at its acquisition timeout, 328 sets after the training. In each case the fast start after the enable ran over the packet's short training, and the detection rewound the estimates to a snapshot that holds it (Microarchitecture, Top-level connections).
+- `top_e2e.dc_unfollowed_large`: as `top_e2e.dc_unfollowed_small` in cases 0 to 3 (strongest RSSI 7 to 14 dB over the noise, GAIN 94 to 101), while both short trainings alone pass. In case 3 the body of the MCS 9 packet also qualifies a plateau of 8 sets 709 samples after the packet's start, which gives a cause-1 record at the packet's own RSSI where the model finds none.
+- `top_e2e.dc_unfollowed_plateau_small`: a cause-1 record 352 to 391 sets after each short training alone (cases 0 to 3), at or just after its acquisition timeout, and 117 sets after the body's end of the header CRC failure and of the MCS 9 header (cases 5 and 6), with the strongest RSSI 5 to 13 dB over the noise.
+- `top_e2e.dc_unfollowed_plateau_large`: as `top_e2e.dc_unfollowed_plateau_small`, 346 to 379 sets after the short trainings of cases 0 to 3 (case 0 gives a second record 618 sets after the first) and 117 sets after the bodies of cases 5 and 6.
+- `top_e2e.dc_interferer_unfollowed_small`: a cause-1 record 117 sets after the body's end of the header CRC failures 0 and 32 samples after the burst and of the MCS 9 header 24 samples after it (cases 0, 2 and 5), and 320 sets after a short training alone 16 samples after the burst (case 14).
+- `top_e2e.dc_interferer_unfollowed_large`: a cause-1 record 117 sets after the body's end of every header packet 8 to 48 samples after the burst (cases 1 to 6). The short trainings alone pass.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
@@ -178,6 +184,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
 - Four-stream 64-QAM round trips at 30 dB in 50 ns Rayleigh fading fail in 2 of 212 cases (basic mode, MCS 6 and 7, short guard), kept as strict expected failures in `model/tests/test_roundtrip.py`. All decode at 50 dB.
 - For a timeout record's coarse estimate the model does not follow the return towards the search gain 160 sets after a timeout, nor the restart that comes with it.
+- The model has no packet tail. With `DET.PLATEAU` at 8 it qualifies the transient at the end of a body that nobody follows, which the receiver's blind time hides, so `top_e2e.dc_unfollowed` takes the model's records up to the body's end and wants none from the model started 48 sets later.
+- With `DET.PLATEAU` at 8 a plateau qualifies soon after the search restarts at the end of a fast start, on sums that hold only 15 to 20 sets, so the RSSI and gain of that detection lie 3 to 4 dB from the model's, which measures the whole short training. `top_e2e.dc_unfollowed` allows 5 dB for both.
 - The post-detection SINR is 2 to 4 dB optimistic against the true channel, from channel-estimation error, in the model and the design alike, so the record comparison is not affected.
 - Where the model's fine boundary sits on a tie of the matched filter (80 of 574 `top_e2e` records), the record is held to the candidate boundary whose record has the nearest SCO, so a one-sample boundary error of the design goes unseen on those packets.
 - The decoder's idle cycles after a block's first symbol are counted by the deinterleaver's checker and printed at the top level, where no test asserts them. The `deint` bench asserts that none occur.
