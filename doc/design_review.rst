@@ -38,7 +38,8 @@ input gave H1 to H9, all faults of the design, and tracing the record of a packe
 signal loss gave H10, a fault of the model. Reading prep's flush path again gave H11. Two
 more receive-path faults shown at the ports, a packet detected after the DC estimates had
 learned a signal that nobody followed and the tail's end against a plateau decision, gave H12
-and H13. The table keeps the result. Top-level cases
+and H13, and the same packet when it is not followed to its end gave H14. The table keeps the
+result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
 
@@ -1389,6 +1390,31 @@ too. All of them are part of the test suite.
      - ``agc_det.tail_meet``, ``agc_det.tail_transient``, ``agc_det.tail_dip`` (each with its
        ``small_`` run)
      - fixed, all six fail on the old RTL and pass
+   * - H14
+     - After a packet that was not followed to its end (a header CRC failure, an unsupported
+       header or a short training alone), whose detection had rewound the DC estimates to a
+       snapshot that held a signal nobody followed (the packet's own short training learned
+       by the fast start after an enable, or a noise burst), cause-1 records on noise
+       followed. The estimates stayed held at the rewound value under the packet on air and
+       its tail, so the residual qualified a plateau in the acquisition window of a short
+       training alone or right after the blind time of a body's end (93 sets after the body
+       with ``DET.PLATEAU`` 8), and they went on from that value after the tail.
+     - high
+     - The detector reports quiet air (``air_quiet``) once the summed power under a packet on
+       air or a tail with a locked level is more than 12 dB under that level, and the
+       receiver then ends the hold. The end of every hold that follows a rewind, by quiet air
+       or with the packet's time on air or its tail, pulses ``dc_relearn``, so the estimates
+       start again as a running mean on the quiet air whatever the snapshot held
+       (Microarchitecture, Top-level connections; ``dvr_agc_det`` page, Quiet air; ``dvr_fe``
+       page, DC removal). A tail that no detection started relearns nothing.
+     - ``top_e2e.dc_unfollowed``, ``top_e2e.dc_unfollowed_plateau``,
+       ``top_e2e.dc_interferer_unfollowed``, assertions ``relearn_on_change`` and
+       ``relearn_after_packet`` (``dvr_rx_chk``), ``quiet_under_packet`` and
+       ``quiet_cleared_at_take`` (detector checker)
+     - fixed. All six runs fail on the old RTL, 4 to 6 of 6 and 6 of 7 cases in the first two
+       and 4 and 6 of 16 in the third. Five pass, and ``dc_unfollowed_large`` passes except
+       case 3, a plateau of 8 sets on the body's partial sums after the close's return to
+       the search gain (README, Known issues)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -724,11 +724,13 @@ the estimate learned a signal that nobody followed shortly before the packet, su
 interferer, a body that the search restarted in, or the packet's own short training during a
 fast start after an enable, a chain enable, a clear by the level watch or a reset, the
 snapshot holds that signal instead, several LSB away from the noise's own offset. So the
-receiver also pulses ``dc_relearn`` when the hold that follows a rewind ends, with the
-packet's time on air or with its tail, however the packet ended, and the estimates start
-again as a running mean on what follows, whatever they held. A rewind to such a snapshot
-therefore lasts only until the end of its packet. A tail that no detection started (a start
-of the search) leaves the estimates as they were.
+receiver ends the hold as soon as ``dvr_agc_det`` reports quiet air (``air_quiet``, the
+summed power more than 12 dB under the packet's locked level) under a packet on air or its
+tail, and pulses ``dc_relearn`` when the hold that follows a rewind ends, by quiet air or with
+the packet's time on air or its tail, however the packet ended. The estimates then start
+again as a running mean on what follows, whatever they held, and a rewind to such a snapshot
+lasts only until its packet has gone. A tail that no detection started (a start of the
+search) leaves the estimates as they were.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are
 kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable. They are

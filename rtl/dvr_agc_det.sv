@@ -48,7 +48,8 @@ module dvr_agc_det
     output logic signal_loss,
     output logic loss_pending,
 
-    output logic tail_active
+    output logic tail_active,
+    output logic air_quiet
 );
 
   localparam int LEVEL_W = LOG_W + 2;
@@ -81,6 +82,10 @@ module dvr_agc_det
 
   // A 3 dB drop, exactly one octave in log units
   localparam int TAIL_DROP_LOG = 32;
+
+  // Air 12 dB under a packet's locked level is quiet. A short training learned
+  // by the DC estimates leaves a residual about 18 dB under it.
+  localparam int QUIET_DROP_LOG = 4 * TAIL_DROP_LOG;
 
   // The search floor is the mean log power of each block of FLOOR_BLOCK full
   // search sets off the air and outside tails and plateaus, and a set 3 dB
@@ -207,6 +212,7 @@ module dvr_agc_det
   logic tail_below;
   logic [LOG_W:0] tail_peak;
   logic body_end;
+  logic quiet_now;
   logic [BLIND_W-1:0] blind_count;
   logic blind;
   logic signed [FLOOR_W-1:0] power_now;
@@ -231,6 +237,7 @@ module dvr_agc_det
   // last of them.
   assign body_end = tail_active && tick && full &&
       (LOG_W + 1)'(log_power) + (LOG_W + 1)'(TAIL_DROP_LOG) < tail_peak;
+  assign quiet_now = full && (LOG_W + 1)'(log_power) + (LOG_W + 1)'(QUIET_DROP_LOG) < tail_log;
   assign blind = body_end || blind_count != '0;
 
   // Plateau tracking
@@ -521,6 +528,7 @@ module dvr_agc_det
       tail_unknown <= 1'b0;
       tail_peak <= '0;
       blind_count <= '0;
+      air_quiet <= 1'b0;
     end else begin
       // A plateau is held, not ended, while the correlator refills after a gain change
       if (tick && ready) begin
@@ -620,6 +628,11 @@ module dvr_agc_det
       end
       if (body_end) blind_count <= BLIND_W'(BLIND_SETS);
       else if (tick && blind_count != '0) blind_count <= blind_count - 1'b1;
+
+      // Quiet air under a packet on air or its tail, where the DC estimates
+      // need not be held. A tail of an unknown packet has no locked level.
+      if (held || det_valid) air_quiet <= 1'b0;
+      else if (tick) air_quiet <= quiet_now && (on_air || tail_active && !tail_unknown);
 
       // A lost packet is not followed either, so its tail starts from the lost
       // plateau's level

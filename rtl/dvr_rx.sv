@@ -157,37 +157,45 @@ module dvr_rx
 
   // DC estimates are held while a packet is on air or in its tail, and for
   // the transceiver's settling time after every gain change and after the
-  // packet, so that neither a gain step nor the packet enters them. Every
-  // detection rewinds them to their older snapshot. They learn at whatever
-  // gain the search holds, and every gain change makes them learn afresh,
-  // because an estimate's noise scales with the signal at the gain it was
-  // learned at. Kept across a step down, it would stand far above the signal
-  // and the detector would take it for a plateau. The end of the hold after
-  // a rewind makes them learn afresh too, however the packet ended, because
-  // the snapshot may hold a signal that nobody followed, an interferer or
-  // the short training that a fast start ran over.
+  // packet, so that neither a gain step nor the packet enters them. The hold
+  // ends early once the air is quiet under the packet's level. Every detection
+  // rewinds them to their older snapshot. They learn at whatever gain the
+  // search holds, and every gain change makes them learn afresh, because an
+  // estimate's noise scales with the signal at the gain it was learned at.
+  // Kept across a step down, it would stand far above the signal and the
+  // detector would take it for a plateau. The end of the hold after a rewind
+  // makes them learn afresh too, however the packet ended, because the
+  // snapshot may hold a signal that nobody followed, an interferer or the
+  // short training that a fast start ran over.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
   logic                busy_before;
+  logic                packet_busy;
   logic                dc_busy;
   logic                hold_end;
   logic                rewound;
   logic                air_left;
+  logic                air_quiet;
   logic                tail_active;
   logic                lost_det;
+  logic                gain_change;
+  logic                settle_start;
   logic [SETTLE_W-1:0] dc_settle;
   logic                dc_rewind;
   logic                dc_relearn;
   logic                dc_raise;
   logic                dc_hold;
 
-  assign dc_busy = stat.on_air || tail_active;
+  assign packet_busy = stat.on_air || tail_active;
+  assign dc_busy = packet_busy && !air_quiet;
   assign hold_end = busy_before && !dc_busy;
+  assign gain_change = rf_gain != gain_before;
+  assign settle_start = gain_change || hold_end && !packet_busy;
   assign dc_rewind = det_valid || lost_det;
-  assign dc_relearn = rf_gain != gain_before || hold_end && rewound;
+  assign dc_relearn = gain_change || hold_end && rewound;
   assign dc_raise = rf_gain > gain_before;
-  assign dc_hold = dc_busy || hold_end || dc_relearn || dc_settle != '0;
+  assign dc_hold = dc_busy || dc_relearn || settle_start || dc_settle != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,7 +208,7 @@ module dvr_rx
       busy_before <= dc_busy;
       if (dc_rewind) rewound <= 1'b1;
       else if (hold_end) rewound <= 1'b0;
-      if (hold_end || dc_relearn) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
+      if (settle_start) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
       else if (raw.valid && dc_settle != '0) dc_settle <= dc_settle - 1'b1;
     end
   end
@@ -302,7 +310,8 @@ module dvr_rx
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
       .loss_pending  (loss_pending),
-      .tail_active   (tail_active)
+      .tail_active   (tail_active),
+      .air_quiet     (air_quiet)
   );
 
   // Slips repeat or drop derotated sets but never raw ones, so the sync unit's

@@ -79,6 +79,10 @@ Ports
      - out
      - A packet closed by ``acq_timeout`` or early by ``air_done``, a lost packet, or one
        on air when the search started, may still be on air (register), see Packet tail
+   * - ``air_quiet``
+     - out
+     - The air under the packet on air or the tail of a detected or lost one is more than
+       12 dB below the packet's locked level (register), see Quiet air
 
 Set indices count every set that arrives while ``CTRL.ENABLE`` is set, from 0, and wrap at
 2^32. ``dvr_sync`` counts the derotated sets the same way, so an index means the same set in
@@ -349,6 +353,26 @@ estimates learn the lost packet, and the end of the packet qualifies a plateau o
 counts as a second lost detection. The receiver also rewinds the DC estimates at a lost
 detection, as it does at a detection.
 
+Quiet air
+~~~~~~~~~
+
+``air_quiet`` tells the receiver that the DC estimates need not be held any longer under a
+packet on air or a tail with a locked level (not the tail of an unknown packet). It is set at
+a tick whose full set lies more than 12 dB (four times the 3 dB drop) below the locked level
+of the tail (``tail_log``, which the detection or the lost plateau set and which follows
+every gain change), and it is cleared at the next tick that does not, at every take and at
+every ``det_valid``. A body 40 dB over the noise is quiet about 30 sets after its last
+sample. The receiver then lets the estimates learn again, afresh after a rewind (``dvr_fe``,
+DC removal), well before the blind time after the body's end runs out.
+
+We need it because the estimates that a detection rewound can hold a signal that nobody
+followed, most often the packet's own short training learned by a fast start. Its residual
+is about 18 dB under the packet's level and correlates perfectly at delay 16, so once the
+packet has gone it would qualify plateaus on noise, in the acquisition window of a short
+training alone and right after the blind time of a body whose tail still runs
+(``top_e2e.dc_unfollowed``). OFDM data does not dip 12 dB, and a packet less than 12 dB over
+the noise never gives quiet air, but then its residual is under the noise as well.
+
 Search floor
 ~~~~~~~~~~~~
 
@@ -615,7 +639,9 @@ taken decision (``a_loss_own_boundary``). The ``race_*`` runs
 fire the first of these, or ``no_decision_in_restart`` and the bench's gain check, when the
 rules of Detection in flight are taken out. It also asserts that no plateau is taken and no
 detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``), and that a
-packet that left the air starts no tail (``no_tail_after_end``). The bench has
+packet that left the air starts no tail (``no_tail_after_end``), that ``air_quiet`` rises
+only under a packet on air or a tail with a locked level (``quiet_under_packet``) and that a
+take clears it (``quiet_cleared_at_take``). The bench has
 no front end and holds that flag high, so this assertion is checked in the ``top_e2e`` runs.
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``

@@ -39,7 +39,8 @@ Ports
      - Transceiver strobes and 12-bit codes, chain c in bit c and bits 12c+11 to 12c
    * - ``dc_hold``
      - in
-     - 1 freezes the DC estimates (packet on air or in its tail, gain settling)
+     - 1 freezes the DC estimates (packet on air or in its tail until the air is quiet, gain
+       settling)
    * - ``dc_rewind``
      - in
      - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
@@ -233,15 +234,17 @@ detection soon after rewinds to such a value. A fast start that begins 3 sets be
 packet ends 3 to 6 LSB from the estimate that noise alone gives. The packet is decoded with
 it, since the residual lands on the unused DC subcarrier, but held on into the search after
 the packet or its tail, the residual would qualify a plateau there, about 75 sets after the
-packet's end with the reset ``DET`` fields. So the receiver also pulses ``dc_relearn`` when
-the hold that follows a rewind ends (the packet's time on air and any tail of it), however
-the packet ended, and the estimates start again as a running mean on the sets after the
-settling hold, whatever they held before. The snapshots keep their values until the next
+packet's end with the reset ``DET`` fields. So the receiver ends the hold once the air under
+the packet or its tail is quiet (``air_quiet`` from ``dvr_agc_det``), and pulses
+``dc_relearn`` when the hold that follows a rewind ends, by quiet air or with the packet's
+time on air and any tail of it, however the packet ended. The estimates then start again as
+a running mean, whatever they held before, after the settling hold where the hold ended with
+the packet or its tail and at once on quiet air. The snapshots keep their values until the next
 marks, so a detection within two snapshot periods of such a relearn can still rewind to the
 old value, and the end of that packet relearns again.
 
 The receiver also holds the estimates while ``dvr_agc_det`` reports the tail of a packet that
-timed out or was closed early. Between packets they learn at whatever gain the AGC holds, and
+timed out or was closed early, until the air under it is quiet. Between packets they learn at whatever gain the AGC holds, and
 the receiver pulses ``dc_relearn`` with every change of ``rf_gain``, in the first cycle of
 the settling hold that follows it, and when the hold after a rewind ends (above).
 

@@ -77,6 +77,15 @@ module dvr_agc_det_chk
       dvr_agc_det.done_close && dvr_agc_det.air_left && !dvr_agc_det.tail_active
       |=> !dvr_agc_det.tail_active);
 
+  // Quiet air releases the DC hold only under a packet on air or the tail of
+  // one with a locked level, and never across a take
+  quiet_under_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(dvr_agc_det.air_quiet) |-> $past(dvr_agc_det.on_air || dvr_agc_det.tail_active && !dvr_agc_det.tail_unknown));
+
+  quiet_cleared_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) held |=> !dvr_agc_det.air_quiet);
+
   detection_or_lost :
   assert property (@(posedge clk) disable iff (!rst_n) !(det_valid && lost_det));
 

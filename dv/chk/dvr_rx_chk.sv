@@ -35,7 +35,8 @@ module dvr_rx_chk
     input logic                                dc_relearn,
     input logic                                rewind,
     input logic                                on_air,
-    input logic                                tail_active
+    input logic                                tail_active,
+    input logic                                air_quiet
 );
 
   task automatic fail(string what);
@@ -68,13 +69,15 @@ module dvr_rx_chk
 
   // The DC estimates relearn on a change of the gain, which rests at its
   // reset value through a reset, and when the hold of a detected packet ends
-  // (on air or in its tail, however it ended), and at no other time
+  // (on air or in its tail, however it ended, or on quiet air under it), and
+  // at no other time
   logic hold_before;
   logic detected;
-  wire  hold_ended = hold_before && !(on_air || tail_active);
+  wire  holding = (on_air || tail_active) && !air_quiet;
+  wire  hold_ended = hold_before && !holding;
 
   always_ff @(posedge clk) begin
-    hold_before <= rst_n && (on_air || tail_active);
+    hold_before <= rst_n && holding;
     if (!rst_n) detected <= 1'b0;
     else if (rewind) detected <= 1'b1;
     else if (hold_ended) detected <= 1'b0;
@@ -216,5 +219,6 @@ bind dvr_rx dvr_rx_chk #(
     .dc_relearn   (dc_relearn),
     .rewind       (det_valid || lost_det),
     .on_air       (stat.on_air),
-    .tail_active  (tail_active)
+    .tail_active  (tail_active),
+    .air_quiet    (air_quiet)
 );

@@ -48,6 +48,7 @@ module dvr_agc_det_formal
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
+  logic air_quiet;
   logic air_done;
   logic air_left;
 
@@ -76,7 +77,8 @@ module dvr_agc_det_formal
       .lost_det      (lost_det),
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
-      .tail_active   (tail_active)
+      .tail_active   (tail_active),
+      .air_quiet     (air_quiet)
   );
 
   logic started = 1'b0;

@@ -39,6 +39,7 @@ module tb_agc_det;
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
+  logic air_quiet;
 
   logic [NUM_CHAINS-1:0] adc_valid;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i;
@@ -100,7 +101,8 @@ module tb_agc_det;
       .lost_det      (lost_det),
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
-      .tail_active   (tail_active)
+      .tail_active   (tail_active),
+      .air_quiet     (air_quiet)
   );
 
   dvr_watchdog #(.DEFAULT_CYCLES(WATCHDOG_CYCLES)) watchdog (.clk(clk));

@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H13). `make synth`, `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on this tree, and `make pnr` laid out the window unit, the FD buffer, the deinterleaver, the demapper and packet control on it. `make offsets` has no figure from this tree.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H14). `make synth`, `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on this tree, and `make pnr` laid out the window unit, the FD buffer, the deinterleaver, the demapper and packet control on it. `make offsets` has no figure from this tree.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -143,12 +143,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 128, 91 and 73 against 144, 115 and 89, and cause 1 in cases 3 and 5). In cases 4 and 6 the late plateau does not qualify, so the packet is not detected again and the next packet is compared against its missing record.
 - `top_e2e.tail_meet_large`: a fault of the case's expectation, as in `top_e2e.late_chain_mask_large`. The mask write 119 to 122 samples into the packet restarts the search, the design detects the packet again after its short training and its acquisition times out (cause 1), while the expected record is the model's, which starts at the write without the 16 sets that the detector ignores after a restart and decodes the packet. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws. Started 24 sets after the write (the restart's 16 ignored sets and 8 products), the model misses the packet and times out on a later plateau on noise, with another RSSI, gain and CFO, so that is not the fix either.
 - `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, in all four of its draws.
-- `top_e2e.dc_unfollowed_small`: in cases 0 to 3 (header CRC failure and MCS 9, enabled 3 and 11 samples before the packet) a cause-1 record with the strongest RSSI 7 to 11 dB over the noise and GAIN 97 to 101 comes 93 sets after the body's end, and in case 5 (short training alone, enabled 11 samples before it) one comes at its acquisition timeout, 328 sets after the training. In each case the fast start after the enable ran over the packet's short training, and the detection rewound the estimates to a snapshot that holds it (Microarchitecture, Top-level connections).
-- `top_e2e.dc_unfollowed_large`: as `top_e2e.dc_unfollowed_small` in cases 0 to 3 (strongest RSSI 7 to 14 dB over the noise, GAIN 94 to 101), while both short trainings alone pass. In case 3 the body of the MCS 9 packet also qualifies a plateau of 8 sets 709 samples after the packet's start, which gives a cause-1 record at the packet's own RSSI where the model finds none.
-- `top_e2e.dc_unfollowed_plateau_small`: a cause-1 record 352 to 391 sets after each short training alone (cases 0 to 3), at or just after its acquisition timeout, and 117 sets after the body's end of the header CRC failure and of the MCS 9 header (cases 5 and 6), with the strongest RSSI 5 to 13 dB over the noise.
-- `top_e2e.dc_unfollowed_plateau_large`: as `top_e2e.dc_unfollowed_plateau_small`, 346 to 379 sets after the short trainings of cases 0 to 3 (case 0 gives a second record 618 sets after the first) and 117 sets after the bodies of cases 5 and 6.
-- `top_e2e.dc_interferer_unfollowed_small`: a cause-1 record 117 sets after the body's end of the header CRC failures 0 and 32 samples after the burst and of the MCS 9 header 24 samples after it (cases 0, 2 and 5), and 320 sets after a short training alone 16 samples after the burst (case 14).
-- `top_e2e.dc_interferer_unfollowed_large`: a cause-1 record 117 sets after the body's end of every header packet 8 to 48 samples after the burst (cases 1 to 6). The short trainings alone pass.
+- `top_e2e.dc_unfollowed_large`: in case 3 (an MCS 9 header, enabled 11 samples before the packet) a plateau of 8 sets qualifies on the packet's own body 709 samples after its start, after the close and the return to the search gain, on the partial sums of the correlator's refill, and gives a cause-1 record at the packet's RSSI (-23 to -27 dBFS, GAIN 67) where the model, which has no search AGC, finds none. It is the refill weakness listed below for `DET.PLATEAU` 16, more frequent with a plateau of 8. The five other cases, and the other runs of the DC scenarios, give each packet's own record and nothing after it.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
