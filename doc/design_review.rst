@@ -1411,8 +1411,9 @@ too. All of them are part of the test suite.
        ``top_e2e.dc_interferer_unfollowed``, assertions ``relearn_on_change`` and
        ``relearn_after_packet`` (``dvr_rx_chk``), ``quiet_under_packet`` and
        ``quiet_cleared_at_take`` (detector checker)
-     - fixed. All six runs fail on the old RTL, 4 to 6 of 6 and 6 of 7 cases in the first two
-       and 4 and 6 of 16 in the third. Five pass, and ``dc_unfollowed_large`` passes except
+     - fixed. All six runs fail on the old RTL, in 5 (small) and 4 (large) of 6 cases of
+       ``dc_unfollowed``, 6 of 7 of ``dc_unfollowed_plateau`` and 4 and 6 of 16 of
+       ``dc_interferer_unfollowed``. Five pass, and ``dc_unfollowed_large`` passes except
        case 3, a plateau of 8 sets on the body's partial sums after the close's return to
        the search gain (README, Known issues)
 
