@@ -1397,6 +1397,227 @@ def dc_interferer_unfollowed(chains, streams):
     return entries
 
 
+# Leads of the enabling write or the end of reset, and gaps after a body or a
+# burst, of the dc_after_ cases
+AFTER_LEADS = (3, 20)
+AFTER_BODY_GAPS = (24, 48)
+AFTER_BURST_GAPS = (0, 24)
+# Samples from the disabling write to the enable while the packet's body is
+# still on air, and from the packet's end to the enable of a late draw
+REENABLE_SAMPLES = 100
+REENABLE_LATE = 20
+CHAIN_1_OFF = 2 << cases.CTRL_CHAIN_MASK_LSB
+
+# Ends of the dc_after_ packets: case, settings and the causes the model must give.
+# The timeout is a short training alone, the disabled packet is a single one closed
+# by writes, and the preempting packet outlasts the one it preempts.
+ENDINGS = {
+    "crc": ("hdr_crc_fail", ["follow=0"], [cases.CAUSE_HDR_CRC]),
+    "unsupported": ("unsupported", ["kind=mcs", "follow=0"], [cases.CAUSE_UNSUPPORTED]),
+    "timeout": ("signal_loss", [f"lost_at={phy.STF_LEN}", "follow=0"], [cases.CAUSE_ACQ_TIMEOUT]),
+    "loss": ("signal_loss", ["follow=0"], [cases.CAUSE_SIGNAL_LOST]),
+    "disable": ("single", [], None),
+    "preempt": ("preempt", ["rise=10", "first_length=80", "length=300"],
+                [cases.CAUSE_PREEMPTED, cases.CAUSE_NONE]),
+}
+
+
+# Ways of learning a signal ahead of the packet. Each changes the case and returns
+# the input sample from which the model runs.
+def learned_by_enable(lead, start_ctrl):
+    """The CTRL writes of start_ctrl, then every chain enabled lead samples before the packet."""
+    def learn(case):
+        case.registers = with_ctrl(case, *start_ctrl(case))
+        at = case.sent[0].start - lead
+        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
+        return at
+
+    return learn
+
+
+def learned_by_reset(lead, cycles=RESET_CYCLES):
+    def learn(case):
+        enabled = case.sent[0].start - lead
+        case.writes = [("reset", enabled - -(-(cycles + 3) // CYCLES_PER_SAMPLE), cycles)]
+        return enabled
+
+    return learn
+
+
+def learned_by_body(gap, seed):
+    """Another packet's data without its preamble, ending gap samples before the packet."""
+    def learn(case):
+        chains = case.samples.shape[0]
+        other = cases.build("single", seed, ["mcs=2", "length=300", f"level={UNFOLLOWED_LEVEL}",
+                                             "snr=90", "channel=flat", "gap=0", f"n_rx={chains}"])
+        data = other.sent[0].info.offsets["data"]
+        first, end = unfollowed_end(case, gap)
+        case.samples[:, first:end] += other.samples[:, data:data + UNFOLLOWED_SETS]
+        return 0
+
+    return learn
+
+
+def learned_by_burst(gap, seed, flips=0):
+    """Wideband noise ending gap samples before the packet, with the CTRL bits of flips
+    toggled BURST_WRITE sets into it and written back FLIP_SETS later."""
+    def learn(case):
+        first, end = unfollowed_end(case, gap)
+        rng = np.random.default_rng(seed)
+        power = channel.db_to_power(UNFOLLOWED_LEVEL)
+        case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
+        if not flips:
+            return 0
+        ctrl = ctrl_of(case.chain_mask)
+        write = first + BURST_WRITE
+        case.writes = [(write, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
+                       (write + FLIP_SETS, cases.CTRL_ADDRESS, ctrl, -1)]
+        return write + FLIP_SETS
+
+    return learn
+
+
+def ended(learn, causes):
+    """adjust function for the dc_after_ cases: the records of the model run from the
+    sample that learn returns, which must be causes alone."""
+    def adjust(case, expected):
+        later = cases.expected_from_sample(case, learn(case), candidates=True)
+        cases.check_decoded(case, later, causes)
+        expected[:] = later
+
+    return adjust
+
+
+def shifted(record, offset):
+    """record with its samples moved by offset, for a model run on part of the capture."""
+    record.start += offset
+    if record.air is not None:
+        record.air = (record.air[0] + offset, record.air[1] + offset)
+    for other in record.alternates:
+        shifted(other, offset)
+    return record
+
+
+def disabled_after(learn, late, symbols=4):
+    """adjust function for the dc_after_ cases: CTRL.ENABLE cleared 47 samples into the
+    packet's data symbol symbols and set again REENABLE_SAMPLES later, or REENABLE_LATE
+    samples after the packet's end when late.
+
+    The record is the model's closed at the write, with the model run from the sample
+    that learn returns, and the model must give nothing from the enable on.
+    """
+    def adjust(case, expected):
+        from dataclasses import replace as copy_case
+        first = learn(case)
+        packet = case.sent[0]
+        write = packet.start + packet.info.offsets["data"] + symbols * phy.SYM_LONG + 47
+        enable = write + REENABLE_SAMPLES
+        if late:
+            enable = packet.start + packet.info.n_samples + REENABLE_LATE
+
+        # The model sees the capture from the first sample on
+        later = copy_case(case, samples=case.samples[:, first:], writes=[],
+                          sent=[copy_case(s, start=s.start - first) for s in case.sent])
+        close = write + 1 - first
+        record, events = cases.closed_first(later, close, cases.CAUSE_DISABLED)
+        if events.get("sinr") is None or events["sinr"] >= close:
+            raise ValueError(f"the close at sample {write + 1} comes before the stream SINR")
+        near = [t + first for t in events["windows"] + events["reports"]
+                if abs(close - t) < DISABLE_MARGIN]
+        if near:
+            raise ValueError(f"the close at sample {write + 1} lies within {DISABLE_MARGIN} "
+                             f"samples of the events at {near}")
+        again = cases.expected_from_sample(case, enable, candidates=True)
+        if again:
+            raise ValueError(f"the model gives {[e.result for e in again]} after the enable")
+
+        record.flush = "payload"
+        expected[:] = [shifted(record, first)]
+        ctrl = ctrl_of(case.chain_mask)
+        case.writes += [(write, cases.CTRL_ADDRESS, ctrl & ~cases.CTRL_ENABLE, -1),
+                        (enable, cases.CTRL_ADDRESS, ctrl, -1)]
+
+    return adjust
+
+
+def after_packet(seed, ending, learn, quiet=False, late=False):
+    """Entry of a dc_after_ case: the dc_packet packet, or the burst_packet one when
+    quiet, with the end that ending names."""
+    name, settings, causes = ENDINGS[ending]
+    level, snr, length = (UNFOLLOWED_LEVEL, 30, 100) if quiet else (DC_LEVEL, 40, 80)
+    adjust = disabled_after(learn, late) if causes is None else ended(learn, causes)
+    return dict(name=name, seed=seed, causes="model", adjust=adjust,
+                settings=["mcs=2", f"length={length}", f"snr={snr}", f"level={level}",
+                          "channel=flat", f"gap={DC_GAP}"] + settings)
+
+
+def after_matrix(seed, endings, learn_of, values, quiet=False):
+    """Entries of every end in endings with each of two values of the way of learning.
+    learn_of takes the value and a seed. A disabled packet is enabled again in its body
+    with the first value and after its end with the second."""
+    entries = []
+    for i, ending in enumerate(endings):
+        for j, value in enumerate(values):
+            draw = seed + 10 * i + j
+            entries.append(after_packet(draw, ending, learn_of(value, draw + 1000), quiet,
+                                        late=j == 1))
+    return entries
+
+
+def dc_after_enable(chains, streams):
+    # The fast start of dc_enable over the short training of a packet whose signal
+    # is lost, that is disabled or that is preempted. Nothing may follow its record.
+    def cleared(case):
+        return 0, ctrl_of(case.chain_mask, 0)
+
+    return after_matrix(9001, ("loss", "disable", "preempt"),
+                        lambda lead, _: learned_by_enable(lead, cleared), AFTER_LEADS)
+
+
+def dc_after_chain_enable(chains, streams):
+    # The fast start of the chains above chain 0 over the short training of a packet
+    # with every end of ENDINGS
+    def first(case):
+        return (ctrl_of(1),)
+
+    return after_matrix(9101, ENDINGS, lambda lead, _: learned_by_enable(lead, first),
+                        AFTER_LEADS)
+
+
+def dc_after_reset(chains, streams):
+    return after_matrix(9201, ENDINGS, lambda lead, _: learned_by_reset(lead), AFTER_LEADS)
+
+
+def dc_after_watch_clear(chains, streams):
+    # The seeds pass over a large-build draw where the model takes a plateau at the
+    # body's end, just ahead of the packet
+    return after_matrix(9307, ENDINGS, learned_by_body, AFTER_BODY_GAPS)
+
+
+def dc_after_interferer(chains, streams):
+    return after_matrix(9401, ("loss", "disable", "preempt"), learned_by_burst,
+                        AFTER_BURST_GAPS, quiet=True)
+
+
+def dc_after_narrow(chains, streams):
+    # The seeds pass over a small-build draw whose preempting packet fades to the first
+    # one's level on both chains
+    def learn(gap, seed):
+        return learned_by_burst(gap, seed, cases.CTRL_NARROW)
+
+    return after_matrix(9503, ENDINGS, learn, AFTER_BURST_GAPS, quiet=True)
+
+
+def dc_after_mask(chains, streams):
+    # The seeds pass over a small-build draw where the model, run from the enable in
+    # the disabled packet's body, detects the body's end. The tail rule keeps the
+    # design from that detection, which the model does not have.
+    def learn(gap, seed):
+        return learned_by_burst(gap, seed, CHAIN_1_OFF)
+
+    return after_matrix(9603, ENDINGS, learn, AFTER_BURST_GAPS, quiet=True)
+
+
 def mask_restarted(case, expected):
     """adjust function for tail_meet: the close at the mask write, then the records of
     the model run from that write on with the written chains, and from the write that
@@ -1519,6 +1740,13 @@ SCENARIOS = {
     "dc_unfollowed": dc_unfollowed,
     "dc_unfollowed_plateau": dc_unfollowed_plateau,
     "dc_interferer_unfollowed": dc_interferer_unfollowed,
+    "dc_after_enable": dc_after_enable,
+    "dc_after_chain_enable": dc_after_chain_enable,
+    "dc_after_reset": dc_after_reset,
+    "dc_after_watch_clear": dc_after_watch_clear,
+    "dc_after_interferer": dc_after_interferer,
+    "dc_after_narrow": dc_after_narrow,
+    "dc_after_mask": dc_after_mask,
     "tail_meet": tail_meet,
 }
 
