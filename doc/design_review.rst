@@ -1406,16 +1406,22 @@ too. All of them are part of the test suite.
        or with the packet's time on air or its tail, pulses ``dc_relearn``, so the estimates
        start again as a running mean on the quiet air whatever the snapshot held
        (Microarchitecture, Top-level connections; ``dvr_agc_det`` page, Quiet air; ``dvr_fe``
-       page, DC removal). A tail that no detection started relearns nothing.
+       page, DC removal). A tail that no detection started relearns nothing, and a disable
+       while the relearn is owed clears the estimates (``dc_forget``), so that the enable
+       starts them afresh.
      - ``top_e2e.dc_unfollowed``, ``top_e2e.dc_unfollowed_plateau``,
-       ``top_e2e.dc_interferer_unfollowed``, assertions ``relearn_on_change`` and
-       ``relearn_after_packet`` (``dvr_rx_chk``), ``quiet_under_packet`` and
-       ``quiet_cleared_at_take`` (detector checker)
+       ``top_e2e.dc_interferer_unfollowed``, the seven ``top_e2e.dc_after_`` scenarios,
+       assertions ``relearn_on_change`` and ``relearn_after_packet`` (``dvr_rx_chk``),
+       ``quiet_under_packet`` and ``quiet_cleared_at_take`` (detector checker),
+       ``a_forget_clears`` (front-end checker)
      - fixed. All six runs fail on the old RTL, in 5 (small) and 4 (large) of 6 cases of
        ``dc_unfollowed``, 6 of 7 of ``dc_unfollowed_plateau`` and 4 and 6 of 16 of
        ``dc_interferer_unfollowed``. Five pass, and ``dc_unfollowed_large`` passes except
        case 3, a plateau of 8 sets on the body's partial sums after the close's return to
-       the search gain (README, Known issues)
+       the search gain (README, Known issues). The ``dc_after_`` scenarios, which add signal
+       loss, disable and preemption to the ways of learning, failed in 27 of 144 cases on the
+       old RTL and pass, except two cases of ``dc_after_mask_large`` whose expectation has no
+       DC residual (README, Known issues)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

@@ -730,17 +730,20 @@ tail, and pulses ``dc_relearn`` when the hold that follows a rewind ends, by qui
 the packet's time on air or its tail, however the packet ended. The estimates then start
 again as a running mean on what follows, whatever they held, and a rewind to such a snapshot
 lasts only until its packet has gone. A tail that no detection started (a start of the
-search) leaves the estimates as they were.
+search) relearns nothing, and a disable while such a relearn is owed clears the estimates
+(``dc_forget``), so that the enable starts them afresh. The hold ends two cycles after the last
+cycle with a packet on air or a tail, because a close drops the packet from the air a cycle
+before its tail starts.
 
-An offset belongs to the capture at a given gain and not to the mode, so the estimates are
-kept across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable. They are
-cleared only at reset, while their chain is off and when the signal they learned from after a
-start has gone (Packet detection), and a cleared estimate starts as a running mean over its
-first 64 sets. The settled chains pause while another chain makes that start. Until every
-enabled chain has finished that start, the front end keeps ``dc_settled`` low in the raw
-interface, the estimates take no snapshot and no rewind, and ``dvr_agc_det`` does not search,
-because a static offset that is still being learned correlates at delay 16 as well as a short
-training does.
+An offset belongs to the capture at a given gain and not to the mode, so the estimates are kept
+across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable, unless the
+disable ends a packet whose detection rewound them (above). They are cleared only then, at
+reset, while their chain is off and when the signal they learned from after a start has gone
+(Packet detection), and a cleared estimate starts as a running mean over its first 64 sets. The
+settled chains pause while another chain makes that start. Until every enabled chain has
+finished that start, the front end keeps ``dc_settled`` low in the raw interface, the estimates
+take no snapshot and no rewind, and ``dvr_agc_det`` does not search, because a static offset
+that is still being learned correlates at delay 16 as well as a short training does.
 
 The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that

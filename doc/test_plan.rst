@@ -839,6 +839,46 @@ packet on both.
        learn the burst, and each packet gives only its own record
      - DC removal, packet's end
      - exists
+   * - ``dc_after_chain_enable``
+     - the ``dc_chain_enable`` packet with the other chains enabled 3 or 20 samples before
+       it, in six endings: a failed header CRC, MCS 9, its short training alone (cause 1),
+       its signal lost half way through the payload (cause 5), ``CTRL.ENABLE`` cleared 47
+       samples into data symbol 4 and set again 100 samples later in the body or 20 samples
+       after the packet, and a preemption half way through the payload by a 300-byte packet
+       10 dB stronger that outlasts it and decodes. Each gives exactly the model's records
+       (the disabled one closed at the write), and nothing may follow in the 2,600 samples
+       of noise after the packet
+     - DC removal, packet tail
+     - exists
+   * - ``dc_after_enable``
+     - the fast start of ``dc_enable`` 3 or 20 samples before the packet, with the signal
+       loss, disable and preemption endings of ``dc_after_chain_enable``
+     - DC removal, packet tail
+     - exists
+   * - ``dc_after_reset``
+     - the endings of ``dc_after_chain_enable`` with ``rst_n`` low for 8 cycles so that the
+       configuration enables the receiver 3 or 20 samples before the packet
+     - DC removal, packet tail
+     - exists
+   * - ``dc_after_watch_clear``
+     - the endings of ``dc_after_chain_enable`` after the body of ``dc_watch_clear``, which
+       ends 24 or 48 samples before the packet
+     - DC removal, packet tail
+     - exists
+   * - ``dc_after_interferer``
+     - the burst of ``dc_interferer`` ending 0 or 24 samples before its 100-byte packet at
+       -34 dBFS, with the signal loss, disable and preemption endings
+     - DC removal, packet tail
+     - exists
+   * - ``dc_after_narrow``
+     - the endings of ``dc_after_chain_enable`` for the ``dc_after_interferer`` packet, with
+       ``CTRL.NARROW`` set for 200 of the burst's sets as in ``dc_narrow``
+     - DC removal, packet tail
+     - exists
+   * - ``dc_after_mask``
+     - as ``dc_after_narrow`` with chain 1 switched off for the 200 sets instead
+     - DC removal, packet tail
+     - exists
    * - ``tail_meet``
      - every chain on, then all but the last one dropped from ``CTRL.CHAIN_MASK`` 119 to 122
        samples into a 20- to 56-byte MCS 3 packet at 32 dB over a flat channel, on draws
@@ -895,13 +935,22 @@ are budgets rather than exact figures, so no stimulus closes a packet within 25 
 the header or SINR limit. The nearest is the 150-sample arrival of ``preempt_estimate`` in
 the large build, whose close comes 29 samples before the SINR.
 
-The top-level case that fails on the design fails for this reason:
+The top-level cases that fail on the design fail for these reasons:
 
 - ``saturation_narrow`` (small build): the packet 50 dB over the target clips through three
   saturation steps and is detected late in its short training, and its record SCO is -29
   where the model gives 6. The model, which has no search AGC, detects it early, and with its
   own detection moved as late it gives 14 to 37, so the record SCO of this 17-symbol packet
   follows where the detection falls.
+- ``dc_unfollowed`` (large build) case 3: a plateau of 8 sets on the partial sums of the
+  correlator's refill after the close's return to the search gain qualifies in the MCS 9
+  packet's own body, which the model, without a search AGC, does not have.
+- ``dc_after_mask`` (large build) cases 1 and 5: the DC residual that the rewound snapshot
+  holds after the burst stays in the packet, which the model has no DC to show. In case 1
+  chain 2, 25 dB under the packet's mean level, reads RSSI -56 where the model gives -59. In
+  case 5, a short training alone, the residual keeps the correlation up until quiet air ends
+  the hold 69 sets after the detection, so the falling edge comes late and the coarse sum
+  holds the residual, and the record's CFO is -2016 where the model gives 633.
 
 Record SCO against the true offset
 ----------------------------------

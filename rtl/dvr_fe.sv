@@ -28,6 +28,7 @@ module dvr_fe
     input  logic                     dc_rewind,
     input  logic                     dc_relearn,
     input  logic                     dc_raise,
+    input  logic                     dc_forget,
     input  logic signed [FREQ_W-1:0] nco_freq,
     input  logic                     nco_jump_valid,
     input  logic signed [FREQ_W-1:0] nco_jump,
@@ -94,7 +95,7 @@ module dvr_fe
   assign restart = !rst_n || !cfg_enable || cfg_chain_mask == '0
       || cfg_narrow != narrow_last || cfg_chain_mask != mask_last;
 
-  assign dc_clear = ~cfg_chain_mask;
+  assign dc_clear = ~cfg_chain_mask | {NUM_CHAINS{dc_forget}};
 
   // Set capture
   dvr_fe_strobe #(

@@ -155,24 +155,25 @@ module dvr_rx
   logic [NUM_CHAINS-1:0]    sat_inc;
   logic                     drop_inc;
 
-  // DC estimates are held while a packet is on air or in its tail, and for
-  // the transceiver's settling time after every gain change and after the
-  // packet, so that neither a gain step nor the packet enters them. The hold
-  // ends early once the air is quiet under the packet's level. Every detection
-  // rewinds them to their older snapshot. They learn at whatever gain the
-  // search holds, and every gain change makes them learn afresh, because an
-  // estimate's noise scales with the signal at the gain it was learned at.
-  // Kept across a step down, it would stand far above the signal and the
-  // detector would take it for a plateau. The end of the hold after a rewind
-  // makes them learn afresh too, however the packet ended, because the
-  // snapshot may hold a signal that nobody followed, an interferer or the
-  // short training that a fast start ran over.
+  // DC estimates are held while a packet is on air or in its tail, and for the
+  // transceiver's settling time after every gain change and after the packet, so
+  // that neither a gain step nor the packet enters them. The hold ends early
+  // once the air is quiet. Every detection rewinds them to their older snapshot.
+  // They learn at whatever gain the search holds, and every gain change makes
+  // them learn afresh, because an estimate's noise scales with the signal at the
+  // gain it was learned at. Kept across a step down, it would stand far above
+  // the signal and the detector would take it for a plateau. The end of the hold
+  // after a rewind makes them learn afresh too, however the packet ended,
+  // because the snapshot may hold a signal that nobody followed, an interferer
+  // or the short training that a fast start ran over. A disable with such a
+  // relearn owed clears them instead, because the search after the enable starts
+  // with a tail of an unknown packet, which would hold them as they are.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
-  logic                busy_before;
   logic                packet_busy;
   logic                dc_busy;
+  logic [1:0]          busy_before;
   logic                hold_end;
   logic                rewound;
   logic                air_left;
@@ -185,27 +186,31 @@ module dvr_rx
   logic                dc_rewind;
   logic                dc_relearn;
   logic                dc_raise;
+  logic                dc_forget;
   logic                dc_hold;
 
+  // A close drops the packet from the air a cycle before its tail starts, so
+  // a hold ends only after two cycles without one
   assign packet_busy = stat.on_air || tail_active;
   assign dc_busy = packet_busy && !air_quiet;
-  assign hold_end = busy_before && !dc_busy;
+  assign hold_end = busy_before[1] && !busy_before[0] && !dc_busy;
   assign gain_change = rf_gain != gain_before;
   assign settle_start = gain_change || hold_end && !packet_busy;
   assign dc_rewind = det_valid || lost_det;
   assign dc_relearn = gain_change || hold_end && rewound;
   assign dc_raise = rf_gain > gain_before;
-  assign dc_hold = dc_busy || dc_relearn || settle_start || dc_settle != '0;
+  assign dc_forget = rewound && !cfg.enable;
+  assign dc_hold = dc_busy || busy_before[0] || dc_relearn || settle_start || dc_settle != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_before <= GAIN_RESET;
-      busy_before <= 1'b0;
+      busy_before <= '0;
       rewound <= 1'b0;
       dc_settle <= '0;
     end else begin
       gain_before <= rf_gain;
-      busy_before <= dc_busy;
+      busy_before <= {busy_before[0], dc_busy};
       if (dc_rewind) rewound <= 1'b1;
       else if (hold_end) rewound <= 1'b0;
       if (settle_start) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
@@ -250,6 +255,7 @@ module dvr_rx
       .dc_rewind     (dc_rewind),
       .dc_relearn    (dc_relearn),
       .dc_raise      (dc_raise),
+      .dc_forget     (dc_forget),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),

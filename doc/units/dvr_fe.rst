@@ -52,6 +52,9 @@ Ports
      - in
      - High with a ``dc_relearn`` pulse whose change raised the gain, keeps the level watch's
        peak
+   * - ``dc_forget``
+     - in
+     - 1 clears every DC estimate and its snapshots, as for a chain that is not enabled
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
@@ -149,14 +152,14 @@ when ``dc_hold`` is high in its DC stage cycle (t+2 of its reference strobe), bu
 estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decimator in both
 modes.
 
-An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates
-are kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable. A
-chain's estimate and snapshots are cleared to 0 at reset, while the chain is not enabled and
-by the level watch described below. A chain that is enabled again therefore starts from 0,
-and the other chains keep their estimates. We keep them across ``cfg_enable`` too, because a fast start that runs while a packet
-arrives learns the packet's short training as offset (a part period of it has a mean of about
-an eighth of its amplitude over 64 sets), and the detector then takes the residual for a
-plateau.
+An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates are
+kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable. A chain's
+estimate and snapshots are cleared to 0 at reset, while the chain is not enabled, while
+``dc_forget`` is high and by the level watch described below. A chain that is enabled again
+therefore starts from 0, and the other chains keep their estimates. We keep them across
+``cfg_enable`` too, because a fast start that runs while a packet arrives learns the packet's
+short training as offset (a part period of it has a mean of about an eighth of its amplitude
+over 64 sets), and the detector then takes the residual for a plateau.
 
 Every cleared estimate starts with a fast start, and a ``dc_relearn`` pulse starts one as
 well. The unheld sets from there are counted from k = 0 per chain, and set k updates A with
@@ -225,28 +228,32 @@ The receiver pulses ``dc_rewind`` with every detection. A false detection on noi
 to an estimate that is just as good, and a preempting detection finds both snapshots equal
 to the value restored at the first detection, because they do not move during the hold.
 
-A snapshot holds whatever the estimate learned before it, and that may be a signal that
-nobody followed. A fast start that runs over a packet's short training (the packet arrives
-within 64 sets of an enable, a chain enable, a clear by the level watch or the end of a
-reset) ends with both snapshots at the estimate it learned there, and an estimate that has
-learned an interferer carries it in every snapshot until the level watch clears it. A
-detection soon after rewinds to such a value. A fast start that begins 3 sets before a 40 dB
-packet ends 3 to 6 LSB from the estimate that noise alone gives. The packet is decoded with
-it, since the residual lands on the unused DC subcarrier, but held on into the search after
-the packet or its tail, the residual would qualify a plateau there, about 75 sets after the
-packet's end with the reset ``DET`` fields. So the receiver ends the hold once the air under
-the packet or its tail is quiet (``air_quiet`` from ``dvr_agc_det``), and pulses
-``dc_relearn`` when the hold that follows a rewind ends, by quiet air or with the packet's
-time on air and any tail of it, however the packet ended. The estimates then start again as
-a running mean, whatever they held before, after the settling hold where the hold ended with
-the packet or its tail and at once on quiet air. The snapshots keep their values until the next
-marks, so a detection within two snapshot periods of such a relearn can still rewind to the
-old value, and the end of that packet relearns again.
+A snapshot holds whatever the estimate learned before it, and that may be a signal that nobody
+followed. A fast start that runs over a packet's short training (the packet arrives within 64
+sets of an enable, a chain enable, a clear by the level watch or the end of a reset) ends with
+both snapshots at the estimate it learned there, and an estimate that has learned an interferer
+carries it in every snapshot until the level watch clears it. A detection soon after rewinds to
+such a value. A fast start that begins 3 sets before a 40 dB packet ends 3 to 6 LSB from the
+estimate that noise alone gives. The packet is decoded with it, since the residual lands on the
+unused DC subcarrier, but held on into the search after the packet or its tail, the residual
+would qualify a plateau there, about 75 sets after the packet's end with the reset ``DET``
+fields. So the receiver ends the hold once the air under the packet or its tail is quiet
+(``air_quiet`` from ``dvr_agc_det``), and pulses ``dc_relearn`` when the hold that follows a
+rewind ends, by quiet air or with the packet's time on air and any tail of it, however the
+packet ended. The estimates then start again as a running mean, whatever they held before,
+after the settling hold where the hold ended with the packet or its tail and at once on quiet
+air. The snapshots keep their values until the next marks, so a detection within two snapshot
+periods of such a relearn can still rewind to the old value, and the end of that packet
+relearns again. A disable while such a relearn is owed (the rewound packet on air or in its
+tail) clears the estimates instead (``dc_forget``), because the search after the enable starts
+with a tail of an unknown packet, which would hold the rewound value as it is. The enable then
+starts every chain with a fast start, as after a reset.
 
 The receiver also holds the estimates while ``dvr_agc_det`` reports the tail of a packet that
-timed out or was closed early, until the air under it is quiet. Between packets they learn at whatever gain the AGC holds, and
-the receiver pulses ``dc_relearn`` with every change of ``rf_gain``, in the first cycle of
-the settling hold that follows it, and when the hold after a rewind ends (above).
+timed out or was closed early, until the air under it is quiet. Between packets they learn at
+whatever gain the AGC holds, and the receiver pulses ``dc_relearn`` with every change of
+``rf_gain``, in the first cycle of the settling hold that follows it, and when the hold after a
+rewind ends (above).
 
 The relearn is needed because the estimator's own noise is the input noise divided by 16
 (K = 7), so an estimate carries noise on the scale of the gain it was learned at. After a
@@ -480,8 +487,8 @@ checks the clip flag of every raw set and the counter strobes and measures the f
 from the RTL outputs. The runs cover
 the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
 spacing, repeat placement, the slip handshake, the counter strobes, the derotation
-schedule, that ``dc_rewind`` comes only with ``dc_settled`` and that ``dc_raise`` comes only
-with ``dc_relearn``. Run it with
+schedule, that ``dc_rewind`` comes only with ``dc_settled``, that ``dc_raise`` comes only
+with ``dc_relearn`` and that ``dc_forget`` clears the unit (``a_forget_clears``). Run it with
 ``python3 dv/run_tests.py fe``.
 
 .. list-table::

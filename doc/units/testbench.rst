@@ -480,10 +480,10 @@ stops the simulation.
      - ``pready`` equal to ``rst_n``, ``pslverr`` only in an access phase, ``prdata`` 0 outside
        a read access phase and on a failed read
    * - DC relearn
-     - the internal ``dc_relearn`` only with a change of ``rf_gain`` or when the hold of the
-       DC estimates for a packet on air or its tail (until ``air_quiet``) ends after a detection
-       or a lost detection, and with every such end (``relearn_on_change``,
-       ``relearn_after_packet``)
+     - after a detection or a lost detection, the internal ``dc_relearn`` by the second cycle
+       with neither a packet on air nor a tail, or earlier on ``air_quiet``
+       (``relearn_after_packet``), and otherwise only with a change of ``rf_gain``
+       (``relearn_on_change``)
 
 Note that X checks only bite in a four-state simulator. Verilator is two-state and replaces X
 by random values, so there the reset values are what catches a missing reset.

@@ -20,6 +20,7 @@ module dvr_fe_chk
     input logic                  dc_rewind,
     input logic                  dc_relearn,
     input logic                  dc_raise,
+    input logic                  dc_forget,
     input logic                  dc_settled
 );
 
@@ -80,6 +81,10 @@ module dvr_fe_chk
   a_raise_relearn :
   assert property (@(posedge clk) disable iff (!rst_n) dc_raise |-> dc_relearn);
 
+  // A forget clears every estimate, so the unit is not settled two cycles later
+  a_forget_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_forget |-> ##2 !dc_settled);
+
   // Known control outputs
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -107,6 +112,7 @@ bind dvr_fe dvr_fe_chk #(
     .dc_rewind     (dc_rewind),
     .dc_relearn    (dc_relearn),
     .dc_raise      (dc_raise),
+    .dc_forget     (dc_forget),
     .dc_settled    (raw_out.dc_settled)
 );
 

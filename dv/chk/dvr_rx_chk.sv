@@ -67,30 +67,31 @@ module dvr_rx_chk
   assert property (@(posedge clk) !rst_n |=> rf_gain == GAIN_W'(RESET_GAIN))
   else fail($sformatf("rf_gain %0d after a reset cycle", rf_gain));
 
-  // The DC estimates relearn on a change of the gain, which rests at its
-  // reset value through a reset, and when the hold of a detected packet ends
-  // (on air or in its tail, however it ended, or on quiet air under it), and
-  // at no other time
-  logic hold_before;
-  logic detected;
-  wire  holding = (on_air || tail_active) && !air_quiet;
-  wire  hold_ended = hold_before && !holding;
+  // A rewind owes the DC estimates a relearn, which must come by the second
+  // cycle with neither a packet on air nor a tail, or earlier on quiet air,
+  // and a relearn for a gain change under the packet does not pay it.
+  // Otherwise they relearn only on a change of the gain, which rests at its
+  // reset value through a reset.
+  logic owed;
+  logic idle_before;
+  wire  idle = !(on_air || tail_active);
 
   always_ff @(posedge clk) begin
-    hold_before <= rst_n && holding;
-    if (!rst_n) detected <= 1'b0;
-    else if (rewind) detected <= 1'b1;
-    else if (hold_ended) detected <= 1'b0;
+    idle_before <= idle;
+    if (!rst_n) owed <= 1'b0;
+    else if (rewind) owed <= 1'b1;
+    else if (dc_relearn && (air_quiet || idle && idle_before)) owed <= 1'b0;
   end
 
   relearn_on_change :
   assert property (@(posedge clk)
-      reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain) || hold_ended && detected)
-  else fail($sformatf("dc_relearn with rf_gain %0d unchanged and no packet ended", rf_gain));
+      reset_seen && rst_n && dc_relearn |-> rf_gain != $past(rf_gain) || owed)
+  else fail($sformatf("dc_relearn with rf_gain %0d unchanged and no rewind before it", rf_gain));
 
   relearn_after_packet :
-  assert property (@(posedge clk) reset_seen && rst_n && hold_ended && detected |-> dc_relearn)
-  else fail("the hold of a detected packet ended without a relearn");
+  assert property (@(posedge clk) reset_seen && rst_n && owed && !rewind && idle && idle_before
+      |-> dc_relearn)
+  else fail("a rewound packet and its tail ended without a relearn");
 
   // Known outputs
   known_controls :

@@ -60,6 +60,7 @@ module tb_fe;
       .dc_rewind     (dc_rewind),
       .dc_relearn    (dc_relearn),
       .dc_raise      (dc_raise),
+      .dc_forget     (1'b0),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),

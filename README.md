@@ -144,6 +144,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.tail_meet_large`: a fault of the case's expectation, as in `top_e2e.late_chain_mask_large`. The mask write 119 to 122 samples into the packet restarts the search, the design detects the packet again after its short training and its acquisition times out (cause 1), while the expected record is the model's, which starts at the write without the 16 sets that the detector ignores after a restart and decodes the packet. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws. Started 24 sets after the write (the restart's 16 ignored sets and 8 products), the model misses the packet and times out on a later plateau on noise, with another RSSI, gain and CFO, so that is not the fix either.
 - `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, in all four of its draws.
 - `top_e2e.dc_unfollowed_large`: in case 3 (an MCS 9 header, enabled 11 samples before the packet) a plateau of 8 sets qualifies on the packet's own body 709 samples after its start, after the close and the return to the search gain, on the partial sums of the correlator's refill, and gives a cause-1 record at the packet's RSSI (-23 to -27 dBFS, GAIN 67) where the model, which has no search AGC, finds none. It is the refill weakness listed below for `DET.PLATEAU` 16, more frequent with a plateau of 8. The five other cases, and the other runs of the DC scenarios, give each packet's own record and nothing after it.
+- `top_e2e.dc_after_mask_large`: a fault of the case's expectation in cases 1 and 5, which has no DC residual. The burst with chain 1 off leaves a residual in the snapshot that the detection rewinds to, and it stays in the packet. In case 1 (header CRC failure) chain 2, 25 dB under the packet's mean level, reads RSSI -56 where the model gives -59. In case 5 (short training alone) the residual keeps the correlation up until quiet air ends the hold 69 sets after the detection, so the falling edge comes late, the coarse sum holds the residual and the record's CFO is -2016 Hz where the model gives 633 (tolerance 2.7 kHz). Nothing follows either packet.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
