@@ -775,16 +775,17 @@ def expected_from_sample(case, first, traceback_depth=None, candidates=False):
     later = replace(case, samples=case.samples[:, first:], sent=sent, writes=[])
     expected = expected_from_receiver(later, traceback_depth, candidates)
     for e in expected:
-        _shift(e, first)
+        shift_expected(e, first)
     return expected
 
 
-def _shift(e, first):
+def shift_expected(e, first):
+    """Move an expected record and its alternates by first input samples."""
     e.start += first
     if e.air is not None:
         e.air = (e.air[0] + first, e.air[1] + first)
     for other in e.alternates:
-        _shift(other, first)
+        shift_expected(other, first)
 
 
 def closed_first(case, close, cause, traceback_depth=None):

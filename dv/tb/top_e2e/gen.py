@@ -1083,6 +1083,7 @@ UNFOLLOWED_LEVEL = -34
 # and from there to the write that restores CTRL
 BURST_WRITE = 400
 FLIP_SETS = 200
+CHAIN_1_OFF = 2 << cases.CTRL_CHAIN_MASK_LSB
 
 
 def dc_packet(seed, adjust, level=DC_LEVEL, snr=40, length=80):
@@ -1118,52 +1119,101 @@ def decoded_from(case, expected, first):
 DC_LEADS = (3, 3, 3, 3, 10, 20, 30, 40)
 
 
-def enabled_before(lead, start_ctrl):
-    """adjust function for dc_enable and dc_chain_enable: CTRL holds the start_ctrl
-    writes, and CTRL with every chain enabled is written lead samples before the packet."""
-    def adjust(case, expected):
+def cleared_start(case):
+    """CTRL writes before the capture that leave no chain enabled, which clears the
+    estimates and the search floor as a reset does."""
+    return 0, ctrl_of(case.chain_mask, 0)
+
+
+def chain_0_start(case):
+    """CTRL write before the capture that enables chain 0 alone."""
+    return (ctrl_of(1),)
+
+
+# Ways of learning a signal ahead of the packet. Each changes the case and returns
+# the input sample from which the model runs.
+def learned_by_enable(lead, start_ctrl):
+    """The CTRL writes of start_ctrl, then every chain enabled lead samples before the packet."""
+    def learn(case):
         case.registers = with_ctrl(case, *start_ctrl(case))
         at = case.sent[0].start - lead
         case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
-        decoded_from(case, expected, at)
+        return at
+
+    return learn
+
+
+def learned_by_reset(lead, cycles=RESET_CYCLES):
+    """rst_n low for cycles, so that the configuration written after it enables the
+    receiver lead samples before the packet."""
+    def learn(case):
+        enabled = case.sent[0].start - lead
+        case.writes = [("reset", enabled - -(-(cycles + 3) // CYCLES_PER_SAMPLE), cycles)]
+        return enabled
+
+    return learn
+
+
+def learned_by_body(gap, seed):
+    """Another packet's data without its preamble, ending gap samples before the packet."""
+    def learn(case):
+        chains = case.samples.shape[0]
+        other = cases.build("single", seed, ["mcs=2", "length=300", f"level={UNFOLLOWED_LEVEL}",
+                                             "snr=90", "channel=flat", "gap=0", f"n_rx={chains}"])
+        data = other.sent[0].info.offsets["data"]
+        first, end = unfollowed_end(case, gap)
+        case.samples[:, first:end] += other.samples[:, data:data + UNFOLLOWED_SETS]
+        return 0
+
+    return learn
+
+
+def learned_by_burst(gap, seed, flips=0):
+    """Wideband noise ending gap samples before the packet, with the CTRL bits of flips
+    toggled BURST_WRITE sets into it and written back FLIP_SETS later."""
+    def learn(case):
+        first, end = unfollowed_end(case, gap)
+        rng = np.random.default_rng(seed)
+        power = channel.db_to_power(UNFOLLOWED_LEVEL)
+        case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
+        if not flips:
+            return 0
+        ctrl = ctrl_of(case.chain_mask)
+        write = first + BURST_WRITE
+        case.writes = [(write, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
+                       (write + FLIP_SETS, cases.CTRL_ADDRESS, ctrl, -1)]
+        return write + FLIP_SETS
+
+    return learn
+
+
+def decoded_after(learn):
+    """adjust function of the dc_ cases whose packet decodes: the way of learning, then
+    the model's records from the sample that it returns."""
+    def adjust(case, expected):
+        decoded_from(case, expected, learn(case))
 
     return adjust
 
 
 def dc_enable(chains, streams):
     # The fast start of the estimates after the enable runs over the packet's short
-    # training. No chain enabled first clears the estimates and the search floor, as a
-    # reset does.
-    def cleared(case):
-        return 0, ctrl_of(case.chain_mask, 0)
-
-    return [dc_packet(7001 + i, enabled_before(lead, cleared)) for i, lead in enumerate(DC_LEADS)]
+    # training
+    return [dc_packet(7001 + i, decoded_after(learned_by_enable(lead, cleared_start)))
+            for i, lead in enumerate(DC_LEADS)]
 
 
 def dc_chain_enable(chains, streams):
     # Chain 0 alone searches, and the chains above it make their fast start over the
     # packet's short training
-    def first(case):
-        return (ctrl_of(1),)
-
-    return [dc_packet(7101 + i, enabled_before(lead, first)) for i, lead in enumerate(DC_LEADS)]
-
-
-def reset_before(lead, cycles=RESET_CYCLES):
-    """adjust function for dc_reset: rst_n low for cycles, so that the configuration
-    written after it enables the receiver lead samples before the packet."""
-    def adjust(case, expected):
-        enabled = case.sent[0].start - lead
-        sample = enabled - -(-(cycles + 3) // CYCLES_PER_SAMPLE)
-        case.writes = [("reset", sample, cycles)]
-        decoded_from(case, expected, enabled)
-
-    return adjust
+    return [dc_packet(7101 + i, decoded_after(learned_by_enable(lead, chain_0_start)))
+            for i, lead in enumerate(DC_LEADS)]
 
 
 def dc_reset(chains, streams):
     # The fast start after a reset runs over the packet's short training
-    return [dc_packet(7201 + i, reset_before(lead)) for i, lead in enumerate(DC_LEADS)]
+    return [dc_packet(7201 + i, decoded_after(learned_by_reset(lead)))
+            for i, lead in enumerate(DC_LEADS)]
 
 
 def unfollowed_end(case, gap):
@@ -1172,73 +1222,31 @@ def unfollowed_end(case, gap):
     return end - UNFOLLOWED_SETS, end
 
 
-def body_before(gap, seed):
-    """adjust function for dc_watch_clear: the data of another packet, without its
-    preamble, ending gap samples before the packet."""
-    def adjust(case, expected):
-        chains = case.samples.shape[0]
-        other = cases.build("single", seed, ["mcs=2", "length=300", f"level={UNFOLLOWED_LEVEL}",
-                                             "snr=90", "channel=flat", "gap=0", f"n_rx={chains}"])
-        data = other.sent[0].info.offsets["data"]
-        first, end = unfollowed_end(case, gap)
-        case.samples[:, first:end] += other.samples[:, data:data + UNFOLLOWED_SETS]
-        decoded_from(case, expected, 0)
-
-    return adjust
-
-
 def dc_watch_clear(chains, streams):
     # A body whose preamble was missed ends 16 to 76 sets before a packet 10 dB
     # stronger. The level watch clears the estimates after the body, and their fast
     # start runs over the packet's short training.
-    return [dc_packet(7601 + i, body_before(gap, 8601 + i))
+    return [dc_packet(7601 + i, decoded_after(learned_by_body(gap, 8601 + i)))
             for i, gap in enumerate(range(16, 77))]
-
-
-def add_burst(case, gap, seed):
-    """Add the wideband noise of the burst cases, ending gap samples before the packet,
-    and return its first sample."""
-    first, end = unfollowed_end(case, gap)
-    rng = np.random.default_rng(seed)
-    power = channel.db_to_power(UNFOLLOWED_LEVEL)
-    case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
-    return first
-
-
-def burst_before(gap, seed, flips=0):
-    """adjust function for the burst cases: wideband noise on every chain ending gap
-    samples before the packet. The CTRL bits of flips are toggled BURST_WRITE sets
-    into the burst and written back FLIP_SETS later."""
-    def adjust(case, expected):
-        first = add_burst(case, gap, seed)
-        if not flips:
-            decoded_from(case, expected, 0)
-            return
-        ctrl = ctrl_of(case.chain_mask)
-        write = first + BURST_WRITE
-        case.writes = [(write, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
-                       (write + FLIP_SETS, cases.CTRL_ADDRESS, ctrl, -1)]
-        decoded_from(case, expected, write + FLIP_SETS)
-
-    return adjust
 
 
 def dc_interferer(chains, streams):
     # A noise burst that qualifies no plateau, then a packet 0 to 48 sets after it
-    return [burst_packet(7301 + i, burst_before(gap, 8301 + i))
+    return [burst_packet(7301 + i, decoded_after(learned_by_burst(gap, 8301 + i)))
             for i, gap in enumerate(range(0, 49, 4))]
 
 
 def dc_narrow(chains, streams):
     # The bursts of dc_interferer with narrow mode for 200 of their sets, so that the
     # search restarts over a signal that the estimates have learned
-    return [burst_packet(7401 + i, burst_before(gap, 8401 + i, cases.CTRL_NARROW))
+    return [burst_packet(7401 + i,
+                         decoded_after(learned_by_burst(gap, 8401 + i, cases.CTRL_NARROW)))
             for i, gap in enumerate(range(0, 49, 4))]
 
 
 def dc_mask(chains, streams):
     # The bursts of dc_interferer with chain 1 off for 200 of their sets
-    return [burst_packet(7501 + i, burst_before(gap, 8501 + i, 2 << cases.CTRL_CHAIN_MASK_LSB))
+    return [burst_packet(7501 + i, decoded_after(learned_by_burst(gap, 8501 + i, CHAIN_1_OFF)))
             for i, gap in enumerate(range(0, 49, 4))]
 
 
@@ -1336,10 +1344,7 @@ def unfollowed_enable(lead, plateau=None):
     def adjust(case, expected):
         if plateau is not None:
             with_plateau(case, plateau)
-        case.registers = with_ctrl(case, 0, ctrl_of(case.chain_mask, 0))
-        at = case.sent[0].start - lead
-        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
-        own_records_from(case, expected, at)
+        own_records_from(case, expected, learned_by_enable(lead, cleared_start)(case))
 
     return adjust
 
@@ -1375,8 +1380,7 @@ def burst_then_unfollowed(gap, seed):
     """adjust function for dc_interferer_unfollowed: the burst of dc_interferer, ending
     gap samples before the packet."""
     def adjust(case, expected):
-        add_burst(case, gap, seed)
-        own_records_from(case, expected, 0)
+        own_records_from(case, expected, learned_by_burst(gap, seed)(case))
 
     return adjust
 
@@ -1406,7 +1410,6 @@ AFTER_BURST_GAPS = (0, 24)
 # still on air, and from the packet's end to the enable of a late draw
 REENABLE_SAMPLES = 100
 REENABLE_LATE = 20
-CHAIN_1_OFF = 2 << cases.CTRL_CHAIN_MASK_LSB
 
 # Ends of the dc_after_ packets: case, settings and the causes the model must give.
 # The timeout is a short training alone, the disabled packet is a single one closed
@@ -1422,61 +1425,6 @@ ENDINGS = {
 }
 
 
-# Ways of learning a signal ahead of the packet. Each changes the case and returns
-# the input sample from which the model runs.
-def learned_by_enable(lead, start_ctrl):
-    """The CTRL writes of start_ctrl, then every chain enabled lead samples before the packet."""
-    def learn(case):
-        case.registers = with_ctrl(case, *start_ctrl(case))
-        at = case.sent[0].start - lead
-        case.writes = [(at, cases.CTRL_ADDRESS, ctrl_of(case.chain_mask), -1)]
-        return at
-
-    return learn
-
-
-def learned_by_reset(lead, cycles=RESET_CYCLES):
-    def learn(case):
-        enabled = case.sent[0].start - lead
-        case.writes = [("reset", enabled - -(-(cycles + 3) // CYCLES_PER_SAMPLE), cycles)]
-        return enabled
-
-    return learn
-
-
-def learned_by_body(gap, seed):
-    """Another packet's data without its preamble, ending gap samples before the packet."""
-    def learn(case):
-        chains = case.samples.shape[0]
-        other = cases.build("single", seed, ["mcs=2", "length=300", f"level={UNFOLLOWED_LEVEL}",
-                                             "snr=90", "channel=flat", "gap=0", f"n_rx={chains}"])
-        data = other.sent[0].info.offsets["data"]
-        first, end = unfollowed_end(case, gap)
-        case.samples[:, first:end] += other.samples[:, data:data + UNFOLLOWED_SETS]
-        return 0
-
-    return learn
-
-
-def learned_by_burst(gap, seed, flips=0):
-    """Wideband noise ending gap samples before the packet, with the CTRL bits of flips
-    toggled BURST_WRITE sets into it and written back FLIP_SETS later."""
-    def learn(case):
-        first, end = unfollowed_end(case, gap)
-        rng = np.random.default_rng(seed)
-        power = channel.db_to_power(UNFOLLOWED_LEVEL)
-        case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
-        if not flips:
-            return 0
-        ctrl = ctrl_of(case.chain_mask)
-        write = first + BURST_WRITE
-        case.writes = [(write, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
-                       (write + FLIP_SETS, cases.CTRL_ADDRESS, ctrl, -1)]
-        return write + FLIP_SETS
-
-    return learn
-
-
 def ended(learn, causes):
     """adjust function for the dc_after_ cases: the records of the model run from the
     sample that learn returns, which must be causes alone."""
@@ -1486,16 +1434,6 @@ def ended(learn, causes):
         expected[:] = later
 
     return adjust
-
-
-def shifted(record, offset):
-    """record with its samples moved by offset, for a model run on part of the capture."""
-    record.start += offset
-    if record.air is not None:
-        record.air = (record.air[0] + offset, record.air[1] + offset)
-    for other in record.alternates:
-        shifted(other, offset)
-    return record
 
 
 def disabled_after(learn, late, symbols=4):
@@ -1532,7 +1470,8 @@ def disabled_after(learn, late, symbols=4):
             raise ValueError(f"the model gives {[e.result for e in again]} after the enable")
 
         record.flush = "payload"
-        expected[:] = [shifted(record, first)]
+        cases.shift_expected(record, first)
+        expected[:] = [record]
         ctrl = ctrl_of(case.chain_mask)
         case.writes += [(write, cases.CTRL_ADDRESS, ctrl & ~cases.CTRL_ENABLE, -1),
                         (enable, cases.CTRL_ADDRESS, ctrl, -1)]
@@ -1567,20 +1506,14 @@ def after_matrix(seed, endings, learn_of, values, quiet=False):
 def dc_after_enable(chains, streams):
     # The fast start of dc_enable over the short training of a packet whose signal
     # is lost, that is disabled or that is preempted. Nothing may follow its record.
-    def cleared(case):
-        return 0, ctrl_of(case.chain_mask, 0)
-
     return after_matrix(9001, ("loss", "disable", "preempt"),
-                        lambda lead, _: learned_by_enable(lead, cleared), AFTER_LEADS)
+                        lambda lead, _: learned_by_enable(lead, cleared_start), AFTER_LEADS)
 
 
 def dc_after_chain_enable(chains, streams):
     # The fast start of the chains above chain 0 over the short training of a packet
     # with every end of ENDINGS
-    def first(case):
-        return (ctrl_of(1),)
-
-    return after_matrix(9101, ENDINGS, lambda lead, _: learned_by_enable(lead, first),
+    return after_matrix(9101, ENDINGS, lambda lead, _: learned_by_enable(lead, chain_0_start),
                         AFTER_LEADS)
 
 
