@@ -60,7 +60,7 @@ on any close except causes 1 and 4, ``air_done`` pulses for one cycle so that th
 re-arms and the AGC returns to the search gain. For cause 1 the detector already sees
 ``acq_timeout``, and for cause 4 the new packet is on air in the same cycle. ``air_left``
 pulses with ``air_done`` when the packet leaves, and not at a close, so that the detector
-starts no tail and the DC estimates learn afresh. ``acq_abort`` pulses with ``air_done``
+starts no tail. ``acq_abort`` pulses with ``air_done``
 when the packet closes before its fine boundary, so the sync unit stops searching.
 
 The fine boundary from ``dvr_sync`` goes out on ``boundary`` one cycle later with the tag of
