@@ -443,27 +443,36 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        cores
    * - ``dvr_fft_win``
      - ``NUM_CHAINS`` 4, ``CORE_ASPECT_RATIO`` 0.4
-     - Clean, on the final tree. 23,163 cells and 0.69 mm2 with its four macros in a 1.26 mm2
+     - Clean. 23,163 cells and 0.69 mm2 with its four macros in a 1.26 mm2
        core (55%), every net routed, no detailed-routing violation. Setup slack 5.63 / 8.44 ns
        and hold slack 0.02 / 0.03 ns. The flow's steps took 0.3 hours on four cores
    * - ``dvr_deint``
      - none (one per stream in both builds)
-     - Clean, on the final tree. 37,212 cells and 0.54 mm2 in a 0.79 mm2 core (68%), every net
+     - Clean. 37,212 cells and 0.54 mm2 in a 0.79 mm2 core (68%), every net
        routed, no detailed-routing violation. Setup slack 6.00 / 9.17 ns and hold slack
        0.46 / 0.19 ns. 0.7 hours
    * - ``dvr_demap``
      - none (one per stream in both builds)
-     - Clean, on the final tree. 17,679 cells and 0.17 mm2 in a 0.32 mm2 core (54%), every net
+     - Clean. 17,679 cells and 0.17 mm2 in a 0.32 mm2 core (54%), every net
        routed, no detailed-routing violation. Setup slack 5.87 / 8.94 ns and hold slack
        0.38 / 0.19 ns. 0.4 hours
    * - ``dvr_fdbuf``
      - ``NUM_CHAINS`` 4, ``CORE_ASPECT_RATIO`` 0.55
-     - Clean, on the final tree. 8,907 cells and 0.72 mm2 with its four macros in a 1.36 mm2
+     - Clean. 8,907 cells and 0.72 mm2 with its four macros in a 1.36 mm2
        core (53%), every net routed, no detailed-routing violation. Setup slack 3.88 / 9.03 ns
        and hold slack 0.04 / 0.04 ns. 0.3 hours
+   * - ``dvr_sync``
+     - ``NUM_CHAINS`` 2
+     - Clean. 117,904 cells and 1.66 mm2 in a 2.60 mm2 core (64%), every
+       net routed, no detailed-routing violation and no antenna violation. Setup slack
+       0.11 / 8.10 ns and hold slack 0.44 / 0.18 ns. Detailed routing went from about 60,700
+       violations after its first pass to none after its fifth, and with its antenna repairs
+       took about 2 hours on four cores beside synthesis and the tests. Its step ended with an
+       error status after it had written the routed database, and fill and the final report
+       were run on that database; the flow's summary of 0.5 hours leaves that step out
    * - ``dvr_pkt_ctrl``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
-     - Clean, on the final tree. 14,583 cells and 0.21 mm2 in a 0.33 mm2 core (63%), every net
+     - Clean. 14,583 cells and 0.21 mm2 in a 0.33 mm2 core (63%), every net
        routed, no detailed-routing violation. Setup slack 7.57 / 9.04 ns and hold slack
        0.33 / 0.19 ns. 0.3 hours
 
@@ -476,20 +485,20 @@ violations and 17 antenna violations and was stopped while it repaired them. The
 from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
 violation in a few passes.
 
-The window unit, the FD buffer, the deinterleaver, the demapper and packet control were laid
-out on the final tree. The chest and the tracker were laid out on the tree before the last two mends of the
-detector's tail and the DC relearn (design review rows H12 and H13), and the other units in
+The window unit, the FD buffer, the deinterleaver, the demapper, packet control and the sync
+unit were laid out on the tree before the last mend of the DC estimates (design review row
+H14), which changed only the detector, the front end and the top level. The chest and the
+tracker were laid out on the tree before the mends of rows H12 and H13, and the other units in
 the table above on the tree before the receive-path mends before those; none of those mends
-changed them. A unit's layout holds
-only while its RTL does not change. The macro rows of three units need a
-flatter core than the square one that 50% utilization gives (two 685 um macros of
+changed them. A unit's layout holds only while its RTL does not change. The macro rows of three
+units need a flatter core than the square one that 50% utilization gives (two 685 um macros of
 ``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
 row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
-``PNR_SETTINGS_<unit>``. For ``dvr_coef_store`` an aspect ratio of 0.22 or 0.15 at 50%
-left the core too narrow for its 3,514 um row, and at 0.12 the band between the rows was too
-low for its logic, so the macro placement stopped each time. Its core is now sized for 35%
-at 0.15 (2.64 mm2), and its floorplan runs through the power grid. The other two settings
-have not been tried to the end.
+``PNR_SETTINGS_<unit>``. For ``dvr_coef_store`` an aspect ratio of 0.22 or 0.15 at 50% left the
+core too narrow for its 3,514 um row, and at 0.12 the band between the rows was too low for its
+logic, so the macro placement stopped each time. Its core is now sized for 35% at 0.15 (2.64
+mm2), and its floorplan runs through the power grid. The other two settings have not been tried
+to the end.
 
 .. list-table:: Units without a layout
    :header-rows: 1
@@ -510,5 +519,5 @@ have not been tried to the end.
    * - ``dvr_fe``
      - No setup violation after global routing, in detailed routing when its run was
        stopped
-   * - ``dvr_sync``, ``dvr_mimo_det``, ``dvr_mimo_prep``
+   * - ``dvr_mimo_det``, ``dvr_mimo_prep``
      - Not run
