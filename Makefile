@@ -174,7 +174,7 @@ $(addprefix synth-,$(SYN_TOPS)): synth-%:
 # on the whole netlist in Icarus, and unit benches on their units' netlists in
 # Verilator. GATE_CASES picks the case folders of GATE_SCENARIO, all when empty.
 GATE_TOP ?= dvr_rx_small
-GATE_STEPS ?= e2e_rtl reset e2e unit:viterbi unit:fft
+GATE_STEPS ?= e2e_rtl e2e_four_state reset e2e unit:viterbi unit:fft
 GATE_SCENARIO ?= smoke
 GATE_CASES ?= case01
 .PHONY: gate

@@ -42,9 +42,13 @@ def passed(log):
         raise GateError(f"no TEST PASSED line, see {log}")
 
 
+def sram_folder():
+    return Path(os.environ["PDK_ROOT"]) / PLATFORM / "libs.ref" / "sg13g2_sram" / "verilog"
+
+
 def sram_models(netlist):
     """The PDK's own models of the macros the netlist places, and their cores."""
-    folder = Path(os.environ["PDK_ROOT"]) / PLATFORM / "libs.ref" / "sg13g2_sram" / "verilog"
+    folder = sram_folder()
     macros = sorted(set(re.findall(r"^\s*(RM_IHPSG13_\w+)\s", netlist.read_text(), re.M)))
     files = [folder / f"{macro}.v" for macro in macros]
     files += sorted(folder.glob("RM_IHPSG13_2P_core_behavioral*.v"))
@@ -63,6 +67,51 @@ def cell_models(work):
     models = work / "sg13g2_cells.v"
     script = f"read_liberty -ignore_miss_func {library / 'sg13g2_stdcell_typ_1p20V_25C.lib'}; write_verilog -noattr {models}"
     run(["yosys", "-q", "-p", script], work / "cells.log", 600)
+    return models
+
+
+# Flops the packet bench can start from a power-up state, with their ports
+POWER_UP_CELLS = {
+    "sg13g2_dfrbpq_1": ["Q"],
+    "sg13g2_dfrbpq_2": ["Q"],
+    "sg13g2_dfrbp_1": ["Q", "Q_N"],
+    "sg13g2_dfrbp_2": ["Q", "Q_N"],
+}
+SEQUENTIAL = re.compile(r"sg13g2_(df|dl[hl]|sdf|slgcp)\w*")
+
+
+def power_up_cells(netlist, work):
+    """The PDK's cell models with every flop starting from a random state, as in
+    silicon, instead of an unknown one. The RTL resets synchronously, so no
+    flop of the netlist has a reset of its own, and synthesis can feed both
+    polarities of a flop's output into one AND-OR gate whose result does not
+    depend on the flop. The cell models still give an unknown result there,
+    so a register that the RTL overwrites can stay unknown for good."""
+    cells = Path(os.environ["PDK_ROOT"]) / PLATFORM / "libs.ref" / "sg13g2_stdcell" / "verilog"
+    text = (cells / "sg13g2_stdcell.v").read_text()
+    placed = set(re.findall(r"^\s*(sg13g2_\w+)\s", netlist.read_text(), re.M))
+    sequential = sorted(name for name in placed if SEQUENTIAL.fullmatch(name))
+    others = [name for name in sequential if name not in POWER_UP_CELLS]
+    if others:
+        raise GateError(f"no power-up model for {' '.join(others)}")
+    for name in sequential:
+        outputs = POWER_UP_CELLS[name]
+        model = (f"module {name} ({', '.join(outputs)}, CLK, D, RESET_B);\n"
+                 f"  output {', '.join(outputs)};\n"
+                 "  input CLK, D, RESET_B;\n"
+                 "  reg state;\n"
+                 "  initial state = $random;\n"
+                 "  always @(posedge CLK or negedge RESET_B)\n"
+                 "    if (!RESET_B) state <= 1'b0;\n"
+                 "    else state <= D;\n"
+                 "  assign Q = state;\n"
+                 + ("  assign Q_N = !state;\n" if "Q_N" in outputs else "")
+                 + "endmodule\n")
+        text, count = re.subn(rf"^module {name} \(.*?^endmodule\n", lambda _: model, text, flags=re.M | re.S)
+        if count != 1:
+            raise GateError(f"{name} found {count} times in {cells / 'sg13g2_stdcell.v'}")
+    models = work / "sg13g2_stdcell_power_up.v"
+    models.write_text(text)
     return models
 
 
@@ -102,9 +151,10 @@ def e2e_run(command, cases, work, timeout):
 
 
 def e2e(args, netlist, models, work):
-    """One top_e2e packet on the whole netlist in Icarus. The small build's
-    reset run took 36 minutes to build and ran about 2 cycles a second, and a
-    packet takes several thousand cycles, hence the timeouts."""
+    """One top_e2e packet on the whole netlist in Icarus, with the flops
+    starting from a power-up state and the SRAM contents unknown. The smoke
+    packet on the small build's netlist took 28 minutes to build and 25 to
+    run, about 5 cycles a second, hence the timeouts."""
     chains, streams = PARAMETERS[args.top]
     work.mkdir(parents=True, exist_ok=True)
     cases = e2e_cases(args, work)
@@ -112,7 +162,7 @@ def e2e(args, netlist, models, work):
     image = work / "e2e.vvp"
     build = ["iverilog", "-g2012", "-gno-specify", "-DFUNCTIONAL", "-DDVR_GATE", "-s", "tb_gate_e2e",
              f"-Ptb_gate_e2e.NUM_CHAINS={chains}", f"-Ptb_gate_e2e.NUM_STREAMS={streams}", "-o", image,
-             cells / "sg13g2_stdcell.v", cells / "sg13g2_udp.v", *models, netlist, GATE / "tb_gate_e2e.sv"]
+             power_up_cells(netlist, work), cells / "sg13g2_udp.v", *models, netlist, GATE / "tb_gate_e2e.sv"]
     build_seconds = run(["/usr/bin/time", "-f", "peak memory %M kB", *build], work / "build.log", 6 * 3600)
     runs = e2e_run(["/usr/bin/time", "-f", "peak memory %M kB", "vvp", "-n", image], cases, work, 24 * 3600)
     return f"built in {build_seconds:.0f} s, {runs}"
@@ -153,6 +203,43 @@ def e2e_rtl(args, work):
          f"-Ptb_gate_e2e.NUM_STREAMS={streams}", "-o", work / "parse.vvp", ports_only,
          GATE / "tb_gate_e2e.sv"], work / "parse.log", 600)
     return f"built in {build_seconds:.0f} s, {runs}, and Icarus compiled the bench"
+
+
+def e2e_four_state(args, work):
+    """The same bench on the RTL in Icarus with four-state values, where every
+    register and memory word starts unknown, so a value without reset that
+    reaches a control decision shows on the outputs. Icarus cannot read the
+    RTL's interface ports, unpacked array parameters and named assignment
+    patterns, so Yosys elaborates the RTL first with the slang front end of
+    make synth, SRAM macros included, and writes it as word-level Verilog.
+    Every if and case there is a multiplexer, whose unknown select gives an
+    unknown result wherever the two inputs differ."""
+    chains, streams = PARAMETERS[args.top]
+    work.mkdir(parents=True, exist_ok=True)
+    cases = e2e_cases(args, work)
+    macros = sorted(sram_folder().glob("RM_IHPSG13_*.v"))
+    wrappers = [path for path in macros if "_core_" not in path.name]
+    if not wrappers:
+        raise GateError(f"no SRAM models in {sram_folder()}")
+    blackboxes = [word for path in wrappers for word in ("--blackboxed-module", path.stem)]
+    model = work / "dvr_rx_words.v"
+    read = ["read_slang", "-D", "SYNTHESIS", "-D", "DVR_SRAM_MACROS", "--keep-hierarchy", "--compat=vcs",
+            "--ignore-assertions", "--allow-toplevel-iface-ports", "--top", "dvr_rx",
+            "-G", f"NUM_CHAINS={chains}", "-G", f"NUM_STREAMS={streams}", *blackboxes,
+            "-F", "rtl/dvr_files.f", *(str(path) for path in macros)]
+    script = "; ".join([" ".join(read), "setattr -unset init", "hierarchy -top dvr_rx", "proc", "opt_clean",
+                        "memory -nomap", "opt_clean", "simplemap t:$bwmux", "opt_clean",
+                        f"write_verilog -noattr {model}"])
+    elaborate_seconds = run(["yosys", "-q", "-l", work / "yosys.log", "-p", script], work / "elaborate.log", 3600)
+
+    # The blackboxes are left out of the model, so the PDK's own models take their place
+    image = work / "four_state.vvp"
+    build = ["iverilog", "-g2012", "-DFUNCTIONAL", "-DDVR_GATE", "-s", "tb_gate_e2e",
+             f"-Ptb_gate_e2e.NUM_CHAINS={chains}", f"-Ptb_gate_e2e.NUM_STREAMS={streams}", "-o", image, model,
+             *macros, GATE / "tb_gate_e2e.sv"]
+    build_seconds = run(build, work / "build.log", 3600)
+    runs = e2e_run(["vvp", "-n", image], cases, work, 3600)
+    return f"elaborated in {elaborate_seconds:.0f} s, built in {build_seconds:.0f} s, {runs}"
 
 
 def reset(args, netlist, models, work):
@@ -276,17 +363,17 @@ def main():
     parser.add_argument("--scenario", default="smoke")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cases", help="cases of a unit bench separated by commas, all by default")
-    parser.add_argument("--e2e-cases", help="case folders of the scenario for e2e and e2e_rtl separated by "
-                        "commas, all by default")
+    parser.add_argument("--e2e-cases", help="case folders of the scenario for e2e, e2e_rtl and e2e_four_state "
+                        "separated by commas, all by default")
     parser.add_argument("steps", nargs="*",
-                        default=["e2e_rtl", "reset", "e2e", "unit:viterbi", "unit:fft"],
-                        help="e2e, e2e_rtl, reset, or unit:NAME for the bench dv/tb/NAME")
+                        default=["e2e_rtl", "e2e_four_state", "reset", "e2e", "unit:viterbi", "unit:fft"],
+                        help="e2e, e2e_rtl, e2e_four_state, reset, or unit:NAME for the bench dv/tb/NAME")
     args = parser.parse_args()
 
     work = (args.build / args.top).resolve()
     work.mkdir(parents=True, exist_ok=True)
     netlist = models = None
-    if any(step != "e2e_rtl" for step in args.steps):
+    if any(step not in ("e2e_rtl", "e2e_four_state") for step in args.steps):
         if args.work is None:
             print("gate: no --work folder of make synth given")
             return 1
@@ -312,6 +399,9 @@ def main():
             elif step == "e2e_rtl":
                 figures = e2e_rtl(args, work / "e2e_rtl")
                 name = f"top_e2e.{args.scenario} on the RTL"
+            elif step == "e2e_four_state":
+                figures = e2e_four_state(args, work / "e2e_four_state")
+                name = f"top_e2e.{args.scenario} on the RTL with four-state values"
             elif step.startswith("unit:"):
                 name = step
                 figures = unit_bench(args, netlist, models, work / step.replace(":", "_"), step[5:])
