@@ -284,7 +284,8 @@ small build by default) and stops with a message if it is missing. The SRAM macr
 simulated with the functional view of the PDK's own Verilog models. Verilator cannot read the
 user primitives of the PDK's cell models, so for Verilator the cells are modelled from the
 functions in the PDK's Liberty file (Yosys ``read_liberty``). The figures below are from the
-small build's netlist of the first synthesis run.
+small build's netlist of the first synthesis run, except those of ``e2e_four_state`` and
+``e2e``, which are from this tree.
 
 .. list-table:: Gate-level runs of the small build
    :header-rows: 1
@@ -316,16 +317,22 @@ small build's netlist of the first synthesis run.
      - ``dv/gate/tb_gate_e2e.sv`` on the RTL for each case of ``GATE_CASES``, and an Icarus
        compile of the bench against the ports of ``dvr_rx``
      - Passed for the smoke cases ``case00`` and ``case01`` in both builds
+   * - ``e2e_four_state``
+     - Yosys with ``read_slang``, Icarus 13
+     - The same bench on the RTL with four-state values, every register and memory word
+       starting unknown. Yosys elaborates the RTL with its SRAM macros as ``make synth``
+       does and writes it as word-level Verilog for Icarus.
+     - Passed for ``case01`` of the small build in 2 minutes. With ``dvr_payload`` changed by
+       hand to leave ``column`` alone at the start of a packet, ``rf_gain`` became unknown in
+       cycle 3,646 and the case failed.
    * - ``e2e``
-     - Icarus 13, PDK cell models, ``-gno-specify``
+     - Icarus 13, PDK cell models with power-up flops, ``-gno-specify``
      - One smoke packet (``GATE_CASES``, ``case01`` by default) on the whole netlist, with the
-       checks of the top-level scoreboard
-     - Failed. On the small build's netlist of the tree before the last front-end,
-       deinterleaver, FD-buffer interface and prep changes, ``rf_gain`` and ``m_axis_tvalid``
-       became unknown in cycle 3,655, about 820 sets after the start of the short training,
-       while the data symbols were being decoded, and stayed unknown. No beat had left by
-       then. The source of the unknown value has not been traced. The build took 49 minutes,
-       and the run was stopped at cycle 4,520 after 40 minutes
+       checks of the top-level scoreboard. Every flop starts from a fixed pseudo-random state
+       and every SRAM word unknown.
+     - Passed on this tree's small netlist. The record, the 100 payload bytes and the 33 beats
+       matched the model, and the record was word for word that of ``e2e_four_state``. The
+       build took 28 minutes and 7.4 GB, the run 25 minutes and 3.2 GB.
 
 The interface has no separate gain strobe, so ``rf_gain`` is checked alone. The unit benches
 keep their own drivers and checks and drop only the bound checkers, which look inside the
@@ -343,13 +350,29 @@ with the model's values with the tolerances of the top-level scoreboard. After a
 the bench reads the status, the counters and ``IRQ_STATUS`` back and checks that the gain
 has returned to the search gain. The same bench runs on the RTL in Verilator (``e2e_rtl``),
 so a fault of the bench shows in minutes rather than after hours of gate-level simulation.
-The unknown values of the failed run can come from a fault of the design (a register without
-reset, or a word read from a memory location that was never written, that reaches a control
-decision) or from the pessimism of the cell models, where a multiplexer with an unknown select
-gives an unknown output even when both inputs agree. Which of the two it is has not been
-found.
 Noise and backpressure come from a small generator of the bench's own, so both simulators
 see exactly the same samples.
+
+The packet starts the netlist's flops from a pseudo-random state, because with the PDK's flop
+model the cell models keep a register unknown after the RTL has written it. The RTL resets
+synchronously, so every flop of the netlist is an ``sg13g2_dfrbpq_1`` with ``RESET_B`` tied
+high, and a register without reset holds its unknown start value until it is first written.
+With the PDK's flop model, ``rf_gain`` became unknown in cycle 3,653 of the packet and
+``m_axis_tvalid`` in cycle 3,655, on this tree's netlist as on the earlier one, and both
+stayed unknown. In cycle 3,637 the first payload bit starts a packet in ``dvr_payload``, which
+loads ``column`` with 0. Synthesis built the next state of ``column[0]`` as an ``a21oi`` whose
+two terms are ``A1 & column[0]`` and ``nor2(column[0], B)``. With ``A1`` at 1 and ``B`` at 0,
+as in that cycle, the gate gives 0 for either value of ``column[0]``, but the cell models give
+an unknown output, because both terms carry the unknown flop. The unknown count then reached
+the symbol count, ``words.valid``, the output buffer's space and packet control's
+``air_done``, from which the detector sets the gain. In the same run the FFT's overflow event
+was unknown from the end of the first burst (cycle 2,494), from ``overflow_count``, which has
+no reset either and is cleared at the first bin of every burst. A flop in silicon starts at 0
+or 1, so this is the pessimism of the models and not a fault of the design. ``run_gate.py``
+replaces the function of the PDK's flop models for the packet, and stops if the netlist places
+a sequential cell it has no replacement for. The ``reset`` step keeps the PDK's models. A
+register without reset whose start value reaches a control decision is found by
+``e2e_four_state`` on the RTL instead, where the RTL's own assignments clear an unknown value.
 
 Place and route
 ---------------

@@ -119,7 +119,6 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
 - a clean layout of `dvr_agc_det`, `dvr_fe`, `dvr_mimo_det`, `dvr_mimo_prep` and `dvr_coef_store` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
 - the large build's area within its budget,
-- a packet through the whole gate-level netlist (`make gate GATE_STEPS=e2e`), which fails with unknown control outputs,
 - the offset-tolerance figure (`make offsets`).
 
 ## Repository layout
@@ -165,10 +164,10 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two cores beside the layouts and synthesis and was stopped after 1,548 small-build packets: errors in 100 packets of 7, 3 and 1 at 7, 8 and 9 dB with zero offsets, 12, 3 and 1 at 6, 7 and 8 dB for +200 kHz and +40 ppm, 12, 2 and 0 for +200 kHz and -40 ppm, 11, 4 and 2 (of 96) for -200 kHz and -40 ppm, and 7, 3 and 1 at 7, 8 and 9 dB for -200 kHz and +40 ppm. The zero-offset point at 6 dB and the large build have not run. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
 - Layout: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` needs a flat core for its row of four 703 um macros: at 50% and aspect 0.25 (the Makefile's setting) the timing repair after global routing left -0.08 ns of setup slack on `floor_log`, and detailed routing still had about 25,000 violations after three passes when its run was stopped; a second run at 35% and aspect 0.35 had only started. `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
-- The gate-level packet (`make gate GATE_STEPS=e2e`, Icarus on the whole small netlist) fails. A run on this tree's netlist had not finished when it was stopped. On the netlist of the tree before the last front-end, deinterleaver, FD-buffer interface and prep changes, `rf_gain` and `m_axis_tvalid` become unknown in cycle 3,655 of the smoke packet, while its data symbols are decoded. The source is not traced yet: a register without reset or a never-written memory word that reaches a control decision, or the pessimism of the cell models. The same bench passes on the RTL (`GATE_STEPS=e2e_rtl`).
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
+- The gate-level packet (`make gate GATE_STEPS=e2e`) starts every flop of the netlist from a fixed pseudo-random state, because the PDK's cell models keep a register without reset unknown even after the RTL has written it (Implementation page under Gate level). At gate level it therefore cannot show a register without reset whose start value reaches a control decision. Only the four-state run on the RTL (`GATE_STEPS=e2e_four_state`) looks for that.
 - `top_e2e.flush_track` and `top_e2e.slip_loss` pass on the RTL before the flush and slip mends too, so they do not show the faults they were written for. `top_e2e.flush_track_pop` and `top_e2e.slip_flush` do, on fixed draws that were seen to hit the cycle.
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
