@@ -361,9 +361,10 @@ packet on air or a tail with a locked level (not the tail of an unknown packet).
 a tick whose full set lies more than 12 dB (four times the 3 dB drop) below the locked level
 of the tail (``tail_log``, which the detection or the lost plateau set and which follows
 every gain change), and it is cleared at the next tick that does not, at every take and at
-every ``det_valid``. A body 40 dB over the noise is quiet about 30 sets after its last
-sample. The receiver then lets the estimates learn again, afresh after a rewind (``dvr_fe``,
-DC removal), well before the blind time after the body's end runs out.
+every ``det_valid``. In ``top_e2e.dc_unfollowed`` (large build, case 3) a body 40 dB over the
+noise is quiet 38 sets after its last sample, with the last 3 dB fall of its end. The receiver
+then lets the estimates learn again, afresh after a rewind (``dvr_fe``, DC removal), within
+the blind time that this fall starts.
 
 We need it because the estimates that a detection rewound can hold a signal that nobody
 followed, most often the packet's own short training learned by a fast start. Its residual

@@ -153,7 +153,8 @@ estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decim
 modes.
 
 An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates are
-kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable. A chain's
+kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable, unless the
+receiver clears them with ``dc_forget`` (below). A chain's
 estimate and snapshots are cleared to 0 at reset, while the chain is not enabled, while
 ``dc_forget`` is high and by the level watch described below. A chain that is enabled again
 therefore starts from 0, and the other chains keep their estimates. We keep them across
