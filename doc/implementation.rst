@@ -15,9 +15,9 @@ per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125
 
 The builds below were synthesized and timed on the final tree, with the reset timed and hold
 repaired before timing (Microarchitecture, Synthesis), on an eight-core machine that also ran
-two layouts and the offsets run. With ``SYN_JOBS=3`` and no module netlist reused, the large
-build took 6 minutes of synthesis and 55 of timing, most of the timing in the hold repair, and
-the small build 5 and 17. ``make synth`` fails on
+a layout, the target runs and a gate-level build. With ``SYN_JOBS=3`` and no module netlist
+reused, the large build took 6 minutes of synthesis and 45 of timing, most of the timing in
+the hold repair, and the small build 4 and 16. ``make synth`` fails on
 the large build's area (see Area). The unit table further down is from an earlier run of the
 large build.
 
@@ -29,14 +29,14 @@ large build.
      - Large build
      - Small build
    * - Cells, synthesized
-     - 1,387,602
-     - 798,895
+     - 1,387,477
+     - 798,800
    * - Cells without buffers
-     - 1,384,718
-     - 797,401
+     - 1,384,593
+     - 797,306
    * - Cells, timed with buffers
-     - 1,502,418
-     - 865,374
+     - 1,502,268
+     - 865,382
    * - Area with macros, synthesized (mm2)
      - 23.76
      - 13.73
@@ -44,8 +44,8 @@ large build.
      - 25.39
      - 14.67
    * - Flops
-     - 148,748
-     - 92,906
+     - 148,751
+     - 92,909
    * - SRAM macros
      - 73 (48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
      - 34 (17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
@@ -53,10 +53,10 @@ large build.
      - 263
      - 147
    * - Setup slack, slow / fast corner (ns)
-     - 3.87 / 9.28
-     - 4.42 / 9.33
+     - 3.67 / 9.28
+     - 4.55 / 9.33
    * - Hold slack, slow / fast corner (ns)
-     - 0.004 / 0.010
+     - 0.005 / 0.010
      - 0.002 / 0.017
 
 "Timed" counts the netlist after the timing step has removed ABC's few buffers and
@@ -68,8 +68,8 @@ Area
 
 The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros,
 counted on the timed netlist, which carries the buffering and hold repair that layout needs.
-The large build misses it with 1,502,418 cells and 25.39 mm2, of which 117,700 cells are
-buffers (4,347 of them from hold repair). As synthesized it is 1,387,602 cells and 23.76 mm2.
+The large build misses it with 1,502,268 cells and 25.39 mm2, of which 117,675 cells are
+buffers (4,351 of them from hold repair). As synthesized it is 1,387,477 cells and 23.76 mm2.
 The small build's timed netlist is 14.67 mm2.
 
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
@@ -262,8 +262,7 @@ paths, and its own synthesis (``make synth SYN_TOPS=dvr_chest``) gives 3.91 ns w
 1.18 ns.
 
 On the final tree the worst path of both builds runs into the chest's smoothing rows, from
-its pass state with 3.87 ns in the large build and from the stream count with 4.42 ns in the
-small one. No register pair has less than 3 ns.
+the stream count with 3.67 ns in the large build and 4.55 ns in the small one. No register pair has less than 3 ns.
 
 These paths shrink in layout, where wires and clock skew are real. The chest laid out at the
 small build's size keeps 1.41 ns on its worst setup path (Place and route). At the large

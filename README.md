@@ -88,9 +88,9 @@ The benches named below run in `make test` on every CI run, and the other target
 | line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.2% of lines and 97.9% of branches (large), 98.2% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.5%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
-| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,418 cells and 25.39 mm² with 73 macros (1,387,602 cells and 23.76 mm² as synthesized) | `make synth` |
+| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,268 cells and 25.39 mm² with 73 macros (1,387,477 cells and 23.76 mm² as synthesized) | `make synth` |
 | layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap` and `dvr_pkt_ctrl` at their large-build sizes and `dvr_sync` at the small build's size on the tree before the last mend, which did not change them, and `dvr_chest` at the small build's size, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later mends did not change them (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
-| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.87 / 9.28 ns (large) and 4.42 / 9.33 ns (small), hold 0.004 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
+| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.67 / 9.28 ns (large) and 4.55 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
 
 ## Build and test
 
@@ -159,8 +159,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Rows M041 and M042 were added by hand during the chest rework, not drawn by the script.
 
 ### Missed targets and unfinished work
-- The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,418 cells, within 2.0 million). `make synth` fails on this miss.
-- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis (total -76 ns) and that layout was stopped. Synthesis gives the path 3.87 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
+- The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,268 cells, within 2.0 million). `make synth` fails on this miss.
+- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis (total -76 ns) and that layout was stopped. Synthesis gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two cores beside the layouts and synthesis and was stopped after 1,548 small-build packets: errors in 100 packets of 7, 3 and 1 at 7, 8 and 9 dB with zero offsets, 12, 3 and 1 at 6, 7 and 8 dB for +200 kHz and +40 ppm, 12, 2 and 0 for +200 kHz and -40 ppm, 11, 4 and 2 (of 96) for -200 kHz and -40 ppm, and 7, 3 and 1 at 7, 8 and 9 dB for -200 kHz and +40 ppm. The zero-offset point at 6 dB and the large build have not run. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
 - Layout: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` needs a flat core for its row of four 703 um macros: at 50% and aspect 0.25 (the Makefile's setting) the timing repair after global routing left -0.08 ns of setup slack on `floor_log`, and detailed routing still had about 25,000 violations after three passes when its run was stopped; a second run at 35% and aspect 0.35 had only started. `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
