@@ -331,7 +331,8 @@ small build's netlist of the first synthesis run, except those of ``e2e_four_sta
        and every SRAM word unknown.
      - Passed on this tree's small netlist. The record, the 100 payload bytes and the 33 beats
        matched the model, and the record was word for word that of ``e2e_four_state``. The
-       build took 28 minutes and 7.4 GB, the run 25 minutes and 3.2 GB.
+       build took 25 minutes and 7.4 GB, the run 32 minutes and 3.2 GB, beside a layout and
+       the offsets run.
 
 The interface has no separate gain strobe, so ``rf_gain`` is checked alone. The unit benches
 keep their own drivers and checks and drop only the bound checkers, which look inside the
@@ -533,11 +534,16 @@ to the end.
        hold 0.46 / 0.19 ns, 0.6 hours). ``dvr_coef_store`` stopped in clock tree synthesis,
        where the hold repair at its macro inputs reached the flow's buffer limit (RSZ-0060)
    * - ``dvr_agc_det``
-     - Its lower row of four 703 um macros needs a flat core. At 50% and aspect 0.25 (the
-       Makefile's setting) the timing repair after global routing left -0.08 ns of setup
-       slack on ``floor_log`` (from -1.73 ns before repair), and detailed routing still had
-       about 25,000 violations after three passes when the run was stopped. A second run at
-       35% and aspect 0.35 had only started
+     - Its lower row of four 703 um macros needs a flat core (aspect 0.25, the Makefile's
+       setting). On this tree the run finished with every net routed and no detailed-routing
+       or antenna violation, 57,804 cells and 1.27 mm2 with its seven macros in a 2.25 mm2
+       core (56%), setup slack 0.53 / 7.99 ns, but hold slack -0.021 ns at the slow corner
+       (0.037 ns fast), on a flop's path into the data input of a 2P 256x32 macro of the
+       correlator's long line, whose hold time is 0.91 ns. After global routing the worst
+       setup path ran from the ``cfg`` input through two hold buffers (1.2 ns) into
+       ``floor_log`` (-0.13 ns), which the unit's input delay of a fifth of the period causes,
+       and the repair after routing cleared it. In the whole large build the unit keeps 5.61 ns
+       of setup slack. A first run at the same setting was stopped in detailed routing
    * - ``dvr_fe``
      - No setup violation after global routing, in detailed routing when its run was
        stopped
