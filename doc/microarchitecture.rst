@@ -719,27 +719,26 @@ estimates are held while a packet is on air or in its tail (``tail_active`` from
 settling time) after every gain change and after the packet or its tail ends. Every detection
 also pulses ``dc_rewind``, which returns each estimate to its older snapshot, taken one to two
 snapshot periods earlier, since the estimator has already run over part of the short training.
-That snapshot predates the short training when the estimate was learning noise before it. When
-the estimate learned a signal that nobody followed shortly before the packet, such as an
-interferer, a body that the search restarted in, or the packet's own short training during a
-fast start after an enable, a chain enable, a clear by the level watch or a reset, the
-snapshot holds that signal instead, several LSB away from the noise's own offset. So the
-receiver ends the hold as soon as ``dvr_agc_det`` reports quiet air (``air_quiet``, the
-summed power more than 12 dB under the packet's locked level) under a packet on air or its
-tail, and pulses ``dc_relearn`` when the hold that follows a rewind ends, by quiet air or with
-the packet's time on air or its tail, however the packet ended. The estimates then start
-again as a running mean on what follows, whatever they held, and a rewind to such a snapshot
-lasts only until its packet has gone. A tail that no detection started (a start of the
-search) relearns nothing, and a disable while such a relearn is owed clears the estimates
-(``dc_forget``), so that the enable starts them afresh. The hold ends two cycles after the last
-cycle with a packet on air or a tail, because a close drops the packet from the air a cycle
-before its tail starts.
+That snapshot predates the short training when the estimate was learning noise before it. It
+can also carry a signal that nobody followed shortly before the packet, several LSB away from
+the noise's own offset, such as an interferer, a body that the search restarted in, or the
+packet's own short training during a fast start after an enable, a chain enable, a clear by the
+level watch or a reset. So a rewound value is kept only while its packet is there. The hold
+ends as soon as ``dvr_agc_det`` reports quiet air (``air_quiet``, the summed power more than
+12 dB under the packet's locked level) under a packet on air or its tail, with no settling
+time, and otherwise two cycles after the last cycle with a packet on air or a tail, because a
+close drops the packet from the air a cycle before its tail starts. The end of every hold that
+follows a rewind pulses ``dc_relearn``, however the packet ended, and the estimates start again
+as a running mean on what follows, whatever they held. A tail that no detection started (a
+start of the search) relearns nothing. A disable while such a relearn is owed clears the
+estimates (``dc_forget``), because the search after the enable starts with a tail of an unknown
+packet, which would hold the rewound value as it is. The enable then starts them afresh.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are kept
 across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable, unless the
-disable ends a packet whose detection rewound them (above). They are cleared only then, at
-reset, while their chain is off and when the signal they learned from after a start has gone
-(Packet detection), and a cleared estimate starts as a running mean over its first 64 sets. The
+disable comes while a relearn is owed (above). They are cleared only then, at reset, while
+their chain is off and when the signal they learned from after a start has gone (Packet
+detection), and a cleared estimate starts as a running mean over its first 64 sets. The
 settled chains pause while another chain makes that start. Until every enabled chain has
 finished that start, the front end keeps ``dc_settled`` low in the raw interface, the estimates
 take no snapshot and no rewind, and ``dvr_agc_det`` does not search, because a static offset
