@@ -323,9 +323,8 @@ draws of the same packet the longest dip ran to 16 sets with four chains and to 
 When at least one full set of the tail was not quiet, the packet was still on air. Such a
 tail has no age limit, because a body can be much longer than any limit we could give it (a
 4,095-byte packet at MCS 0 lasts 5.5 ms). A tail whose full sets were all quiet ends after
-4,096 sets at the latest. The receiver holds the DC estimates while ``tail_active`` is set
-and for the settling time after it falls, and after the tail of a detection or a lost
-detection it makes them learn afresh from there (``dvr_fe``, DC removal).
+4,096 sets at the latest. The receiver holds the DC estimates under the tail
+(Microarchitecture, Top-level connections).
 
 The end of a body produces the same transient as the end of a packet at the search gain, but
 the tail ends only 32 quiet sets later, and a restart then would come after the transient
@@ -362,9 +361,9 @@ a tick whose full set lies more than 12 dB (four times the 3 dB drop) below the 
 of the tail (``tail_log``, which the detection or the lost plateau set and which follows
 every gain change), and it is cleared at the next tick that does not, at every take and at
 every ``det_valid``. In ``top_e2e.dc_unfollowed`` (large build, case 3) a body 40 dB over the
-noise is quiet 38 sets after its last sample, with the last 3 dB fall of its end. The receiver
-then lets the estimates learn again, afresh after a rewind (``dvr_fe``, DC removal), within
-the blind time that this fall starts.
+noise is quiet 38 sets after its last sample, with the last 3 dB fall of its end, so the
+estimates learn again within the blind time that this fall starts (Microarchitecture,
+Top-level connections).
 
 We need it because the estimates that a detection rewound can hold a signal that nobody
 followed, most often the packet's own short training learned by a fast start. Its residual

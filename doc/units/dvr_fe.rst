@@ -238,23 +238,17 @@ such a value. A fast start that begins 3 sets before a 40 dB packet ends 3 to 6 
 estimate that noise alone gives. The packet is decoded with it, since the residual lands on the
 unused DC subcarrier, but held on into the search after the packet or its tail, the residual
 would qualify a plateau there, about 75 sets after the packet's end with the reset ``DET``
-fields. So the receiver ends the hold once the air under the packet or its tail is quiet
-(``air_quiet`` from ``dvr_agc_det``), and pulses ``dc_relearn`` when the hold that follows a
-rewind ends, by quiet air or with the packet's time on air and any tail of it, however the
-packet ended. The estimates then start again as a running mean, whatever they held before,
-after the settling hold where the hold ended with the packet or its tail and at once on quiet
-air. The snapshots keep their values until the next marks, so a detection within two snapshot
-periods of such a relearn can still rewind to the old value, and the end of that packet
-relearns again. A disable while such a relearn is owed (the rewound packet on air or in its
-tail) clears the estimates instead (``dc_forget``), because the search after the enable starts
-with a tail of an unknown packet, which would hold the rewound value as it is. The enable then
-starts every chain with a fast start, as after a reset.
+fields. The receiver therefore ends the hold on quiet air, pulses ``dc_relearn`` at the end of
+every hold that follows a rewind and raises ``dc_forget`` at a disable while that relearn is
+owed (Microarchitecture, Top-level connections). After the relearn the estimates start again as
+a running mean, whatever they held before. The snapshots keep their values until the next
+marks, so a detection within two snapshot periods of such a relearn can still rewind to the old
+value, and the end of that packet relearns again. After ``dc_forget`` the enable starts every
+chain with a fast start, as after a reset.
 
-The receiver also holds the estimates while ``dvr_agc_det`` reports the tail of a packet that
-timed out or was closed early, until the air under it is quiet. Between packets they learn at
-whatever gain the AGC holds, and the receiver pulses ``dc_relearn`` with every change of
-``rf_gain``, in the first cycle of the settling hold that follows it, and when the hold after a
-rewind ends (above).
+Between packets the estimates learn at whatever gain the AGC holds, and the receiver pulses
+``dc_relearn`` with every change of ``rf_gain``, in the first cycle of the settling hold that
+follows it.
 
 The relearn is needed because the estimator's own noise is the input noise divided by 16
 (K = 7), so an estimate carries noise on the scale of the gain it was learned at. After a
