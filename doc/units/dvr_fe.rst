@@ -259,9 +259,9 @@ plateau. The same happens downwards. A continuous interferer that clips at the s
 leaves an estimate with tens of LSB of error there, and 20 dB lower that error is comparable
 with the interferer itself and correlates at delay 16 above the detection threshold. With the
 relearn the estimate always belongs to the gain in use, and a transceiver whose offset
-changes with the gain is followed as well. Learning only at the search gain, as an earlier
-version did, left a held gain with a frozen estimate (for example the offset of 60 LSB of
-``top_e2e.interferer_dc``, never learned while the interferer held the gain down).
+changes with the gain is followed as well. Learning only at the search gain would leave a held
+gain with a frozen estimate (for example the offset of 60 LSB of ``top_e2e.interferer_dc``,
+never learned while the interferer holds the gain down).
 
 The receiver holds the estimates through the tail of a packet that it finds on air when the
 search starts (``dvr_agc_det``, Packet tail), but only once the detector knows the noise floor
