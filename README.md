@@ -89,7 +89,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
 | size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,268 cells and 25.39 mm² with 73 macros (1,387,477 cells and 23.76 mm² as synthesized) | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap` and `dvr_pkt_ctrl` at their large-build sizes and `dvr_sync` at the small build's size on the tree before the last mend, which did not change them, and `dvr_chest` at the small build's size, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later mends did not change them (figures in `doc/implementation.rst`). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap` and `dvr_pkt_ctrl` at their large-build sizes and `dvr_sync` at the small build's size on the tree before the last mend, which did not change them, and `dvr_chest` at the small build's size, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later mends did not change them (figures on the Implementation page under Place and route). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
 | setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.67 / 9.28 ns (large) and 4.55 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
 
 ## Build and test
@@ -107,7 +107,7 @@ CI runs `bash .ci/run`, which installs the Python packages the checks use and ca
 | `make latency`, `make sweep` | latency in every mode against 20 us, and the long top-level sweep over MCS, guards, modes and lengths |
 | `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement |
 | `make quant` | the prep's integer model against every `mimo` row, and the SINR loss of each word width |
-| `make synth`, `make gate`, `make pnr` | synthesis and timing, gate-level runs and unit-by-unit layout, described in `doc/implementation.rst` (needs `FLOW_HOME` and `PDK_ROOT`) |
+| `make synth`, `make gate`, `make pnr` | synthesis and timing, gate-level runs and unit-by-unit layout, described on the Implementation page (needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
 
 One test or a group runs with `python3 dv/run_tests.py NAME...`, where a name is matched as a prefix, with logs in `build/tests/<case>/log.txt`.
@@ -160,10 +160,10 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,268 cells, within 2.0 million). `make synth` fails on this miss.
-- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis (total -76 ns) and that layout was stopped. Synthesis gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
+- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two cores beside a layout, synthesis and the other targets and was stopped after 700 small-build packets: errors in 100 packets of 7, 3 and 1 at 7, 8 and 9 dB with zero offsets, and 12 at 6 dB and 3 of 96 at 7 dB for +200 kHz and +40 ppm. The other points have 8 packets each, and the large build has not run. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input (its second run; the first was stopped in detailed routing). `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
+- Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input (its second run; the first was stopped in detailed routing). `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
