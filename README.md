@@ -167,7 +167,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
-- `column` in `dvr_payload` and `overflow_count` in `dvr_fft_scale` have no reset. Each is written before its first use (at a packet's start and at the first bin of every burst), so nothing relies on its start value, but both steer control, and the gate-level cell models keep them unknown after that write (Implementation page under Gate level). They were found by tracing the gate-level packet and are left as they are in this tree, because both units are laid out.
+- `column` in `dvr_payload` and `overflow_count` in `dvr_fft_scale` have no reset. Each is written before its first use (at a packet's start and at the first bin of every burst), so nothing relies on its start value, but both steer control, and the gate-level cell models keep them unknown after that write (Implementation page under Gate level). They are left without reset in this tree, because both units are laid out.
 - The gate-level packet (`make gate GATE_STEPS=e2e`) starts every flop of the netlist from a fixed pseudo-random state, because the PDK's cell models keep a register without reset unknown even after the RTL has written it (Implementation page under Gate level). At gate level it therefore cannot show a register without reset whose start value reaches a control decision. Only the four-state run on the RTL (`GATE_STEPS=e2e_four_state`) looks for that.
 - `top_e2e.flush_track` and `top_e2e.slip_loss` pass on the RTL before the flush and slip mends too, so they do not show the faults they were written for. `top_e2e.flush_track_pop` and `top_e2e.slip_flush` do, on fixed draws that were seen to hit the cycle.
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
