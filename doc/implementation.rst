@@ -358,8 +358,7 @@ model the cell models keep a register unknown after the RTL has written it. The 
 synchronously, so every flop of the netlist is an ``sg13g2_dfrbpq_1`` with ``RESET_B`` tied
 high, and a register without reset holds its unknown start value until it is first written.
 With the PDK's flop model, ``rf_gain`` became unknown in cycle 3,653 of the packet and
-``m_axis_tvalid`` in cycle 3,655, on this tree's netlist as on the earlier one, and both
-stayed unknown. In cycle 3,637 the first payload bit starts a packet in ``dvr_payload``, which
+``m_axis_tvalid`` in cycle 3,655 on this tree's netlist, and both stayed unknown. In cycle 3,637 the first payload bit starts a packet in ``dvr_payload``, which
 loads ``column`` with 0. Synthesis built the next state of ``column[0]`` as an ``a21oi`` whose
 two terms are ``A1 & column[0]`` and ``nor2(column[0], B)``. With ``A1`` at 1 and ``B`` at 0,
 as in that cycle, the gate gives 0 for either value of ``column[0]``, but the cell models give
