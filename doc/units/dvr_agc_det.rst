@@ -638,11 +638,11 @@ monitor runs only after a boundary that came with no detection in flight since t
 taken decision (``a_loss_own_boundary``). The ``race_*`` runs
 fire the first of these, or ``no_decision_in_restart`` and the bench's gain check, when the
 rules of Detection in flight are taken out. It also asserts that no plateau is taken and no
-detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``), and that a
-packet that left the air starts no tail (``no_tail_after_end``), that ``air_quiet`` rises
-only under a packet on air or a tail with a locked level (``quiet_under_packet``) and that a
-take clears it (``quiet_cleared_at_take``). The bench has
+detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``). The bench has
 no front end and holds that flag high, so this assertion is checked in the ``top_e2e`` runs.
+Further assertions check that a packet that left the air starts no tail
+(``no_tail_after_end``), that ``air_quiet`` rises only under a packet on air or a tail with a
+locked level (``quiet_under_packet``) and that a take clears it (``quiet_cleared_at_take``).
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``
 proof). The outputs of ``dvr_agc_det_corr`` are cut, so the correlator's flags and logarithms
