@@ -132,8 +132,9 @@ its end, which leaves nothing on air), and at every start of the search (an enab
 mask change, or the end of a DC fast start), because a packet may already be on air then.
 The detector keeps a search floor, the summed power that it sees on noise, and a tail ends
 once the summed power has stayed more than 3 dB below the packet's locked level, or within 3
-dB of the floor, for 32 sets in a row. A false trigger on noise therefore releases the
-estimates 32 sets after its timeout. A set of a tail 3 dB under the highest set since the
+dB of the floor, for 32 sets in a row. The tail of a false trigger on noise therefore ends 32
+sets after its timeout, and the DC estimates are released after the settling hold that
+follows it (Top-level connections). A set of a tail 3 dB under the highest set since the
 tail started, the last gain change or the last such fall is the end of a body, and it keeps
 the search blind for 48 sets: no plateau runs, qualifies or is taken. Otherwise the products
 of noise against the body's last sets, which stay in the 32-set sums for 48 sets, would
