@@ -13,7 +13,7 @@ Synthesis
 per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125 C) and fast
 (1.32 V, -40 C) corners. Every module keeps its hierarchy and multipliers are Booth-mapped.
 
-The builds below were synthesized and timed on the final tree, with the reset timed and hold
+The builds below were synthesized and timed on this tree, with the reset timed and hold
 repaired before timing (Microarchitecture, Synthesis), on an eight-core machine that also ran
 a layout, the target runs and a gate-level build. With ``SYN_JOBS=3`` and no module netlist
 reused, the large build took 6 minutes of synthesis and 45 of timing, most of the timing in
@@ -21,7 +21,7 @@ the hold repair, and the small build 4 and 16. ``make synth`` fails on
 the large build's area (see Area). The unit table further down is from an earlier run of the
 large build.
 
-.. list-table:: Builds on the final tree
+.. list-table:: Builds on this tree
    :header-rows: 1
    :widths: 40 30 30
 
@@ -261,8 +261,9 @@ stores its scaled estimate at the last read of a subcarrier, which takes the sca
 paths, and its own synthesis (``make synth SYN_TOPS=dvr_chest``) gives 3.91 ns where it gave
 1.18 ns.
 
-On the final tree the worst path of both builds runs into the chest's smoothing rows, from
-the stream count with 3.67 ns in the large build and 4.55 ns in the small one. No register pair has less than 3 ns.
+On this tree the worst path of both builds runs into the chest's smoothing rows, from
+the stream count with 3.67 ns in the large build and 4.55 ns in the small one. No register
+pair has less than 3 ns.
 
 These paths shrink in layout, where wires and clock skew are real. The chest laid out at the
 small build's size keeps 1.41 ns on its worst setup path (Place and route). At the large
@@ -358,11 +359,12 @@ model the cell models keep a register unknown after the RTL has written it. The 
 synchronously, so every flop of the netlist is an ``sg13g2_dfrbpq_1`` with ``RESET_B`` tied
 high, and a register without reset holds its unknown start value until it is first written.
 With the PDK's flop model, ``rf_gain`` became unknown in cycle 3,653 of the packet and
-``m_axis_tvalid`` in cycle 3,655 on this tree's netlist, and both stayed unknown. In cycle 3,637 the first payload bit starts a packet in ``dvr_payload``, which
-loads ``column`` with 0. Synthesis built the next state of ``column[0]`` as an ``a21oi`` whose
-two terms are ``A1 & column[0]`` and ``nor2(column[0], B)``. With ``A1`` at 1 and ``B`` at 0,
-as in that cycle, the gate gives 0 for either value of ``column[0]``, but the cell models give
-an unknown output, because both terms carry the unknown flop. The unknown count then reached
+``m_axis_tvalid`` in cycle 3,655 on this tree's netlist, and both stayed unknown. In cycle
+3,637 the first payload bit starts a packet in ``dvr_payload``, which loads ``column`` with 0.
+Synthesis built the next state of ``column[0]`` as an ``a21oi`` whose two terms are
+``A1 & column[0]`` and ``nor2(column[0], B)``. With ``A1`` at 1 and ``B`` at 0, as in that
+cycle, the gate gives 0 for either value of ``column[0]``, but the cell models give an unknown
+output, because both terms carry the unknown flop. The unknown count then reached
 the symbol count, ``words.valid``, the output buffer's space and packet control's
 ``air_done``, from which the detector sets the gain. In the same run the FFT's overflow event
 was unknown from the end of the first burst (cycle 2,494), from ``overflow_count``, which has
@@ -542,7 +544,7 @@ to the end.
        setup path ran from the ``cfg`` input through two hold buffers (1.2 ns) into
        ``floor_log`` (-0.13 ns), which the unit's input delay of a fifth of the period causes,
        and the repair after routing cleared it. In the whole large build the unit keeps 5.61 ns
-       of setup slack. A first run at the same setting was stopped in detailed routing
+       of setup slack
    * - ``dvr_fe``
      - No setup violation after global routing, in detailed routing when its run was
        stopped

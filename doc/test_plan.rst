@@ -935,22 +935,7 @@ are budgets rather than exact figures, so no stimulus closes a packet within 25 
 the header or SINR limit. The nearest is the 150-sample arrival of ``preempt_estimate`` in
 the large build, whose close comes 29 samples before the SINR.
 
-The top-level cases that fail on the design fail for these reasons:
-
-- ``saturation_narrow`` (small build): the packet 50 dB over the target clips through three
-  saturation steps and is detected late in its short training, and its record SCO is -29
-  where the model gives 6. The model, which has no search AGC, detects it early, and with its
-  own detection moved as late it gives 14 to 37, so the record SCO of this 17-symbol packet
-  follows where the detection falls.
-- ``dc_unfollowed`` (large build) case 3: a plateau of 8 sets on the partial sums of the
-  correlator's refill after the close's return to the search gain qualifies in the MCS 9
-  packet's own body, which the model, without a search AGC, does not have.
-- ``dc_after_mask`` (large build) cases 1 and 5: the DC residual that the rewound snapshot
-  holds after the burst stays in the packet, which the model has no DC to show. In case 1
-  chain 2, 25 dB under the packet's mean level, reads RSSI -56 where the model gives -59. In
-  case 5, a short training alone, the residual keeps the correlation up until quiet air ends
-  the hold 69 sets after the detection, so the falling edge comes late and the coarse sum
-  holds the residual, and the record's CFO is -2016 where the model gives 633.
+The top-level cases that fail, and why, are listed in the README under Known issues.
 
 Record SCO against the true offset
 ----------------------------------

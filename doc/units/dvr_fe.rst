@@ -129,9 +129,9 @@ either accepted set 2o or 2o+1 had a full-scale code, with the sets numbered as 
 decimator below. The flag leads the filtered samples by the filter's group delay of about 10
 raw sets, which only makes the AGC react earlier. We flag the captured codes rather than the
 raw stream because the half-band filter averages clipped peaks below full scale, and
-because DC removal moves a clipped code away from the rail on one side. When the AGC still
-looked at the decimated stream, the narrow half of ``top_e2e.interferer_dc`` clipped 691
-captured samples in the large build and the gain was never stepped down for the
+because DC removal moves a clipped code away from the rail on one side. Looking at the
+decimated stream, the AGC would let the narrow half of ``top_e2e.interferer_dc`` clip
+hundreds of captured samples in the large build without ever stepping the gain down for the
 interferer.
 
 DC removal
@@ -181,11 +181,11 @@ pass a fresh chain by. After the fast start the error of the estimate is that of
 sets, noise of sigma rms per rail over 8. With 4 LSB rms, the residual after rounding must stay
 within 1.5 LSB rms and within 3 LSB from the 64th set on.
 
-We need the fast start because a DC residual correlates perfectly at delay 16. When the
-estimates started from 0 at the full shift, a static offset of up to 40 LSB on quiet air (noise
-of about 2 LSB rms) was still more than half there 64 sets after the enable. The detector took
-it as a plateau 185 cycles after the enable (``top_e2e.saturation_offset``), and every
-detection rewound the estimates to a snapshot from before they had converged. We keep the
+We need the fast start because a DC residual correlates perfectly at delay 16. Started from 0
+at the full shift, an estimate of a static offset of up to 40 LSB on quiet air (noise of about 2
+LSB rms) would still be more than half off 64 sets after the enable. The detector would take
+the residual for a plateau soon after the enable (``top_e2e.saturation_offset``), and every
+detection would rewind the estimates to a snapshot from before they had converged. We keep the
 estimates across a mode change for a similar reason. A packet can arrive 45 sets after the
 change (``top_e2e.back_to_back``), and a snapshot taken 32 sets into a fresh start carries
 about 0.18 of the noise's rms, which on 1.45 LSB rms of noise was enough for a false detection.
@@ -207,9 +207,9 @@ The hold can only start at detection, and by then the estimator has already run 
 of the short training. Its tones at multiples of 1.25 MHz pass the loop with a gain of about
 0.02, so a short training 40 dB above the noise leaves an error of around 1 LSB in the held
 estimate. That error stays in the raw stream after the packet until the loop has forgotten
-it, and on noise of under 1 LSB rms it correlates perfectly at delay 16. In the top-level
-runs at 40 dB it qualified a plateau about 70 sets after almost every packet end, and each
-false detection held the estimate again for its acquisition timeout.
+it, and on noise of under 1 LSB rms it correlates perfectly at delay 16. After a packet
+40 dB over the noise it would qualify a plateau about 70 sets after almost every packet end,
+and each false detection would hold the estimate again for its acquisition timeout.
 
 To avoid this, each chain keeps two snapshots of its estimate. Every ``STF_LEN`` (160) sets
 with ``dc_hold`` low, counted at the DC stage, the newer snapshot takes the estimate and the
@@ -301,9 +301,9 @@ While an enabled chain makes its fast start, the settled chains at the full shif
 because a packet that nobody follows may be on air (a chain enabled in the middle of one). The
 search is stopped then anyway, and the detector's tail takes over once the new chain has
 settled. A chain in the fast start of a relearn goes on, so that it is done before the search
-starts. When it paused as well, its relearn ran on the first sets after the new chain had
-settled, which in ``top_e2e.late_chain_mask`` were the short training of the next packet, and
-that packet's RSSI read 5 dB high.
+starts. Paused as well, its relearn would run on the first sets after the new chain has
+settled, which in ``top_e2e.late_chain_mask`` are the short training of the next packet, and
+that packet's RSSI would read 5 dB high.
 
 The snapshots are not touched by a relearn. A packet whose short training clips at the
 current gain steps the gain down and relearns on the short training itself, and its

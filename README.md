@@ -137,7 +137,7 @@ Every feature listed above is built and runs at the top level. The tree becomes 
 Each line names a failing test, a coverage shortfall, a surviving mutant, a missed target, unfinished work or a weakness, and why. The tests, coverage items and mutants named at the start of a line still run in `make test`, `make coverage` and `make mutants`, and their failure is reported but does not fail the run.
 
 ### Failing tests
-- `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early.
+- `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early. With its own detection moved as late, the model gives 14 to 37, so the record SCO of this 17-symbol packet follows where the detection falls.
 - `top_e2e.late_chain_mask_large`: a fault of the case's expectation. The mask change restarts the search, so the design detects the packet again 12 to 15 sets after its short training ended (`det_index` 54), past the 150 samples within which the Microarchitecture page (Acquisition) promises a decode, while the expected record is the model's on chain 1 over the whole capture, detected 62 sets into the packet. Cases 0 to 2 decode on the model's T1 but with a coarse CFO several kHz off over T1 and T2 (SINR 133, 44 and 81 against 144, 47 and 107), cases 3 to 5 take the edge 48 to 57 sets late and close with cause 1, and case 6 closes with cause 2. The window checker's boundary-age bound, which the case was written for, holds.
 - `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 128, 91 and 73 against 144, 115 and 89, and cause 1 in cases 3 and 5). In cases 4 and 6 the late plateau does not qualify, so the packet is not detected again and the next packet is compared against its missing record.
 - `top_e2e.tail_meet_large`: a fault of the case's expectation, as in `top_e2e.late_chain_mask_large`. The mask write 119 to 122 samples into the packet restarts the search, the design detects the packet again after its short training and its acquisition times out (cause 1), while the expected record is the model's, which starts at the write without the 16 sets that the detector ignores after a restart and decodes the packet. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws. Started 24 sets after the write (the restart's 16 ignored sets and 8 products), the model misses the packet and times out on a later plateau on noise, with another RSSI, gain and CFO, so that is not the fix either.
@@ -163,7 +163,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two cores beside a layout, synthesis and the other targets and was stopped after 700 small-build packets: errors in 100 packets of 7, 3 and 1 at 7, 8 and 9 dB with zero offsets, and 12 at 6 dB and 3 of 96 at 7 dB for +200 kHz and +40 ppm. The other points have 8 packets each, and the large build has not run. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input (its second run; the first was stopped in detailed routing). `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
+- Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input, the better of its two runs. `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
@@ -173,7 +173,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
 - The front end's level watch clears a chain 16 to 32 sets after a body ends, ahead of a plateau on the learned residual for the reset `DET` fields. A much shorter `DET.PLATEAU` could let the residual qualify first. No case runs it.
-- A DC relearn whose fast start has run for only a few sets when a start of the search (an enable, a mode or mask change) holds the estimates again keeps that few-set mean through the search's tail of an unknown packet. Over a loud signal its residual can qualify a plateau in that tail. It needs the restart within about 1 us after the settling hold of a gain change or of the end of a detected packet. No case in the suite runs it, but a relearn at the end of every tail of an unknown packet, which this rules out, gave such a detection in `top_e2e.dc_narrow`.
+- A DC relearn whose fast start has run for only a few sets when a start of the search (an enable, a mode or mask change) holds the estimates again keeps that few-set mean through the search's tail of an unknown packet. Over a loud signal its residual can qualify a plateau in that tail. It needs the restart within about 1 us after the settling hold of a gain change or of the end of a detected packet. No case in the suite runs it.
 - The end of a body in a tail keeps the search blind for 48 sets, and so does every 3 dB dip of the body under its highest set. A packet whose short training starts in the last sets of a body that nobody follows, or in such a dip, is taken up to 48 sets later than its plateau would allow, so one that starts late in a dip of a long body can be missed. `agc_det.tail_meet` takes all 144 of its late packets. Dips are the more frequent over a tail of an unknown packet, whose level is its highest set.
 - With `DET.PLATEAU` 16 the detection bench once saw a plateau qualify on the partial windows of an OFDM body after a timeout's return to the search gain (one of 60 packets), and coarse boundaries of packets taken late in a refill come out early in the partial window (12 sets early was seen). Both come from the refill after a gain change and are older than the blind time.
 - Rows of a closed packet whose tag comes back are kept from the detector by timing alone: the new pass's first row reaches the coefficient store 4 (small build) and 12 (large) cycles before the first header vector at the least. `a_rows_current` checks it in every top-level case.
