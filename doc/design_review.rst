@@ -1192,8 +1192,8 @@ too. All of them are part of the test suite.
      - top_e2e (every case), the model's ``test_tie.py``, ``model/tie_margin.py``
      - fixed, short_guard_second_large and disable_small pass on the candidate a sample away
        (SCO 46 and -82). sco_study_small, listed for a tie of the same kind, passes with
-       every record within 2 ppm of the model's own. 80 of the 574 ``top_e2e`` records carry
-       a second candidate
+       every record within 2 ppm of the model's own. 80 of the 574 ``top_e2e`` records of
+       the cases at that time carry a second candidate
    * - H1
      - A unit started on or queued a tag in the cycle that tag was flushed, or a flush undid
        another tag's work in its own cycle. The chest left ``ST_IDLE`` for a tag flushed in

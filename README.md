@@ -185,7 +185,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The model has no packet tail. With `DET.PLATEAU` at 8 it qualifies the transient at the end of a body that nobody follows, which the receiver's blind time hides, so `top_e2e.dc_unfollowed` takes the model's records up to the body's end and wants none from the model started 48 sets later.
 - With `DET.PLATEAU` at 8 a plateau qualifies soon after the search restarts at the end of a fast start, on sums that hold only 15 to 20 sets, so the RSSI and gain of that detection lie 3 to 4 dB from the model's, which measures the whole short training. `top_e2e.dc_unfollowed` allows 5 dB for both.
 - The post-detection SINR is 2 to 4 dB optimistic against the true channel, from channel-estimation error, in the model and the design alike, so the record comparison is not affected.
-- Where the model's fine boundary sits on a tie of the matched filter (80 of 574 `top_e2e` records), the record is held to the candidate boundary whose record has the nearest SCO, so a one-sample boundary error of the design goes unseen on those packets.
+- Where the model's fine boundary sits on a tie of the matched filter (80 of the 574 `top_e2e` records that an earlier tree's cases gave, before the later scenarios were added), the record is held to the candidate boundary whose record has the nearest SCO, so a one-sample boundary error of the design goes unseen on those packets.
 - The decoder's idle cycles after a block's first symbol are counted by the deinterleaver's checker and printed at the top level, where no test asserts them. The `deint` bench asserts that none occur.
 - Verilator is two-state, so the checkers' unknown-value assertions cannot fire and a missing reset is found only through the random initial state. Its coverage also misses some function arms that run, so lookup functions show missed lines and the detector's functions use single-armed `if`s.
 - The detector's chain-sum limit (`shift_soft` in `dvr_mimo_det`) is never reached by a test, because it needs a data bin about 512 times the channel estimate's level.
