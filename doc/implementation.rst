@@ -494,6 +494,12 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        took about 2 hours on four cores beside synthesis and the tests. Its step ended with an
        error status after it had written the routed database, and fill and the final report
        were run on that database; the flow's summary of 0.5 hours leaves that step out
+   * - ``dvr_fe``
+     - ``NUM_CHAINS`` 4
+     - Clean. 83,669 cells and 1.01 mm2 in a 1.76 mm2 core (58%), every net routed, no
+       detailed-routing violation. Setup slack 4.89 / 9.32 ns and hold slack 0.38 / 0.16 ns.
+       Detailed routing went from about 50,900 violations after its first pass to none after
+       eleven passes. 3.1 hours on four cores beside the offsets run and CI
    * - ``dvr_pkt_ctrl``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
      - Clean. 14,583 cells and 0.21 mm2 in a 0.33 mm2 core (63%), every net
@@ -545,8 +551,5 @@ to the end.
        ``floor_log`` (-0.13 ns), which the unit's input delay of a fifth of the period causes,
        and the repair after routing cleared it. In the whole large build the unit keeps 5.61 ns
        of setup slack
-   * - ``dvr_fe``
-     - No setup violation after global routing, in detailed routing when its run was
-       stopped
    * - ``dvr_mimo_det``, ``dvr_mimo_prep``
      - Not run

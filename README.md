@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H14). `make synth`, `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on this tree. `make pnr` laid out the sync unit on the tree before the last mend, which did not change it, and the units it changed (`dvr_agc_det` and `dvr_fe`) are under Known issues. `make offsets` has no figure from this tree.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H14). `make synth`, `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on this tree. `make pnr` laid out `dvr_fe` on this tree and the sync unit on the tree before the last mend, which did not change it; `dvr_agc_det` is under Known issues. `make offsets` has no figure from this tree.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -69,7 +69,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | long sweep, 192 one-stream cases per build, narrow mode on both half-band phases | payloads bit-exact, records within tolerance | passes in both builds, 192 records each with no mismatch | `make sweep` |
 | false triggers on 10 ms of noise | at most 5, each closed by a record | 0 in both builds | `top_targets.false_alarm` |
 | packets detected at 3 dB SNR on every chain, 50 ns multipath drawn per packet | at least 99% | 100 of 100 in each build (`top_targets.detect`). With 1,000 packets per build (`make detect`) 1,000 of 1,000 in each build (one-sided 95% bound 99.7%), no record outside a packet. As information, on Rayleigh draws with a 3 dB mean 951 (large) and 907 (small) of 1,000, where the model detects 952 and 907 | `top_targets.detect`, `make detect` |
-| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. On this tree 700 small-build packets have run (see Known issues). An earlier run of 1,008 small-build packets on an earlier tree put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
+| loss at each combination of +-200 kHz CFO and +-40 ppm SCO, 4,095-byte BPSK rate 1/2 packets, 50 ns multipath, both builds | at most 0.5 dB | no figure yet. On this tree 1,816 small-build and 1,012 large-build packets have run (see Known issues). An earlier run of 1,008 small-build packets on an earlier tree put 10% PER at 6.13 dB for +200 kHz with +40 ppm and 6.10 dB for +200 kHz with -40 ppm, with no full zero-offset point, and an earlier reduced AWGN run put the four combinations -0.13 to 0.09 dB from zero offsets (2.15 dB) | `make offsets`, counts in `dv/tb/top_targets/offsets_results.tsv` |
 | implementation loss at 10% PER, MCS 7, all streams, 0.8 us guard, 400 packets per point | at most 1.0 dB from the model, with the 0.8 us guard (the requirement names no guard) | large build -0.05 dB (34.23 dB against the model's 34.28 dB), small build 0.33 dB (32.97 dB against 32.64 dB), 4,800 packets in all. A few packets more or less per point move a crossing by tenths of a dB. The small build lost 1.02 dB with the earlier 64-step Viterbi window | `make impl_loss` |
 | truncated packet after the host stalls past 8 KiB | flagged, next packet complete | flagged, next packet complete, counters agree | `top_e2e.stall_8k` |
 | record SINR against the model, clipped at the row format's 36.1 dB | within 0.5 dB (2 codes) | within 2 codes in every passing case | `top_e2e` |
@@ -89,7 +89,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
 | size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,268 cells and 25.39 mm² with 73 macros (1,387,477 cells and 23.76 mm² as synthesized) | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap` and `dvr_pkt_ctrl` at their large-build sizes and `dvr_sync` at the small build's size on the tree before the last mend, which did not change them, and `dvr_chest` at the small build's size, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later mends did not change them (figures on the Implementation page under Place and route). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap` and `dvr_pkt_ctrl` at their large-build sizes and `dvr_sync` at the small build's size on the tree before the last mend, which did not change them, `dvr_fe` at its large-build size on this tree, and `dvr_chest` at the small build's size, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later mends did not change them (figures on the Implementation page under Place and route). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
 | setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.67 / 9.28 ns (large) and 4.55 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
 
 ## Build and test
@@ -117,7 +117,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of `dvr_agc_det`, `dvr_fe`, `dvr_mimo_det`, `dvr_mimo_prep` and `dvr_coef_store` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
+- a clean layout of `dvr_agc_det`, `dvr_mimo_det`, `dvr_mimo_prep` and `dvr_coef_store` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
 - the large build's area within its budget,
 - the offset-tolerance figure (`make offsets`).
 
@@ -162,8 +162,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,268 cells, within 2.0 million). `make synth` fails on this miss.
 - At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
-- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two cores beside a layout, synthesis and the other targets and was stopped after 700 small-build packets: errors in 100 packets of 7, 3 and 1 at 7, 8 and 9 dB with zero offsets, and 12 at 6 dB and 3 of 96 at 7 dB for +200 kHz and +40 ppm. The other points have 8 packets each, and the large build has not run. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input, the better of its two runs. `dvr_fe` was in detailed routing, with no setup violation after global routing, when its run was stopped, and `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
+- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets, with no setting's full points complete in either build; the counts are in the results file. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
+- Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_fe`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input, the better of its two runs. `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
