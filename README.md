@@ -162,7 +162,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,268 cells, within 2.0 million). `make synth` fails on this miss.
 - At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
-- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets, with no setting's full points complete in either build; the counts are in the results file. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
+- Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets; the counts are in the results file, and no loss was computed. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
 - Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_fe`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input, the better of its two runs. `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
