@@ -165,11 +165,10 @@ about two standard deviations (30, 40 and 35 counts) 110 packets tie and the can
 Over the ``top_e2e`` cases of both builds that the bench held when the candidates were
 counted, the model gives 80 of its 574 records a second candidate and 11 of those a third. Of
 the 91 candidates, 80 lie one sample from the model's own boundary and the others two or
-three samples. About half of the ties come from packets
-sent from several antennas, whose copies of T2 put outputs and pairs near half the peak, and
-no candidate changes the cause or the CRC flags of its record. A packet without a tie keeps
-the single record, so a fault that moves the boundary still fails on every such packet where
-the move takes the SCO out of its tolerance.
+three samples. About half of the ties come from packets sent from several antennas, whose
+copies of T2 put outputs and pairs near half the peak, and no candidate changes the cause or
+the CRC flags of its record. A packet without a tie keeps the single record, so a fault that
+moves the boundary still fails on every such packet where the move takes the SCO out of its tolerance.
 
 For example, the design reports an SCO of 44 for the 200-byte packet of
 ``short_guard_second_large``. The model gives 8 with its own boundary and 46 with the
