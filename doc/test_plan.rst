@@ -168,7 +168,8 @@ the 91 candidates, 80 lie one sample from the model's own boundary and the other
 three samples. About half of the ties come from packets sent from several antennas, whose
 copies of T2 put outputs and pairs near half the peak, and no candidate changes the cause or
 the CRC flags of its record. A packet without a tie keeps the single record, so a fault that
-moves the boundary still fails on every such packet where the move takes the SCO out of its tolerance.
+moves the boundary still fails on every such packet where the move takes the SCO out of its
+tolerance.
 
 For example, the design reports an SCO of 44 for the 200-byte packet of
 ``short_guard_second_large``. The model gives 8 with its own boundary and 46 with the
