@@ -209,10 +209,15 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # lower row of the detector, two 703 um or 685 um macros in the others). The coefficient
 # store's macros take most of its area, so its core is also sized for 35 % to leave a band
 # for the logic between the two rows.
-PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15
+# The coefficient store's hold repair at its nine macros needs more buffers than the flow's
+# cap in the clock tree step (syn/pnr/cts_repair.tcl). The detector's routed hold slack at
+# its correlator macros fell 0.22 ns under what global routing estimated, so its repair
+# aims 0.4 ns over the hold time.
+PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
+  SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
-PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25
+PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.4
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
