@@ -1,7 +1,8 @@
 // Single-port RAM wrapper. A cycle with en and we writes, a cycle with en
 // alone reads, and the read word appears one cycle later (two with OUT_REG)
 // and holds until the next read. With DVR_SRAM_MACROS defined, arrays above
-// MACRO_MIN_BITS are built from IHP SG13G2 1-port SRAM macros, otherwise
+// MACRO_MIN_BITS, and those from SMALL_MACRO_MIN_BITS that macros hold in less
+// area than flops, are built from IHP SG13G2 1-port SRAM macros, otherwise
 // from a behavioral array.
 module dvr_ram_1p #(
     parameter  int WIDTH   = 32,
@@ -22,7 +23,10 @@ module dvr_ram_1p #(
 
 `ifdef DVR_SRAM_MACROS
   localparam int MACRO_MIN_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > MACRO_MIN_BITS);
+  localparam int SMALL_MACRO_MIN_BITS = 2048;
+  // Flop array with its write decoder and read multiplexer, per bit
+  localparam int FLOP_BIT_AREA = 84;
+  localparam longint BITS = longint'(WIDTH) * longint'(DEPTH);
 
   // Macro geometries and areas in square microns
   localparam int NUM_KINDS = 8;
@@ -39,20 +43,22 @@ module dvr_ram_1p #(
       491634
   };
 
+  function automatic longint kind_area(input int kind);
+    longint rows = (DEPTH + KIND_DEPTH[kind] - 1) / KIND_DEPTH[kind];
+    longint cols = (WIDTH + KIND_WIDTH[kind] - 1) / KIND_WIDTH[kind];
+    return rows * cols * KIND_AREA[kind];
+  endfunction
+
   function automatic int best_kind();
     int best = 0;
-    longint best_area = 0;
-    for (int k = 0; k < NUM_KINDS; k++) begin
-      longint rows = (DEPTH + KIND_DEPTH[k] - 1) / KIND_DEPTH[k];
-      longint cols = (WIDTH + KIND_WIDTH[k] - 1) / KIND_WIDTH[k];
-      longint area = rows * cols * KIND_AREA[k];
-      if (k == 0 || area < best_area) begin
-        best = k;
-        best_area = area;
-      end
+    for (int k = 1; k < NUM_KINDS; k++) begin
+      if (kind_area(k) < kind_area(best)) best = k;
     end
     return best;
   endfunction
+
+  localparam bit USE_MACRO = BITS > MACRO_MIN_BITS ||
+      (BITS >= SMALL_MACRO_MIN_BITS && kind_area(best_kind()) < FLOP_BIT_AREA * BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
