@@ -270,7 +270,11 @@ small build's size keeps 1.41 ns on its worst setup path (Place and route). At t
 build's size it reached clock tree synthesis with a worst setup slack of -0.48 ns (total
 -76 ns) on the path from ``acc_ready`` through the smoothing gain into ``out_rows``, and that
 run was stopped there, so the large build's chest needs a register stage in its smoothing
-path before its layout can close. That stage has not been added (README, Known issues).
+path before its layout can close. The multiplier bank now registers its products, which
+splits that path, and the chest's own synthesis gives 6.96 ns where it gave 3.30 ns on the
+same tree (``dvr_chest`` page, Synthesis). The large build's chest has not been laid out
+again, and the figures above are those of the whole builds before the stage (README, Known
+issues).
 
 Before hold repair the worst hold miss of every unit was at an SRAM macro input (-0.67 ns at
 the fast corner). After it no path misses, and the reset paths, timed with the port's input

@@ -842,9 +842,9 @@ Front end                    one sample set per 3 cycles               30       
 Window and FFT               128 cycles per symbol per pipeline        220 from a window's last sample        215 for training and data (``fft_win``)
                                                                        to its last bin
 Tracker                      one symbol per symbol period              64                                     60 (``track``)
-Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 92 with the five-tap kernel
+Chest, pilots                four beats first                          32, or 96 with smoothing               22, or 93 with the five-tap kernel
                                                                                                               (``chest``)
-Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 125 of pipeline               last chest beat at 402 (482 with
+Chest and prep, data         one subcarrier per 2 x N_ss cycles        384 plus 125 of pipeline               last chest beat at 402 (483 with
                                                                                                               smoothing), prep 45 to 123 (``chest``,
                                                                                                               ``mimo``)
 Detector and demapper        one stream row per cycle, 192 per symbol  24                                     20 (``mimo``)
@@ -874,12 +874,12 @@ measured unit figures, the chain runs as follows.
    windows end 216 cycles apart and take the same 226 cycles through the front end and FFT).
    The header result of such a packet came long before, so the estimate pass starts at once.
 #. The data symbol's bins are in the FD buffer at 226 and the tracker has its phase at 286.
-#. The chest sends its last data beat at 412 (492 with smoothing), and prep writes the last
-   row at 535 (615).
-#. The detector follows prep row by row and ends at 555 (635).
+#. The chest sends its last data beat at 412 (493 with smoothing), and prep writes the last
+   row at 535 (616).
+#. The detector follows prep row by row and ends at 555 (636).
 #. The deinterleaver starts the symbol when its buffer is full, and the decoder takes its 216
-   steps by 775 (855). The final traceback ends at 876 (956).
-#. The last byte leaves at about 908 cycles (988 with smoothing), against the required 1,200.
+   steps by 775 (856). The final traceback ends at 876 (957).
+#. The last byte leaves at about 908 cycles (989 with smoothing), against the required 1,200.
 
 A long packet gives the same figure, because the decoder keeps pace with the air from its
 first symbol on. With one stream the estimate pass waits for the header result instead. The

@@ -419,7 +419,8 @@ module dvr_chest
     for (int c = 0; c < NUM_CHAINS; c++) response_data[c] = chain_mask[c] ? fd.rsp_data[c] : '0;
   end
 
-  // Multipliers shared by the power sums and the smoothing rotators
+  // Multipliers shared by the power sums and the smoothing rotators, with a
+  // registered product
   localparam int LANE_A_W = CH_W + 3;
   localparam int LANE_B_W = BIN_W + 1;
 
@@ -449,6 +450,7 @@ module dvr_chest
       .A_W(LANE_A_W),
       .B_W(LANE_B_W)
   ) u_lanes (
+      .clk(clk),
       .select_smooth(rotate_use),
       .power_a(lane_power_a),
       .power_b(lane_power_b),

@@ -77,7 +77,8 @@ module dvr_chest_power
 
   // Three lanes per chain. First cycle |T2 - T1|^2 and Im T2 x Re T1, second
   // cycle |T2 + T1|^2 and Re T2 x Im T1. Outside the sum pass the first lane
-  // of chain 0 does the noise block's products.
+  // of chain 0 does the noise block's products. The bank registers the
+  // products, so they come back on the next cycle.
   product_t [NUM_CHAINS-1:0][LANES-1:0] product;
 
   always_comb begin
@@ -104,9 +105,9 @@ module dvr_chest_power
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      for (int lane = 0; lane < LANES; lane++) product[c][lane] <= lane_product[c][lane];
+      for (int lane = 0; lane < LANES; lane++) product[c][lane] = lane_product[c][lane];
     end
   end
 

@@ -3,9 +3,10 @@
 // and one rotator per chain takes the ramp out of the other rows on the
 // following cycles. A producing step then sums and scales one mean row per
 // cycle, rotates it back when the rotators are free, and the beat leaves once
-// every row is in. The reads are paced by plan_ready, which keeps a
-// reservation of the rotator cycles, and plan_can_wait tells whether a read
-// may still be granted a cycle late.
+// every row is in. The multiplier bank registers the rotators' products, so a
+// rotated row lands a cycle after its rotation. The reads are paced by
+// plan_ready, which keeps a reservation of the rotator cycles, and
+// plan_can_wait tells whether a read may still be granted a cycle late.
 module dvr_chest_smooth
   import dvr_pkg::*;
 #(
@@ -229,7 +230,8 @@ module dvr_chest_smooth
   end
 
   // Shared rotator, one per chain. Raw rows go first, and a mean row waits in
-  // its place until the rotators are free.
+  // its place until the rotators are free. A row lands from the registered
+  // products on the cycle after its rotation.
   operand_t [NUM_STREAMS-2:0] mean_rows;
   logic [NUM_STREAMS-2:0][5:0] mean_centres;
   logic [NUM_STREAMS-1:0] pending;
@@ -239,6 +241,10 @@ module dvr_chest_smooth
   operand_t mean_value;
   logic signed [ROT_W-1:0] rot_re[NUM_CHAINS];
   logic signed [ROT_W-1:0] rot_im[NUM_CHAINS];
+  vrow_t landed;
+  logic land_raw;
+  logic land_mean;
+  logic [ROW_W-1:0] land_row;
 
   always_comb begin
     rotate_row = '0;
@@ -247,6 +253,21 @@ module dvr_chest_smooth
 
   assign mean_rotate = !raw_go && pending != '0;
   assign rotate_use  = raw_go || mean_rotate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cancel) begin
+      land_raw  <= 1'b0;
+      land_mean <= 1'b0;
+    end else begin
+      land_raw  <= raw_go;
+      land_mean <= mean_rotate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rotate_use) land_row <= raw_go ? raw_row_now : rotate_row;
+  end
+
   always_comb begin
     mean_value = mean_rows[0];
     rotate_centre = mean_centres[0];
@@ -285,28 +306,30 @@ module dvr_chest_smooth
       common = (ROT_W + 1)'(rotate_product[c][0]);
       rot_re[c] = ROT_W'(common - rotate_product[c][1]) + (1 <<< (ROT_FRAC - 1));
       rot_im[c] = ROT_W'(common + rotate_product[c][2]) + (1 <<< (ROT_FRAC - 1));
+      landed[c][0] = V_W'(rot_re[c] >>> ROT_FRAC);
+      landed[c][1] = V_W'(rot_im[c] >>> ROT_FRAC);
     end
   end
 
-  // Window of five per row, one set of valid flags for all rows
-  vrow_t [NUM_STREAMS-1:0][TAPS-1:0] window;
+  // Window of five for row 0, one set of valid flags for all rows. Rows 1 and
+  // up are summed in the cycle their newest entry lands from the rotators, so
+  // their windows keep the four entries before it.
+  vrow_t [TAPS-1:0] window_zero;
+  vrow_t [NUM_STREAMS-2:0][TAPS-2:0] window_rotated;
   logic [TAPS-1:0] window_valid;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int j = 0; j < TAPS - 1; j++) window[0][j] <= window[0][j+1];
+      for (int j = 0; j < TAPS - 1; j++) window_zero[j] <= window_zero[j+1];
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        window[0][TAPS-1][c][0] <= V_W'(in_data[0][c].re);
-        window[0][TAPS-1][c][1] <= V_W'(in_data[0][c].im);
+        window_zero[TAPS-1][c][0] <= V_W'(in_data[0][c].re);
+        window_zero[TAPS-1][c][1] <= V_W'(in_data[0][c].im);
       end
     end
     for (int s = 1; s < NUM_STREAMS; s++) begin
-      if (raw_go && raw_row_now == ROW_W'(s)) begin
-        for (int j = 0; j < TAPS - 1; j++) window[s][j] <= window[s][j+1];
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          window[s][TAPS-1][c][0] <= V_W'(rot_re[c] >>> ROT_FRAC);
-          window[s][TAPS-1][c][1] <= V_W'(rot_im[c] >>> ROT_FRAC);
-        end
+      if (land_raw && land_row == ROW_W'(s)) begin
+        for (int j = 0; j < TAPS - 2; j++) window_rotated[s-1][j] <= window_rotated[s-1][j+1];
+        window_rotated[s-1][TAPS-2] <= landed;
       end
     end
   end
@@ -338,13 +361,16 @@ module dvr_chest_smooth
     end
   end
 
+  // Row s of a producing step is summed at L + s, as its raw row lands, and
+  // takes the landing row as its newest tap
   vrow_t [TAPS-1:0] taps;
 
   always_comb begin
-    for (int j = 0; j < TAPS; j++) taps[j] = window[0][j];
+    taps = window_zero;
     for (int s = 1; s < NUM_STREAMS; s++) begin
       if (mean_row == ROW_W'(s)) begin
-        for (int j = 0; j < TAPS; j++) taps[j] = window[s][j];
+        for (int j = 0; j < TAPS - 1; j++) taps[j] = window_rotated[s-1][j];
+        taps[TAPS-1] = landed;
       end
     end
   end
@@ -415,18 +441,23 @@ module dvr_chest_smooth
   end
 
   // Row 0 needs no rotation and is clamped as it is scaled. The beat is
-  // complete once row 0 is in and no row waits for the rotators.
+  // complete once row 0 is in and none of its rows waits for the rotators or
+  // is still in them. The next beat's first mean row may be written in that
+  // cycle.
   logic mean_write;
   logic zero_now;
   logic zero_done;
+  logic beat_done;
+  logic [NUM_STREAMS-1:0] pending_left;
   logic [NUM_STREAMS-1:0] pending_next;
 
   assign mean_write = sum_valid && sum_row != '0;
   assign zero_now = sum_valid && sum_row == '0;
 
   always_comb begin
-    pending_next = pending;
-    if (mean_rotate) pending_next[rotate_row] = 1'b0;
+    pending_left = pending;
+    if (mean_rotate) pending_left[rotate_row] = 1'b0;
+    pending_next = pending_left;
     if (mean_write) pending_next[sum_row] = 1'b1;
   end
 
@@ -440,6 +471,8 @@ module dvr_chest_smooth
     if (zero_now) out_beat <= sum_beat;
   end
 
+  assign beat_done = (zero_now || zero_done) && pending_left == '0 && !mean_rotate;
+
   always_ff @(posedge clk) begin
     if (!rst_n || cancel) begin
       pending <= '0;
@@ -447,8 +480,8 @@ module dvr_chest_smooth
       out_valid <= 1'b0;
     end else begin
       pending <= pending_next;
-      out_valid <= (zero_now || zero_done) && pending_next == '0;
-      if ((zero_now || zero_done) && pending_next == '0) zero_done <= 1'b0;
+      out_valid <= beat_done;
+      if (beat_done) zero_done <= 1'b0;
       else if (zero_now) zero_done <= 1'b1;
     end
   end
@@ -461,7 +494,7 @@ module dvr_chest_smooth
       end
     end
     for (int s = 1; s < NUM_STREAMS; s++) begin
-      if (mean_rotate && rotate_row == ROW_W'(s)) begin
+      if (land_mean && land_row == ROW_W'(s)) begin
         for (int c = 0; c < NUM_CHAINS; c++) begin
           out_rows[s][c].re <= clamp((ROT_W - ROT_FRAC)'(rot_re[c] >>> ROT_FRAC));
           out_rows[s][c].im <= clamp((ROT_W - ROT_FRAC)'(rot_im[c] >>> ROT_FRAC));

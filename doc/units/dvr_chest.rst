@@ -239,7 +239,9 @@ All products of the unit come from one bank of three multipliers per chain
 smoothing rotators, and the noise block borrows the first multiplier of chain 0 in between.
 These uses never overlap, because a packet is handled one step after the other, so the bank
 chooses its operands from whichever side is active and forms a single product per
-multiplier.
+multiplier. The bank registers every product, so a product comes back on the cycle after its
+operands. The power sums and the noise block read that register as their own product
+register, with the same timing, and the smoothing rotators finish their rows from it.
 
 Power sums
 ~~~~~~~~~~
@@ -295,20 +297,29 @@ rows.
 A step lands in the smoothing on the cycle L after its last read returns, which is always
 three cycles after that read was issued. Stream 0 needs no rotation (C[0] = 16384 is exact),
 so its raw row goes into the window at L. The other raw rows are copied into a hold register
-and rotated at L to L + N_ss - 2, one row per cycle, the first straight from the cover
-removal. A producing step then forms its means row by row, rows 1 to N_ss - 1 first and row 0
-last. The weighted sum of row s is taken at L + s, the reciprocal scaling one cycle later,
-and the rotation back follows as soon as the rotators are free, at L + s + 2 at the earliest.
-Raw rows always go first, and a scaled mean row waits in its own register. Row 0 is clamped
-straight after its scaling, and the beat enters the output queue on the cycle after its last
-row is in. The reciprocal scaling uses three shared additions per value, since 21845 =
-5 x 17 x 257, 13107 = 3 x 17 x 257 and 9362 = 2 (9 x 513 + 64).
+and issued to the rotators at L to L + N_ss - 2, one row per cycle, the first straight from
+the cover removal. The products are registered in the bank, so a row issued at cycle R lands
+at R + 1, where its rotation is finished with the output additions and the rounding. A
+producing step then forms its means row by row, rows 1 to N_ss - 1 first and row 0 last. The
+weighted sum of row s is taken at L + s, in the cycle in which raw row s lands, and it takes
+the landing row as its newest tap, so the windows of rows 1 and up keep only the four older
+entries. The reciprocal scaling follows one cycle later, and the rotation back is issued as
+soon as the rotators are free, at L + s + 2 at the earliest, and lands in the beat at
+L + s + 3. Raw rows always go first, and a scaled mean row waits in its own register. Row 0
+is clamped straight after its scaling, and the beat enters the output queue on the cycle after
+its last row has landed. The reciprocal scaling uses three shared additions per value, since
+21845 = 5 x 17 x 257, 13107 = 3 x 17 x 257 and 9362 = 2 (9 x 513 + 64).
 
-We keep a reservation vector of the future rotator cycles. The last read of a step is issued
-only when the cycles that the step will need are free: L to L + N_ss - 2 for the raw rows and,
-if it produces a beat, L + 3 to L + N_ss + 1 for the mean rows. After a producing step the
-next step may land no earlier than L + N_ss, because row 0 and the valid flags of the window
-are read up to that cycle. These rules give the smallest step spacings below, in cycles from
+The product register splits every path through the rotators. The operand selection, the
+value sum and the multiplier take about 9.5 ns at the slow corner, and the output additions,
+the rounding and the sum or clamp behind them about 5.5 ns, of the 16.7 ns period (Synthesis
+below).
+
+We keep a reservation vector of the future rotator cycles, the cycles in which rows are issued
+to the multipliers. The last read of a step is issued only when the cycles that the step will
+need are free: L to L + N_ss - 2 for the raw rows and, if it produces a beat, L + 3 to
+L + N_ss + 1 for the mean rows. After a producing step the next step may land no earlier than
+L + N_ss, because row 0 and the valid flags of the window are read up to that cycle. These rules give the smallest step spacings below, in cycles from
 one landing to the next. The reads need N_LTF cycles per step in any case, and the output
 queue adds the 2 x N_ss pacing of data beats.
 
@@ -380,11 +391,13 @@ parentheses.
 =====================  ======================================  ================
 Store                  Organization                            Bits
 =====================  ======================================  ================
-Smoothing window       N_s rows of 5 entries of N_c x 2 x 17   2,720 (680)
+Smoothing window       row 0 of 5 entries and N_s - 1 rows of  2,312 (612)
+                       4, each entry N_c x 2 x 17
 Raw hold               N_s - 1 rows of N_c x 2 x 16            384 (64)
 Mean rows              N_s - 1 rows of N_c x 2 x 18            432 (72)
 Beat assembly          N_s rows of N_c x 2 x 16                512 (128)
 Cover accumulators     N_s x N_c x 2 x 19 (18 with N_s = 2)    608 (144)
+Multiplier products    3 N_c products of 36 bits               432 (216)
 Output queue           5 beats of N_s x N_c x 2 x 16 + 6       2,590 (670)
 Slot records           per tag: T1, T2, the training slots     144 (112)
                        (4, or N_s up to two), exponents,
@@ -402,11 +415,11 @@ keep ``chmat.ready`` high, which is a packet with the most streams of the build:
 Build          Smoothing         4th pilot    Last beat
 =============  ================  ===========  ===========
 4 x 4          off               22           402
-4 x 4          1, 2, 1           60           446
-4 x 4          1, 2, 2, 2, 1     92           482
+4 x 4          1, 2, 1           61           447
+4 x 4          1, 2, 2, 2, 1     93           483
 2 x 2          off               14           204
-2 x 2          1, 2, 1           34           226
-2 x 2          1, 2, 2, 2, 1     50           244
+2 x 2          1, 2, 1           35           227
+2 x 2          1, 2, 2, 2, 1     51           245
 =============  ================  ===========  ===========
 
 Without smoothing the pilots meet the 32-cycle budget, and with smoothing the 96-cycle one.
@@ -420,21 +433,36 @@ reads, and no read order can do better, since every one of those reads must come
 first data beat. The row schedule adds four cycles to the last beat with four streams and
 none with two.
 
+The product register of the multiplier bank made every smoothed pass with two or more streams
+one cycle later, at the 4th pilot and at the last beat alike, since each beat's last mean row
+lands a cycle after its rotation. Passes without smoothing and smoothed one-stream passes,
+which use no rotator, did not change. The step spacings and the data cadence stayed as they
+were.
+
 Synthesis
 ---------
 
-At the large-build parameters (``make synth SYN_TOPS=dvr_chest``) the unit takes 116,741
-cells as synthesized and 124,534 as timed, 8,734 of them buffers, and 1.40 mm2, with 9,608
-flops and no memory macro. The smoothing takes 37,837 cells, the multiplier bank 30,777, the
-power sums with the noise block and the logarithm 17,612, the output queue 11,993, and the
-rest of the unit 18,522. Setup slack at the slow corner is 3.91 ns, on the path from the
-stream count of the pass through the row selection of the smoothing, a multiplier of the bank
-and the rotator's output sum into a smoothed row. Hold slack at the fast corner is 0.10 ns.
-The same target gave 1.18 ns before the scaling moved ahead of the accumulators, on the path
-from the training shift through the scaling into the rotators.
+At the large-build parameters (``make synth SYN_TOPS=dvr_chest``) the unit takes 113,549
+cells as synthesized and 121,321 as timed, 8,713 of them buffers, and 1.36 mm2, with 9,226
+flops and no memory macro. The smoothing takes 35,493 cells, the multiplier bank with its
+product register 31,210, the power sums with the noise block and the logarithm 16,394, the
+output queue 11,993, and the rest of the unit 18,459. Setup slack at the slow corner is
+6.96 ns, on the path from the step flags of a landing (``acc_step``) through the selection of
+the rotator's raw row, its value sum and a multiplier of the bank into the product register
+(9.5 ns of logic). From the product register the worst path runs through the rotator's output
+additions into a weighted sum of the smoothing and keeps 10.96 ns (5.5 ns of logic). Hold
+slack at the fast corner is 0.10 ns.
+
+On the same tree without the product register the target gave 3.30 ns, on the path from
+``acc_step`` through a multiplier and the rotator's output sum into a smoothed row, which
+missed setup by 0.48 ns in the large build's layout after clock tree synthesis. Earlier trees
+gave 3.91 ns, and 1.18 ns before the scaling moved ahead of the accumulators, on the path from
+the training shift through the scaling into the rotators.
+
 At the small-build parameters (the same target with ``SYN_PARAMS_dvr_chest="NUM_CHAINS 2
-NUM_STREAMS 2"``) the unit takes 53,934 cells as synthesized, 0.61 mm2 and 3,461 flops, and
-its setup slack at the slow corner is 4.40 ns on the same kind of path.
+NUM_STREAMS 2"``) the unit takes 53,080 cells as synthesized, 0.60 mm2 and 3,406 flops, and
+its setup slack at the slow corner is 7.33 ns, from the stream count of the pass into the
+product register.
 
 Ports
 -----
@@ -473,8 +501,11 @@ priority, that every response lines up with a request we made, that the output q
 overflows, the pilot-first order and ``last`` flag of every pass, and that data beats are at
 least 2 x N_ss cycles apart. For the smoothing it checks that every
 step lands exactly three cycles after its last read was planned, that the rotators take one
-row per cycle, that a landing finds the raw hold drained and the window no longer read, and
-that a mean row is never overwritten while it waits for the rotators. For the multiplier bank
+row per cycle, that a landing finds the raw hold drained and the window no longer read, that
+a mean row is never overwritten while it waits for the rotators, that the weighted sum of
+every row above 0 is taken in the cycle in which its raw row lands from the rotators, and
+that a beat's rows are all out of the rotators before the next beat's first mean row is
+written. For the multiplier bank
 it checks that the power lanes, the noise block and the rotators never use it in the same
 cycle, and that the noise variance only changes while the output queue is empty.
 

@@ -45,6 +45,9 @@ module dvr_chest_chk
     input logic                 mean_last,
     input logic                 mean_rotate,
     input logic                 mean_overwrite,
+    input logic                 sum_unlanded,
+    input logic                 mean_write,
+    input logic                 beat_waiting,
 
     input logic                 power_phase,
     input logic                 rotate_use,
@@ -105,6 +108,13 @@ module dvr_chest_chk
   assert property (landing && mean_active |-> mean_last);
   a_mean_row_free :
   assert property (!mean_overwrite);
+  // A mean row is summed in the cycle its raw row lands from the rotators,
+  // and a beat's rows are all out of the rotators before the next beat's
+  // first mean row is written
+  a_sum_landing :
+  assert property (!sum_unlanded);
+  a_beat_apart :
+  assert property (!(mean_write && beat_waiting));
 
   // The power lanes are free whenever the noise block borrows one
   a_lane_free :
@@ -200,6 +210,10 @@ bind dvr_chest dvr_chest_chk #(
     .mean_last(u_smooth.mean_last),
     .mean_rotate(u_smooth.mean_rotate),
     .mean_overwrite(u_smooth.mean_write && u_smooth.pending[u_smooth.sum_row]),
+    .sum_unlanded(u_smooth.mean_active && u_smooth.mean_row != '0 &&
+                  !(u_smooth.land_raw && u_smooth.land_row == u_smooth.mean_row)),
+    .mean_write(u_smooth.mean_write),
+    .beat_waiting(u_smooth.zero_done && !u_smooth.beat_done),
     .power_phase(u_power.first_phase || u_power.second_phase),
     .rotate_use(rotate_use),
     .noise_busy(u_power.u_noise.align_state != '0 || u_power.u_noise.valid_pipe[0]),

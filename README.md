@@ -77,7 +77,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | FFT error (rms per burst) and latency (last sample in to last bin out) | at most 2 LSB, inside the 220-cycle window and FFT budget | 0.28 to 0.46 LSB (worst burst 0.57 LSB), 84 cycles | `fft` |
 | window and FFT latency, stream-training and data windows | at most 220 cycles | 215 cycles | `fft_win` |
 | front-end latency | at most 30 cycles | 11 cycles (20 in narrow mode) | `fe` |
-| chest latency, last training slot to the 4th pilot | at most 32 cycles, 96 with smoothing | 22, or 92 with the five-tap kernel | `chest` |
+| chest latency, last training slot to the 4th pilot | at most 32 cycles, 96 with smoothing | 22, or 93 with the five-tap kernel | `chest` |
 | tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 60 cycles, at most 63 with FD-buffer arbitration | `track` |
 | detector latency, complete slot with its phase to first soft symbol | at most 24 cycles | 20 cycles (21 to 24 with stalls and flushes) | `mimo` |
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
@@ -117,7 +117,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of `dvr_agc_det`, `dvr_mimo_det`, `dvr_mimo_prep` and `dvr_coef_store` (`make pnr`), and a register stage in the large build's chest smoothing path so that its layout can close,
+- a clean layout of `dvr_agc_det`, `dvr_mimo_det`, `dvr_mimo_prep` and `dvr_coef_store` (`make pnr`), and of the large build's chest with the register stage now in its smoothing path,
 - the large build's area within its budget,
 - the offset-tolerance figure (`make offsets`).
 
@@ -160,7 +160,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,268 cells, within 2.0 million). `make synth` fails on this miss.
-- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gives the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns, so the large build needs a register stage in that path, which has not been added.
+- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gave the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns. The multiplier bank now registers its products, which splits that path (the chest's own `make synth` gives 6.96 ns where it gave 3.30 ns, `dvr_chest` page under Synthesis), but the large build's chest has not been laid out again, and the whole builds have not been synthesized again.
 - `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets; the counts are in the results file, and no loss was computed. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
 - Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_fe`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input, the better of its two runs. `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
