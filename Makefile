@@ -199,8 +199,8 @@ PNR_PARAMS_dvr_pkt_ctrl = NUM_CHAINS 4 NUM_STREAMS 4
 PNR_PARAMS_dvr_regs = NUM_CHAINS 4 NUM_STREAMS 4
 PNR_PARAMS_dvr_hdr = NUM_STREAMS 4
 PNR_PARAMS_dvr_payload = NUM_STREAMS 4
+PNR_PARAMS_dvr_chest = NUM_CHAINS 4 NUM_STREAMS 4
 # Past about 80,000 cells a unit is laid out at the small build's size
-PNR_PARAMS_dvr_chest = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_sync = NUM_CHAINS 2
 PNR_PARAMS_dvr_mimo_det = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
@@ -214,7 +214,7 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # its correlator macros fell 0.22 ns under what global routing estimated, so its repair
 # aims 0.4 ns over the hold time.
 PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
-  SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl
+  SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl HOLD_SLACK_MARGIN=0.5
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
 PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.4
