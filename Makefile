@@ -183,11 +183,17 @@ gate:
 	  --scenario $(GATE_SCENARIO) $(if $(GATE_CASES),--e2e-cases $(GATE_CASES)) --jobs $(JOBS) $(GATE_STEPS)
 
 # Unit by unit layout with the OpenROAD flow in FLOW_HOME through routing and the final
-# report, one unit at a time, run by hand and not in CI. PNR_PARAMS_<unit> gives a unit's
-# parameters and PNR_SETTINGS_<unit> its floorplan settings.
+# report, run by hand and not in CI. Every unit by default, the longest runs first,
+# PNR_PARALLEL at a time on PNR_JOBS cores each. PNR_PARAMS_<unit> gives a unit's parameters
+# and PNR_SETTINGS_<unit> its floorplan settings. -k lets every layout finish, and the report
+# then fails on every unit that missed.
 PNR_WORK = $(abspath $(BUILD))/pnr
-PNR_UNITS ?= dvr_outbuf
+PNR_UNITS ?= dvr_chest dvr_mimo_prep dvr_sync dvr_fe dvr_mimo_det dvr_track dvr_viterbi \
+  dvr_agc_det dvr_outbuf dvr_fft dvr_deint dvr_demap dvr_coef_store dvr_fft_win dvr_fdbuf \
+  dvr_pkt_ctrl dvr_regs dvr_payload dvr_hdr
 PNR_JOBS ?= 2
+# A large unit's detailed routing holds up to about 6 GB
+PNR_PARALLEL ?= 3
 PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_JOBS) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_SETTINGS_$*)
@@ -203,6 +209,7 @@ PNR_PARAMS_dvr_chest = NUM_CHAINS 4 NUM_STREAMS 4
 # Past about 80,000 cells a unit is laid out at the small build's size
 PNR_PARAMS_dvr_sync = NUM_CHAINS 2
 PNR_PARAMS_dvr_mimo_det = NUM_CHAINS 2 NUM_STREAMS 2
+PNR_PARAMS_dvr_mimo_prep = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core makes
 # room for each row (five 703 um macros in each row of the coefficient store, four in the
@@ -218,15 +225,20 @@ PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
 PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_deint = CORE_ASPECT_RATIO=0.6 HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_mimo_prep = CORE_ASPECT_RATIO=0.08 HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_mimo_det = HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_sync = HOLD_SLACK_MARGIN=0.4
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	python3 syn/pnr/report.py --work $(PNR_WORK) --units $(PNR_UNITS)
+pnr:
+	@$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-,$(PNR_UNITS)); \
+	status=$$?; python3 syn/pnr/report.py --work $(PNR_WORK) --units $(PNR_UNITS) && exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -d "$(FLOW_HOME)" || { echo "pnr: set FLOW_HOME to the OpenROAD flow"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	@echo "$(strip $(PNR_PARAMS_$*) $(PNR_SETTINGS_$*))" > $(PNR_WORK)/$*.params
+	@echo "$(subst $(CURDIR)/,,$(strip $(PNR_PARAMS_$*) $(PNR_SETTINGS_$*)))" > $(PNR_WORK)/$*.params
 	@start=$$(date +%s); \
 	$(PNR_FLOW) finish > $(PNR_WORK)/$*.log 2>&1 || { tail -n 30 $(PNR_WORK)/$*.log; exit 1; }; \
 	echo "pnr: $* laid out in $$(( $$(date +%s) - start )) s"

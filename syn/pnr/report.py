@@ -155,12 +155,13 @@ def main():
     args = parser.parse_args()
 
     rows = []
-    try:
-        for unit in args.units:
+    failed = False
+    for unit in args.units:
+        try:
             rows.append(unit_figures(args.work, unit))
-    except (ReportError, ValueError) as error:
-        print(f"pnr report: {error}", file=sys.stderr)
-        return 1
+        except (ReportError, ValueError) as error:
+            print(f"pnr report: {unit}: {error}", file=sys.stderr)
+            failed = True
 
     print("| unit | parameters | cells | SRAM macros | area (mm²) | core (mm²) | utilization | "
           "unrouted nets | DRC violations | setup slack, slow / fast (ns) | "
@@ -175,7 +176,6 @@ def main():
               f"{slack[('hold', 'slow')]:.2f} / {slack[('hold', 'fast')]:.2f} | "
               f"{row['hours']:.1f} |")
 
-    failed = False
     for row in rows:
         for miss in misses(row):
             print(f"pnr: {row['unit']} {miss}")
