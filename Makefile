@@ -184,18 +184,18 @@ gate:
 
 # Unit by unit layout with the OpenROAD flow in FLOW_HOME through routing and the final
 # report, run by hand and not in CI. Every unit by default, the longest runs first,
-# PNR_PARALLEL at a time on PNR_JOBS cores each. PNR_PARAMS_<unit> gives a unit's parameters
-# and PNR_SETTINGS_<unit> its floorplan settings. -k lets every layout finish, and the report
+# PNR_PARALLEL at a time on PNR_JOBS cores each (PNR_JOBS_<unit> where set). PNR_PARAMS_<unit>
+# gives a unit's parameters and PNR_SETTINGS_<unit> its floorplan settings. -k lets every layout finish, and the report
 # then fails on every unit that missed.
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_UNITS ?= dvr_chest dvr_mimo_prep dvr_sync dvr_fe dvr_mimo_det dvr_track dvr_viterbi \
   dvr_agc_det dvr_outbuf dvr_fft dvr_deint dvr_demap dvr_coef_store dvr_fft_win dvr_fdbuf \
   dvr_pkt_ctrl dvr_regs dvr_payload dvr_hdr
 PNR_JOBS ?= 2
-# A large unit's detailed routing holds up to about 6 GB
+PNR_JOBS_dvr_mimo_prep ?= 4
 PNR_PARALLEL ?= 3
 PNR_FLOW = $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-  WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_JOBS) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+  WORK_HOME=$(PNR_WORK) NUM_CORES=$(or $(PNR_JOBS_$*),$(PNR_JOBS)) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
   VERILOG_TOP_PARAMS="$(PNR_PARAMS_$*)" $(PNR_SETTINGS_$*)
 PNR_PARAMS_dvr_fdbuf = NUM_CHAINS 4
 PNR_PARAMS_dvr_coef_store = NUM_STREAMS 4
