@@ -230,7 +230,7 @@ module dvr_sync
     end
   end
 
-  // A macro in the large build, so its output is registered
+  // A macro in both builds, so its output is registered
   dvr_ram_2p #(
       .WIDTH  (NUM_CHAINS * 2 * SAMPLE_W),
       .DEPTH  (FINE_DELAY),

@@ -35,7 +35,8 @@ export DVR_SYN_ABC_SCRIPT = $(SYN_DIR)/abc_map.script
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 
 # The flow counts pipeline arrays with fixed indices as memories, so its own
-# limit is lifted and report.py flags addressed arrays over 4,096 bits.
+# limit is lifted. report.py fails on an addressed array of more than 4,096 bits
+# left in flops, the size above which the RAM wrappers always use macros.
 export SYNTH_MEMORY_MAX_BITS = 1048576
 
 # SRAM macros used by dvr_ram_1p and dvr_ram_2p

@@ -11,10 +11,21 @@ tags or indices lined up with results.
 RAM wrappers
 ------------
 
-Every memory of the design sits behind ``dvr_ram_1p`` or ``dvr_ram_2p``. In simulation, lint
-and the elaboration check they hold a plain array. When ``DVR_SRAM_MACROS`` is defined (the
-synthesis flow does this), an array of more than 4,096 bits is built from IHP SG13G2 SRAM
-macros instead, and smaller arrays stay in flops.
+The units keep their RAMs in ``dvr_ram_1p`` or ``dvr_ram_2p``. In simulation, lint and the
+elaboration check the wrappers hold a plain array. When ``DVR_SRAM_MACROS`` is defined (the
+synthesis flow does this), the wrapper builds its array either from IHP SG13G2 SRAM macros or
+from flops, by the size ``WIDTH x DEPTH``:
+
+* An array of more than 4,096 bits is always built from macros.
+* An array of 2,048 to 4,096 bits is built from macros when the best macro tiling (see Macro
+  build below) takes less area than the array would take in flops. The flops are counted at
+  84 um2 per bit, which includes the write decoder and the read multiplexer.
+* An array of less than 2,048 bits stays in flops.
+
+For example, a deinterleaver bank of 72 x 30 bits (2,160 bits) would take 181,440 um2 in flops,
+so it becomes one 2P 256x32 macro of 96,267 um2. A shallow and wide array of 6 x 548 bits
+(3,288 bits) would need eighteen 2P 64x32 macros, more than three times its 276,192 um2 in
+flops, so it stays in flops.
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -83,28 +94,58 @@ goes through as at any other time.
 Macro build
 ~~~~~~~~~~~
 
-The wrapper picks one macro type and tiles it in depth and width. It takes the type with
-the smallest total area from the lists below, and it ties the ``*_DLY`` inputs to 1, the bit
-masks to all ones and the BIST inputs to 0.
+The wrapper picks one macro type and tiles it in depth and width. It takes the type whose
+tiling has the smallest total area, and it ties the ``*_DLY`` inputs to 1, the bit masks to
+all ones and the BIST inputs to 0. ``dvr_ram_2p`` uses the 2-port types
+``RM_IHPSG13_2P_*_c2_bm_bist`` and ``RM_IHPSG13_2P_64x32_c2``, which has no bit mask or BIST.
+``dvr_ram_1p`` uses the 1-port types ``RM_IHPSG13_1P_*_c2_bm_bist``.
 
-.. list-table::
+.. list-table:: Macro areas in um2
    :header-rows: 1
-   :widths: 20 80
+   :widths: 30 35 35
 
-   * - Wrapper
-     - Macro types (words x bits)
-   * - ``dvr_ram_2p``
-     - ``RM_IHPSG13_2P_*_c2_bm_bist``: 256x8, 256x16, 256x32, 512x8, 512x16, 512x32,
-       1024x16, 1024x32, and ``RM_IHPSG13_2P_64x32_c2`` (no bit mask or BIST)
-   * - ``dvr_ram_1p``
-     - ``RM_IHPSG13_1P_*_c2_bm_bist``: 256x16, 256x32, 512x16, 512x32, 1024x16, 1024x32,
-       1024x64, 2048x64
+   * - Type (words x bits)
+     - 2-port
+     - 1-port
+   * - 64x32
+     - 52,621
+     - -
+   * - 256x8
+     - 38,148
+     - -
+   * - 256x16
+     - 57,521
+     - 28,127
+   * - 256x32
+     - 96,267
+     - 49,489
+   * - 512x8
+     - 57,397
+     - -
+   * - 512x16
+     - 88,482
+     - 45,309
+   * - 512x32
+     - 150,650
+     - 79,720
+   * - 1024x16
+     - 155,154
+     - 79,674
+   * - 1024x32
+     - 264,167
+     - 140,183
+   * - 1024x64
+     - -
+     - 263,946
+   * - 2048x64
+     - -
+     - 491,634
 
-For example, the 256 x 24-bit window buffer becomes one 256x32 macro, a 192 x 240-bit
-store becomes a row of eight 256x32 macros, and a 64-word memory uses the 64x32 type, which
-takes about half the area of a 256x32. An address narrower than the macro's is padded with
-zeros. The 2-port macros do not define the result of a
-read and a write to the same address in one cycle. To keep the old-data rule, we hold every
+For example, the 256 x 24-bit window buffer becomes one 256x32 macro, the 192 x 280-bit
+coefficient store of the large build becomes a row of nine 256x32 macros, and the memories of
+up to 64 words in the design use the 64x32 type, which takes about half the area of a 256x32.
+An address narrower than the macro's is padded with zeros. The 2-port macros do not define the
+result of a read and a write to the same address in one cycle. To keep the old-data rule, we hold every
 write in a register for one cycle and write it to the macro late, and a read of the held
 address takes the held word instead of the macro output. The macro outputs take about 7 ns at
 the slow corner and then pass a row and bypass multiplexer, so a macro-sized RAM should use
@@ -116,7 +157,9 @@ FIFO
 ``dvr_fifo`` is a synchronous FIFO with valid/ready on both sides. Words are kept in flops
 or, with ``USE_RAM``, in a ``dvr_ram_2p`` with ``OUT_REG`` set. They are read ahead into an
 output queue of two words (three with ``USE_RAM``), and ``out_data`` is taken from the head of
-that queue, so every output of the FIFO comes straight from a register.
+that queue, so every output of the FIFO comes straight from a register. With ``USE_RAM`` the
+wrapper's size rule decides between macros and flops in synthesis. The detector's output FIFO
+of 48 x 63 bits, for example, becomes two 2P 64x32 macros.
 
 .. list-table:: Parameters
    :header-rows: 1

@@ -74,9 +74,13 @@ Memories
        ones as received). Address ``24 x buffer + d / 2`` for data subcarrier ``d``, bank
        ``d mod 2``.
 
+In synthesis each bank (2,160 bits) is one 2P 256x32 macro in both builds, because the macro
+takes less area than the bank would in flops (see Common blocks, RAM wrappers).
+
 Reads take two cycles including the output register, and the selected LLRs then go into an
-8-entry ``dvr_fifo``. A step is issued only when the count of issued steps not yet delivered is
-below 8, so the FIFO never fills and the output keeps one step per cycle.
+8-entry ``dvr_fifo`` of 14-bit words in flops. A step is issued only when the count of issued
+steps not yet delivered is below 8, so the FIFO never fills and the output keeps one step per
+cycle.
 
 Ports
 -----

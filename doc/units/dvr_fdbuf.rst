@@ -4,8 +4,8 @@ dvr_fdbuf
 ``dvr_fdbuf`` holds FFT output until the chest, the tracker and the detector are done with
 it. It has eight slots, and a slot holds one symbol as 64 bins for every chain. Each chain has
 its own ``dvr_ram_2p`` of 512 words of 32 bits (``bin_t``), addressed by slot and natural bin
-number, with ``OUT_REG`` set. The unit takes ``NUM_CHAINS / 2`` FFT pipelines and serves three
-read ports.
+number, with ``OUT_REG`` set, which is one 2P 512x32 macro in synthesis. The unit takes
+``NUM_CHAINS / 2`` FFT pipelines and serves three read ports.
 
 Writing
 -------

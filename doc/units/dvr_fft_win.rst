@@ -2,8 +2,9 @@ dvr_fft_win
 ===========
 
 ``dvr_fft_win`` sits between the front end and the FFT pipelines. Every derotated sample set
-is written into a circular buffer of 256 samples per chain, and a symbol timer started by the
-fine boundary works out where each window of the packet lies. When the last sample of a window
+is written into a circular buffer of 256 samples per chain (a ``dvr_ram_2p`` of 256 x 24 bits
+with ``OUT_REG``, one 2P 256x32 macro in synthesis), and a symbol timer started by the fine
+boundary works out where each window of the packet lies. When the last sample of a window
 is in the buffer, the window is queued, and one reader per FFT pipeline sends it as two bursts
 of 64 samples, chain 2p first and then chain 2p+1. The unit also picks the packet's FFT
 exponent, lets the tracker's sample slips through in a guard interval and stops a packet that

@@ -14,7 +14,8 @@ shift. One more complex multiplier turns ``z`` back by the common phase and SCO 
 symbol, with a unit phasor that is computed while the products are formed. The decisions
 of the streams already detected on this subcarrier are then subtracted with the row's
 cancellation terms, the result is the soft symbol, and it is sliced to the constellation so
-that the next row can use it. Soft symbols leave through a 48-entry FIFO with valid/ready.
+that the next row can use it. Soft symbols leave through a 48-entry FIFO with valid/ready,
+whose 48 x 63 bits sit in a ``dvr_ram_2p`` and are built from two 2P 64x32 macros in both builds.
 
 Reading the FD buffer
 ---------------------
@@ -347,7 +348,8 @@ back. In the small build one scaler serves the single term of step 1.
 At the large build's parameters ``make synth SYN_TOPS=dvr_mimo_det`` gives 112,550 cells and
 1.49 mm2, buffers included, against 127,259 cells and 1.65 mm2 for the same flow before the
 folding. The worst setup slack at the slow corner is 6.9 ns, from the coefficient row into
-the scalers. The output FIFO's RAM is built from flops (17,947 cells) in this flow.
+the scalers. The figures were taken with the output FIFO's RAM in flops, where it took 17,947
+cells. The wrapper now builds that RAM from two 2P 64x32 macros instead.
 
 Verification
 ------------

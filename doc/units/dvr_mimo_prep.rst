@@ -299,21 +299,22 @@ column.
      - Large build
      - Small build
    * - Wait FIFO of the input stage
-     - 6 matrices of 549 bits, flops
-     - 6 matrices of 165 bits, flops
+     - 6 matrices of 548 bits, flops
+     - 6 matrices of 164 bits, flops
    * - Column store (``dvr_ram_2p``)
-     - 2 banks of 64 columns of 384 bits, 12 macros of 64 x 32 each
-     - 1 bank of 32 columns of 192 bits, 6 macros of 64 x 32
+     - 2 banks of 64 columns of 384 bits, 12 macros of 2P 64x32 each
+     - 1 bank of 32 columns of 192 bits, 6 macros of 2P 64x32
    * - Row store (``dvr_ram_2p``)
-     - 64 row words of 493 bits, 16 macros of 64 x 32
-     - 32 row words of 331 bits, 11 macros of 64 x 32
+     - 64 row words of 493 bits, 16 macros of 2P 64x32
+     - 32 row words of 331 bits, 11 macros of 2P 64x32
    * - Step registers
      - per step ``q``, its job and its row word
      - per step ``q``, its job and its row word
 
 A matrix waits 9 cycles in the FIFO for its sigma, so at most 5 are queued (one stream, a
-subcarrier every 2 cycles). The FIFO is kept in flops, because in a memory its 8 x 549 bits
-took 18 macros of 64 x 32.
+subcarrier every 2 cycles). The FIFO keeps its words in flops (``USE_RAM`` is 0). In a
+``dvr_ram_2p`` its 6 x 548 bits would need 18 macros of 2P 64x32, more than three times the
+area of the flops, so the wrapper would leave them in flops as well.
 
 A subcarrier takes N_ss consecutive addresses in both stores from its first column word until
 its last row is read, the column of stream ``s`` at ``base + s`` and the row of step ``k`` at
@@ -523,10 +524,12 @@ Coefficient store
 -----------------
 
 ``dvr_coef_store`` holds 48 x ``NUM_STREAMS`` rows in a ``dvr_ram_2p`` with ``OUT_REG`` set,
-so ``rd_row`` and ``rd_data_valid`` come 2 cycles after ``rd_valid``. ``rows_written`` counts
-the rows written since the last row with ``wr_first``, that is within the current pass. A read and a
-write of one address in the same cycle return the old row. Prep must not start a pass while
-the detector still reads the previous one, because both share the store.
+so ``rd_row`` and ``rd_data_valid`` come 2 cycles after ``rd_valid``. In synthesis the 192
+rows of 280 bits of the large build take nine 2P 256x32 macros, and the 96 rows of 152 bits of
+the small build take five. ``rows_written`` counts the rows written since the last row with
+``wr_first``, that is within the current pass. A read and a write of one address in the same
+cycle return the old row. Prep must not start a pass while the detector still reads the
+previous one, because both share the store.
 
 Timing
 ------

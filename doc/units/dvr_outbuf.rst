@@ -193,7 +193,12 @@ Memories
      - ``tdata``, ``tkeep``, ``tuser`` and ``tlast`` of each beat
    * - Staging
      - 4 x 256 bits
-     - one ``record_t`` per tag, in flops (below the macro size)
+     - one ``record_t`` per tag
+
+Both stores are ``dvr_ram_2p`` instances and have the same size in both builds. In synthesis
+the ring is built from six 2P 1024x16 macros, two deep and three wide. The staging store has
+1,024 bits, less than the 2,048 bits from which the wrapper can use a macro, so it stays in
+flops (see Common blocks, RAM wrappers).
 
 Reset
 -----

@@ -361,13 +361,6 @@ the first members' sum. The moving sum is updated in stage 4 as before, so the s
 their timing do not change. The checker asserts that the two member stages never hold a set at
 the same time and that the set's samples are unchanged in the second one.
 
-The 64-set line of products for the moving sum is a shift register that moves in stage 4, and
-its last entry is the product that leaves the sum. At 3,456 bits it is below the size at which
-``dvr_ram_2p`` uses a macro, and as an addressed array in flops it needed a read multiplexer
-and a write decoder on top of the flops. The 64-entry history of fine sums (4,096 bits) stays
-an addressed array in flops, because it is read only when a window becomes the best one, at the
-position its boundary gives, into a 64-bit holding register.
-
 The table gives every product of the large build (4 chains) with its share of busy cycles at
 one set every 3 cycles. The CORDIC uses shifts and adds, and the span bounds are constants.
 
@@ -398,6 +391,39 @@ one set every 3 cycles. The CORDIC uses shifts and adds, and the span bounds are
 
 The two products that occur once per set are one per unit and stay under half of the cycles,
 because the unit has no other product of their kind to share them with.
+
+Memories
+--------
+
+The delay line and the history of fine sums are ``dvr_ram_2p`` instances, and in synthesis
+both are built from 2P 64x32 macros (see Common blocks, RAM wrappers). The line of products
+for the moving sum is a shift register in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Store
+     - Size
+     - Large build
+     - Small build
+   * - Delay line (``delay_line``), 64 derotated sets, with ``OUT_REG``
+     - 64 x 24 bits per chain
+     - 64 x 96 bits, three macros
+     - 64 x 48 bits, two macros
+   * - Fine-sum history (``fine_line``)
+     - 64 x 64 bits
+     - two macros
+     - two macros
+   * - Product line
+     - 64 x 54 bits
+     - flops
+     - flops
+
+The product line moves in stage 4, and its last entry is the product that leaves the sum, so
+it needs no address. The history has no output register. It is read only when a window
+becomes the best one, at the position its boundary gives, and the word goes straight into a
+64-bit holding register.
 
 Verification
 ------------
