@@ -495,19 +495,23 @@ Verification
 ------------
 
 ``dv/chk/dvr_chest_chk.sv`` is bound to the unit. It checks valid/ready stability on
-``chmat`` and on the read port, where a raised read holds with its slot, bin and release until
-it is taken. It also checks that only the planned last read of a smoothing step asks for
-priority, that every response lines up with a request we made, that the output queue never
-overflows, the pilot-first order and ``last`` flag of every pass, and that data beats are at
-least 2 x N_ss cycles apart. For the smoothing it checks that every
-step lands exactly three cycles after its last read was planned, that the rotators take one
-row per cycle, that a landing finds the raw hold drained and the window no longer read, that
-a mean row is never overwritten while it waits for the rotators, that the weighted sum of
-every row above 0 is taken in the cycle in which its raw row lands from the rotators, and
-that a beat's rows are all out of the rotators before the next beat's first mean row is
-written. For the multiplier bank
-it checks that the power lanes, the noise block and the rotators never use it in the same
-cycle, and that the noise variance only changes while the output queue is empty.
+``chmat`` and on the read port, where a raised beat or read holds with its fields until it is
+taken. The one exception is a waiting beat in a cycle that flushes the packet's tag, because
+the beat is withheld in its flush cycle (see Packet flow above). A waiting read stays raised
+in the flush cycle and only goes a cycle later, when we are back in idle. The checker also
+checks that only the planned last read of a smoothing step asks for priority, that every
+response lines up with a request we made, that the output queue never overflows, the
+pilot-first order and ``last`` flag of every pass, and that data beats are at least
+2 x N_ss cycles apart. For the smoothing it checks that every step lands exactly three cycles
+after its last read was planned, unless the packet's tag is flushed in the plan cycle or in
+one of the two after it, which drops the step. It also checks that the rotators take one row
+per cycle, that a landing finds the raw hold drained and the window no longer read, that a
+mean row is never overwritten while it waits for the rotators, that the weighted sum of every
+row above 0 is taken in the cycle in which its raw row lands from the rotators, and that a
+beat's rows are all out of the rotators before the next beat's first mean row is written. For
+the multiplier bank it checks that the power lanes, the noise block and the rotators never
+use it in the same cycle, and that the noise variance only changes while the output queue is
+empty.
 
 The testbench in ``dv/tb/chest`` runs the chest on the real ``dvr_fdbuf``. ``gen.py`` builds
 random channels for one to NUM_STREAMS streams at SNRs from 0 to 40 dB, turns T2 against T1
@@ -539,6 +543,18 @@ then meets the T1 push into the packet queue and, for T2, the move to the sum pa
 same cycle. The bench fails on any beat or SNR report of a flushed packet, the FD buffer's
 checker fails on any read of a freed slot, and the later packets must match as usual.
 
+The ``flush_beat`` and ``flush_read`` cases flush every third packet in the cycle after one of
+its beats or reads has waited for its handshake. The beat cases hold ``chmat.ready`` low 40 %
+of the time and the read cases run the tracker and detector ports as in ``contend``. Each
+flushed packet draws a beat or read count, and the flush follows the first wait from that
+count on. The counts are drawn from the sum, legacy and estimate passes in turn (the beat
+cases from the legacy and estimate passes), and packets of the header slot's tag are not
+flushed in the read cases. Every beat before the flush must match. From the flush cycle on
+the bench fails on any beat offered or SNR report of the packet, and from the next cycle on
+any read request of it. It also fails if a chosen packet never waits, and 300 cycles after
+each flush it checks that every slot but the held header slot is free. The next packet, of
+another tag, must match as usual.
+
 Results of ``python3 dv/run_tests.py chest``:
 
 =========================  ===========  ========  ==========================  ====================  ============
@@ -564,3 +580,20 @@ contend_last_lowsnr_large  4 x 4        16        0 / 3 / 13                  at
 The cadence is the measured spacing of data beats for N_ss = 1 to 4, and ``stall_large`` holds
 ``chmat.ready`` low 40 % of the time. The smoothing error is the largest difference, per part,
 between the integer rule and ``chest.smooth`` over the smoothed packets of the case.
+
+In the same run the flush cases flushed these packets:
+
+================  =====  ========  =======  ===================================  ==============
+Case              Build  Packets   Flushed  Flushed at                           Beats compared
+================  =====  ========  =======  ===================================  ==============
+flush_t1_large    4 x 4  24        2        T1 announced, 0 and 1 cycles after   2288
+flush_t1_small    2 x 2  24        2        T1 announced, 0 and 1 cycles after   2288
+flush_t2_large    4 x 4  24        3        T2 announced, 0 to 2 cycles after    2184
+flush_t2_small    2 x 2  24        3        T2 announced, 0 to 2 cycles after    2184
+flush_beat_large  4 x 4  24        8        waiting beat: 4 legacy, 4 estimate   2087
+flush_beat_small  2 x 2  24        8        waiting beat: 4 legacy, 4 estimate   2067
+flush_read_large  4 x 4  24        6        waiting read: 2 sum, 2 legacy,       2003
+                                            2 estimate
+flush_read_small  2 x 2  24        6        waiting read: 2 sum, 2 legacy,       2035
+                                            2 estimate
+================  =====  ========  =======  ===================================  ==============

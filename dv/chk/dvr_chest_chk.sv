@@ -63,9 +63,11 @@ module dvr_chest_chk
   logic out_fire;
   assign out_fire = chmat_valid && chmat_ready;
 
-  // Handshake rules on both sides
+  // Handshake rules on both sides. A flush of the chest's tag withholds a
+  // waiting beat in the flush cycle itself, while a waiting read stays up
+  // until the chest is back in idle a cycle later.
   a_chmat_hold :
-  assert property (chmat_valid && !chmat_ready && !abort |=> chmat_valid &&
+  assert property (chmat_valid && !chmat_ready && !abort |=> abort || chmat_valid &&
                    $stable({chmat_pilot, chmat_last, chmat_legacy, chmat_subcarrier, chmat_tag,
                             chmat_nss_m1, chmat_noise_var}));
   a_request_hold :
@@ -92,9 +94,11 @@ module dvr_chest_chk
   a_noise_settled :
   assert property (noise_valid |-> queue_empty);
 
-  // Every smoothing step lands three cycles after its last read was planned
+  // Every smoothing step lands three cycles after its last read was planned.
+  // A flush in the plan cycle or in the two after it clears the read context
+  // or acc_ready, so that step never lands.
   a_landing :
-  assert property (plan_fire |-> ##3 landing);
+  assert property (plan_fire && !abort ##1 !abort ##1 !abort |=> landing);
   a_landing_planned :
   assert property (landing |-> $past(plan_fire, 3));
 

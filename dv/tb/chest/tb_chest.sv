@@ -58,6 +58,24 @@ module tb_chest;
   int flush_on = 0;
   int flush_count = 0;
 
+  // With +flush_stalled=beat or +flush_stalled=read every third packet is
+  // flushed in the cycle after a beat on chmat or a read of the FD buffer has
+  // waited for its handshake, at the first such wait from a beat or read count
+  // drawn for the packet. With contention the header slot that the other ports
+  // read belongs to the first packet's tag, so packets of that tag are kept.
+  string flush_stalled = "";
+  bit stall_flush_wanted = 1'b0;
+  int stall_flush_from;
+  int stall_flush_planned = 0;
+  int stall_flushes[3] = '{0, 0, 0};
+  int snr_lost = 0;
+  bit packet_flushed = 1'b0;
+  longint packet_flush_cycle;
+  int packet_reads = 0;
+  int packet_snr_reports = 0;
+  bit stall_flush_due = 1'b0;
+  int stall_pass;
+
   function automatic int ltf_symbols(input int nss);
     return nss == 1 ? 1 : nss == 2 ? 2 : 4;
   endfunction
@@ -71,6 +89,9 @@ module tb_chest;
     void'($value$plusargs("contend=%d", contend_percent));
     contend_last = $test$plusargs("contend_last");
     void'($value$plusargs("flush_on=%d", flush_on));
+    void'($value$plusargs("flush_stalled=%s", flush_stalled));
+    if (flush_stalled != "" && flush_stalled != "beat" && flush_stalled != "read")
+      fail({"unknown +flush_stalled=", flush_stalled});
     flush_count = flush_on == 1 ? 2 : flush_on == 2 ? 3 : 0;
     fd = $fopen({outdir, "/stim.txt"}, "r");
     if (fd == 0) fail("no stim.txt");
@@ -255,8 +276,11 @@ module tb_chest;
   bit flush_sent = 1'b0;
   longint flush_at;
 
-  assign pkt.flush_valid = flush_valid;
-  assign pkt.flush_tag = flush_tag;
+  logic stall_flush_valid = 1'b0;
+  logic [TAG_W-1:0] stall_flush_tag = '0;
+
+  assign pkt.flush_valid = flush_valid || stall_flush_valid;
+  assign pkt.flush_tag = stall_flush_valid ? stall_flush_tag : flush_tag;
 
   // Flush driven at the falling edge, so that an offset of 0 lands in the
   // announcement's own cycle
@@ -349,18 +373,24 @@ module tb_chest;
   always @(negedge clk) begin
     if (rst_n && snr_valid) begin
       if (packet < 0) fail("SNR before any packet");
-      if (packet < flush_count) fail($sformatf("SNR report of flushed packet %0d", packet));
+      if (packet < flush_count || packet_flushed)
+        fail($sformatf("SNR report of flushed packet %0d", packet));
       if (int'(snr_db) != pk_snr[packet])
         fail($sformatf("packet %0d: SNR %0d/16 dB, want %0d/16", packet, snr_db, pk_snr[packet]));
       if (int'(smooth_kernel) != pk_kernel[packet])
         fail($sformatf("packet %0d: kernel %0d, want %0d", packet, smooth_kernel, pk_kernel[packet]));
       if (int'(snr_tag) != pk_tag[packet]) fail("SNR tag");
       snr_checked++;
+      packet_snr_reports++;
       kernel_count[pk_kernel[packet]]++;
     end
     if (rst_n && pilot_valid != (chmat.valid && chmat.ready && chmat.pilot))
       fail("pilot port out of step with the channel output");
     if (rst_n && pilot_valid && pilot_legacy != legacy_phase) fail("pilot legacy flag");
+    if (rst_n && packet_flushed && chmat.valid)
+      fail($sformatf("packet %0d: beat offered from its flush cycle on", packet));
+    if (rst_n && packet_flushed && cycle > packet_flush_cycle && chest_rd.req_valid)
+      fail($sformatf("packet %0d: read requested after its flush cycle", packet));
     if (rst_n && chmat.valid && chmat.ready) begin
       int position;
       int nss;
@@ -445,6 +475,37 @@ module tb_chest;
     end
   end
 
+  // Flush after a waiting beat or read. The wait is seen at the falling edge
+  // and the flush is driven just after the next rising edge, like chmat.ready,
+  // so that the output checks at the falling edge see the flush cycle settled.
+  always @(negedge clk) begin
+    if (rst_n && chest_rd.req_valid && chest_rd.req_ready) packet_reads++;
+    if (rst_n && stall_flush_wanted && !flush_sent && !stall_flush_due) begin
+      if (flush_stalled == "beat") begin
+        stall_flush_due = chmat.valid && !chmat.ready &&
+            (legacy_phase ? beats : NUM_USED_SC + beats) >= stall_flush_from;
+        stall_pass = legacy_phase ? 1 : 2;
+      end else begin
+        stall_flush_due = chest_rd.req_valid && !chest_rd.req_ready &&
+            packet_reads >= stall_flush_from;
+        stall_pass = packet_reads < SUM_READS ? 0 : legacy_phase ? 1 : 2;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    #1 stall_flush_valid = stall_flush_due;
+    if (stall_flush_due) begin
+      stall_flush_tag = TAG_W'(pk_tag[packet]);
+      stall_flush_due = 1'b0;
+      flush_sent = 1'b1;
+      packet_flushed = 1'b1;
+      packet_flush_cycle = cycle;
+      stall_flushes[stall_pass]++;
+      if (packet_snr_reports == 0) snr_lost++;
+    end
+  end
+
   // Latency starts when the last training slot is complete
   always @(negedge clk) begin
     if (rst_n && done.valid && done.data[DESC_W-TAG_W-1-:3] == 3'(SYM_HDR))
@@ -484,6 +545,22 @@ module tb_chest;
       sum_pass_open = p >= flush_count;
       flush_armed = 1'b0;
       flush_sent = 1'b0;
+      packet_flushed = 1'b0;
+      packet_reads = 0;
+      packet_snr_reports = 0;
+      stall_flush_wanted = flush_stalled != "" && p % 3 == 1 &&
+          !(contend_slot >= 0 && pk_tag[p] == pk_tag[0]);
+      if (stall_flush_wanted) begin
+        // Counts from every pass in turn. The legacy pass reads as many bins
+        // as the sum pass.
+        if (flush_stalled == "beat")
+          stall_flush_from = $urandom_range(0, 40) +
+              (stall_flush_planned % 2 == 0 ? 0 : NUM_USED_SC);
+        else
+          stall_flush_from = stall_flush_planned % 3 == 2 ? 2 * SUM_READS + $urandom_range(0, 30) :
+              (stall_flush_planned % 3) * SUM_READS + $urandom_range(0, 90);
+        stall_flush_planned++;
+      end
       boundary_tag = TAG_W'(pk_tag[p]);
       boundary_valid = 1'b1;
       @(posedge clk);
@@ -508,44 +585,66 @@ module tb_chest;
       repeat ($urandom_range(0, 20)) @(posedge clk);
       #1;
       send_symbol(p, 1, SYM_T2, 0, pk_e1[p]);
-      while (beats < NUM_USED_SC) begin
+      while (beats < NUM_USED_SC && !flush_sent) begin
         @(posedge clk);
         #1;
       end
-      param_first = $urandom_range(0, 1) != 0;
-      param.nss_m1 = STREAM_W'(pk_nss[p] - 1);
-      param.beamformed = pk_bf[p] != 0;
-      param.num_ltf = 3'(ltf_symbols(pk_nss[p]));
-      param_tag = TAG_W'(pk_tag[p]);
-      if (param_first) begin
-        param_valid = 1'b1;
-        @(posedge clk);
-        #1 param_valid = 1'b0;
+      if (!flush_sent) begin
+        param_first = $urandom_range(0, 1) != 0;
+        param.nss_m1 = STREAM_W'(pk_nss[p] - 1);
+        param.beamformed = pk_bf[p] != 0;
+        param.num_ltf = 3'(ltf_symbols(pk_nss[p]));
+        param_tag = TAG_W'(pk_tag[p]);
+        if (param_first) begin
+          param_valid = 1'b1;
+          @(posedge clk);
+          #1 param_valid = 1'b0;
+        end
+        legacy_phase = 1'b0;
+        beats = 0;
+        for (int n = 0; n < ltf_symbols(pk_nss[p]); n++) begin
+          repeat ($urandom_range(0, 30)) @(posedge clk);
+          #1;
+          send_symbol(p, 2 + n, SYM_TRAIN, n, pk_e2[p]);
+        end
+        if (!param_first) begin
+          repeat ($urandom_range(0, 30)) @(posedge clk);
+          #1 param_valid = 1'b1;
+          start_cycle = cycle;
+          @(posedge clk);
+          #1 param_valid = 1'b0;
+        end
+        while (beats < NUM_USED_SC && !flush_sent) begin
+          @(posedge clk);
+          #1;
+        end
       end
-      legacy_phase = 1'b0;
-      beats = 0;
-      for (int n = 0; n < ltf_symbols(pk_nss[p]); n++) begin
-        repeat ($urandom_range(0, 30)) @(posedge clk);
+
+      // A flushed packet leaves nothing behind, and the next one starts clean
+      if (flush_sent) begin
+        repeat (300) @(posedge clk);
         #1;
-        send_symbol(p, 2 + n, SYM_TRAIN, n, pk_e2[p]);
+        if (free_count != SLOTS - (contend_slot >= 0))
+          fail($sformatf("flushed packet %0d left %0d slots held", p,
+                         SLOTS - (contend_slot >= 0) - free_count));
+        continue;
       end
-      if (!param_first) begin
-        repeat ($urandom_range(0, 30)) @(posedge clk);
-        #1 param_valid = 1'b1;
-        start_cycle = cycle;
-        @(posedge clk);
-        #1 param_valid = 1'b0;
-      end
-      while (beats < NUM_USED_SC) begin
-        @(posedge clk);
-        #1;
-      end
+      if (stall_flush_wanted)
+        fail($sformatf("packet %0d: no %s waited from count %0d on", p, flush_stalled,
+                       stall_flush_from));
+      if (packet_snr_reports != 1)
+        fail($sformatf("packet %0d: %0d SNR reports", p, packet_snr_reports));
       repeat (10) @(posedge clk);
       #1;
       if (free_count != SLOTS - (contend_slot >= 0))
         fail($sformatf("packet %0d left %0d slots held", p, SLOTS - free_count));
     end
-    if (snr_checked != num_packets - flush_count) fail("SNR reports missing");
+    if (snr_checked != num_packets - flush_count - snr_lost) fail("SNR reports missing");
+    if (flush_stalled != "") begin
+      if (stall_flush_planned == 0) fail("no packet to flush");
+      $display("flushes after a waiting %s: %0d in the sum pass, %0d legacy, %0d estimate",
+               flush_stalled, stall_flushes[0], stall_flushes[1], stall_flushes[2]);
+    end
     if (contend_percent > 0 || contend_last)
       $display("smoothing last reads: %0d cycles waiting, %0d with priority, %0d of them over another port",
                last_read_waits, priority_reads, priority_contended);
