@@ -27,6 +27,7 @@ module dvr_agc_det
     input logic air_done,
     input logic air_left,
     input logic boundary_valid,
+    input logic dc_restart,
 
     output logic [GAIN_W-1:0] rf_gain,
 
@@ -49,6 +50,7 @@ module dvr_agc_det
     output logic loss_pending,
 
     output logic tail_active,
+    output logic tail_unknown,
     output logic air_quiet
 );
 
@@ -219,7 +221,6 @@ module dvr_agc_det
   logic signed [FLOOR_W-1:0] floor_log;
   logic floor_known;
   logic floor_low;
-  logic tail_unknown;
 
   assign level_now = LEVEL_W'(log_corr) - LEVEL_W'({log_power, 1'b0});
   assign fell = ready && !above;
@@ -724,9 +725,14 @@ module dvr_agc_det
   // decided on after it. The end of a packet restarts as well when its gain was
   // the search gain, because products of noise against the packet's last sets,
   // normalized by the noise power alone, would qualify a plateau. A body that
-  // ends in a tail makes the search blind instead (above).
-  assign restart = rst_n && (((gain_change || done_close || settle_rise) && cfg.enable) ||
-      mode_change);
+  // ends in a tail makes the search blind instead (above). The receiver
+  // restarts the search as well when the DC estimates relearn at the end of a
+  // hold, so that no set with the estimate that the relearn discards is
+  // decided on. Under a packet on air only a rise over its locked level is
+  // taken, which no residual can give, so the falling edge search and the
+  // loss monitor keep their sums there.
+  assign restart = rst_n && (((gain_change || done_close || settle_rise || dc_restart && !on_air) &&
+      cfg.enable) || mode_change);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -25,10 +25,10 @@ module dvr_fe
 
     // Control from AGC, acquisition, tracking and the window unit
     input  logic                     dc_hold,
+    input  logic                     dc_loose,
     input  logic                     dc_rewind,
     input  logic                     dc_relearn,
     input  logic                     dc_raise,
-    input  logic                     dc_forget,
     input  logic signed [FREQ_W-1:0] nco_freq,
     input  logic                     nco_jump_valid,
     input  logic signed [FREQ_W-1:0] nco_jump,
@@ -95,7 +95,7 @@ module dvr_fe
   assign restart = !rst_n || !cfg_enable || cfg_chain_mask == '0
       || cfg_narrow != narrow_last || cfg_chain_mask != mask_last;
 
-  assign dc_clear = ~cfg_chain_mask | {NUM_CHAINS{dc_forget}};
+  assign dc_clear = ~cfg_chain_mask;
 
   // Set capture
   dvr_fe_strobe #(
@@ -201,6 +201,7 @@ module dvr_fe
         .rst_n     (rst_n),
         .clear     (dc_clear[c]),
         .hold      (dc_hold),
+        .loose     (dc_loose),
         .pause     (starting),
         .relearn   (dc_relearn),
         .raise     (dc_raise),

@@ -2,10 +2,11 @@
 // rounded estimate subtracted and saturated to 12 bits, and unless hold is
 // high the estimate then moves 2^-shift of the way towards the set. The shift
 // starts small after a clear or a relearn, so the estimate begins as a running
-// mean. Two snapshots of the estimate, taken on mark, let rewind return it to a
-// value from before a packet's short training. When the input level falls
-// 18 dB below the level the estimate learned from after a start, it clears
-// itself and starts again, because it has learned a packet that nobody followed.
+// mean, and the two snapshots take it again only once that start is done. A
+// rewind returns the estimate to the older snapshot, a value from before a
+// packet's short training. When the input level falls 18 dB below the level
+// the estimate learned from after a start, it clears itself and starts again,
+// because it has learned a packet that nobody followed.
 module dvr_fe_dc
   import dvr_pkg::*;
 #(
@@ -15,6 +16,7 @@ module dvr_fe_dc
     input  logic    rst_n,
     input  logic    clear,
     input  logic    hold,
+    input  logic    loose,
     input  logic    pause,
     input  logic    relearn,
     input  logic    raise,
@@ -69,23 +71,36 @@ module dvr_fe_dc
   logic [LEARN_W-1:0] learn_count;
   logic [SHIFT_W-1:0] shift;
   logic fresh;
+  logic stale;
+  logic start_done;
+  logic held;
   logic update;
   logic restore;
   logic settle;
+  logic take;
   logic restart;
   logic signed [SAMPLE_W-1:0] clean_re;
   logic signed [SAMPLE_W-1:0] clean_im;
 
-  // A cleared estimate stays fresh until its fast start is done. Rewinds and
-  // marks wait for that, because a snapshot of a running mean over a few sets
-  // carries enough noise to correlate at delay 16.
+  // A cleared estimate stays fresh until its fast start is done, and the
+  // snapshots stay stale until the fast start of the last clear or relearn is
+  // done. Rewinds and marks wait for that, because a stale snapshot holds the
+  // value that the start was to discard, and a mean of a few sets carries
+  // enough noise to correlate at delay 16. A relearn in the cycle of a rewind
+  // wins.
   // A pause holds a settled estimate at its full shift, because another chain's
   // fast start may be running over a packet that nobody follows. A relearn
-  // goes on, so that it is done before the search starts.
-  assign update  = in_valid && !hold && !(pause && !fresh && learn_count == LEARN_DONE);
-  assign restore = rewind && !fresh;
-  assign settle  = fresh && learn_count == LEARN_DONE;
-  assign settled = !fresh;
+  // goes on, so that it is done before the search starts. A loose hold (the
+  // search's tail of an unknown packet) does not hold a stale estimate either,
+  // which would otherwise keep a mean of a few sets, or the value that its
+  // start was to discard, in the raw stream for the whole tail.
+  assign start_done = learn_count == LEARN_DONE && !relearn;
+  assign held       = hold && !(loose && stale);
+  assign update     = in_valid && !held && !(pause && !fresh && learn_count == LEARN_DONE);
+  assign restore    = rewind && !stale && !relearn;
+  assign settle     = fresh && start_done;
+  assign take       = stale && start_done;
+  assign settled    = !fresh;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -95,14 +110,18 @@ module dvr_fe_dc
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart || relearn) begin
+      stale <= 1'b1;
+    end else if (take) begin
+      stale <= 1'b0;
+    end
+  end
+
   // The n-th unheld set after a clear or relearn moves the estimate by 2^-K
   // with K the bit length of n, limited at DC_SHIFT
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
-      learn_count <= '0;
-    end else if (restore) begin
-      learn_count <= LEARN_DONE;
-    end else if (relearn) begin
+    if (!rst_n || restart || relearn) begin
       learn_count <= '0;
     end else if (update && learn_count != LEARN_DONE) begin
       learn_count <= learn_count + 1'b1;
@@ -134,7 +153,7 @@ module dvr_fe_dc
   end
 
   // Snapshots, the older one is between one and two mark periods old. Both
-  // take the estimate at the end of the fast start.
+  // take the estimate at the end of every fast start.
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       newer_re <= '0;
@@ -144,12 +163,12 @@ module dvr_fe_dc
     end else if (restore) begin
       newer_re <= older_re;
       newer_im <= older_im;
-    end else if (settle) begin
+    end else if (take) begin
       newer_re <= acc_re;
       newer_im <= acc_im;
       older_re <= acc_re;
       older_im <= acc_im;
-    end else if (mark && !fresh) begin
+    end else if (mark && !stale) begin
       newer_re <= acc_re;
       newer_im <= acc_im;
       older_re <= newer_re;
@@ -168,14 +187,20 @@ module dvr_fe_dc
     end
   end
 
-  // Subtract and saturate
-  assign clean_re = clip(DIFF_W'(in_sample.re) - DIFF_W'(offset_re));
-  assign clean_im = clip(DIFF_W'(in_sample.im) - DIFF_W'(offset_im));
+  // Subtract and saturate. The set that a fast start begins with replaces the
+  // estimate and leaves as 0, because its residual against the estimate that
+  // the start discards would stay in the detector's delay-16 products for up
+  // to 48 sets after the set itself.
+  logic first_set;
+
+  assign first_set = update && learn_count == '0;
+  assign clean_re  = clip(DIFF_W'(in_sample.re) - DIFF_W'(offset_re));
+  assign clean_im  = clip(DIFF_W'(in_sample.im) - DIFF_W'(offset_im));
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      out_sample.re <= clean_re;
-      out_sample.im <= clean_im;
+      out_sample.re <= first_set ? '0 : clean_re;
+      out_sample.im <= first_set ? '0 : clean_im;
     end
   end
 
@@ -183,9 +208,11 @@ module dvr_fe_dc
   // the next rewind and measures every set after the first one the estimate
   // learns from. Only a block of learned sets can raise the peak, but any
   // block can end it, because a learned body often ends while a tail or
-  // another chain's fast start holds this chain. A relearn that raises the
-  // gain keeps the peak, because it often follows the end of the body that had
-  // pushed the gain down, and a fresh peak would hide the fall.
+  // another chain's fast start holds this chain. A start of the search keeps
+  // a running watch's peak, because the search's tail then holds the chain
+  // for as long as the body lasts. So does a relearn that raises the gain,
+  // because it often follows the end of the body that had pushed the gain
+  // down, and a fresh peak would hide the fall.
   logic watching;
   logic keep_peak;
   logic measure;
@@ -220,16 +247,16 @@ module dvr_fe_dc
   assign block_end = measure && block_count == '1;
   assign gone = block_end && block_peak >= LEVEL_MIN && {block_total, 3'b000} < {3'b000, block_peak};
   assign restart = clear || gone;
-  assign keep_peak = relearn && raise && watching && !restart && !watch;
+  assign keep_peak = watching && !restart && (raise || !relearn);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart || watch || relearn && !restore) begin
+    if (!rst_n || restart || watch || relearn) begin
       watching <= 1'b1;
       block_count <= '0;
       block_sum <= '0;
       block_learned <= 1'b1;
       if (!rst_n || !keep_peak) block_peak <= '0;
-    end else if (restore) begin
+    end else if (rewind) begin
       watching <= 1'b0;
     end else if (measure) begin
       block_count <= block_count + 1'b1;

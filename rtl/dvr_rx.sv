@@ -165,9 +165,13 @@ module dvr_rx
   // the signal and the detector would take it for a plateau. The end of the hold
   // after a rewind makes them learn afresh too, however the packet ended,
   // because the snapshot may hold a signal that nobody followed, an interferer
-  // or the short training that a fast start ran over. A disable with such a
-  // relearn owed clears them instead, because the search after the enable starts
-  // with a tail of an unknown packet, which would hold them as they are.
+  // or the short training that a fast start ran over. The detector restarts
+  // with that relearn, and in narrow mode again when its settling hold ends,
+  // because the half-band filter spreads the held sets, which still carry the
+  // discarded estimate, about 10 raw sets past the detector's own 16 settling
+  // sets. The search's tail of an unknown packet holds only settled estimates,
+  // so a relearn that a disable or a restart of the search brings on in a
+  // packet learns from the first sets after it, with detection armed.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
@@ -175,10 +179,15 @@ module dvr_rx
   logic                dc_busy;
   logic [1:0]          busy_before;
   logic                hold_end;
+  logic                hold_relearn;
+  logic                relearn_settle;
+  logic                settle_end;
+  logic                dc_restart;
   logic                rewound;
   logic                air_left;
   logic                air_quiet;
   logic                tail_active;
+  logic                tail_unknown;
   logic                lost_det;
   logic                gain_change;
   logic                settle_start;
@@ -186,8 +195,8 @@ module dvr_rx
   logic                dc_rewind;
   logic                dc_relearn;
   logic                dc_raise;
-  logic                dc_forget;
   logic                dc_hold;
+  logic                dc_loose;
 
   // A close drops the packet from the air a cycle before its tail starts, so
   // a hold ends only after two cycles without one
@@ -197,22 +206,31 @@ module dvr_rx
   assign gain_change = rf_gain != gain_before;
   assign settle_start = gain_change || hold_end && !packet_busy;
   assign dc_rewind = det_valid || lost_det;
-  assign dc_relearn = gain_change || hold_end && rewound;
+  assign hold_relearn = hold_end && rewound;
+  assign dc_relearn = gain_change || hold_relearn;
+  assign settle_end = raw.valid && dc_settle == SETTLE_W'(1);
+  assign dc_restart = hold_relearn || relearn_settle && settle_end;
   assign dc_raise = rf_gain > gain_before;
-  assign dc_forget = rewound && !cfg.enable;
   assign dc_hold = dc_busy || busy_before[0] || dc_relearn || settle_start || dc_settle != '0;
+
+  // A hold by a tail of an unknown packet alone, with no rewind owed, is loose
+  assign dc_loose = tail_active && tail_unknown && !stat.on_air && !rewound &&
+      !dc_relearn && !settle_start && dc_settle == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain_before <= GAIN_RESET;
       busy_before <= '0;
       rewound <= 1'b0;
+      relearn_settle <= 1'b0;
       dc_settle <= '0;
     end else begin
       gain_before <= rf_gain;
       busy_before <= {busy_before[0], dc_busy};
       if (dc_rewind) rewound <= 1'b1;
       else if (hold_end) rewound <= 1'b0;
+      if (hold_relearn) relearn_settle <= cfg.enable && cfg.narrow && !packet_busy;
+      else if (settle_end) relearn_settle <= 1'b0;
       if (settle_start) dc_settle <= SETTLE_W'(SETTLE_SAMPLES);
       else if (raw.valid && dc_settle != '0) dc_settle <= dc_settle - 1'b1;
     end
@@ -252,10 +270,10 @@ module dvr_rx
       .adc_i         (adc_i),
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
+      .dc_loose      (dc_loose),
       .dc_rewind     (dc_rewind),
       .dc_relearn    (dc_relearn),
       .dc_raise      (dc_raise),
-      .dc_forget     (dc_forget),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),
@@ -300,6 +318,7 @@ module dvr_rx
       .air_done      (air_done),
       .air_left      (air_left),
       .boundary_valid(boundary_valid),
+      .dc_restart    (dc_restart),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
       .det_index     (det_index),
@@ -317,6 +336,7 @@ module dvr_rx
       .signal_loss   (signal_loss),
       .loss_pending  (loss_pending),
       .tail_active   (tail_active),
+      .tail_unknown  (tail_unknown),
       .air_quiet     (air_quiet)
   );
 

@@ -21,7 +21,8 @@ module dvr_agc_det_formal
     input logic          acq_timeout,
     input logic          air_close,
     input logic          air_end,
-    input logic          boundary_valid
+    input logic          boundary_valid,
+    input logic          dc_restart
 );
 
   localparam int NUM_CHAINS = 2;
@@ -48,6 +49,7 @@ module dvr_agc_det_formal
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
+  logic tail_unknown;
   logic air_quiet;
   logic air_done;
   logic air_left;
@@ -64,6 +66,7 @@ module dvr_agc_det_formal
       .air_done      (air_done),
       .air_left      (air_left),
       .boundary_valid(boundary_valid),
+      .dc_restart    (dc_restart),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
       .det_index     (det_index),
@@ -78,6 +81,7 @@ module dvr_agc_det_formal
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
       .tail_active   (tail_active),
+      .tail_unknown  (tail_unknown),
       .air_quiet     (air_quiet)
   );
 
@@ -99,6 +103,16 @@ module dvr_agc_det_formal
   always_ff @(posedge clk) begin
     if (!rst_n || !cfg.enable || dut.restart) ready_seen <= 1'b0;
     else if (dut.tick && dut.ready) ready_seen <= 1'b1;
+  end
+
+  // The DC relearn's restart is a free input, so it can come between a
+  // timeout and the next set, and the pending plateau is then dropped
+  logic restart_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) restart_pending <= 1'b0;
+    else if (dut.restart) restart_pending <= 1'b1;
+    else if (dut.timeout_close) restart_pending <= 1'b0;
   end
 
   // Packet control. It takes every detection, also in the cycle of a restart
@@ -251,8 +265,8 @@ module dvr_agc_det_formal
       if (det_valid && pkt_on_air) assert (det_preempt);
 
       // A plateau pending after a timeout is decided at the next set, which
-      // is ready
-      if (dut.pending_take && dut.tick) assert (dut.ready);
+      // is ready unless a restart came in between
+      if (dut.pending_take && dut.tick) assert (dut.ready || restart_pending);
 
       // Loss counted only after the packet's own boundary
       if (dut.loss_armed) assert (own_boundary);
@@ -265,7 +279,8 @@ module dvr_agc_det_formal
         if (pkt_on_air) assert (dut.on_air && !armed_model && !waiting && latched == dut.latch);
         if (dut.on_air) assert (!dut.pending_take && !dut.wait_rearm && !dut.tail_active);
         assert (dut.decide1 == taken_1);
-        if (dut.pending_take || dut.on_air && dut.latch) assert (ready_seen);
+        if (dut.pending_take) assert (ready_seen || restart_pending);
+        if (dut.on_air && dut.latch) assert (ready_seen);
         if (dut.issue) assert (taken_2);
       end
     end
@@ -281,6 +296,7 @@ module dvr_agc_det_formal
       cover (air_done && det_valid_1 && pkt_on_air);
       cover (dut.issue && !det_valid);
       cover (dut.pending_take && dut.tick && dut.saturated && dut.above);
+      cover (dut.pending_take && dut.tick && restart_pending && !dut.ready);
       cover (boundary_valid && dut.on_air && (taken_1 || det_valid) && !own_boundary);
     end
   end
