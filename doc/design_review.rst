@@ -38,7 +38,9 @@ input gave H1 to H9, all faults of the design, and tracing the record of a packe
 signal loss gave H10, a fault of the model. Reading prep's flush path again gave H11. Two
 more receive-path faults shown at the ports, a packet detected after the DC estimates had
 learned a signal that nobody followed and the tail's end against a plateau decision, gave H12
-and H13, and the same packet when it is not followed to its end gave H14. The table keeps the
+and H13, and the same packet when it is not followed to its end gave H14. A rewind after a
+relearn, a start of the search in a loud signal that nobody follows and an enable after a
+disable in a packet gave H15 to H17, all faults of the design. The table keeps the
 result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
@@ -1406,14 +1408,12 @@ too. All of them are part of the test suite.
        or with the packet's time on air or its tail, pulses ``dc_relearn``, so the estimates
        start again as a running mean on the quiet air whatever the snapshot held
        (Microarchitecture, Top-level connections; ``dvr_agc_det`` page, Quiet air; ``dvr_fe``
-       page, DC removal). A tail that no detection started relearns nothing, and a disable
-       while the relearn is owed clears the estimates (``dc_forget``), so that the enable
-       starts them afresh.
+       page, DC removal). A tail that no detection started relearns nothing, and H17 gives a
+       disable while the relearn is owed its rule.
      - ``top_e2e.dc_unfollowed``, ``top_e2e.dc_unfollowed_plateau``,
        ``top_e2e.dc_interferer_unfollowed``, the seven ``top_e2e.dc_after_`` scenarios,
        assertions ``relearn_on_change`` and ``relearn_after_packet`` (``dvr_rx_chk``),
-       ``quiet_under_packet`` and ``quiet_cleared_at_take`` (detector checker),
-       ``a_forget_clears`` (front-end checker)
+       ``quiet_under_packet`` and ``quiet_cleared_at_take`` (detector checker)
      - fixed. All six runs fail on the old RTL, in 5 (small) and 4 (large) of 6 cases of
        ``dc_unfollowed``, 6 of 7 of ``dc_unfollowed_plateau`` and 4 and 6 of 16 of
        ``dc_interferer_unfollowed``. Five pass, and ``dc_unfollowed_large`` passes except
@@ -1422,6 +1422,66 @@ too. All of them are part of the test suite.
        loss, disable and preemption to the ways of learning, failed in 27 of 144 cases on the
        old RTL and pass, except two cases of ``dc_after_mask_large`` whose expectation has no
        DC residual (README, Known issues)
+   * - H15
+     - After a packet whose detection had rewound the DC estimates to a value learned over its
+       own short training, the relearn at the end of its hold did not stop the next
+       detection from rewinding to that value. The snapshots kept it for up to 320 unheld
+       sets after the relearn, a rewind in the cycle of the relearn won over it, the 16
+       settling sets and the first set after them still carried it into the detector's sums,
+       and a detection a few sets into the relearn held a mean of a few sets. Cause-1
+       records on noise followed the packet every 594 sets, up to 9 dB over the noise.
+     - high
+     - A clear or a relearn makes the snapshots stale until its fast start of 64 unheld sets
+       is done, and both snapshots then take the estimate. A rewind passes a stale estimate
+       by, and a relearn in the same cycle wins. The set that a fast start begins with leaves
+       as 0. The relearn at the end of a hold pulses ``dc_restart``, which restarts the
+       detector's sums off the air, and again when its settling hold ends in narrow mode
+       (Microarchitecture, Top-level connections; ``dvr_fe`` page, DC removal;
+       ``dvr_agc_det`` page, Correlator).
+     - ``fe.relearn_rewind``, ``fe.joint`` (large and small), ``top_e2e.dc_relearn``,
+       ``top_e2e.dc_relearn_plateau``, assertions ``a_no_rewind_in_start`` and
+       ``a_snapshots_at_start_end`` (front-end checker), ``dc_restart_ignores`` (detector
+       checker)
+     - partly fixed. Both ``fe`` cases fail on the old RTL and pass. In ``dc_relearn`` the
+       repeated records are gone, and 5 of 60 draws fail in the small build (7 on the old
+       RTL) and 2 of 60 in the large one (5 on the old RTL). Each of them starts with the
+       same record as on the old RTL: a record on noise in both large-build draws and two
+       small-build ones, and in the small build one at -41 dBFS, the body plateau of
+       ``DET.PLATEAU`` 8 (README, Known issues) and a signal-loss close. The four records on
+       noise come 520 to 3,130 sets after the relearn's fast start, on the full-shift
+       estimate, with one chain. ``dc_relearn_plateau`` passes in
+       both builds
+   * - H16
+     - A ``CTRL`` write that changes ``CTRL.CHAIN_MASK`` or ``CTRL.NARROW`` 24 to 192 sets
+       into a burst 35 dB over the noise that the settled estimates learned starts the
+       search, and its tail of an unknown packet held the estimates until the burst was
+       long gone. The restart of the unit cleared the level watch's peak, and held blocks
+       cannot raise it, so the fall never cleared the estimates, and the residual gave a
+       cause-1 record 117 to 256 sets after the burst.
+     - high
+     - A restart of the unit keeps the peak of a running watch, as a relearn that raises the
+       gain does, and every rewind ends the watch (``dvr_fe`` page, DC removal;
+       Microarchitecture, Packet detection).
+     - ``fe.watch_body`` (large and small), ``top_e2e.dc_burst_restart``
+     - fixed. ``fe.watch_body`` fails on the old RTL and passes, and
+       ``dc_burst_restart`` passes in both builds
+   * - H17
+     - After a disable during a packet whose detection had rewound the estimates, the
+       estimates were cleared (``dc_forget``), so the enable waited 64 sets for a fast start
+       and the detector's refill. A packet starting 40 sets before the enable was missed,
+       and later ones were detected 45 to 95 sets later than after an idle disable.
+     - high
+     - The disable keeps the estimates. The relearn that the rewind owes comes when the
+       search stops, and the search's tail of an unknown packet after the enable holds only
+       settled estimates (``dc_loose``), so the relearn learns from the first sets after the
+       enable with detection armed, and no rewound value or few-set mean stays in the raw
+       stream through that tail. The same holds at a mode or mask change (Microarchitecture,
+       Top-level connections; Interface, Front end; ``dvr_fe`` page, DC removal).
+     - ``fe.loose`` (large and small), ``top_e2e.dc_reenable``,
+       ``top_e2e.dc_after_chain_enable``, ``relearn_after_packet`` (``dvr_rx_chk``)
+     - fixed. ``dc_reenable`` and the ``dc_after_`` scenarios pass in both builds. The
+       packet that ``top_e2e.tail_meet`` cuts with a mask write is no longer detected again
+       after its short training, because the relearn learns it (README, Known issues)
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the

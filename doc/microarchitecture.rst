@@ -141,9 +141,11 @@ of noise against the body's last sets, which stay in the 32-set sums for 48 sets
 qualify a plateau on noise. The floor is unknown until the search has seen 256
 quiet sets after reset, and a fast start has to learn from whatever is on air, so the front
 end watches the level of every chain from each start of its estimate and each start of the
-search. It clears an estimate whose input level falls by 18 dB, held sets included, and starts
-it again on what follows. The clear comes 16 to 32 sets after the end of a body, before the
-estimate's residual can qualify a plateau (``dvr_fe``, DC removal).
+search. A start of the search keeps the level that a running watch has seen, because the tail
+that it starts holds the estimates for as long as the body lasts. The front end clears an
+estimate whose input level falls by 18 dB, held sets included, and starts it again on what
+follows. The clear comes 16 to 32 sets after the end of a body, before the estimate's residual
+can qualify a plateau (``dvr_fe``, DC removal).
 
 A plateau that stays above the threshold for more than 160 samples (the length of the short
 training) is not a packet. Once it passes 160 samples it is counted as a rejected long plateau,
@@ -731,19 +733,38 @@ time, and otherwise two cycles after the last cycle with a packet on air or a ta
 close drops the packet from the air a cycle before its tail starts. The end of every hold that
 follows a rewind pulses ``dc_relearn``, however the packet ended, and the estimates start again
 as a running mean on what follows, whatever they held. A tail that no detection started (a
-start of the search) relearns nothing. A disable while such a relearn is owed clears the
-estimates (``dc_forget``), because the search after the enable starts with a tail of an unknown
-packet, which would hold the rewound value as it is. The enable then starts them afresh.
+start of the search) relearns nothing.
+
+A relearn, like a clear, starts an estimate afresh, and nothing from before it may come back.
+Its snapshots are stale until its fast start of 64 unheld sets is done, and then both take the
+estimate. A rewind passes a stale estimate by, and a relearn in the cycle of a rewind wins, so
+no rewind after a relearn returns an estimate to a value from before it. The set that a fast
+start begins with leaves the DC stage as 0. The relearn at the end of a hold also pulses
+``dc_restart``, which restarts the detector's sums unless a packet is on air, and in narrow mode
+``dc_restart`` pulses again when the relearn's settling hold ends. The detector ignores 16 sets
+after every restart, which covers the settling hold, and the second pulse covers the 10 or so
+raw sets over which the half-band filter spreads the held sets. No set with the discarded
+estimate subtracted is therefore decided on. Under a packet on air only a rise over its locked
+level is taken, which no residual can give, so the falling-edge search and the loss monitor
+keep their sums there.
+
+A disable, or a mode or mask change, during a packet ends the hold when the search stops, and
+the relearn that the rewind owes comes then. The search's tail of an unknown packet that
+follows holds only settled estimates (``dc_loose`` marks a hold that this tail alone makes,
+with no rewind owed). A relearn therefore learns from the first sets after the enable or the
+change, detection stays armed, and no few-set mean or discarded value stays in the raw stream
+through that tail.
 
 An offset belongs to the capture at a given gain and not to the mode, so the estimates are kept
-across a change of ``CTRL.NARROW`` or ``CTRL.CHAIN_MASK`` and across a disable, unless the
-disable comes while a relearn is owed (above). They are cleared only then, at reset, while
-their chain is off and when the signal they learned from after a start has gone (Packet
-detection), and a cleared estimate starts as a running mean over its first 64 sets. The
-settled chains pause while another chain makes that start. Until every enabled chain has
+across a change of ``CTRL.NARROW``, ``CTRL.CHAIN_MASK`` and ``CTRL.ENABLE``. They are cleared
+only at reset, while their chain is off and when the signal they learned from after a start has
+gone (Packet detection), and a cleared estimate starts as a running mean over its first 64 sets.
+The settled chains pause while another chain makes that start. Until every enabled chain has
 finished that start, the front end keeps ``dc_settled`` low in the raw interface, the estimates
 take no snapshot and no rewind, and ``dvr_agc_det`` does not search, because a static offset
-that is still being learned correlates at delay 16 as well as a short training does.
+that is still being learned correlates at delay 16 as well as a short training does. A relearn
+keeps ``dc_settled`` high, so that a packet whose short training clips is still detected after
+the saturation steps that it causes.
 
 The window unit's sample index is held at 0 while
 ``CTRL.ENABLE`` is clear, and detection and acquisition see the receiver as disabled, so that

@@ -44,6 +44,11 @@ Ports
    * - ``boundary_valid``
      - in
      - Strobe from ``dvr_sync``, the fine boundary of the packet on air was found
+   * - ``dc_restart``
+     - in
+     - Strobe from the receiver, the front end's DC estimates relearn at the end of a hold
+       (and, in narrow mode, that relearn's settling hold has ended). Restarts the correlator
+       unless a packet is on air
    * - ``rf_gain``
      - out
      - Gain index, a register, ``GAIN_RESET`` (64) after reset
@@ -79,6 +84,10 @@ Ports
      - out
      - A packet closed by ``acq_timeout`` or early by ``air_done``, a lost packet, or one
        on air when the search started, may still be on air (register), see Packet tail
+   * - ``tail_unknown``
+     - out
+     - With ``tail_active``, the tail is one of an unknown packet, started by the search
+       (register)
    * - ``air_quiet``
      - out
      - The air under the packet on air or the tail of a detected or lost one is more than
@@ -128,6 +137,15 @@ so no plateau is taken and the gain is not raised, but the correlator runs and a
 still steps the gain down. The restart keeps every product of the fast start out of the sums
 that the first decisions use. With the fast start of 64 sets, the first ready set comes about
 104 sets (5.2 us) after the enable in normal mode (64 + 16 + 24).
+
+A ``dc_restart`` strobe restarts the correlator as well, except while a packet is on air. The
+receiver sends it when the DC estimates relearn at the end of a hold after a rewind, so that
+the 16 ignored sets cover the settling hold in which the front end still subtracts the
+estimate that the relearn discards, and no product of a set from before the relearn is decided
+on. In narrow mode it comes again when that settling hold ends, because the half-band filter
+carries the held sets about 10 raw sets further. Under a packet on air only a rise over its
+locked level can be taken, which no residual gives, so the strobe leaves the falling-edge
+search and the loss monitor their sums there.
 
 Plateaus and detection
 ----------------------
@@ -642,7 +660,10 @@ detection issued while ``raw_in.dc_settled`` is low (``settled_before_take``). T
 no front end and holds that flag high, so this assertion is checked in the ``top_e2e`` runs.
 Further assertions check that a packet that left the air starts no tail
 (``no_tail_after_end``), that ``air_quiet`` rises only under a packet on air or a tail with a
-locked level (``quiet_under_packet``) and that a take clears it (``quiet_cleared_at_take``).
+locked level (``quiet_under_packet``), that a take clears it (``quiet_cleared_at_take``) and
+that no set is decided on within 16 sets of a ``dc_restart`` off the air
+(``dc_restart_ignores``). The bench ties ``dc_restart`` low, so that assertion is checked in the
+``top_e2e`` runs.
 
 ``make formal`` proves the same rules on the control part with two chains (``dvr_agc_det``
 proof). The outputs of ``dvr_agc_det_corr`` are cut, so the correlator's flags and logarithms

@@ -41,20 +41,22 @@ Ports
      - in
      - 1 freezes the DC estimates (packet on air or in its tail until the air is quiet, gain
        settling)
+   * - ``dc_loose``
+     - in
+     - High with ``dc_hold`` when only the detector's tail of an unknown packet holds, with no
+       rewind owed. Such a hold does not freeze a stale estimate.
    * - ``dc_rewind``
      - in
-     - One-cycle pulse at detection, returns every settled DC estimate to its older snapshot
+     - One-cycle pulse at detection, returns every DC estimate whose snapshots are not stale
+       to its older snapshot
    * - ``dc_relearn``
      - in
      - One-cycle pulse at a gain change or when the hold after a rewind ends, makes every DC
-       estimate learn afresh with a fast start
+       estimate learn afresh with a fast start and its snapshots stale
    * - ``dc_raise``
      - in
      - High with a ``dc_relearn`` pulse whose change raised the gain, keeps the level watch's
        peak
-   * - ``dc_forget``
-     - in
-     - 1 clears every DC estimate and its snapshots, as for a chain that is not enabled
    * - ``nco_freq``
      - in
      - Signed 24-bit NCO frequency in units of fs / 2^24, fs being the raw stream rate
@@ -153,12 +155,11 @@ estimate is still subtracted. We run the estimator at 20 MS/s ahead of the decim
 modes.
 
 An offset belongs to the chain's capture at a given gain, not to the mode, so the estimates are
-kept across changes of ``cfg_narrow`` and ``cfg_chain_mask`` and across a disable, unless the
-receiver clears them with ``dc_forget`` (below). A chain's
-estimate and snapshots are cleared to 0 at reset, while the chain is not enabled, while
-``dc_forget`` is high and by the level watch described below. A chain that is enabled again
-therefore starts from 0, and the other chains keep their estimates. We keep them across
-``cfg_enable`` too, because a fast start that runs while a packet arrives learns the packet's
+kept across changes of ``cfg_narrow``, ``cfg_chain_mask`` and ``cfg_enable``. A chain's
+estimate and snapshots are cleared to 0 at reset, while the chain is not enabled and by the
+level watch described below. A chain that is enabled again therefore starts from 0, and the
+other chains keep their estimates. Keeping them across ``cfg_enable`` matters, because a
+fast start that runs while a packet arrives learns the packet's
 short training as offset (a part period of it has a mean of about an eighth of its amplitude
 over 64 sets), and the detector then takes the residual for a plateau.
 
@@ -168,16 +169,25 @@ the shift min(K, b(k)) in place of K, where b(k) is the bit length of k (0 for k
 k = 1, 2 for 2 and 3, and so on). The first set therefore replaces the estimate, and the shift
 reaches K at k = 64. Up to there the update is close to a running mean of the sets since the
 start, so the old estimate is forgotten within a few sets and the error falls as the input
-noise over the square root of k. A rewind returns the shift to K. A pulse acts on the sets
-whose DC stage comes after its cycle, and it also restarts the snapshot period count (see
-below).
+noise over the square root of k. A pulse acts on the sets whose DC stage comes after its
+cycle, and it also restarts the snapshot period count (see below).
+
+Set k = 0 leaves the DC stage as 0 on both rails. Its residual against the estimate that the
+start discards would otherwise stay in the detector's delay-16 products for up to 48 sets, and
+a single set 11 LSB off, after an estimate rewound to a learned short training, is enough to
+qualify a plateau of 8 sets on noise.
+
+From a clear or a ``dc_relearn`` until set k = 63 has updated the estimate, the chain's
+snapshots are stale. In the cycle after that set both snapshots take the estimate, and only then
+do marks and rewinds act on the chain again. A rewind therefore never returns an estimate to a
+value from before its last clear or relearn, and a ``dc_relearn`` in the cycle of a
+``dc_rewind`` wins over it.
 
 A cleared chain counts as fresh until its fast start is done, which is the cycle after its
-64th unheld set. In that cycle both of its snapshots take the estimate, and from then on the
-chain is settled. ``raw_out.dc_settled`` is high when every enabled chain is settled, one
-cycle later, so in normal mode without holds it is low with raw sets 0 to 63 after the enable
-and high from raw set 64 on. ``dvr_agc_det`` takes no plateau before that. Marks and rewinds
-pass a fresh chain by. After the fast start the error of the estimate is that of a mean of 64
+64th unheld set, and from then on the chain is settled. ``raw_out.dc_settled`` is high when
+every enabled chain is settled, one cycle later, so in normal mode without holds it is low
+with raw sets 0 to 63 after the enable and high from raw set 64 on. ``dvr_agc_det`` takes no
+plateau before that. After the fast start the error of the estimate is that of a mean of 64
 sets, noise of sigma rms per rail over 8. With 4 LSB rms, the residual after rounding must stay
 within 1.5 LSB rms and within 3 LSB from the 64th set on.
 
@@ -192,8 +202,7 @@ about 0.18 of the noise's rms, which on 1.45 LSB rms of noise was enough for a f
 
 A relearn does not make the chains fresh. Its fast start runs while the detector is armed,
 because a packet whose short training clips must be detected after the saturation steps it
-causes. The relearn restarts the snapshot period, so no snapshot is taken during its fast
-start.
+causes.
 
 Once the fast start is done, a step d of a constant offset decays as d (1 - 2^-7)^n, which is a
 time constant of 128 sets (6.4 us). A residual within 2 LSB after rounding needs an error
@@ -226,8 +235,9 @@ DC stage in the pulse cycle does not update the estimate. A clear of the chain c
 snapshots.
 
 The receiver pulses ``dc_rewind`` with every detection. A false detection on noise rewinds
-to an estimate that is just as good, and a preempting detection finds both snapshots equal
-to the value restored at the first detection, because they do not move during the hold.
+to an estimate that is just as good. The detection's own gain change relearns, so a
+preempting detection finds the snapshots stale and leaves the estimate at the value restored
+at the first detection, where the hold has kept it.
 
 A snapshot holds whatever the estimate learned before it, and that may be a signal that nobody
 followed. A fast start that runs over a packet's short training (the packet arrives within 64
@@ -238,13 +248,10 @@ such a value. A fast start that begins 3 sets before a 40 dB packet ends 3 to 6 
 estimate that noise alone gives. The packet is decoded with it, since the residual lands on the
 unused DC subcarrier, but held on into the search after the packet or its tail, the residual
 would qualify a plateau there, about 75 sets after the packet's end with the reset ``DET``
-fields. The receiver therefore ends the hold on quiet air, pulses ``dc_relearn`` at the end of
-every hold that follows a rewind and raises ``dc_forget`` at a disable while that relearn is
-owed (Microarchitecture, Top-level connections). After the relearn the estimates start again as
-a running mean, whatever they held before. The snapshots keep their values until the next
-marks, so a detection within two snapshot periods of such a relearn can still rewind to the old
-value, and the end of that packet relearns again. After ``dc_forget`` the enable starts every
-chain with a fast start, as after a reset.
+fields. The receiver therefore ends the hold on quiet air and pulses ``dc_relearn`` at the end
+of every hold that follows a rewind (Microarchitecture, Top-level connections). After the
+relearn the estimates start again as a running mean, whatever they held before, and their
+stale snapshots keep any later detection from rewinding to the old value.
 
 Between packets the estimates learn at whatever gain the AGC holds, and the receiver pulses
 ``dc_relearn`` with every change of ``rf_gain``, in the first cycle of the settling hold that
@@ -272,8 +279,10 @@ error of about an eighth of the body's level per rail. Either way its residual c
 delay 16 once the body has gone.
 
 So every start of an estimate (a clear or a ``dc_relearn``) and every restart of the unit
-(reset, an enable, a mode or mask change) begins a level watch of each chain, which a rewind
-ends. The watch sums the absolute values of I and Q of the step from the previous set, so
+(reset, an enable, a mode or mask change) begins a level watch of each chain, which every
+rewind ends. A restart of the unit keeps the peak of a running watch, because the detector's
+tail of an unknown packet holds the chains from the start of the search for as long as a body
+lasts, and a fresh peak would then never see a learned block. The watch sums the absolute values of I and Q of the step from the previous set, so
 that no offset, nor a change of it, counts, over blocks of 16 sets from the second set that
 the estimate learns from after the start. The peak is the largest block since the start whose
 sets all updated the estimate. A block, held and paused sets included, that ends below an
@@ -297,6 +306,14 @@ just after the fall. It learns the noise afresh, but the snapshots still hold va
 body, and a fresh peak would hide the fall from the watch. A relearn that lowers the gain
 starts with no peak, because the signal that caused the step goes on at a lower level.
 
+A hold with ``dc_loose`` high, the detector's tail of an unknown packet alone with no rewind
+owed, does not freeze a chain whose snapshots are stale. The search starts such a tail at an
+enable and at a mode or mask change, and a relearn that a disable or a change in a packet brings
+on, or one that began a few sets before the change, would otherwise keep the value it discards
+or a mean of a few sets in the raw stream through the whole tail. It learns on instead, and the
+level watch clears it if it learns a body that then ends. A settled chain is held by that tail
+as by any other.
+
 While an enabled chain makes its fast start, the settled chains at the full shift pause,
 because a packet that nobody follows may be on air (a chain enabled in the middle of one). The
 search is stopped then anyway, and the detector's tail takes over once the new chain has
@@ -305,15 +322,14 @@ starts. Paused as well, its relearn would run on the first sets after the new ch
 settled, which in ``top_e2e.late_chain_mask`` are the short training of the next packet, and
 that packet's RSSI would read 5 dB high.
 
-The snapshots are not touched by a relearn. A packet whose short training clips at the
-current gain steps the gain down and relearns on the short training itself, and its
-detection rewinds to the older snapshot, which was taken before the step. A transceiver
-offset that does not depend on the gain is then removed exactly. One that moves with the
-gain (LO leakage does) leaves the change over the steps in the packet, because the estimate
-is held from the detection on. That residual lands on the unused DC subcarrier. With the
-transceiver model's offset moving by 1 LSB per gain step, packets whose gain moved by up to
-32 steps in their short training decode bit-exact with their records in
-``top_e2e.saturation_slope`` and ``top_e2e.interferer_dc_slope``.
+A packet whose short training clips at the current gain steps the gain down and relearns on the
+short training itself. Its detection keeps the relearn's estimate, a running mean over part of
+the short training, or, once that fast start is done, rewinds to the snapshots it took at its
+end. The short training has no DC, so the error is its mean over a part period divided by the
+number of sets, and the detection's gain change shrinks it against the packet. Packets whose
+gain moved by up to 32 steps in their short training decode bit-exact with their records in
+``top_e2e.saturation``, ``top_e2e.saturation_slope`` and ``top_e2e.interferer_dc_slope``, the
+last two with the transceiver model's offset moving by 1 LSB per gain step.
 
 Half-band decimator
 -------------------
@@ -482,8 +498,11 @@ checks the clip flag of every raw set and the counter strobes and measures the f
 from the RTL outputs. The runs cover
 the 4-chain and the 2-chain build. The bound checker ``dv/chk/dvr_fe_chk.sv`` asserts the output
 spacing, repeat placement, the slip handshake, the counter strobes, the derotation
-schedule, that ``dc_rewind`` comes only with ``dc_settled``, that ``dc_raise`` comes only
-with ``dc_relearn`` and that ``dc_forget`` clears the unit (``a_forget_clears``). Run it with
+schedule, that ``dc_rewind`` comes only with ``dc_settled`` and that ``dc_raise`` comes only
+with ``dc_relearn``. Its ``dvr_fe_dc_chk``, bound to every chain, asserts that a rewind leaves
+the estimate alone from a clear or relearn until the fast start is done
+(``a_no_rewind_in_start``) and that both snapshots take the estimate then
+(``a_snapshots_at_start_end``). Run it with
 ``python3 dv/run_tests.py fe``.
 
 .. list-table::
@@ -547,6 +566,31 @@ with ``dc_relearn`` and that ``dc_forget`` clears the unit (``a_forget_clears``)
        hold within the ``startup`` limits.
      - Residual 0 or 1 LSB, every chain cleared 36 sets after the body. With a fresh peak at
        the raise, the rewind found a snapshot from the body, 11 LSB off (6 LSB small)
+   * - ``relearn_rewind_large``, ``relearn_rewind_small``
+     - Noise of 4 LSB rms per rail with the ``dc`` offsets, then at set 3,000 other offsets
+       of 30 to 120 LSB with a relearn and 16 held sets, a rewind 30 sets into the relearn's
+       fast start with a 100-set hold, and a rewind and a hold from set 3,400. Bit-exact, and
+       the residual from set 3,200 within the ``startup`` limits.
+     - Residual at most 0.95 LSB rms, largest 1 LSB. With the rewind restoring the snapshot
+       from before the relearn, 172.7 LSB rms
+   * - ``joint_large``, ``joint_small``
+     - The offsets of ``relearn_rewind`` step at set 3,000 with no relearn, and 100 sets
+       later a rewind and a relearn come in the same cycle. Bit-exact, and the residual from
+       64 sets after the relearn within the ``startup`` limits.
+     - Residual at most 0.46 LSB rms, largest 1 LSB. With the rewind winning, 28.6 LSB rms
+   * - ``loose_large``, ``loose_small``
+     - The ``relearn_rewind`` step and relearn, then from 20 sets into its fast start a hold
+       with ``dc_loose`` to the end. Bit-exact, and the residual from 64 sets into the hold
+       within the ``startup`` limits.
+     - Residual at most 1.0 LSB rms, largest 1 LSB
+   * - ``watch_body_large``, ``watch_body_small``
+     - The ``body`` noise and offsets with a body from set 300 to 1,100 that the settled
+       estimates learn, a disable after set 600 and the enable again, a hold from there to 80
+       sets after the body (the detector's tail of an unknown packet), then a rewind and a
+       hold from set 1,400. Bit-exact, and the residual from 32 sets after the first hold
+       and during the second within the ``startup`` limits.
+     - Residual at most 1.0 LSB rms, largest 1 LSB. With a fresh peak at the enable, 3.65 LSB
+       rms (5.08 LSB rms small)
    * - ``startup_large``, ``startup_narrow``, ``startup_small``
      - Noise of 4 LSB rms per rail with the ``dc`` offsets from the enable on. Bit-exact, the
        residual from raw set 64 within 1.5 LSB rms and 3 LSB on every rail, and

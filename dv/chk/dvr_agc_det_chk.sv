@@ -18,6 +18,7 @@ module dvr_agc_det_chk
     input logic              det_preempt,
     input logic              lost_det,
     input logic              coarse_valid,
+    input logic              dc_restart,
     input logic              dc_settled
 );
 
@@ -29,12 +30,14 @@ module dvr_agc_det_chk
   logic search_change;
   logic air_done_seen;
   logic mode_change_seen;
+  int sets_since_restart;
 
   // Cycles between sets and sets since the last gain change
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       set_gap <= GAP_LIMIT;
       sets_since_change <= GAP_LIMIT;
+      sets_since_restart <= GAP_LIMIT;
       gain_seen <= rf_gain;
       air_done_seen <= 1'b0;
       mode_change_seen <= 1'b0;
@@ -46,6 +49,9 @@ module dvr_agc_det_chk
       if (rf_gain != gain_seen) sets_since_change <= 0;
       else if (set_valid && sets_since_change < GAP_LIMIT)
         sets_since_change <= sets_since_change + 1;
+      if (dc_restart && enable && !on_air) sets_since_restart <= 0;
+      else if (set_valid && sets_since_restart < GAP_LIMIT)
+        sets_since_restart <= sets_since_restart + 1;
     end
   end
 
@@ -67,6 +73,11 @@ module dvr_agc_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) enable && rf_gain != gain_seen |-> $past(
       restart
   ));
+
+  // A DC relearn at the end of a hold off the air restarts the sums, so no set
+  // with the estimate that it discards, nor one of the 16 after it, is decided on
+  dc_restart_ignores :
+  assert property (@(posedge clk) disable iff (!rst_n) tick |-> sets_since_restart >= SETTLE_SAMPLES);
 
   no_decision_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n) restart |-> !tick || !held);
@@ -250,6 +261,7 @@ bind dvr_agc_det dvr_agc_det_chk u_dvr_agc_det_chk (
     .det_preempt (det_preempt),
     .lost_det    (lost_det),
     .coarse_valid(coarse_valid),
+    .dc_restart  (dc_restart),
     .dc_settled  (raw_in.dc_settled)
 );
 

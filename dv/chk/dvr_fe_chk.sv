@@ -20,7 +20,6 @@ module dvr_fe_chk
     input logic                  dc_rewind,
     input logic                  dc_relearn,
     input logic                  dc_raise,
-    input logic                  dc_forget,
     input logic                  dc_settled
 );
 
@@ -81,10 +80,6 @@ module dvr_fe_chk
   a_raise_relearn :
   assert property (@(posedge clk) disable iff (!rst_n) dc_raise |-> dc_relearn);
 
-  // A forget clears every estimate, so the unit is not settled two cycles later
-  a_forget_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) dc_forget |-> ##2 !dc_settled);
-
   // Known control outputs
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -112,7 +107,6 @@ bind dvr_fe dvr_fe_chk #(
     .dc_rewind     (dc_rewind),
     .dc_relearn    (dc_relearn),
     .dc_raise      (dc_raise),
-    .dc_forget     (dc_forget),
     .dc_settled    (raw_out.dc_settled)
 );
 
@@ -167,4 +161,66 @@ bind dvr_fe_rotate dvr_fe_rotate_chk #(
     .sine       (sine),
     .member_next(member_next),
     .out_valid  (out_valid)
+);
+
+// Starts of a DC estimate: once a clear or relearn has started it afresh, no
+// rewind returns it to a snapshot until its fast start is done, and both
+// snapshots then take the estimate
+module dvr_fe_dc_chk
+  import dvr_pkg::*;
+#(
+    parameter int DC_SHIFT = 7,
+    parameter int ACC_W = 24
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    restart,
+    input logic                    relearn,
+    input logic                    rewind,
+    input logic                    update,
+    input logic signed [ACC_W-1:0] acc_re,
+    input logic signed [ACC_W-1:0] acc_im,
+    input logic signed [ACC_W-1:0] newer_re,
+    input logic signed [ACC_W-1:0] older_re
+);
+
+  localparam int LEARN_DONE = 1 << (DC_SHIFT - 1);
+
+  int learned;
+  int learned_before;
+
+  // Unheld sets since the last clear or relearn, saturating
+  always_ff @(posedge clk) begin
+    learned_before <= learned;
+    if (!rst_n || restart || relearn) learned <= 0;
+    else if (update && learned < LEARN_DONE) learned <= learned + 1;
+  end
+
+  wire starting = learned < LEARN_DONE || learned_before < LEARN_DONE;
+
+  a_no_rewind_in_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind && (starting || relearn) && !restart
+      |=> acc_re == $past(acc_re) && acc_im == $past(acc_im) || $past(update));
+
+  a_snapshots_at_start_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      learned == LEARN_DONE && learned_before < LEARN_DONE && !relearn && !restart
+      |=> newer_re == $past(acc_re) && older_re == $past(acc_re));
+
+endmodule
+
+bind dvr_fe_dc dvr_fe_dc_chk #(
+    .DC_SHIFT(DC_SHIFT),
+    .ACC_W   (ACC_W)
+) u_dvr_fe_dc_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .restart (restart),
+    .relearn (relearn),
+    .rewind  (rewind),
+    .update  (update),
+    .acc_re  (acc_re),
+    .acc_im  (acc_im),
+    .newer_re(newer_re),
+    .older_re(older_re)
 );

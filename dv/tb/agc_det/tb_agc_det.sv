@@ -39,7 +39,9 @@ module tb_agc_det;
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
+  logic tail_unknown;
   logic air_quiet;
+  logic dc_restart = 1'b0;
 
   logic [NUM_CHAINS-1:0] adc_valid;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i;
@@ -88,6 +90,7 @@ module tb_agc_det;
       .air_done      (air_done),
       .air_left      (left_air),
       .boundary_valid(1'b0),
+      .dc_restart    (dc_restart),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
       .det_index     (det_index),
@@ -102,6 +105,7 @@ module tb_agc_det;
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
       .tail_active   (tail_active),
+      .tail_unknown  (tail_unknown),
       .air_quiet     (air_quiet)
   );
 

@@ -45,6 +45,7 @@ OFFSETS = np.array([[150, -120], [-90, 80], [60, 40], [-200, 100]])
 MASK_BODY = (300, 500, 900)
 MASK_TAIL = 80
 MASK_DETECT = 300
+LATE_COUNT = 4200
 
 
 def adc(x):
@@ -125,6 +126,7 @@ class DcState:
         self.older = np.zeros_like(self.acc)
         self.learned = np.zeros(chains, dtype=np.int64)
         self.fresh = np.ones(chains, dtype=bool)
+        self.stale = np.ones(chains, dtype=bool)
         self.count = 0
         self.watching = np.ones(chains, dtype=bool)
         self.block_count = np.zeros(chains, dtype=np.int64)
@@ -148,6 +150,7 @@ class DcState:
         self.older[c] = 0
         self.learned[c] = 0
         self.fresh[c] = True
+        self.stale[c] = True
         self.watch(c)
 
     def level_gone(self, c, value, learns):
@@ -175,34 +178,38 @@ class DcState:
         return False
 
 
-def remove_dc(sets, holds, rewinds, relearns, raises, narrow, mask, state):
+def remove_dc(sets, holds, looses, rewinds, relearns, raises, joints, narrow, mask, state):
     """DC removal with snapshots every STF_LEN unheld sets (twice that in narrow
     mode). After a clear or a relearn the k-th unheld set steps by
-    2^-bitlength(k), up to the full shift. A cleared chain is fresh until its
-    64th unheld set, and then both snapshots take its estimate; marks and
-    rewinds pass a fresh chain by. A rewind after set n returns every settled
-    estimate to its older snapshot. While an enabled chain is fresh, the
-    settled ones at the full shift hold. A chain whose learned level falls
-    18 dB clears itself, also while it holds, and a relearn that raises the
-    gain keeps the level seen before it. The watch restarts with the unit."""
+    2^-bitlength(k), up to the full shift, and the snapshots are stale until
+    the 64th, when both take the estimate. A cleared chain is fresh until then.
+    Marks and rewinds pass a stale chain by, and a relearn in the cycle of a
+    rewind (joints) drops the rewind. A rewind after set n returns every other
+    estimate to its older snapshot and ends every watch. While an enabled chain
+    is fresh, the settled ones at the full shift hold, and a loose hold does not
+    hold a stale chain. The set that a start begins with leaves as 0. A chain
+    whose learned level falls 18 dB clears itself, also while it holds. A
+    restart of the unit and a relearn that raises the gain keep the level seen
+    before them."""
     chains = sets.shape[1]
     state.count = 0
     for c in range(chains):
         if not mask >> c & 1:
             state.clear(c)
         else:
-            state.watch(c)
+            state.watch(c, keep=True)
     period = MARK_PERIOD * (2 if narrow else 1)
     out = np.zeros_like(sets)
     for n in range(sets.shape[0]):
         if relearns[n]:
             state.learned[:] = 0
+            state.stale[:] = True
             state.count = 0
             for c in range(chains):
                 state.watch(c, keep=raises[n])
         estimate = (state.acc + (1 << (DC_FRAC - 1))) >> DC_FRAC
         out[n] = np.clip(sets[n] - estimate, CODE_MIN, CODE_MAX)
-        was_fresh = state.fresh.copy()
+        was_stale = state.stale.copy()
         starting = any(mask >> c & 1 and state.fresh[c] for c in range(chains))
         mark = not holds[n] and state.count == period - 1
         if not holds[n]:
@@ -210,33 +217,38 @@ def remove_dc(sets, holds, rewinds, relearns, raises, narrow, mask, state):
         for c in range(chains):
             if not mask >> c & 1:
                 continue
-            if mark and not state.fresh[c]:
+            if mark and not state.stale[c]:
                 state.older[c] = state.newer[c]
                 state.newer[c] = state.acc[c]
-            learns = not holds[n] and not (starting and not state.fresh[c]
-                                           and state.learned[c] == LEARN_DONE)
+            held = holds[n] and not (looses[n] and state.stale[c])
+            learns = not held and not (starting and not state.fresh[c]
+                                       and state.learned[c] == LEARN_DONE)
             if state.level_gone(c, sets[n, c], learns):
                 state.clear(c)
                 state.restarts.append(n)
                 continue
             if not learns:
                 continue
+            if state.learned[c] == 0:
+                out[n, c] = 0
             shift = min(DC_SHIFT, int(state.learned[c]).bit_length())
             state.acc[c] = state.acc[c] + (((sets[n, c] << DC_FRAC) - state.acc[c]) >> shift)
             state.learned[c] = min(state.learned[c] + 1, LEARN_DONE)
-            if state.fresh[c] and state.learned[c] == LEARN_DONE:
+            if state.stale[c] and state.learned[c] == LEARN_DONE:
                 state.newer[c] = state.acc[c]
                 state.older[c] = state.acc[c]
+                state.stale[c] = False
                 state.fresh[c] = False
         state.last[:] = sets[n]
-        if rewinds[n]:
+        if rewinds[n] and not joints[n]:
             state.count = 0
             for c in range(chains):
-                if mask >> c & 1 and not was_fresh[c]:
+                if not mask >> c & 1:
+                    continue
+                if not was_stale[c]:
                     state.acc[c] = state.older[c]
                     state.newer[c] = state.older[c]
-                    state.learned[c] = LEARN_DONE
-                    state.watching[c] = False
+                state.watching[c] = False
     return out
 
 
@@ -544,6 +556,89 @@ def case_relearn_body(rng, chains, narrow):
     return valid, data_i, data_q, hold_sets, [], [], measure
 
 
+def offset_change(rng, count, chains, change):
+    """Noise with the offsets of OFFSETS, and from set change on those of a
+    transceiver whose offset has moved with the gain."""
+    before = OFFSETS[:chains]
+    after = np.array([[-40, 70], [110, -30], [-80, -60], [30, 120]])[:chains]
+    offsets = np.where(np.arange(count)[:, None, None] < change, before, after)
+    noise = START_NOISE * (rng.normal(size=(count, chains)) + 1j * rng.normal(size=(count, chains)))
+    wave_i, wave_q = adc((noise + offsets[..., 0] + 1j * offsets[..., 1]) / FULL_SCALE)
+    valid = regular_valid(count, 3, chains)
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    return valid, data_i, data_q, after
+
+
+def case_relearn_rewind(rng, chains, narrow):
+    # A relearn at a gain step that moves the offsets, and a detection 30 sets
+    # into its fast start, held for 100 sets. Both snapshots still hold the
+    # offsets from before the step, and the rewind must leave the relearn's
+    # estimate alone. A second detection after the fast start rewinds to it.
+    change = RELEARN_START
+    early = change + RELEARN_SETTLE + 30
+    late = change + 400
+    valid, data_i, data_q, after = offset_change(rng, LATE_COUNT, chains, change)
+    hold_sets = np.zeros(LATE_COUNT, bool)
+    hold_sets[change:change + RELEARN_SETTLE] = True
+    hold_sets[early:early + 100] = True
+    hold_sets[late:] = True
+    measure = [f"relearn {change}", f"rewind {early - 1}", f"rewind {late - 1}"]
+    measure += dc_start(after, change + 200, LATE_COUNT)
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
+def case_joint(rng, chains, narrow):
+    # The offsets move without a relearn, and the full-shift loop follows
+    # them. 100 sets later a detection and a relearn come in the same cycle,
+    # and the relearn must win, so a fast start finds the new offsets at once
+    # where the older snapshot holds the old ones.
+    change = RELEARN_START
+    joint = change + 100
+    valid, data_i, data_q, after = offset_change(rng, LATE_COUNT, chains, change)
+    measure = [f"rewind {joint - 1}", f"joint {joint}"]
+    measure += dc_start(after, joint + LEARN_DONE, LATE_COUNT)
+    return valid, data_i, data_q, np.zeros(LATE_COUNT, bool), [], [], measure
+
+
+def case_loose(rng, chains, narrow):
+    # A relearn at a gain step that moves the offsets, and 20 sets into its
+    # fast start a loose hold, the search's tail of an unknown packet. The
+    # relearn goes on under it and must find the new offsets.
+    change = RELEARN_START
+    tail = change + RELEARN_SETTLE + 20
+    valid, data_i, data_q, after = offset_change(rng, LATE_COUNT, chains, change)
+    hold_sets = np.zeros(LATE_COUNT, bool)
+    hold_sets[change:change + RELEARN_SETTLE] = True
+    hold_sets[tail:] = True
+    measure = [f"relearn {change}", f"loose {tail} {LATE_COUNT}"]
+    measure += dc_start(after, tail + LEARN_DONE, LATE_COUNT)
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
+def case_watch_body(rng, chains, narrow):
+    # The settled estimates learn the body of a packet that nobody follows at
+    # the full shift. A disable and enable 300 sets into the body restart the
+    # unit, and the detector's tail of an unknown packet then holds every
+    # chain until 80 sets after the body. The watch must keep the level seen
+    # before the restart, so that the fall still clears the chains during the
+    # hold. A detection 300 sets after the body rewinds and holds.
+    offsets = OFFSETS[:chains]
+    start, off, end = 300, 600, 1100
+    detect = end + 300
+    wave_i, wave_q = body_noise(rng, BODY_COUNT, chains, offsets, (start, end))
+    first = regular_valid(off, 3, chains)
+    second = regular_valid(BODY_COUNT - off, 3, chains, lead=200)
+    valid = np.concatenate([first, second])
+    data_i, data_q = codes_on_strobes(valid, wave_i, wave_q)
+    hold_sets = np.zeros(BODY_COUNT, bool)
+    hold_sets[off:end + MASK_TAIL] = True
+    hold_sets[detect:] = True
+    measure = [f"disable {first.shape[0]} {first.shape[0] + 150}", f"rewind {detect - 1}"]
+    measure += dc_start(offsets, end + MASK_TAIL + 32, detect)
+    measure += dc_start(offsets, detect, BODY_COUNT)
+    return valid, data_i, data_q, hold_sets, [], [], measure
+
+
 def case_sat(rng, chains, narrow):
     built = cases.build("single", 12, [f"n_rx={chains}", "level=0", "snr=30", "gap=300",
                                        "clip=1"])
@@ -696,7 +791,8 @@ def case_jump(rng, chains, narrow):
 CASES = dict(dc=case_dc, rewind=case_rewind, relearn=case_relearn, startup=case_startup, mode=case_mode,
              body=case_body, body_mask=case_body_mask, enable_body=case_enable_body,
              body_hold=case_body_hold,
-             relearn_body=case_relearn_body,
+             relearn_body=case_relearn_body, relearn_rewind=case_relearn_rewind,
+             joint=case_joint, loose=case_loose, watch_body=case_watch_body,
              sat=case_sat, rot=case_rot, decim=case_decim, strobe=case_strobe,
              slip=case_slip, rate=case_rate, restart=case_restart, jump=case_jump)
 
@@ -776,24 +872,40 @@ def main():
                     hold_wire[set_cycles[n] + 3] |= 2
 
         # a relearn pulse comes in the DC stage cycle of its set, which is held,
-        # and a raise of the gain comes with it
+        # and a raise of the gain comes with it. A joint relearn comes with the
+        # rewind after set n - 1 instead.
         relearns = np.zeros(sets.shape[0], dtype=bool)
         raises = np.zeros(sets.shape[0], dtype=bool)
+        joints = np.zeros(sets.shape[0], dtype=bool)
         for line in measure:
-            if line.startswith(("relearn ", "raise ")):
+            if line.startswith(("relearn ", "raise ", "joint ")):
                 n = int(line.split()[1]) - first_set
                 if 0 <= n < sets.shape[0]:
                     relearns[n] = True
-                    hold_wire[set_cycles[n] + 2] |= 4
+                    if line.startswith("joint "):
+                        joints[n - 1] = True
+                        hold_wire[set_cycles[n - 1] + 3] |= 4
+                    else:
+                        hold_wire[set_cycles[n] + 2] |= 4
                     if line.startswith("raise "):
                         raises[n] = True
                         hold_wire[set_cycles[n] + 2] |= 16
 
+        # a loose hold, over held sets first to last - 1
+        looses = np.zeros(sets.shape[0], dtype=bool)
+        for line in measure:
+            if line.startswith("loose "):
+                first, last = (int(v) - first_set for v in line.split()[1:])
+                for n in range(max(first, 0), min(last, sets.shape[0])):
+                    if holds[n]:
+                        looses[n] = True
+                        hold_wire[set_cycles[n]:set_cycles[n] + 3] |= 64
+
         # The clip flag comes from the captured codes, over both sets of a pair
         # in narrow mode
         clipped = np.any((sets == CODE_MIN) | (sets == CODE_MAX), axis=(1, 2))
-        clean = remove_dc(sets, holds, rewinds, relearns, raises, segment_narrow, segment_mask,
-                          dc_state)
+        clean = remove_dc(sets, holds, looses, rewinds, relearns, raises, joints, segment_narrow,
+                          segment_mask, dc_state)
         if segment_narrow:
             raw_list.append(decimate(clean))
             input_list.append(decimate(sets))
@@ -851,7 +963,7 @@ def main():
         f.write(f"latency {LATENCY_MAX}\n")
         for line in measure:
             if not line.startswith(("mask ", "mask_change ", "mode_change ", "rewind ",
-                                    "relearn ", "raise ", "disable ")):
+                                    "relearn ", "raise ", "joint ", "loose ", "disable ")):
                 f.write(line + "\n")
         f.write("end\n")
     print(f"{name}: {valid.shape[0]} cycles, {sets.shape[0]} sets, {raw.shape[0]} raw, "

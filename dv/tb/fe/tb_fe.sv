@@ -29,6 +29,7 @@ module tb_fe;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_i = '0;
   logic [NUM_CHAINS-1:0][SAMPLE_W-1:0] adc_q = '0;
   logic dc_hold = 1'b0;
+  logic dc_loose = 1'b0;
   logic dc_rewind = 1'b0;
   logic dc_relearn = 1'b0;
   logic dc_raise = 1'b0;
@@ -57,10 +58,10 @@ module tb_fe;
       .adc_i         (adc_i),
       .adc_q         (adc_q),
       .dc_hold       (dc_hold),
+      .dc_loose      (dc_loose),
       .dc_rewind     (dc_rewind),
       .dc_relearn    (dc_relearn),
       .dc_raise      (dc_raise),
-      .dc_forget     (1'b0),
       .nco_freq      (nco_freq),
       .nco_jump_valid(nco_jump_valid),
       .nco_jump      (nco_jump),
@@ -447,6 +448,7 @@ module tb_fe;
         cfg_narrow <= stim_hold[current][3];
         dc_raise <= stim_hold[current][4];
         cfg_enable <= !stim_hold[current][5];
+        dc_loose <= stim_hold[current][6];
         cfg_chain_mask <= NUM_CHAINS'(stim_mask[current]);
       end else begin
         adc_valid <= '0;

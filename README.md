@@ -173,7 +173,6 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
 - The front end's level watch clears a chain 16 to 32 sets after a body ends, ahead of a plateau on the learned residual for the reset `DET` fields. A much shorter `DET.PLATEAU` could let the residual qualify first. No case runs it.
-- A DC relearn whose fast start has run for only a few sets when a start of the search (an enable, a mode or mask change) holds the estimates again keeps that few-set mean through the search's tail of an unknown packet. Over a loud signal its residual can qualify a plateau in that tail. It needs the restart within about 1 us after the settling hold of a gain change or of the end of a detected packet. No case in the suite runs it.
 - The end of a body in a tail keeps the search blind for 48 sets, and so does every 3 dB dip of the body under its highest set. A packet whose short training starts in the last sets of a body that nobody follows, or in such a dip, is taken up to 48 sets later than its plateau would allow, so one that starts late in a dip of a long body can be missed. `agc_det.tail_meet` takes all 144 of its late packets. Dips are the more frequent over a tail of an unknown packet, whose level is its highest set.
 - With `DET.PLATEAU` 8 a plateau can qualify on the body of a packet that nobody follows, inside its tail, and give a record at the body's level. A probe of the DC scenarios on 85 draws per build that the suite does not hold (header CRC failures, MCS 9 headers and short trainings alone, 30 to 45 dB over the noise, enabled 3 to 200 samples before the packet, both `DET.PLATEAU` values, on the top-level bench) saw it in 2 small-build and 3 large-build draws, all with `DET.PLATEAU` 8, 710 to 2,846 samples after the packet's start. Three came about 710 samples after the start, where `top_e2e.dc_unfollowed_large` case 3 has its record, which was traced to the refill after the close's return to the search gain; those three were not traced. One traced small-build draw (header CRC failure, 40 dB, enabled 13 samples before the packet, packet seed 20002 of the bench generator's unfollowed packet) had no refill: at the search gain the delay-16 correlation of the OFDM body stayed over the threshold on full sums for 8 sets, 433 samples before the body's end, and gave a cause-1 record at GAIN 73. The RTL before the DC relearn gives the same records, and the reset `DET.PLATEAU` gave none in those draws. A tail with a locked level takes a plateau as the search does; taking one there only above the body's level, as a preemption on air must be, has not been tried.
 - In one draw of that probe (small build, reset `DET` fields, a short training alone 30 dB over the noise and enabled 6 samples before it, packet seed 20306 and noise seed 21306 of the bench generator's unfollowed packet) the timeout record's CFO is -43,568 (about -52 kHz) where the model gives 183, with RSSI and GAIN within tolerance. The RTL before the DC relearn gives the same record. It has not been traced.
