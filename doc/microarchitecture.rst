@@ -919,21 +919,76 @@ cycles in normal mode (``fft_win``), well inside the 200 samples after which a w
 Memories
 --------
 
-Every memory sits behind ``dvr_ram_1p`` or ``dvr_ram_2p``. These hold a behavioral model for
-simulation and map arrays above 4,096 bits to IHP SG13G2 SRAM macros in synthesis. SRAM
-outputs take about 7 ns at the slow corner, so they are registered before further logic.
+The RAMs sit behind ``dvr_ram_1p`` or ``dvr_ram_2p``. These hold a behavioral model for
+simulation, and in synthesis they build an array from IHP SG13G2 SRAM macros when it has more
+than 4,096 bits, or from 2,048 bits when the macros take less area than flops (see Common
+blocks, RAM wrappers). SRAM outputs take about 7 ns at the slow corner, so they are registered
+before further logic.
 
-==================  =====================================  ====================================================
-Store               Size in the large build                Organization
-==================  =====================================  ====================================================
-Window buffer       4 x 256 x 24 bits                      one 2-port memory per chain
-FD buffer           4 x 512 x 32 bits                      one 2-port memory per chain, 8 slots of 64 bins
-Coefficient store   192 rows of about 240 bits             written by prep while the detector reads older rows
-Deinterleaver       4 x 3 x 288 x 5 bits                   per stream, three buffers
-Survivor store      per decoder                            banked for traceback, or register exchange
-Output buffer       8 KiB (2,048 x 32 bits plus tags)      payload and record beats, reads and writes interleaved
-Record staging      4 records of 8 words                   records that close before the packet ahead of them
-==================  =====================================  ====================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 24 30
+
+   * - Store
+     - Size in the large build
+     - Macros, large build
+     - Small build
+   * - Correlator window line
+     - 32 x 150 bits
+     - 5 x 2P 64x32
+     - 32 x 102 bits, 4 x 2P 64x32
+   * - Correlator long line
+     - 128 x 54 bits
+     - 2 x 2P 256x32
+     - the same
+   * - Acquisition delay line
+     - 64 x 96 bits
+     - 3 x 2P 64x32
+     - 64 x 48 bits, 2 x 2P 64x32
+   * - Fine-sum history
+     - 64 x 64 bits
+     - 2 x 2P 64x32
+     - the same
+   * - Window buffer
+     - 4 x 256 x 24 bits, one per chain
+     - 4 x 2P 256x32
+     - 2 chains, 2 x 2P 256x32
+   * - FD buffer
+     - 4 x 512 x 32 bits, one per chain, 8 slots of 64 bins
+     - 4 x 2P 512x32
+     - 2 chains, 2 x 2P 512x32
+   * - Prep column store
+     - 2 banks of 64 x 384 bits
+     - 24 x 2P 64x32
+     - 1 bank of 32 x 192 bits, 6 x 2P 64x32
+   * - Prep row store
+     - 64 x 493 bits
+     - 16 x 2P 64x32
+     - 32 x 331 bits, 11 x 2P 64x32
+   * - Coefficient store
+     - 192 x 280 bits, written by prep while the detector reads older rows
+     - 9 x 2P 256x32
+     - 96 x 152 bits, 5 x 2P 256x32
+   * - Detector output FIFO
+     - 48 x 63 bits
+     - 2 x 2P 64x32
+     - the same
+   * - Deinterleaver
+     - per stream, two banks of 72 x 30 bits holding three symbol buffers
+     - 2 x 2P 256x32 per stream
+     - the same per stream
+   * - Survivor store
+     - per decoder, register exchange
+     - none, flops
+     - the same
+   * - Output buffer ring
+     - 2,048 x 38 bits, payload and record beats
+     - 6 x 2P 1024x16
+     - the same
+   * - Record staging
+     - 4 x 256 bits, records that close before the packet ahead of them
+     - none, flops
+     - the same
 
 Synthesis
 ---------
@@ -1004,8 +1059,10 @@ The channel estimator held 33,000, of which 25,000 were in the smoothing (the ra
 of twelve entries and the mean of sixteen per beat). It now smooths one stream row per cycle
 and shares one bank of twelve multipliers (3,700 bits) between its power sums and its
 rotators. It comes to 140,000 cells and 1.77 mm2 with buffers, against 521,000 cells and
-5.62 mm2 before. The detector follows with 12,000 bits and the tracker with 9,000. In the large build no addressed array above 4,096 bits is left in
-flops, and the only larger tables in logic are the front end's two 512 x 15 sine ROMs.
+5.62 mm2 before. The detector follows with 12,000 bits and the tracker with 9,000. In the large build no addressed array above 4,096 bits is left in flops. The addressed
+arrays of 2,048 to 4,096 bits in flops are the prep's wait FIFO and the chest's output queue,
+which are wide and shallow and would take more area in macros. The only larger tables in
+logic are the front end's two 512 x 15 sine ROMs.
 
 The QR step takes each complex product with q in three real multiplies, since the sum
 and difference of the parts of q are registered with q, and forms each square from the

@@ -522,11 +522,13 @@ are.
 The threshold product is the one left under half of the cycles. It has no partner of its own
 kind in the set's other cycles, and the squarer is busy in all three.
 
-The 16-set line of samples for the delay-16 products and the 16-set history of the long sum
-are shift registers that move once per set. Both are below the size at which ``dvr_ram_2p``
-uses a macro, and as addressed arrays in flops they took 9,388 and 6,276 cells in synthesis,
-where a shift register needs a flop and a hold multiplexer per bit. The window and long lines
-stay in their macros.
+The 16-set line of samples for the delay-16 products (16 x 96 bits in the large build, 16 x 48
+in the small one) and the 16-set history of the long sum (16 x 64 bits) are shift registers
+that move once per set. Both have fewer than the 2,048 bits from which ``dvr_ram_2p`` can use
+a macro, and as addressed arrays in flops they took 9,388 and 6,276 cells in synthesis, where
+a shift register needs a flop and a hold multiplexer per bit. The window line is built from
+2P 64x32 macros, five for its 32 x 150 bits in the large build and four for 32 x 102 bits in
+the small one, and the long line (128 x 54 bits) from two 2P 256x32 macros in both builds.
 
 Verification
 ------------

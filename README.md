@@ -197,5 +197,4 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - In narrow mode the AGC steps on clipping of the 20 MS/s codes but raises the gain on the decimated power, so strong out-of-band power could be raised back into clipping. No case has such a signal.
 - With two-stream short packets the design's SCO can lie more than 2 ppm from the model's (3 of 28 random draws, none in the suite).
 - Some multipliers work on fewer than half of the cycles at the top rate, each for a reason in its unit page (front-end half-band, once-per-set products of the AGC and acquisition, the tracker, two detector groups).
-- The detector's 48-entry output FIFO (about 18,000 cells) and the acquisition's fine-sum history (64 x 64 bits, about 23,000 cells) are held in flops.
 - A chest priority read lets the tracker and the detector wait up to three cycles for an FD-buffer grant, which the `track` and `mimo` latency figures do not include.
