@@ -40,8 +40,8 @@ more receive-path faults shown at the ports, a packet detected after the DC esti
 learned a signal that nobody followed and the tail's end against a plateau decision, gave H12
 and H13, and the same packet when it is not followed to its end gave H14. A rewind after a
 relearn, a start of the search in a loud signal that nobody follows and an enable after a
-disable in a packet gave H15 to H17, all faults of the design. The table keeps the
-result. Top-level cases
+disable in a packet gave H15 to H17, all faults of the design, and a flush of a waiting chest
+beat gave H18, a fault of the chest's checker. The table keeps the result. Top-level cases
 are named by their ``top_e2e`` scenario, and where a unit bench covers the case it is named
 too. All of them are part of the test suite.
 
@@ -1482,6 +1482,24 @@ too. All of them are part of the test suite.
      - fixed. ``dc_reenable`` and the ``dc_after_`` scenarios pass in both builds. The
        packet that ``top_e2e.tail_meet`` cuts with a mask write is no longer detected again
        after its short training, because the relearn learns it (README, Known issues)
+   * - H18
+     - A flush of the chest's tag in the cycle after a channel-matrix beat waited for
+       ``chmat.ready`` made ``a_chmat_hold`` fire, because the chest withholds the beat in its
+       flush cycle (``chmat.valid`` is masked with ``abort``). A flush in the cycle of a
+       smoothing step's planned last read or in one of the two after it made ``a_landing``
+       fire, because the flush clears the read context or ``acc_ready`` and the step never
+       lands.
+     - low
+     - None in the design, whose flush behaviour is the documented one (``dvr_chest`` page,
+       Packet flow). ``a_chmat_hold`` now allows ``abort`` in the cycle after the wait, and
+       ``a_landing`` only expects the landing when no flush comes in the plan cycle or the
+       two after it. ``a_request_hold`` keeps the plain rule: a waiting read stays raised in
+       the flush cycle and only goes a cycle later, when the chest is back in idle, and it
+       held in every flush of a waiting read.
+     - chest (flush_beat_large, flush_beat_small, flush_read_large, flush_read_small)
+     - fixed. On the old checker the two beat cases fail on ``a_chmat_hold`` and the two
+       read cases on ``a_landing``, and all four pass on the new one with every other chest
+       case
 
 The reviewers also checked these and found them sound: the FD buffer peak (6 of 8 slots),
 the window buffer depth, the FFT and detector throughput against the 216-cycle symbol, the
