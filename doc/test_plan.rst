@@ -890,6 +890,59 @@ packet on both.
        the write, from the write on with the remaining chain, and from the restoring write on
      - packet tail
      - exists
+   * - ``dc_relearn``
+     - the ``dc_unfollowed`` packets (header CRC failures, MCS 9 headers and short trainings
+       alone), headers naming MCS 8 and the ``dc_enable`` packet decoded to its end, each at
+       40 dB over -64 dBFS of noise on a flat channel, with ``DET.PLATEAU`` at 8 and
+       ``CTRL.ENABLE`` set 3 to 11 samples before the packet after a cleared start. Chain 0
+       searches alone at every lead, where a residual qualifies soonest, and every chain
+       searches at leads 3, 7 and 11, 60 draws in all. The fast start runs over the short
+       training, the detection rewinds the estimates and the end of its hold relearns them.
+       Each packet gives only its own record, and nothing may follow in the 2,600 samples
+       (130 us) of noise after it. RSSI and GAIN are held to 5 as in ``dc_unfollowed``
+     - DC removal, packet's end
+     - exists
+   * - ``dc_relearn_plateau``
+     - ``dc_relearn`` with the reset ``DET.PLATEAU`` on other draws, with the usual
+       tolerances and without the short trainings alone on chain 0, 51 draws in all. With
+       the longer plateau such a training is detected only after the fast start, so its
+       coarse CFO takes noise after the training, which the model does not see
+     - DC removal, packet's end
+     - exists
+   * - ``dc_burst_restart``
+     - 1,500 sets of noise at -64 dBFS, then a wideband noise burst 35 dB over it for 1,500
+       sets, and 24, 48, 96 or 192 sets into the burst one ``CTRL`` write that switches the
+       last chain off or sets ``CTRL.NARROW``, so that the search starts again while the
+       estimates follow the burst. The old value is written back 1,500 sets after the burst,
+       and a 100-byte MCS 2 packet at 30 dB comes 4,000 sets after it. The level watch must
+       clear the estimates after the burst, so the packet's record is the only one
+     - DC removal, packet tail
+     - exists
+   * - ``dc_reenable``
+     - ``CTRL.ENABLE`` cleared 400 samples into a 100-byte MCS 0 packet at 30 dB, which closes
+       with cause 7 as the model closes it at the write, and set again 300 samples after the
+       packet's end, or the same two writes on noise alone. An 80-byte MCS 2 packet at 12 or
+       30 dB starts 40 or 20 samples before the enable, with it, or 10, 20 or 40 samples
+       after it, and must decode as the model decodes it from the enable on. The enable arms
+       detection at once and keeps the estimates (Interface, Front end), so the packet must
+       be detected as the model, started at the enable, detects it: ``STATUS.ON_AIR`` must
+       read 1 at most 32 samples after the model's detection. The margin covers the lag of
+       the design's correlator behind the model's, whose sums start empty at the enable,
+       while a fresh 64-set DC start at the enable would hold the detection back by more at
+       every lead, or past the short training. The packet must also leave the air within 16
+       samples of its last sample, and the model must decode every draw with the packet 2 dB
+       weaker as well
+     - DC removal, disable rule
+     - exists
+   * - ``flush_chest_mask``
+     - large build only. Every chain searches, and 546 samples into a 42-byte MCS 0 packet at
+       30 dB over a flat channel ``CTRL.CHAIN_MASK`` goes from 0xF to 0x9, so that packet
+       control flushes the chest's tag in the cycle after the chest offers a legacy
+       channel-matrix beat that the prep has not taken. No assertion may fail, and the packet
+       closes with cause 7 as the model closes it at the write. The mask goes back 300
+       samples after the packet, and a packet 200 samples later decodes
+     - corner case
+     - exists
    * - top_strobe
      - chain strobes one cycle apart, a missing strobe and early strobes, dropped sets counted
        in ``CNT_DROP``, packets still decode

@@ -1086,14 +1086,14 @@ FLIP_SETS = 200
 CHAIN_1_OFF = 2 << cases.CTRL_CHAIN_MASK_LSB
 
 
-def dc_packet(seed, adjust, level=DC_LEVEL, snr=40, length=80):
+def dc_packet(seed, adjust, level=DC_LEVEL, snr=40, length=80, gap=DC_GAP):
     return dict(name="single", seed=seed, adjust=adjust,
                 settings=["mcs=2", f"length={length}", f"snr={snr}", f"level={level}",
-                          "channel=flat", f"gap={DC_GAP}"])
+                          "channel=flat", f"gap={gap}"])
 
 
-def burst_packet(seed, adjust):
-    return dc_packet(seed, adjust, level=UNFOLLOWED_LEVEL, snr=30, length=100)
+def burst_packet(seed, adjust, gap=DC_GAP):
+    return dc_packet(seed, adjust, level=UNFOLLOWED_LEVEL, snr=30, length=100, gap=gap)
 
 
 def ctrl_of(mask, enable=cases.CTRL_ENABLE):
@@ -1168,21 +1168,22 @@ def learned_by_body(gap, seed):
     return learn
 
 
-def learned_by_burst(gap, seed, flips=0):
-    """Wideband noise ending gap samples before the packet, with the CTRL bits of flips
-    toggled BURST_WRITE sets into it and written back FLIP_SETS later."""
+def learned_by_burst(gap, seed, flips=0, sets=UNFOLLOWED_SETS, level=UNFOLLOWED_LEVEL,
+                     write=BURST_WRITE, apart=FLIP_SETS):
+    """Wideband noise of sets samples at level dBFS, ending gap samples before the packet,
+    with the CTRL bits of flips toggled write sets into it and written back apart sets later."""
     def learn(case):
-        first, end = unfollowed_end(case, gap)
+        first, end = unfollowed_end(case, gap, sets)
         rng = np.random.default_rng(seed)
-        power = channel.db_to_power(UNFOLLOWED_LEVEL)
+        power = channel.db_to_power(level)
         case.samples[:, first:end] += channel.awgn(rng, case.samples.shape[0], end - first, power)
         if not flips:
             return 0
         ctrl = ctrl_of(case.chain_mask)
-        write = first + BURST_WRITE
-        case.writes = [(write, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
-                       (write + FLIP_SETS, cases.CTRL_ADDRESS, ctrl, -1)]
-        return write + FLIP_SETS
+        flipped = first + write
+        case.writes = [(flipped, cases.CTRL_ADDRESS, ctrl ^ flips, -1),
+                       (flipped + apart, cases.CTRL_ADDRESS, ctrl, -1)]
+        return flipped + apart
 
     return learn
 
@@ -1216,10 +1217,11 @@ def dc_reset(chains, streams):
             for i, lead in enumerate(DC_LEADS)]
 
 
-def unfollowed_end(case, gap):
-    """Start and end (last sample plus one) of the signal ending gap samples before the packet."""
+def unfollowed_end(case, gap, sets=UNFOLLOWED_SETS):
+    """Start and end (last sample plus one) of the signal of sets samples ending gap samples
+    before the packet."""
     end = case.sent[0].start - gap
-    return end - UNFOLLOWED_SETS, end
+    return end - sets, end
 
 
 def dc_watch_clear(chains, streams):
@@ -1304,15 +1306,17 @@ def training_alone(noise, seed):
 
 def unfollowed_packet(kind, seed, adjust, noise_seed, level=DC_LEVEL, snr=40):
     """A 100-byte MCS 0 packet that nobody follows to its end: its header CRC fails
-    (crc), its header gives MCS 9 (mcs), or its short training comes alone (stf)."""
+    (crc), its header gives MCS 9 (mcs) or MCS 8 (mcs8), or its short training comes
+    alone (stf)."""
     settings = ["mcs=0", "length=100", f"snr={snr}", f"level={level}", "channel=flat",
                 f"gap={DC_GAP}"]
     if kind == "crc":
         return dict(name="hdr_crc_fail", seed=seed, adjust=adjust, causes=[cases.CAUSE_HDR_CRC],
                     settings=settings + ["follow=0"])
-    if kind == "mcs":
+    if kind in ("mcs", "mcs8"):
         return dict(name="unsupported", seed=seed, adjust=adjust,
-                    causes=[cases.CAUSE_UNSUPPORTED], settings=settings + ["kind=mcs", "follow=0"])
+                    causes=[cases.CAUSE_UNSUPPORTED],
+                    settings=settings + [f"kind={kind}", "follow=0"])
     return dict(name="single", seed=seed, settings=settings,
                 adjust=combined(training_alone(level - snr, noise_seed), adjust))
 
@@ -1600,6 +1604,211 @@ def tail_meet(chains, streams):
             for seed, offset, length in TAIL_MEET_ROWS[chains]]
 
 
+# Packets of dc_relearn, followed to their end (good) or not, the samples from the
+# enabling write to the packet, and the leads at which every chain searches
+RELEARN_KINDS = ("good", "crc", "mcs8", "mcs", "stf")
+RELEARN_LEADS = tuple(range(3, 12))
+RELEARN_ALL_CHAINS = (3, 7, 11)
+
+
+def relearn_packet(kind, seed, lead, plateau, mask=0):
+    """The dc_enable packet (good) or an unfollowed_packet of kind, with DET.PLATEAU at
+    plateau (the reset value when None), enabled lead samples before it after a cleared
+    start, and CTRL.CHAIN_MASK at mask (every chain when 0)."""
+    adjust = unfollowed_enable(lead, plateau)
+    if kind == "good":
+        entry = dc_packet(seed, adjust)
+    else:
+        entry = unfollowed_packet(kind, seed, adjust, seed + 1000)
+    if mask:
+        entry["settings"].append(f"mask={mask:#x}")
+    return entry
+
+
+def model_draw(make, seed, chains, streams, margin=(), tries=4):
+    """make(seed) for the first seed of seed, seed + 500, ... whose causes and adjust
+    function the model meets, also with the settings of margin added, so that a draw
+    that the model cannot decode or decodes only just, or where it qualifies a plateau
+    on a body or on the noise after the packet, is left out."""
+    for draw in range(tries):
+        entry = make(seed + 500 * draw)
+        settings = entry["settings"] + [f"n_rx={chains}", f"streams={streams}"]
+        variants = [settings] + ([settings + list(margin)] if margin else [])
+        try:
+            for variant in variants:
+                case = cases.build(entry["name"], entry["seed"], variant)
+                expected = cases.expected_from_receiver(case, candidates=True)
+                cases.check_decoded(case, expected, entry.get("causes"))
+                entry["adjust"](case, expected)
+        except ValueError:
+            continue
+        return entry
+    raise ValueError(f"no draw from seed {seed} on gives the case's records in the model")
+
+
+def dc_relearn(chains, streams, plateau=SHORT_PLATEAU, seed=20001, alone=RELEARN_KINDS):
+    # The fast start after the enable runs over the short training, the detection
+    # rewinds the estimates, and the end of its hold relearns them. The noise after
+    # the packet must give nothing, whichever way the packet ends. Chain 0 searches
+    # alone at every lead for the kinds of alone, where a residual qualifies soonest,
+    # and every chain searches at three of the leads. Each row keeps its seed in the
+    # full matrix of kinds, leads and masks.
+    rows = itertools.product(RELEARN_KINDS, RELEARN_LEADS, (0, 0x1))
+    return [model_draw(lambda draw: relearn_packet(kind, draw, lead, plateau, mask), seed + i,
+                       chains, streams)
+            for i, (kind, lead, mask) in enumerate(rows)
+            if kind in alone and mask or not mask and lead in RELEARN_ALL_CHAINS]
+
+
+def dc_relearn_plateau(chains, streams):
+    # A short training alone on chain 0 is left out. With the reset DET.PLATEAU it is
+    # detected only after the fast start and the refill, some 135 samples in, so its
+    # coarse CFO takes noise after the training, which the model, without a fast start,
+    # does not see.
+    return dc_relearn(chains, streams, plateau=None, seed=20091, alone=RELEARN_KINDS[:-1])
+
+
+# Loud burst of dc_burst_restart, 35 dB over the noise of burst_packet: its sets and
+# level in dBFS, the sets from its start to the CTRL write, and the sets from its
+# end to the write that restores CTRL and to the packet. The noise ahead of the
+# burst lets the estimates settle.
+LOUD_SETS = 1500
+LOUD_LEVEL = -29
+LOUD_WRITES = (24, 48, 96, 192)
+LOUD_RESTORE = 1500
+LOUD_PACKET = 4000
+LOUD_SETTLE = 1500
+
+
+def dc_burst_restart(chains, streams):
+    # A CTRL write that starts the search again while the estimates follow a loud burst
+    # that nobody follows, with the last chain switched off or narrow mode set. Only the
+    # packet after the write that restores CTRL may give a record.
+    last_chain = (1 << (chains - 1)) << cases.CTRL_CHAIN_MASK_LSB
+    rows = itertools.product((last_chain, cases.CTRL_NARROW), LOUD_WRITES)
+    return [burst_packet(12201 + i,
+                         decoded_after(learned_by_burst(LOUD_PACKET, 13201 + i, flips, LOUD_SETS,
+                                                        LOUD_LEVEL, write,
+                                                        LOUD_SETS - write + LOUD_RESTORE)),
+                         gap=LOUD_SETTLE + LOUD_SETS + LOUD_PACKET)
+            for i, (flips, write) in enumerate(rows)]
+
+
+# dc_reenable: samples from the start of the disabled packet to the disabling write
+# and from its end to the enable, sets from the enable to the packet, the packet's
+# SNR in dB over the noise of the dc_ cases (dBFS), and the noise ahead of the packet
+DISABLED_AT = 400
+REENABLE_AFTER = 300
+REENABLE_LEADS = (-40, -20, 0, 10, 20, 40)
+REENABLE_SNRS = (12, 30)
+DC_NOISE = DC_LEVEL - 40
+REENABLE_GAP = 5200
+# Samples by which the design may detect the packet after the model, and leave the
+# air after the packet's last sample
+DETECT_LATE = 32
+AIR_LATE = 16
+
+
+def on_air_from(case, first):
+    """The model's records from input sample first on, as expected_from_sample gives them
+    but with the packets already on air at first kept, and the sample of each detection."""
+    from dataclasses import replace as copy_case
+    from dvr_model import rx
+    sent = [copy_case(s, start=s.start - first) for s in case.sent
+            if s.info is not None and s.start + s.info.n_samples > first]
+    later = copy_case(case, samples=case.samples[:, first:], sent=sent, writes=[])
+    config = rx.RxConfig(n_chains=case.n_chains, n_streams=case.n_streams,
+                         chain_mask=case.chain_mask, narrow=case.narrow,
+                         acquisition=case.acquisition or sync.SyncConfig())
+    detections = [first + result.detected for result in rx.receive(later.samples, config)]
+    expected = cases.expected_from_receiver(later, candidates=True)
+    for e in expected:
+        cases.shift_expected(e, first)
+    return expected, detections
+
+
+def reenabled(after, busy, seed):
+    """adjust function for dc_reenable: the enable goes after samples ahead of the case's
+    packet, REENABLE_AFTER samples after the end of a 100-byte MCS 0 packet at -34 dBFS
+    whose CTRL.ENABLE is cleared DISABLED_AT samples after its start. Without busy the
+    writes come at the same samples on noise alone.
+
+    The closed packet's record is the model's, closed at the write. The case's packet
+    must decode in the model run from the enable on, and STATUS.ON_AIR must read 1
+    DETECT_LATE samples after the model's detection.
+    """
+    def adjust(case, expected):
+        from dataclasses import replace as copy_case
+        packet = case.sent[0]
+        enable = packet.start - after
+        other = cases.build("single", seed, ["mcs=0", "length=100", f"level={UNFOLLOWED_LEVEL}",
+                                             "snr=90", "channel=flat", "gap=0",
+                                             f"n_rx={case.samples.shape[0]}"])
+        length = other.samples.shape[1]
+        first = enable - REENABLE_AFTER - length
+        disable = first + DISABLED_AT
+        if first < 0:
+            raise ValueError(f"the disabled packet would start at sample {first}")
+        ctrl = ctrl_of(case.chain_mask)
+        case.writes = [(disable, cases.CTRL_ADDRESS, ctrl & ~cases.CTRL_ENABLE, -1),
+                       (enable, cases.CTRL_ADDRESS, ctrl, -1)]
+        closed = []
+        if busy:
+            case.samples[:, first:first + length] += other.samples
+            case.sent.insert(0, copy_case(other.sent[0], start=first, cause=cases.CAUSE_DISABLED,
+                                          pay_crc_ok=0))
+            record, _ = cases.closed_first(case, disable + 1, cases.CAUSE_DISABLED)
+            record.flush = "acquisition"
+            closed = [record]
+
+        later, detections = on_air_from(case, enable)
+        cases.check_decoded(case, later, [cases.CAUSE_NONE])
+        last = packet.start + packet.info.n_samples - 1
+        case.writes.append(("close", detections[0] + DETECT_LATE, last + AIR_LATE))
+        expected[:] = closed + later
+
+    return adjust
+
+
+def dc_reenable(chains, streams):
+    # A packet closed by a disable ahead of the enable, or the same writes on quiet air.
+    # The packet after the enable must be detected as soon as after any enable that
+    # keeps the estimates. The model must decode each draw with the packet 2 dB weaker
+    # as well, because a short training cut by the enable leaves little margin at 12 dB.
+    rows = itertools.product((True, False), REENABLE_SNRS, REENABLE_LEADS)
+    return [model_draw(lambda draw: dc_packet(draw, reenabled(lead, busy, draw + 1000),
+                                              level=DC_NOISE + snr, snr=snr, gap=REENABLE_GAP),
+                       12301 + i, chains, streams,
+                       margin=[f"level={DC_NOISE + snr - 2}", f"snr={snr - 2}"])
+            for i, (busy, snr, lead) in enumerate(rows)]
+
+
+# Sample of the packet on which the mask write of flush_chest_mask is timed. The write
+# lands a sample later, 546 samples into the packet, so that the flush comes in the
+# cycle after the chest offers a legacy channel-matrix beat that the prep has not taken.
+CHEST_FLUSH_AT = 545
+
+
+def mask_closed(case, expected):
+    """adjust function for flush_chest_mask: the model's record of the first packet closed
+    at the mask write, and the second packet as the model decodes it."""
+    close = case.writes[0][0] + 1
+    record, _ = cases.closed_first(case, close, cases.CAUSE_DISABLED)
+    record.flush = "acquisition"
+    expected[0] = record
+
+
+def flush_chest_mask(chains, streams):
+    # Every chain on, then chains 1 and 2 dropped from CTRL.CHAIN_MASK in a 42-byte MCS 0
+    # packet's stream training. The mask goes back 300 samples after the packet, and a
+    # packet follows 200 samples later.
+    mask = (1 << chains) - 1
+    dropped = (mask & ~0x9) << cases.CTRL_CHAIN_MASK_LSB
+    return [dict(name="disable", seed=12401, adjust=mask_closed,
+                 settings=["mcs=0", "length=42", "snr=30", "channel=flat", f"flip={dropped:#x}",
+                           f"off={CHEST_FLUSH_AT}", "rest=300", "after=200"])]
+
+
 SCENARIOS = {
     "smoke": smoke,
     "mcs": mcs,
@@ -1681,6 +1890,11 @@ SCENARIOS = {
     "dc_after_narrow": dc_after_narrow,
     "dc_after_mask": dc_after_mask,
     "tail_meet": tail_meet,
+    "dc_relearn": dc_relearn,
+    "dc_relearn_plateau": dc_relearn_plateau,
+    "dc_burst_restart": dc_burst_restart,
+    "dc_reenable": dc_reenable,
+    "flush_chest_mask": flush_chest_mask,
 }
 
 

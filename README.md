@@ -144,6 +144,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, in all four of its draws.
 - `top_e2e.dc_unfollowed_large`: in case 3 (an MCS 9 header, enabled 11 samples before the packet) a plateau of 8 sets qualifies on the packet's own body 709 samples after its start, after the close and the return to the search gain, on the partial sums of the correlator's refill, and gives a cause-1 record at the packet's RSSI (-23 to -27 dBFS, GAIN 67) where the model, which has no search AGC, finds none. It is the refill weakness listed below for `DET.PLATEAU` 16, more frequent with a plateau of 8. The five other cases, and the other runs of the DC scenarios, give each packet's own record and nothing after it.
 - `top_e2e.dc_after_mask_large`: a fault of the case's expectation in cases 1 and 5, which has no DC residual. The burst with chain 1 off leaves a residual in the snapshot that the detection rewinds to, and it stays in the packet. In case 1 (header CRC failure) chain 2, 25 dB under the packet's mean level, reads RSSI -56 where the model gives -59. In case 5 (short training alone) the residual keeps the correlation up until quiet air ends the hold 69 sets after the detection, so the falling edge comes late, the coarse sum holds the residual and the record's CFO is -2016 Hz where the model gives 633 (tolerance 2.7 kHz). Nothing follows either packet.
+- `top_e2e.dc_relearn_large`: with `DET.PLATEAU` 8 and chain 0 searching alone, a cause-1 record at the noise's level (RSSI -66 dBFS, GAIN 110) comes 722 samples after the body of an MCS 9 header in case 38, and in case 4 (a decoded packet) 3,213 samples after the packet, in the noise between cases, where the next case's `CTRL` write closes it with cause 7 as case 5's first record. The model, with the same plateau, finds nothing on that noise. The other 58 draws give each packet's own record and nothing after it.
+- `top_e2e.dc_relearn_small`: as `top_e2e.dc_relearn_large`, with chain 0 alone in cases 7, 15, 42 and 50 (a decoded packet, a header CRC failure, an MCS 9 header and a short training alone), one cause-1 record each at -63 to -64 dBFS on the noise after the packet (606 and 1,478 samples after it in cases 7 and 42, and in case 15 after a first one at -41 dBFS inside the body), and four after the short training, whose own record closes with cause 5 and a CFO of 93,992 where the model gives a timeout and 51. Case 24 (an MCS 8 header, both chains) gives a cause-1 record at the body's level after the close, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
@@ -169,6 +171,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 ### Model and other weaknesses
 - `column` in `dvr_payload` and `overflow_count` in `dvr_fft_scale` have no reset. Each is written before its first use (at a packet's start and at the first bin of every burst), so nothing relies on its start value, but both steer control, and the gate-level cell models keep them unknown after that write (Implementation page under Gate level). They are left without reset in this tree, because both units are laid out.
 - The gate-level packet (`make gate GATE_STEPS=e2e`) starts every flop of the netlist from a fixed pseudo-random state, because the PDK's cell models keep a register without reset unknown even after the RTL has written it (Implementation page under Gate level). At gate level it therefore cannot show a register without reset whose start value reaches a control decision. Only the four-state run on the RTL (`GATE_STEPS=e2e_four_state`) looks for that.
+- `top_e2e.dc_relearn_plateau` passes on the RTL before the DC mend of the rewind after a relearn too, so it does not show that fault. With the reset `DET.PLATEAU` no plateau qualified on the noise after the packet in its 51 draws per build, nor in a probe of 180 draws per build that the suite does not hold (every kind, lead 3 to 11, chain 0 alone and every chain) or of 36 draws per build with a second packet 100 or 200 samples after the first. `top_e2e.dc_relearn` shows it with `DET.PLATEAU` 8.
+- With the reset `DET.PLATEAU` a short training alone on chain 0, enabled 3 to 11 samples before it, is detected only after the 64-set fast start and the refill, about 135 samples in, so its timeout record's coarse CFO takes noise after the training and lies 3 to 10 kHz from the model's, which has no fast start (5 of the 36 such draws of a probe in both builds). `top_e2e.dc_relearn_plateau` leaves those draws out.
 - `top_e2e.flush_track` and `top_e2e.slip_loss` pass on the RTL before the flush and slip mends too, so they do not show the faults they were written for. `top_e2e.flush_track_pop` and `top_e2e.slip_flush` do, on fixed draws that were seen to hit the cycle.
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
