@@ -1255,8 +1255,9 @@ four at a time (``FORMAL_JOBS``), and prints ``N passed, N failed``. A failed, u
        no detection and no lost detection before that. The detector is on air while packet
        control is, and otherwise only with a detection in flight or in the cycle of
        ``air_done``, a detection while a packet is on air preempts it, a plateau pending
-       after a timeout is decided at a ready set, and the loss monitor starts only at a
-       boundary that came with no detection in flight
+       after a timeout is decided at a ready set unless a restart (the DC relearn's restart
+       is a free input) drops it, and the loss monitor starts only at a boundary that came
+       with no detection in flight
      - 8
      - 30
    * - ``dvr_outbuf``
