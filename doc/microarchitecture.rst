@@ -750,8 +750,9 @@ keep their sums there.
 
 A disable, or a mode or mask change, during a packet ends the hold when the search stops, and
 the relearn that the rewind owes comes then. The search's tail of an unknown packet that
-follows holds only settled estimates (``dc_loose`` marks a hold that this tail alone makes,
-with no rewind owed). A relearn therefore learns from the first sets after the enable or the
+follows holds only settled estimates (``dc_loose`` marks a hold that a packet tail alone
+makes, with no rewind owed, as does a tail after a gain change whose hold quiet air had already
+ended). A relearn therefore learns from the first sets after the enable or the
 change, detection stays armed, and no few-set mean or discarded value stays in the raw stream
 through that tail.
 

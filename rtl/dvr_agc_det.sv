@@ -50,7 +50,6 @@ module dvr_agc_det
     output logic loss_pending,
 
     output logic tail_active,
-    output logic tail_unknown,
     output logic air_quiet
 );
 
@@ -221,6 +220,7 @@ module dvr_agc_det
   logic signed [FLOOR_W-1:0] floor_log;
   logic floor_known;
   logic floor_low;
+  logic tail_unknown;
 
   assign level_now = LEVEL_W'(log_corr) - LEVEL_W'({log_power, 1'b0});
   assign fell = ready && !above;

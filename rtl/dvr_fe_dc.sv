@@ -90,8 +90,8 @@ module dvr_fe_dc
   // wins.
   // A pause holds a settled estimate at its full shift, because another chain's
   // fast start may be running over a packet that nobody follows. A relearn
-  // goes on, so that it is done before the search starts. A loose hold (the
-  // search's tail of an unknown packet) does not hold a stale estimate either,
+  // goes on, so that it is done before the search starts. A loose hold (a
+  // packet tail with no rewind owed) does not hold a stale estimate either,
   // which would otherwise keep a mean of a few sets, or the value that its
   // start was to discard, in the raw stream for the whole tail.
   assign start_done = learn_count == LEARN_DONE && !relearn;

@@ -169,9 +169,13 @@ module dvr_rx
   // with that relearn, and in narrow mode again when its settling hold ends,
   // because the half-band filter spreads the held sets, which still carry the
   // discarded estimate, about 10 raw sets past the detector's own 16 settling
-  // sets. The search's tail of an unknown packet holds only settled estimates,
-  // so a relearn that a disable or a restart of the search brings on in a
-  // packet learns from the first sets after it, with detection armed.
+  // sets. A tail with no rewind owed holds only settled estimates. That is the
+  // search's tail of an unknown packet, so a relearn that a disable or a
+  // restart of the search brings on in a packet learns from the first sets
+  // after it, with detection armed. It is also a tail whose hold quiet air has
+  // already ended. The air there stops being quiet while the detector refills
+  // after a gain change, and a hold then would keep a mean of a few sets of the
+  // relearn in the raw stream for the rest of the tail.
   localparam int SETTLE_W = $clog2(SETTLE_SAMPLES + 1);
 
   logic [GAIN_W-1:0]   gain_before;
@@ -187,7 +191,6 @@ module dvr_rx
   logic                air_left;
   logic                air_quiet;
   logic                tail_active;
-  logic                tail_unknown;
   logic                lost_det;
   logic                gain_change;
   logic                settle_start;
@@ -213,9 +216,9 @@ module dvr_rx
   assign dc_raise = rf_gain > gain_before;
   assign dc_hold = dc_busy || busy_before[0] || dc_relearn || settle_start || dc_settle != '0;
 
-  // A hold by a tail of an unknown packet alone, with no rewind owed, is loose
-  assign dc_loose = tail_active && tail_unknown && !stat.on_air && !rewound &&
-      !dc_relearn && !settle_start && dc_settle == '0;
+  // A hold by a tail alone, with no rewind owed, is loose
+  assign dc_loose = tail_active && !stat.on_air && !rewound && !dc_relearn && !settle_start &&
+      dc_settle == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -336,7 +339,6 @@ module dvr_rx
       .signal_loss   (signal_loss),
       .loss_pending  (loss_pending),
       .tail_active   (tail_active),
-      .tail_unknown  (tail_unknown),
       .air_quiet     (air_quiet)
   );
 

@@ -84,10 +84,6 @@ Ports
      - out
      - A packet closed by ``acq_timeout`` or early by ``air_done``, a lost packet, or one
        on air when the search started, may still be on air (register), see Packet tail
-   * - ``tail_unknown``
-     - out
-     - With ``tail_active``, the tail is one of an unknown packet, started by the search
-       (register)
    * - ``air_quiet``
      - out
      - The air under the packet on air or the tail of a detected or lost one is more than

@@ -43,8 +43,8 @@ Ports
        settling)
    * - ``dc_loose``
      - in
-     - High with ``dc_hold`` when only the detector's tail of an unknown packet holds, with no
-       rewind owed. Such a hold does not freeze a stale estimate.
+     - High with ``dc_hold`` when only a packet tail of the detector holds, with no rewind
+       owed. Such a hold does not freeze a stale estimate.
    * - ``dc_rewind``
      - in
      - One-cycle pulse at detection, returns every DC estimate whose snapshots are not stale
@@ -306,13 +306,16 @@ just after the fall. It learns the noise afresh, but the snapshots still hold va
 body, and a fresh peak would hide the fall from the watch. A relearn that lowers the gain
 starts with no peak, because the signal that caused the step goes on at a lower level.
 
-A hold with ``dc_loose`` high, the detector's tail of an unknown packet alone with no rewind
-owed, does not freeze a chain whose snapshots are stale. The search starts such a tail at an
-enable and at a mode or mask change, and a relearn that a disable or a change in a packet brings
-on, or one that began a few sets before the change, would otherwise keep the value it discards
-or a mean of a few sets in the raw stream through the whole tail. It learns on instead, and the
-level watch clears it if it learns a body that then ends. A settled chain is held by that tail
-as by any other.
+A hold with ``dc_loose`` high, a packet tail of the detector alone with no rewind owed, does
+not freeze a chain whose snapshots are stale. The search starts such a tail, one of an unknown
+packet, at an enable and at a mode or mask change, and a relearn that a disable or a change in
+a packet brings on, or one that began a few sets before the change, would otherwise keep the
+value it discards or a mean of a few sets in the raw stream through the whole tail. The same
+holds for the tail of a packet whose hold quiet air had already ended: a gain change there
+starts a relearn, the detector's refill after it ends the quiet air, and the tail would then
+hold the first few sets of the relearn. The chain learns on instead, and the level watch
+clears it if it learns a body that then ends. A settled chain is held by a tail as by any
+other hold.
 
 While an enabled chain makes its fast start, the settled chains at the full shift pause,
 because a packet that nobody follows may be on air (a chain enabled in the middle of one). The

@@ -49,7 +49,6 @@ module dvr_agc_det_formal
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
-  logic tail_unknown;
   logic air_quiet;
   logic air_done;
   logic air_left;
@@ -81,7 +80,6 @@ module dvr_agc_det_formal
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
       .tail_active   (tail_active),
-      .tail_unknown  (tail_unknown),
       .air_quiet     (air_quiet)
   );
 

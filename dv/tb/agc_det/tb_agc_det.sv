@@ -39,7 +39,6 @@ module tb_agc_det;
   logic long_plateau;
   logic signal_loss;
   logic tail_active;
-  logic tail_unknown;
   logic air_quiet;
   logic dc_restart = 1'b0;
 
@@ -105,7 +104,6 @@ module tb_agc_det;
       .long_plateau  (long_plateau),
       .signal_loss   (signal_loss),
       .tail_active   (tail_active),
-      .tail_unknown  (tail_unknown),
       .air_quiet     (air_quiet)
   );
 
