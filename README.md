@@ -145,7 +145,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.dc_unfollowed_large`: in case 3 (an MCS 9 header, enabled 11 samples before the packet) a plateau of 8 sets qualifies on the packet's own body 709 samples after its start, after the close and the return to the search gain, on the partial sums of the correlator's refill, and gives a cause-1 record at the packet's RSSI (-23 to -27 dBFS, GAIN 67) where the model, which has no search AGC, finds none. It is the refill weakness listed below for `DET.PLATEAU` 16, more frequent with a plateau of 8. The five other cases, and the other runs of the DC scenarios, give each packet's own record and nothing after it.
 - `top_e2e.dc_after_mask_large`: a fault of the case's expectation in cases 1 and 5, which has no DC residual. The burst with chain 1 off leaves a residual in the snapshot that the detection rewinds to, and it stays in the packet. In case 1 (header CRC failure) chain 2, 25 dB under the packet's mean level, reads RSSI -56 where the model gives -59. In case 5 (short training alone) the residual keeps the correlation up until quiet air ends the hold 69 sets after the detection, so the falling edge comes late, the coarse sum holds the residual and the record's CFO is -2016 Hz where the model gives 633 (tolerance 2.7 kHz). Nothing follows either packet.
 - `top_e2e.dc_relearn_large`: with `DET.PLATEAU` 8 and chain 0 searching alone, a cause-1 record at the noise's level (RSSI -66 dBFS, GAIN 110) comes 722 samples after the body of an MCS 9 header in case 38, and in case 4 (a decoded packet) 3,213 samples after the packet, in the noise between cases, where the next case's `CTRL` write closes it with cause 7 as case 5's first record. The model, with the same plateau, finds nothing on that noise. The other 58 draws give each packet's own record and nothing after it.
-- `top_e2e.dc_relearn_small`: as `top_e2e.dc_relearn_large`, with chain 0 alone in cases 7, 15, 42 and 50 (a decoded packet, a header CRC failure, an MCS 9 header and a short training alone), one cause-1 record each at -63 to -64 dBFS on the noise after the packet (606 and 1,478 samples after it in cases 7 and 42, and in case 15 after a first one at -41 dBFS inside the body), and four after the short training, whose own record closes with cause 5 and a CFO of 93,992 where the model gives a timeout and 51. Case 24 (an MCS 8 header, both chains) gives a cause-1 record at the body's level after the close, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below.
+- `top_e2e.dc_relearn_small`: as `top_e2e.dc_relearn_large`, with chain 0 alone in cases 7, 15, 42 and 50 (a decoded packet, a header CRC failure, an MCS 9 header and a short training alone), one cause-1 record each at -63 to -64 dBFS on the noise after the packet in cases 7, 15 and 42 (606 and 1,478 samples after it in cases 7 and 42, and in case 15 after a first one at -41 dBFS inside the body), and in case 50 the short training's own record closes with cause 5 and a CFO of 93,992 where the model gives a timeout and 51. The records on noise come 603 to 3,210 sets after the relearn, with a settled estimate within 0.2 LSB of zero, at 0.30 per ms of noise after the packets against 0.16 per ms on 80 ms of noise alone with the same settings (chain 0 alone, `DET.PLATEAU` 8), both under the requirement's 5 per 10 ms. Case 24 (an MCS 8 header, both chains) gives a cause-1 record at the body's level after the close, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
@@ -177,6 +177,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The design drops the tracker's reports during any run of low power, also one that ends without closing the packet, where the Interface rule leaves out only the run that closes it. A record that closes soon after such a run can then carry an older symbol's SCO. No case has such a run.
 - The floor of the search is learned from the body of a packet found on air while no floor is known (after a reset, or after less than 256 sets of search), and stays at the body's power until the first set 3 dB below it. The front end's level watch then clears the estimates. If the noise rises more than 3 dB while the search is stopped, a tail of an unknown packet lasts until the next detection.
 - The front end's level watch clears a chain 16 to 32 sets after a body ends, ahead of a plateau on the learned residual for the reset `DET` fields. A much shorter `DET.PLATEAU` could let the residual qualify first. No case runs it.
+- A detection during the first 64 unheld sets of a DC relearn (16 or more sets in, after the detector's restart) leaves the estimate at its mean of those sets for that packet, because a rewind skips stale snapshots. If the packet then closes early, its tail, which owes a rewind, holds that mean, and the tail's search could qualify a plateau on its residual. Found by reading the design; no case has been seen to do it.
 - The end of a body in a tail keeps the search blind for 48 sets, and so does every 3 dB dip of the body under its highest set. A packet whose short training starts in the last sets of a body that nobody follows, or in such a dip, is taken up to 48 sets later than its plateau would allow, so one that starts late in a dip of a long body can be missed. `agc_det.tail_meet` takes all 144 of its late packets. Dips are the more frequent over a tail of an unknown packet, whose level is its highest set.
 - With `DET.PLATEAU` 8 a plateau can qualify on the body of a packet that nobody follows, inside its tail, and give a record at the body's level. A probe of the DC scenarios on 85 draws per build that the suite does not hold (header CRC failures, MCS 9 headers and short trainings alone, 30 to 45 dB over the noise, enabled 3 to 200 samples before the packet, both `DET.PLATEAU` values, on the top-level bench) saw it in 2 small-build and 3 large-build draws, all with `DET.PLATEAU` 8, 710 to 2,846 samples after the packet's start. Three came about 710 samples after the start, where `top_e2e.dc_unfollowed_large` case 3 has its record, which was traced to the refill after the close's return to the search gain; those three were not traced. One traced small-build draw (header CRC failure, 40 dB, enabled 13 samples before the packet, packet seed 20002 of the bench generator's unfollowed packet) had no refill: at the search gain the delay-16 correlation of the OFDM body stayed over the threshold on full sums for 8 sets, 433 samples before the body's end, and gave a cause-1 record at GAIN 73. The RTL before the DC relearn gives the same records, and the reset `DET.PLATEAU` gave none in those draws. A tail with a locked level takes a plateau as the search does; taking one there only above the body's level, as a preemption on air must be, has not been tried.
 - In one draw of that probe (small build, reset `DET` fields, a short training alone 30 dB over the noise and enabled 6 samples before it, packet seed 20306 and noise seed 21306 of the bench generator's unfollowed packet) the timeout record's CFO is -43,568 (about -52 kHz) where the model gives 183, with RSSI and GAIN within tolerance. The RTL before the DC relearn gives the same record. It has not been traced.
