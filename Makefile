@@ -184,9 +184,9 @@ gate:
 
 # Unit by unit layout with the OpenROAD flow in FLOW_HOME through routing and the final
 # report, run by hand and not in CI. Every unit by default, the longest runs first,
-# PNR_PARALLEL at a time on PNR_JOBS cores each (PNR_JOBS_<unit> where set). PNR_PARAMS_<unit>
-# gives a unit's parameters and PNR_SETTINGS_<unit> its floorplan settings. -k lets every layout finish, and the report
-# then fails on every unit that missed.
+# PNR_PARALLEL at a time on PNR_JOBS cores each (PNR_JOBS_<unit> where set).
+# PNR_PARAMS_<unit> gives a unit's parameters and PNR_SETTINGS_<unit> its floorplan
+# settings. -k lets every layout finish, and the report then fails on every unit that missed.
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_UNITS ?= dvr_chest dvr_mimo_prep dvr_sync dvr_fe dvr_mimo_det dvr_track dvr_viterbi \
   dvr_agc_det dvr_outbuf dvr_fft dvr_deint dvr_demap dvr_coef_store dvr_fft_win dvr_fdbuf \
@@ -206,20 +206,21 @@ PNR_PARAMS_dvr_regs = NUM_CHAINS 4 NUM_STREAMS 4
 PNR_PARAMS_dvr_hdr = NUM_STREAMS 4
 PNR_PARAMS_dvr_payload = NUM_STREAMS 4
 PNR_PARAMS_dvr_chest = NUM_CHAINS 4 NUM_STREAMS 4
-# Past about 80,000 cells a unit is laid out at the small build's size
+# The sync unit, the detector and the prep are laid out at the small build's size
 PNR_PARAMS_dvr_sync = NUM_CHAINS 2
 PNR_PARAMS_dvr_mimo_det = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_mimo_prep = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core makes
-# room for each row (five 703 um macros in each row of the coefficient store, four in the
-# lower row of the detector, two 703 um or 685 um macros in the others). The coefficient
-# store's macros take most of its area, so its core is also sized for 35 % to leave a band
-# for the logic between the two rows.
+# room for each row (nine 703 um macros in the lower row of the prep, five in each row of
+# the coefficient store, four in the lower row of the correlator, two 703 um or 685 um
+# macros in the others). The coefficient store's macros take most of its area, so its core
+# is also sized for 35 % to leave a band for the logic between the two rows.
 # The coefficient store's hold repair at its nine macros needs more buffers than the flow's
-# cap in the clock tree step (syn/pnr/cts_repair.tcl). The detector's routed hold slack at
-# its correlator macros fell 0.22 ns under what global routing estimated, so its repair
-# aims 0.4 ns over the hold time.
+# cap in the clock tree step (syn/pnr/cts_repair.tcl). Routed hold slack at macro inputs
+# came out up to 0.22 ns (0.27 ns in the coefficient store) under what global routing
+# estimated, so the units whose macros were added or moved since the first layouts aim
+# their repair 0.4 ns over the hold time, and the coefficient store 0.5 ns.
 PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
   SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl HOLD_SLACK_MARGIN=0.5
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
