@@ -220,14 +220,16 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # cap in the clock tree step (syn/pnr/cts_repair.tcl). Routed hold slack at macro inputs
 # came out up to 0.22 ns (0.27 ns in the coefficient store) under what global routing
 # estimated, so the units whose macros were added or moved since the first layouts aim
-# their repair 0.4 ns over the hold time, and the coefficient store 0.5 ns.
+# their repair 0.4 ns over the hold time, and the coefficient store 0.5 ns. At 0.4 ns the
+# prep's repair after global routing ran about 3,000 passes without raising its worst
+# endpoint (a macro write register) past 0.317 ns, so the prep aims 0.3 ns.
 PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
   SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl HOLD_SLACK_MARGIN=0.5
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
 PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.4
 PNR_SETTINGS_dvr_deint = CORE_ASPECT_RATIO=0.6 HOLD_SLACK_MARGIN=0.4
-PNR_SETTINGS_dvr_mimo_prep = CORE_ASPECT_RATIO=0.08 HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_mimo_prep = CORE_ASPECT_RATIO=0.08 HOLD_SLACK_MARGIN=0.3
 PNR_SETTINGS_dvr_mimo_det = HOLD_SLACK_MARGIN=0.4
 PNR_SETTINGS_dvr_sync = CORE_ASPECT_RATIO=0.7 HOLD_SLACK_MARGIN=0.4
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
