@@ -137,13 +137,13 @@ Every feature listed above is built and runs at the top level. The tree becomes 
 Each line names a failing test, a coverage shortfall, a surviving mutant, a missed target, unfinished work or a weakness, and why. The tests, coverage items and mutants named at the start of a line still run in `make test`, `make coverage` and `make mutants`, and their failure is reported but does not fail the run.
 
 ### Failing tests
-- `top_e2e.saturation_narrow_small`: the record SCO is -29 where the model gives 6 (tolerance 33), because the design detects the clipped narrow-mode packet late after three saturation steps and the model, without a search AGC, detects it early. With its own detection moved as late, the model gives 14 to 37, so the record SCO of this 17-symbol packet follows where the detection falls.
-- `top_e2e.late_chain_mask_large`: a fault of the case's expectation. The mask change restarts the search, so the design detects the packet again 12 to 15 sets after its short training ended (`det_index` 54), past the 150 samples within which the Microarchitecture page (Acquisition) promises a decode, while the expected record is the model's on chain 1 over the whole capture, detected 62 sets into the packet. Cases 0 to 2 decode on the model's T1 but with a coarse CFO several kHz off over T1 and T2 (SINR 133, 44 and 81 against 144, 47 and 107), cases 3 to 5 take the edge 48 to 57 sets late and close with cause 1, and case 6 closes with cause 2. The window checker's boundary-age bound, which the case was written for, holds.
-- `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large` (SINR 128, 91 and 73 against 144, 115 and 89, and cause 1 in cases 3 and 5). In cases 4 and 6 the late plateau does not qualify, so the packet is not detected again and the next packet is compared against its missing record.
-- `top_e2e.tail_meet_large`: a fault of the case's expectation, as in `top_e2e.late_chain_mask_large`. The mask write 119 to 122 samples into the packet restarts the search, the design detects the packet again after its short training and its acquisition times out (cause 1), while the expected record is the model's, which starts at the write without the 16 sets that the detector ignores after a restart and decodes the packet. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws. Started 24 sets after the write (the restart's 16 ignored sets and 8 products), the model misses the packet and times out on a later plateau on noise, with another RSSI, gain and CFO, so that is not the fix either.
-- `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, in all four of its draws.
+- `top_e2e.saturation_narrow_small`: in case 2, a 17-symbol MCS 4 packet 50 dB over the AGC target, the record SCO is -41 where the model gives 6 (tolerance 33). The design steps the gain down three times on clipping and detects the packet about 194 samples after its start (`DET_TIME`), while the model, which has no search AGC, detects it 126 samples in. The late detection does not explain the SCO, because the model started later, so that it detects the packet 134 to 234 samples in, still gives 4 to 7. It has not been traced.
+- `top_e2e.late_chain_mask_large`: a fault of the case's expectation. The write that drops chain 0 117 to 123 samples into the packet closes it with cause 7 as the model closes it, and the design then gives no record of the packet, as in `top_e2e.tail_meet_large`. The expected record after the close is the model's on chain 1 over the whole capture, which decodes the packet. In all seven cases the next packet's record, which agrees with the model's on both chains, is compared against it, and the last expected record never arrives. With no boundary of the cut packet after the write, the window checker's boundary-age bound, which the case was written for, is not exercised.
+- `top_e2e.late_chain_mask_small`: as `top_e2e.late_chain_mask_large`, in all seven of its cases.
+- `top_e2e.tail_meet_large`: a fault of the case's expectation. The mask write 120 to 122 samples into the packet closes it with cause 7 as the model closes it. The relearn that the packet's rewind owes comes at the write and learns from the packet itself (Microarchitecture, Top-level connections), so the design does not detect the packet again and gives no record of it. The expected record is the model's, run from the write on with the last chain and without the 16 sets that the detector ignores after a restart, which takes the packet up from what is left of its short training and decodes it. The next packet's record, which agrees with the model's, is compared against that one, and the last expected record never arrives. The case was written for `no_decision_in_restart` at the end of the packet's tail, which holds in all three draws.
+- `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, with the write 119 to 122 samples into the packet, in all four of its draws.
 - `top_e2e.dc_unfollowed_large`: in case 3 (an MCS 9 header, enabled 11 samples before the packet) a plateau of 8 sets qualifies on the packet's own body 709 samples after its start, after the close and the return to the search gain, on the partial sums of the correlator's refill, and gives a cause-1 record at the packet's RSSI (-23 to -27 dBFS, GAIN 67) where the model, which has no search AGC, finds none. It is the refill weakness listed below for `DET.PLATEAU` 16, more frequent with a plateau of 8. The five other cases, and the other runs of the DC scenarios, give each packet's own record and nothing after it.
-- `top_e2e.dc_after_mask_large`: a fault of the case's expectation in cases 1 and 5, which has no DC residual. The burst with chain 1 off leaves a residual in the snapshot that the detection rewinds to, and it stays in the packet. In case 1 (header CRC failure) chain 2, 25 dB under the packet's mean level, reads RSSI -56 where the model gives -59. In case 5 (short training alone) the residual keeps the correlation up until quiet air ends the hold 69 sets after the detection, so the falling edge comes late, the coarse sum holds the residual and the record's CFO is -2016 Hz where the model gives 633 (tolerance 2.7 kHz). Nothing follows either packet.
+- `top_e2e.dc_after_mask_large`: a fault of the case's expectation in case 5 (a short training alone), because the model has no DC residual. The burst with chain 1 off leaves a residual in the snapshot that the detection rewinds to, which keeps the correlation up after the training, so the falling edge comes late and the coarse sum holds the residual. The timeout record's CFO is -2,016 (about -2.4 kHz) where the model gives 633 (0.75 kHz), 2,649 codes apart against a tolerance of 2,181 (2.6 kHz). Nothing follows the packet, and the other eleven cases pass.
 - `top_e2e.dc_relearn_large`: with `DET.PLATEAU` 8 and chain 0 searching alone, a cause-1 record at the noise's level (RSSI -66 dBFS, GAIN 110) comes 722 samples after the body of an MCS 9 header in case 38, and in case 4 (a decoded packet) 3,213 samples after the packet, in the noise between cases, where the next case's `CTRL` write closes it with cause 7 as case 5's first record. The model, with the same plateau, finds nothing on that noise. The other 58 draws give each packet's own record and nothing after it.
 - `top_e2e.dc_relearn_small`: as `top_e2e.dc_relearn_large`, with chain 0 alone in cases 7, 15, 42 and 50 (a decoded packet, a header CRC failure, an MCS 9 header and a short training alone), one cause-1 record each at -63 to -64 dBFS on the noise after the packet in cases 7, 15 and 42 (606 and 1,478 samples after it in cases 7 and 42, and in case 15 after a first one at -41 dBFS inside the body), and in case 50 the short training's own record closes with cause 5 and a CFO of 93,992 where the model gives a timeout and 51. The records on noise come 603 to 3,210 sets after the relearn, with a settled estimate within 0.2 LSB of zero, at 0.30 per ms of noise after the packets against 0.16 per ms on 80 ms of noise alone with the same settings (chain 0 alone, `DET.PLATEAU` 8), both under the requirement's 5 per 10 ms. Case 24 (an MCS 8 header, both chains) gives a cause-1 record at the body's level after the close, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
