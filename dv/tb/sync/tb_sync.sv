@@ -97,6 +97,7 @@ module tb_sync;
       .acq_timeout   (acq_timeout),
       .air_done      (air_done),
       .boundary_valid(boundary_valid),
+      .dc_restart    (1'b0),
       .rf_gain       (rf_gain),
       .det_valid     (det_valid),
       .det_index     (det_index),
