@@ -13,13 +13,12 @@ Synthesis
 per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125 C) and fast
 (1.32 V, -40 C) corners. Every module keeps its hierarchy and multipliers are Booth-mapped.
 
-The builds below were synthesized and timed on this tree, with the reset timed and hold
-repaired before timing (Microarchitecture, Synthesis), on an eight-core machine that also ran
-a layout, the target runs and a gate-level build. With ``SYN_JOBS=3`` and no module netlist
-reused, the large build took 6 minutes of synthesis and 45 of timing, most of the timing in
-the hold repair, and the small build 4 and 16. ``make synth`` fails on
-the large build's area (see Area). The unit table further down is from an earlier run of the
-large build.
+The builds below were synthesized and timed on this tree by a plain ``make synth``, with the
+reset timed and hold repaired before timing (Microarchitecture, Synthesis), on an eight-core
+machine that also ran layouts and CI. With ``SYN_JOBS=2`` and no module netlist reused, the
+large build took 21 minutes of synthesis and 108 of timing, most of the timing in the hold
+repair, and the small build 13 and 38. Both builds meet their budgets and every slack, and
+``make synth`` passes.
 
 .. list-table:: Builds on this tree
    :header-rows: 1
@@ -29,32 +28,32 @@ large build.
      - Large build
      - Small build
    * - Cells, synthesized
-     - 1,387,477
-     - 798,800
+     - 1,263,164
+     - 687,447
    * - Cells without buffers
-     - 1,384,593
-     - 797,306
+     - 1,260,280
+     - 685,953
    * - Cells, timed with buffers
-     - 1,502,268
-     - 865,382
+     - 1,362,142
+     - 739,978
    * - Area with macros, synthesized (mm2)
-     - 23.76
-     - 13.73
+     - 22.74
+     - 12.86
    * - Area with macros, timed with buffers (mm2)
-     - 25.39
-     - 14.67
+     - 24.16
+     - 13.61
    * - Flops
-     - 148,751
-     - 92,909
+     - 124,431
+     - 71,227
    * - SRAM macros
-     - 73 (48 x 2P 64x32, 15 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
-     - 34 (17 x 2P 64x32, 9 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
+     - 85 (52 x 2P 64x32, 23 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
+     - 48 (27 x 2P 64x32, 13 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
    * - Multipliers
      - 263
      - 147
    * - Setup slack, slow / fast corner (ns)
-     - 3.67 / 9.28
-     - 4.55 / 9.33
+     - 5.12 / 9.28
+     - 5.34 / 9.33
    * - Hold slack, slow / fast corner (ns)
      - 0.005 / 0.010
      - 0.002 / 0.017
@@ -68,22 +67,22 @@ Area
 
 The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros,
 counted on the timed netlist, which carries the buffering and hold repair that layout needs.
-The large build misses it with 1,502,268 cells and 25.39 mm2, of which 117,675 cells are
-buffers (4,351 of them from hold repair). As synthesized it is 1,387,477 cells and 23.76 mm2.
-The small build's timed netlist is 14.67 mm2.
+The large build meets it with 1,362,142 cells and 24.16 mm2, of which 101,862 cells are
+buffers (5,170 of them from hold repair). As synthesized it is 1,263,164 cells and 22.74 mm2.
+The small build's timed netlist is 13.61 mm2.
 
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
-64-step window, to 69,663. The prep takes 40 of the large build's 73 macros, because its
+64-step window, to 69,666. The prep takes 40 of the large build's 85 macros, because its
 column and row stores are 64 words deep and up to 493 bits wide.
 
 Units
 ~~~~~
 
-The units of the large build from the first run are listed below with their multipliers and
+The units of the large build in the run above are listed below with their multipliers and
 the share of cycles on which those work at the top rate (four streams, MCS 7, short guard).
 Each unit page lists its multipliers one by one.
 
-.. list-table:: Units of the large build, first run
+.. list-table:: Units of the large build
    :header-rows: 1
    :widths: 16 6 9 8 14 7 28 12
 
@@ -97,71 +96,71 @@ Each unit page lists its multipliers one by one.
      - Worst setup slack, slow (ns)
    * - ``dvr_mimo_prep``
      - 1
-     - 393,625
-     - 7.25
+     - 396,963
+     - 7.28
      - 40 x 2P 64x32
      - 88
      - two product lanes 6 of 8 cycles, pivot scaler every cycle, reciprocal square root 4 of
        8, the input's sigma product 1 of 8
-     - 4.62
+     - 7.19
    * - ``dvr_chest``
      - 1
-     - 116,269
-     - 1.40
+     - 113,889
+     - 1.37
      - none
      - 12
      - 6 of 8 cycles in the smoothing, every cycle in the sum pass
-     - 1.19
+     - 7.18
    * - ``dvr_mimo_det``
      - 1
-     - 102,006
-     - 1.31
-     - none
+     - 86,238
+     - 1.17
+     - 2 x 2P 64x32
      - 46
      - filter and rotation 89%, cancellation scalers 67%, decision-loop products 44%, phasor
        22%
-     - 7.93
+     - 8.27
    * - ``dvr_sync``
      - 1
-     - 79,710
-     - 1.34
-     - 3 x 2P 64x32
+     - 60,648
+     - 1.13
+     - 5 x 2P 64x32
      - 17
      - delay-64 products 2/3, once-per-set products 1/3
-     - 8.09
+     - 8.22
    * - ``dvr_viterbi``
      - 4
-     - 69,663
+     - 69,666
      - 0.83
      - none
      - 0
      -
-     - 11.92
+     - 10.29
    * - ``dvr_fe``
      - 1
-     - 66,336
-     - 0.84
+     - 70,064
+     - 0.88
      - none
      - 24
      - derotation 2/3, half-band idle in normal mode (5/6 in narrow mode)
-     - 11.94
+     - 10.08
    * - ``dvr_track``
      - 1
-     - 61,734
-     - 0.82
+     - 61,675
+     - 0.81
      - none
      - 9
      - under 2% each, sized by the 64-cycle latency, not the rate
-     - 6.23
+     - 6.15
    * - ``dvr_agc_det``
      - 1
-     - 43,188
-     - 1.12
+     - 44,076
+     - 1.13
      - 2 x 2P 256x32, 5 x 2P 64x32
      - 23
      - delay products and powers 2/3, normalization squarer every cycle, once-per-set
        products 1/3
-     - 6.85
+     - 5.12
    * - ``dvr_fft``
      - 2
      - 32,518
@@ -172,15 +171,15 @@ Each unit page lists its multipliers one by one.
      - 9.98
    * - ``dvr_deint``
      - 4
-     - 24,837
-     - 0.40
-     - none
+     - 3,108
+     - 0.24
+     - 2 x 2P 256x32
      - 4
      - small index products
-     - 11.61
+     - 11.00
    * - ``dvr_fft_win``
      - 1
-     - 16,879
+     - 16,963
      - 0.63
      - 4 x 2P 256x32
      - 8
@@ -188,12 +187,12 @@ Each unit page lists its multipliers one by one.
      - 11.00
    * - ``dvr_demap``
      - 1
-     - 16,634
+     - 16,484
      - 0.16
      - none
      - 9
      - every soft symbol, 89%
-     - 10.60
+     - 10.52
    * - ``dvr_pkt_ctrl``
      - 1
      - 10,470
@@ -204,7 +203,7 @@ Each unit page lists its multipliers one by one.
      - 8.70
    * - ``dvr_outbuf``
      - 1
-     - 10,171
+     - 10,208
      - 1.09
      - 6 x 2P 1024x16
      - 0
@@ -220,7 +219,7 @@ Each unit page lists its multipliers one by one.
      - 10.95
    * - ``dvr_fdbuf``
      - 1
-     - 5,169
+     - 5,267
      - 0.68
      - 4 x 2P 512x32
      - 0
@@ -233,7 +232,13 @@ Each unit page lists its multipliers one by one.
      - none
      - 0
      -
-     - 12.39
+     - 10.52
+   * - ``dvr_fe``
+     - ``NUM_CHAINS`` 4
+     - Clean on this tree's RTL, in which ``dvr_fe_dc`` has since changed only in a comment.
+       83,754 cells and 1.01 mm2 in a 1.76 mm2 core (58%), every net routed, no
+       detailed-routing violation. Setup slack 4.97 / 9.33 ns and hold slack 0.44 / 0.17 ns.
+       4.5 hours on four cores beside six other layouts, synthesis and CI
    * - ``dvr_coef_store``
      - 1
      - 2,651
@@ -249,32 +254,16 @@ Each unit page lists its multipliers one by one.
      - none
      - 2
      - once per header
-     - 13.38
+     - 11.44
 
 Timing
 ~~~~~~
 
-In the first run the worst setup path of both builds ran from the chest's training-exponent
-shift through its smoothing rotator (1.19 ns). In the large build the same shift also started
-the chest's only other paths under 3 ns (2.40 ns, into the smoothing window). The chest now
-stores its scaled estimate at the last read of a subcarrier, which takes the scaling off those
-paths, and its own synthesis (``make synth SYN_TOPS=dvr_chest``) gives 3.91 ns where it gave
-1.18 ns.
-
-On this tree the worst path of both builds runs into the chest's smoothing rows, from
-the stream count with 3.67 ns in the large build and 4.55 ns in the small one. No register
-pair has less than 3 ns.
-
-These paths shrink in layout, where wires and clock skew are real. The chest laid out at the
-small build's size keeps 1.41 ns on its worst setup path (Place and route). At the large
-build's size it reached clock tree synthesis with a worst setup slack of -0.48 ns (total
--76 ns) on the path from ``acc_ready`` through the smoothing gain into ``out_rows``, and that
-run was stopped there, so the large build's chest needs a register stage in its smoothing
-path before its layout can close. The multiplier bank now registers its products, which
-splits that path, and the chest's own synthesis gives 6.96 ns where it gave 3.30 ns on the
-same tree (``dvr_chest`` page, Synthesis). The large build's chest has not been laid out
-again, and the figures above are those of the whole builds before the stage (README, Known
-issues).
+The worst setup path of the large build runs from the ``rst_n`` input, with the port's input
+delay, into the detector's ``floor_log`` (5.12 ns), and the next worst unit is the tracker
+(6.15 ns). In the small build the worst path is the same reset path (5.34 ns). The chest's smoothing path, which
+missed setup in the large build's layout before its multiplier bank registered its products,
+keeps 7.18 ns in the large build.
 
 Before hold repair the worst hold miss of every unit was at an SRAM macro input (-0.67 ns at
 the fast corner). After it no path misses, and the reset paths, timed with the port's input
@@ -382,21 +371,35 @@ register without reset whose start value reaches a control decision is found by
 Place and route
 ---------------
 
-``make pnr`` lays out units one at a time with the stock OpenROAD flow in ``FLOW_HOME``
-(platform ``ihp-sg13g2``), from synthesis through detailed routing, fill and the final
-report, for example ``make pnr PNR_UNITS="dvr_outbuf dvr_fdbuf"``. It runs on ``PNR_JOBS``
-cores (2 by default). Every unit uses the one template ``syn/pnr/config.mk``, which takes the
-sources, SRAM macros and synthesis settings of ``make synth`` from ``syn/config.mk``, so a
-unit's netlist is the one ``make synth`` gives. A unit's parameters come from
-``PNR_PARAMS_<unit>`` in the Makefile and any floorplan setting of its own from
-``PNR_SETTINGS_<unit>``. A unit is laid out at the large build's size up to about 80,000
-cells, and past that (the chest, the sync unit and the detector) at the small build's.
+``make pnr`` lays out every unit with the stock OpenROAD flow in ``FLOW_HOME`` (platform
+``ihp-sg13g2``), from synthesis through detailed routing, fill and the final report. The
+requirements allow a design past 40,000 cells to be laid out unit by unit or at a reduced
+size, and we do both: each of the 19 units with a clock is laid out on its own, at the large
+build's size, except the sync unit, the detector and the prep, which are laid out at the small
+build's (``NUM_CHAINS`` and ``NUM_STREAMS`` 2). ``dvr_hdr_route`` (73 cells), the wiring of
+``dvr_llr_split`` and the glue logic of ``dvr_rx`` have no layout of their own and are timed
+only in the whole builds of ``make synth``.
+
+The longest layouts start first, ``PNR_PARALLEL`` of them at a time (3 by default), each on
+``PNR_JOBS`` cores (2 by default, 4 for the prep). Make runs with ``-k``, so every layout runs
+to its end, and the report then fails on each unit that missed. ``make pnr
+PNR_UNITS="dvr_outbuf dvr_fdbuf"`` lays out a subset. A whole run takes many hours on eight
+cores: the finished runs below took 0.3 to 4.5 hours each on one to four cores, and the
+detailed routing of the chest at the large build's size, the sync unit and the detector
+had not finished after two hours. Every unit uses the one template ``syn/pnr/config.mk``,
+which takes the sources, SRAM macros and synthesis settings of ``make synth`` from
+``syn/config.mk``, so a unit's netlist is the one ``make synth`` gives. A unit's parameters
+come from ``PNR_PARAMS_<unit>`` in the Makefile and its own floorplan and hold settings from
+``PNR_SETTINGS_<unit>``.
 
 Every run is timed with the SDC of ``make synth`` at 60 MHz. Inputs arrive between 2% and 20%
 of the period after the clock edge, and outputs must settle 20% of the period before the next
 edge and hold until that edge. There are no timing exceptions. Timing is repaired at the slow
-and fast corners, and hold is repaired after clock tree synthesis with a margin of 0.2 ns,
-which covers the SRAM macro inputs.
+and fast corners, and hold is repaired after clock tree synthesis and again after global
+routing with a margin of 0.2 ns. Routed hold slack at some macro inputs came out up to 0.27 ns
+under the estimate of global routing, so the units whose macros came with the wrappers' rule
+from 2,048 bits or moved since their first layout repair with a larger margin (0.3 to 0.5 ns,
+given with its reason in the Makefile).
 
 The floorplan differs from the flow's defaults in a few places:
 
@@ -423,7 +426,7 @@ setup and hold slack of each corner and the number of signal nets without a wire
 a missing file or section and on any line it cannot parse. Cells exclude fill cells and
 macros, the area includes the macros, and the run time is the sum of the flow's step times.
 
-.. list-table:: Layout runs
+.. list-table:: Finished layouts
    :header-rows: 1
    :widths: 14 26 60
 
@@ -432,128 +435,132 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
      - Result
    * - ``dvr_outbuf``
      - defaults of the large build (2,048-word ring, six 2P 1024x16 macros)
-     - Clean. 15,793 cells and 1.15 mm2 with the macros in a 2.16 mm2 core (53%), every net
+     - Clean on an earlier tree. 15,793 cells and 1.15 mm2 with the macros in a 2.16 mm2 core (53%), every net
        routed, no detailed-routing violation and no antenna violation in the final report.
        Worst setup slack 6.34 ns at the slow corner and 8.95 ns at the fast one, worst hold
        slack 0.03 ns at both. The flow's steps took 2.8 hours on four cores, 2.5 of them in
        detailed routing and its antenna repairs, on a machine that also ran the tests
+
    * - ``dvr_viterbi``
      - defaults (96-step window)
-     - Clean. 83,968 cells and 0.97 mm2 in a 1.65 mm2 core (59%), every net routed, no
+     - Clean on an earlier tree. 83,968 cells and 0.97 mm2 in a 1.65 mm2 core (59%), every net routed, no
        detailed-routing violation. Worst setup slack 2.55 ns at the slow corner and 8.72 ns at
        the fast one, worst hold slack 0.46 ns and 0.19 ns. The flow's steps took 1.2 hours
        on four cores
+
    * - ``dvr_regs``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
-     - Clean. 7,605 cells and 0.10 mm2 in a 0.17 mm2 core (60%), every net routed, no
+     - Clean on an earlier tree. 7,605 cells and 0.10 mm2 in a 0.17 mm2 core (60%), every net routed, no
        detailed-routing violation. Setup slack 4.36 / 7.79 ns and hold slack 0.24 / 0.19 ns
        (slow / fast)
+
    * - ``dvr_payload``
      - ``NUM_STREAMS`` 4
-     - Clean. 3,865 cells and 0.05 mm2 in a 0.08 mm2 core (62%), every net routed, no
+     - Clean on an earlier tree. 3,865 cells and 0.05 mm2 in a 0.08 mm2 core (62%), every net routed, no
        detailed-routing violation. Setup slack 7.46 / 9.01 ns and hold slack 0.25 / 0.19 ns
+
    * - ``dvr_hdr``
      - ``NUM_STREAMS`` 4
-     - Clean. 1,340 cells and 0.02 mm2 in a 0.03 mm2 core (65%), every net routed, no
+     - Clean on an earlier tree. 1,340 cells and 0.02 mm2 in a 0.03 mm2 core (65%), every net routed, no
        detailed-routing violation. Setup slack 8.81 / 9.51 ns and hold slack 0.34 / 0.19 ns
-   * - ``dvr_chest``
-     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2
-     - Clean. 61,529 cells and 0.68 mm2 in a 1.19 mm2 core (57%), every
-       net routed, no detailed-routing violation. Setup slack 1.41 / 8.79 ns and hold slack
-       0.46 / 0.19 ns. The flow's steps took 1.4 hours on four cores. A run at the large
-       build's size was stopped after clock tree synthesis with -0.48 ns of setup slack (see
-       Timing)
+
    * - ``dvr_track``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
-     - Clean. 77,575 cells and 0.99 mm2 in a 1.59 mm2 core (62%), every
+     - Clean on an earlier tree. 77,575 cells and 0.99 mm2 in a 1.59 mm2 core (62%), every
        net routed, no detailed-routing violation after two antenna repairs. Setup slack
        1.54 / 8.43 ns and hold slack 0.36 / 0.16 ns. The flow's steps took 1.6 hours on four
        cores
+
+   * - ``dvr_fft``
+     - defaults
+     - Clean on an earlier tree. 39,696 cells and 0.50 mm2 in a 0.85 mm2 core, every net
+       routed, no detailed-routing violation. Setup slack 6.96 / 9.28 ns and hold slack
+       0.46 / 0.19 ns. 0.6 hours
    * - ``dvr_fft_win``
      - ``NUM_CHAINS`` 4, ``CORE_ASPECT_RATIO`` 0.4
-     - Clean. 23,163 cells and 0.69 mm2 with its four macros in a 1.26 mm2
+     - Clean on an earlier tree. 23,163 cells and 0.69 mm2 with its four macros in a 1.26 mm2
        core (55%), every net routed, no detailed-routing violation. Setup slack 5.63 / 8.44 ns
        and hold slack 0.02 / 0.03 ns. The flow's steps took 0.3 hours on four cores
-   * - ``dvr_deint``
-     - none (one per stream in both builds)
-     - Clean. 37,212 cells and 0.54 mm2 in a 0.79 mm2 core (68%), every net
-       routed, no detailed-routing violation. Setup slack 6.00 / 9.17 ns and hold slack
-       0.46 / 0.19 ns. 0.7 hours
+
    * - ``dvr_demap``
      - none (one per stream in both builds)
-     - Clean. 17,679 cells and 0.17 mm2 in a 0.32 mm2 core (54%), every net
+     - Clean on an earlier tree. 17,679 cells and 0.17 mm2 in a 0.32 mm2 core (54%), every net
        routed, no detailed-routing violation. Setup slack 5.87 / 8.94 ns and hold slack
        0.38 / 0.19 ns. 0.4 hours
+
    * - ``dvr_fdbuf``
      - ``NUM_CHAINS`` 4, ``CORE_ASPECT_RATIO`` 0.55
-     - Clean. 8,907 cells and 0.72 mm2 with its four macros in a 1.36 mm2
+     - Clean on an earlier tree. 8,907 cells and 0.72 mm2 with its four macros in a 1.36 mm2
        core (53%), every net routed, no detailed-routing violation. Setup slack 3.88 / 9.03 ns
        and hold slack 0.04 / 0.04 ns. 0.3 hours
-   * - ``dvr_sync``
-     - ``NUM_CHAINS`` 2
-     - Clean. 117,904 cells and 1.66 mm2 in a 2.60 mm2 core (64%), every
-       net routed, no detailed-routing violation and no antenna violation. Setup slack
-       0.11 / 8.10 ns and hold slack 0.44 / 0.18 ns. Detailed routing went from about 60,700
-       violations after its first pass to none after its fifth, and with its antenna repairs
-       took about 2 hours on four cores beside synthesis and the tests. Its step ended with an
-       error status after it had written the routed database, and fill and the final report
-       were run on that database; the flow's summary of 0.5 hours leaves that step out
-   * - ``dvr_fe``
-     - ``NUM_CHAINS`` 4
-     - Clean. 83,669 cells and 1.01 mm2 in a 1.76 mm2 core (58%), every net routed, no
-       detailed-routing violation. Setup slack 4.89 / 9.32 ns and hold slack 0.38 / 0.16 ns.
-       Detailed routing went from about 50,900 violations after its first pass to none after
-       eleven passes. 3.1 hours on four cores beside the offsets run and CI
+
    * - ``dvr_pkt_ctrl``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
-     - Clean. 14,583 cells and 0.21 mm2 in a 0.33 mm2 core (63%), every net
+     - Clean on an earlier tree. 14,583 cells and 0.21 mm2 in a 0.33 mm2 core (63%), every net
        routed, no detailed-routing violation. Setup slack 7.57 / 9.04 ns and hold slack
        0.33 / 0.19 ns. 0.3 hours
 
-The first two runs of ``dvr_outbuf`` with the two-row floorplan stopped in the antenna
-repairs that follow detailed routing, at about 10 minutes of pin access per routing pass on
-the loaded machine. The first run found 17 antenna violations, repaired them and routed again
-to zero violations, found 3 more and was stopped in its second antenna repair after about 90
-minutes. A second run, continued from the global route, again reached zero detailed-routing
-violations and 17 antenna violations and was stopped while it repaired them. The third run,
-from synthesis on four cores, was left to finish, and its antenna repairs cleared the last
-violation in a few passes.
+   * - ``dvr_deint``
+     - none (one per stream in both builds), aspect 0.6, hold margin 0.4 ns
+     - Clean on this tree. 5,444 cells and 0.27 mm2 with its two 2P 256x32 macros in a
+       0.48 mm2 core (56%), every net routed, no detailed-routing violation. Setup slack
+       8.64 / 9.52 ns and hold slack 0.66 / 0.28 ns. 0.5 hours on one core
+   * - ``dvr_coef_store``
+     - ``NUM_STREAMS`` 4, core at 35% and aspect 0.15, hold margin 0.5 ns
+     - Clean on this tree. 10,761 cells and 1.03 mm2 with its nine 2P 256x32 macros in a
+       2.64 mm2 core (39%), every net routed, no detailed-routing violation. Setup slack
+       5.42 / 10.16 ns and hold slack 0.54 / 0.28 ns. 2.4 hours on one core beside six other
+       layouts
 
-The window unit, the FD buffer, the deinterleaver, the demapper, packet control and the sync
-unit were laid out on the tree before the last mend of the DC estimates (design review row
-H14), which changed only the detector, the front end and the top level. The chest and the
-tracker were laid out on the tree before the mends of rows H12 and H13, and the other units in
-the table above on the tree before the receive-path mends before those; none of those mends
-changed them. A unit's layout holds only while its RTL does not change. The macro rows of three
-units need a flatter core than the square one that 50% utilization gives (two 685 um macros of
-``dvr_fdbuf`` side by side, two 703 um macros of ``dvr_fft_win``, five 703 um macros in each
-row of ``dvr_coef_store``), so the Makefile gives each its ``CORE_ASPECT_RATIO`` in
-``PNR_SETTINGS_<unit>``. For ``dvr_coef_store`` an aspect ratio of 0.22 or 0.15 at 50% left the
-core too narrow for its 3,514 um row, and at 0.12 the band between the rows was too low for its
-logic, so the macro placement stopped each time. Its core is now sized for 35% at 0.15 (2.64
-mm2), and its floorplan runs through the power grid. The other two settings have not been tried
-to the end.
+The units marked "an earlier tree" were laid out before later changes that did not touch
+their RTL, so their layouts hold for this tree and were not run again. The deinterleaver, the
+coefficient store and the front end were laid out on this tree's RTL.
 
-.. list-table:: Units without a layout
+.. list-table:: Layouts that did not finish
    :header-rows: 1
-   :widths: 22 78
+   :widths: 14 26 60
 
    * - Unit
-     - State
-   * - ``dvr_fft`` (laid out), ``dvr_coef_store``
-     - ``dvr_fft`` is clean (39,696 cells, 0.50 mm2 in a 0.85 mm2 core, setup 6.96 / 9.28 ns,
-       hold 0.46 / 0.19 ns, 0.6 hours). ``dvr_coef_store`` stopped in clock tree synthesis,
-       where the hold repair at its macro inputs reached the flow's buffer limit (RSZ-0060)
+     - Parameters
+     - State and best figures
    * - ``dvr_agc_det``
-     - Its lower row of four 703 um macros needs a flat core (aspect 0.25, the Makefile's
-       setting). On this tree the run finished with every net routed and no detailed-routing
-       or antenna violation, 57,804 cells and 1.27 mm2 with its seven macros in a 2.25 mm2
-       core (56%), setup slack 0.53 / 7.99 ns, but hold slack -0.021 ns at the slow corner
-       (0.037 ns fast), on a flop's path into the data input of a 2P 256x32 macro of the
-       correlator's long line, whose hold time is 0.91 ns. After global routing the worst
-       setup path ran from the ``cfg`` input through two hold buffers (1.2 ns) into
-       ``floor_log`` (-0.13 ns), which the unit's input delay of a fifth of the period causes,
-       and the repair after routing cleared it. In the whole large build the unit keeps 5.61 ns
-       of setup slack
-   * - ``dvr_mimo_det``, ``dvr_mimo_prep``
-     - Not run
+     - ``NUM_CHAINS`` 4, aspect 0.25, hold margin 0.4 ns
+     - Laid out from the RTL of this tree. After global routing 8 endpoints missed setup by
+       up to 0.12 ns at the slow corner, on the path from the ``cfg`` input into
+       ``floor_log`` that an earlier run's repair after routing cleared, and hold was met.
+       Detailed routing went from 26,530 violations after its first pass to 9,862 after its third and was stopped when the session's runs ended. On an earlier
+       tree, with hold margin 0.2 ns, it routed clean with 0.53 ns of setup slack and missed
+       hold by 0.021 ns at the slow corner at a correlator macro's data input
+   * - ``dvr_chest``
+     - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
+     - After clock tree synthesis the worst setup slack was 0.17 ns, and after global routing
+       0.04 ns with no hold violation, so the registered multiplier products closed the path
+       that missed by 0.48 ns before. Detailed routing was stopped at 60% of its first pass
+       (45,252 violations), after about two hours on two cores, because it could not finish
+       in the session. At the small build's size the chest was clean on an earlier tree
+       (61,529 cells, setup 1.41 / 8.79 ns, hold 0.46 / 0.19 ns, 1.4 hours on four cores)
+   * - ``dvr_sync``
+     - ``NUM_CHAINS`` 2, aspect 0.7, hold margin 0.4 ns
+     - With its four 2P 64x32 macros: after global routing setup slack 0.69 ns and no hold
+       violation. Detailed routing ended its first pass with 26,901 violations and was
+       stopped in its second on one core. Before the RAM wrappers' rule from 2,048 bits the
+       unit, then without macros, was clean (117,904 cells, setup 0.11 / 8.10 ns, hold
+       0.44 / 0.18 ns)
+   * - ``dvr_mimo_det``
+     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2, hold margin 0.4 ns
+     - Misses setup. After clock tree synthesis the worst setup slack was 0.01 ns. The hold
+       repair after global routing then put twelve delay cells (about 0.62 ns each) on the
+       path from ``detected`` into ``row_pipe``, which shares its gates with a short path,
+       and 2 endpoints missed setup by up to 0.21 ns at the slow corner. Detailed routing was
+       stopped at 90% of its first pass. The hold margin of 0.4 ns has to come down on this
+       unit, or the short path has to be lengthened in the RTL, before it can close
+   * - ``dvr_mimo_prep``
+     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2, aspect 0.08, hold margin 0.3 ns
+     - Misses setup. Its 17 macros in two rows need a core of about 8.8 by 0.7 mm, whose clock
+       tree reaches a flop through 15 buffers (3.8 ns of latency). After clock tree synthesis
+       the worst setup slack was 0.01 ns, and after global routing 34 endpoints missed setup
+       by up to 0.44 ns at the slow corner, on paths of about 16 ns from the scaler's
+       ``exp_held`` into ``q_sum``, with every net routed globally without overflow. The hold
+       repair at 0.4 ns ran about 3,000 passes without gain and was replaced by 0.3 ns.
+       Detailed routing was stopped early in its first pass. A squarer core with the macros in
+       more rows has not been tried

@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the receive-path mends listed in the design review (rows H1 to H14). `make synth`, `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on this tree. `make pnr` laid out `dvr_fe` on this tree and the sync unit on the tree before the last mend, which did not change it; `dvr_agc_det` is under Known issues. `make offsets` has no figure from this tree.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the DC mends and the chest checker's flush rule listed in the design review (rows H15 to H18), the chest's registered multiplier products and the RAM wrappers' macros from 2,048 bits. `make synth` and `make pnr` ran on this tree (layouts under Known issues). `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on the tree before those changes and were not run again, `make gate` ran on an earlier tree, and `make offsets` has no figure.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -85,12 +85,12 @@ The benches named below run in `make test` on every CI run, and the other target
 | channel matrices into prep, and detector output with four streams | one subcarrier per 2 x N_ss cycles, 192 cycles per symbol | exactly 2, 4, 6 and 8 cycles for 1 to 4 streams, 192 cycles | `chest`, `mimo` |
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every case | `sync` |
 | Viterbi final traceback, and input stalls over 10,000 steps at one step per cycle | at most 150 cycles, no stall | 101 cycles with the 96-step window (69 with 64 steps), no stall at rates 1/2, 2/3 and 3/4 | `viterbi` |
-| line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.2% of lines and 97.9% of branches (large), 98.2% and 97.5% (small). Every unit at or above 90% but `dvr_rx` lines (88.9%), and every cover point hit but those under Known issues | `make coverage` |
+| line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.9% of branches (large), 98.2% and 97.6% (small). Every unit at or above 90% but `dvr_rx` lines (89.3%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
-| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | missed: 1,502,268 cells and 25.39 mm² with 73 macros (1,387,477 cells and 23.76 mm² as synthesized) | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap` and `dvr_pkt_ctrl` at their large-build sizes and `dvr_sync` at the small build's size on the tree before the last mend, which did not change them, `dvr_fe` at its large-build size on this tree, and `dvr_chest` at the small build's size, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later mends did not change them (figures on the Implementation page under Place and route). `dvr_coef_store` stopped in clock tree synthesis, and the other units have no finished layout | `make pnr` |
-| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 3.67 / 9.28 ns (large) and 4.55 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast). In layout the large build's chest does not close (Known issues) | `make synth` |
+| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | met: 1,362,142 cells and 24.16 mm² with 85 macros (1,263,164 cells and 22.74 mm² as synthesized). The small build is 739,978 cells and 13.61 mm² | `make synth` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fe`, `dvr_deint` and `dvr_coef_store` at their large-build sizes on this tree, and `dvr_fft_win`, `dvr_fdbuf`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later changes did not touch them. Missed: `dvr_mimo_det` and `dvr_mimo_prep` at the small build's size miss setup after global routing. Not finished: `dvr_chest` at the large build's size, `dvr_sync` and `dvr_agc_det` (Known issues, and the Implementation page under Place and route) | `make pnr` |
+| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 5.12 / 9.28 ns (large) and 5.34 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast) | `make synth` |
 
 ## Build and test
 
@@ -116,9 +116,10 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 
 ## Release 1.0
 
-Every feature listed above is built and runs at the top level. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of `dvr_agc_det`, `dvr_mimo_det`, `dvr_mimo_prep` and `dvr_coef_store` (`make pnr`), and of the large build's chest with the register stage now in its smoothing path,
-- the large build's area within its budget,
+Every feature listed above is built and runs at the top level, and both builds meet their size and timing budgets in `make synth`. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed on this tree and every target has its figure. It still lacks the following, each listed under Known issues:
+- a clean layout of `dvr_mimo_det` and `dvr_mimo_prep`, and finished layouts of `dvr_chest` at the large build's size, `dvr_sync` and `dvr_agc_det` (`make pnr`),
+- `make latency`, `make sweep`, `make detect` and `make impl_loss` on this tree,
+- the gate-level runs (`make gate`) on this tree's netlists,
 - the offset-tolerance figure (`make offsets`).
 
 ## Repository layout
@@ -150,7 +151,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
 ### Coverage shortfalls and mutants
-- `coverage.dvr_rx`: lines 88.9% in both builds, because Verilator counts the three return arms of `ltf_count` in `dvr_pkg` as 0 although every stream count runs.
+- `coverage.dvr_rx`: lines 89.3% in both builds, because Verilator counts the three return arms of `ltf_count` in `dvr_pkg` as 0 although every stream count runs.
 - `cover.records.cause.packet_timeout`: no top-level scenario holds a unit off past the watchdog, and the model does not predict the cause. The `pkt_ctrl` bench covers it.
 - `cover.records.cause.internal`: no top-level scenario runs out of FD-buffer slots, because disabled chains and flushed tags take none. The `fdbuf` and `pkt_ctrl` benches cover it.
 - `cover.staging.in_flight.packets[2]`: at most two packets are in flight at the top level, because a record enters the buffer within 1,200 cycles of its packet's end. The `pkt_ctrl` and `outbuf` benches cover three and four.
@@ -161,11 +162,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - Rows M041 and M042 were added by hand during the chest rework, not drawn by the script.
 
 ### Missed targets and unfinished work
-- The large build misses its area budget on the timed netlist, which carries the buffering and hold repair that layout needs: 25.39 mm² with macros against 25 mm² (1,502,268 cells, within 2.0 million). `make synth` fails on this miss.
-- At the large build's size the chest's smoothing path from `acc_ready` into `out_rows` missed setup by 0.48 ns after clock tree synthesis in `make pnr` (total -76 ns) and that layout was stopped. `make synth` gave the chest 3.67 ns and the small build's chest lays out clean with 1.41 ns. The multiplier bank now registers its products, which splits that path (the chest's own `make synth` gives 6.96 ns where it gave 3.30 ns, `dvr_chest` page under Synthesis), but the large build's chest has not been laid out again, and the whole builds have not been synthesized again.
-- `dvr_coef_store` stopped in clock tree synthesis with its core at 35% and aspect 0.15: the hold repair reached the flow's buffer limit at the macro inputs (RSZ-0060).
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets; the counts are in the results file, and no loss was computed. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout (`make pnr`): `dvr_fft_win`, `dvr_fdbuf`, `dvr_deint`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_fe`, `dvr_sync` and `dvr_chest` (both at the small build's size), `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` are clean. `dvr_agc_det` (large build, aspect 0.25 for its row of four 703 um macros) is routed with no violation and 0.53 ns of setup slack on this tree, but misses hold by 0.021 ns at the slow corner into a correlator macro's data input, the better of its two runs. `dvr_mimo_det` and `dvr_mimo_prep` have not been laid out.
+- Layout (`make pnr`): `dvr_mimo_det` and `dvr_mimo_prep` (both at the small build's size) miss setup after global routing, and `make pnr` fails on them. The detector's hold repair at 0.4 ns put twelve delay cells on a path from `detected` into `row_pipe` and 2 endpoints missed by up to 0.21 ns. The prep's 8.8 by 0.7 mm core, set by its two rows of 703 um macros, gives a clock tree 3.8 ns deep, and 34 endpoints missed by up to 0.44 ns. The detailed routing of `dvr_chest` at the large build's size (0.04 ns of setup slack after global routing), `dvr_sync` (0.69 ns) and `dvr_agc_det` (8 endpoints up to 0.12 ns under on the `cfg` input path that routing's repair cleared in an earlier run) did not finish in the session's runs and was stopped. Figures and the other units are on the Implementation page under Place and route.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
