@@ -233,12 +233,6 @@ Each unit page lists its multipliers one by one.
      - 0
      -
      - 10.52
-   * - ``dvr_fe``
-     - ``NUM_CHAINS`` 4
-     - Clean on this tree's RTL, in which ``dvr_fe_dc`` has since changed only in a comment.
-       83,754 cells and 1.01 mm2 in a 1.76 mm2 core (58%), every net routed, no
-       detailed-routing violation. Setup slack 4.97 / 9.33 ns and hold slack 0.44 / 0.17 ns.
-       4.5 hours on four cores beside six other layouts, synthesis and CI
    * - ``dvr_coef_store``
      - 1
      - 2,651
@@ -505,6 +499,12 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
      - Clean on this tree. 5,444 cells and 0.27 mm2 with its two 2P 256x32 macros in a
        0.48 mm2 core (56%), every net routed, no detailed-routing violation. Setup slack
        8.64 / 9.52 ns and hold slack 0.66 / 0.28 ns. 0.5 hours on one core
+   * - ``dvr_fe``
+     - ``NUM_CHAINS`` 4
+     - Clean on this tree's RTL, in which ``dvr_fe_dc`` has since changed only in a comment.
+       83,754 cells and 1.01 mm2 in a 1.76 mm2 core (58%), every net routed, no
+       detailed-routing violation. Setup slack 4.97 / 9.33 ns and hold slack 0.44 / 0.17 ns.
+       4.5 hours on four cores beside six other layouts, synthesis and CI
    * - ``dvr_coef_store``
      - ``NUM_STREAMS`` 4, core at 35% and aspect 0.15, hold margin 0.5 ns
      - Clean on this tree. 10,761 cells and 1.03 mm2 with its nine 2P 256x32 macros in a
