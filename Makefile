@@ -212,9 +212,10 @@ PNR_PARAMS_dvr_mimo_det = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_mimo_prep = NUM_CHAINS 2 NUM_STREAMS 2
 PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core makes
-# room for each row (nine 703 um macros in the lower row of the prep, five in each row of
-# the coefficient store, four in the lower row of the correlator, two 703 um or 685 um
-# macros in the others). The coefficient store's macros take most of its area, so its core
+# room for each row (five in each row of the coefficient store, four in the lower row of
+# the correlator, two 703 um or 685 um macros in the others). The prep's 17 macros of
+# 703 um stand in four rows of five and four (syn/pnr/macros.tcl), because two rows of nine
+# gave a core of 8.8 by 0.7 mm whose clock tree and wires cost it setup. The coefficient store's macros take most of its area, so its core
 # is also sized for 35 % to leave a band for the logic between the two rows.
 # The coefficient store's hold repair at its nine macros needs more buffers than the flow's
 # cap in the clock tree step (syn/pnr/cts_repair.tcl). Routed hold slack at macro inputs
@@ -222,15 +223,15 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # estimated, so the units whose macros were added or moved since the first layouts aim
 # their repair 0.4 ns over the hold time, and the coefficient store 0.5 ns. At 0.4 ns the
 # prep's repair after global routing ran about 3,000 passes without raising its worst
-# endpoint (a macro write register) past 0.317 ns, so the prep aims 0.3 ns.
+# endpoint (a macro write register) past 0.317 ns, so the prep aims 0.3 ns. The detector
+# has no macro and repairs with the template's margin.
 PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
   SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl HOLD_SLACK_MARGIN=0.5
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
 PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.4
 PNR_SETTINGS_dvr_deint = CORE_ASPECT_RATIO=0.6 HOLD_SLACK_MARGIN=0.4
-PNR_SETTINGS_dvr_mimo_prep = CORE_ASPECT_RATIO=0.08 HOLD_SLACK_MARGIN=0.3
-PNR_SETTINGS_dvr_mimo_det = HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_mimo_prep = CORE_ASPECT_RATIO=0.4 DVR_MACRO_ROWS=4 HOLD_SLACK_MARGIN=0.3
 PNR_SETTINGS_dvr_sync = CORE_ASPECT_RATIO=0.7 HOLD_SLACK_MARGIN=0.4
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 

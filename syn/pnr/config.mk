@@ -28,6 +28,8 @@ export CORE_MARGIN ?= 20
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 20 20
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
+# Two rows of macros, or four with DVR_MACRO_ROWS=4
+export DVR_MACRO_ROWS ?= 2
 # The macro rows run along the lower and upper core edges
 export PLACE_PINS_ARGS ?= -exclude top:* -exclude bottom:*
 export PDN_TCL = $(PNR_DIR)/pdn.tcl

@@ -1,7 +1,10 @@
-# SRAM macros in two rows along the lower and upper core edges with their pin
-# edges facing the logic between them. The macros have every pin on one edge,
-# and channels between stacked macros were too narrow for their tie cells and
-# wires, so global routing overflowed over the macros.
+# SRAM macros in rows with their pin edges facing the logic beside them. The
+# macros have every pin on one edge, and channels between stacked macros were
+# too narrow for their tie cells and wires, so global routing overflowed over
+# the macros. Two rows run along the lower and upper core edges. With
+# DVR_MACRO_ROWS=4 two more rows stand back to back across the middle of the
+# core, so that a unit with many macros gets a core about half as wide and
+# twice as tall, with a band of logic on each side of the middle pair.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -19,10 +22,25 @@ foreach inst [$block getInsts] {
   }
 }
 set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
-set lower_count [expr {([llength $macros] + 1) / 2}]
-set rows [list [lrange $macros 0 [expr {$lower_count - 1}]] [lrange $macros $lower_count end]]
+set row_count [expr {[info exists ::env(DVR_MACRO_ROWS)] ? $::env(DVR_MACRO_ROWS) : 2}]
+if { $row_count == 2 } {
+  set sides {lower upper}
+} elseif { $row_count == 4 } {
+  set sides {lower middle_lower middle_upper upper}
+} else {
+  error "DVR_MACRO_ROWS is $row_count, where 2 or 4 rows are placed"
+}
+# Row r takes the macros from the ceiling of r n / rows on, the lower rows one more
+set count [llength $macros]
+set rows {}
+for {set r 0} {$r < $row_count} {incr r} {
+  set first [expr {($r * $count + $row_count - 1) / $row_count}]
+  set next [expr {(($r + 1) * $count + $row_count - 1) / $row_count}]
+  lappend rows [lrange $macros $first [expr {$next - 1}]]
+}
+set middle [expr {([$core yMin] + [$core yMax]) / 2}]
 
-foreach row $rows side {lower upper} {
+foreach row $rows side $sides {
   if { [llength $row] == 0 } {
     continue
   }
@@ -39,15 +57,27 @@ foreach row $rows side {lower upper} {
   foreach inst $row {
     set master [$inst getMaster]
     set left [expr {[$core xMin] + (($x - [$core xMin]) / $site_width) * $site_width}]
-    # Pins are on the lower edge of an unmirrored macro
-    if { $side eq "lower" } {
-      set orient MX
-      set bottom [$core yMin]
-    } else {
-      set orient R0
-      set bottom [expr {[$core yMax] - [$master getHeight]}]
-      set bottom [expr {[$core yMin] + (($bottom - [$core yMin]) / $row_height) * $row_height}]
+    # Pins are on the lower edge of an unmirrored macro. The lower row and the
+    # upper one of the middle pair face up, the others face down.
+    switch $side {
+      lower {
+        set orient MX
+        set bottom [$core yMin]
+      }
+      middle_lower {
+        set orient R0
+        set bottom [expr {$middle - $halo - [$master getHeight]}]
+      }
+      middle_upper {
+        set orient MX
+        set bottom [expr {$middle + $halo}]
+      }
+      upper {
+        set orient R0
+        set bottom [expr {[$core yMax] - [$master getHeight]}]
+      }
     }
+    set bottom [expr {[$core yMin] + (($bottom - [$core yMin]) / $row_height) * $row_height}]
     $inst setOrient $orient
     $inst setLocation $left $bottom
     $inst setPlacementStatus LOCKED
