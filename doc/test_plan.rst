@@ -246,6 +246,11 @@ Unit tests
        cases where a pass with longer QR jobs is followed at once fail on the design, as listed
        under Known issues in the README
      - exists
+   * - mimo_scale
+     - ``dvr_mimo_prep_scale``
+     - q, sum and difference bit for bit against the exact rounded and saturated product for
+       every exponent from -128 to 29 and the zero pivot, both builds' row counts
+     - exists
    * - regs
      - ``dvr_regs``
      - reset values, RW, RO and unmapped errors, ``pstrb``, W1C and clear races, counter

@@ -677,3 +677,14 @@ The last packet of every group of passes that follow at once is decoded by the d
 Every case passes in both builds. The ``pass_drop`` and ``pass_mode`` cases failed on the
 prep with one stage per QR step, whose shorter jobs of a new pass caught up with the pass
 before, and pass since the drain at a change of stream count or mode.
+
+The pivot scaler has a bench of its own, ``dv/tb/mimo_scale``, with the cases ``small``
+(``NUM_ROWS`` 4) and ``large`` (``NUM_ROWS`` 8). Its ``gen.py`` writes 6,000 columns with
+their 1/sqrt words and the exact q of every entry, the product shifted right by ``ENTRY_FRAC
+- exp`` bits, rounded half up and saturated to ``CH_W`` bits. The entries are drawn full
+range, log-uniform and at the edges of ``entry_t``. Every exponent from -128 to 29 appears
+eight times, 60 columns carry the zero-pivot word (mantissa 0, exponent 127), and the rest
+have exponents from -20 to 7, which covers every nonzero pivot norm. The columns arrive
+every other cycle or slower, and the bench checks q, its sum and its difference two cycles
+after each column. Exponents from 30 to 126 are left out because the package's 64-bit left
+shift wraps there, and no pivot norm gives them.

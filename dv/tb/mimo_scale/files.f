@@ -1,0 +1,4 @@
+rtl/dvr_pkg.sv
+rtl/dvr_mimo_prep_pkg.sv
+rtl/dvr_mimo_prep_scale.sv
+dv/tb/mimo_scale/tb_mimo_scale.sv
