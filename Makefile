@@ -257,6 +257,13 @@ DETECT_PACKETS ?= 1000
 detect:
 	python3 dv/tb/top_targets/extra.py $(TARGET_FLAGS) --packets $(DETECT_PACKETS) detect
 
+# Cause-1 records on noise after packets and on noise alone with DET.PLATEAU 8 and chain 0
+# searching, in both builds and in the model, outside CI
+.PHONY: noise_rates
+noise_rates:
+	python3 dv/tb/top_targets/noise_rates.py --build $(BUILD)/noise_rates --cases $(BUILD)/noise_rates/cases \
+	  --jobs $(JOBS)
+
 # PER of 4,095-byte BPSK packets at +-200 kHz and +-40 ppm against zero offsets, loss against 0.5 dB,
 # outside CI. Every finished simulation is appended to dv/tb/top_targets/offsets_results.tsv, and
 # a run skips what the file holds for the same sources.

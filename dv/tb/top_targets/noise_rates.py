@@ -380,7 +380,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "noise_rates"),
                         help="bench binaries and logs")
-    parser.add_argument("--cases", default=str(ROOT / "dv" / "tests" / "cases" / "noise_rates"),
+    parser.add_argument("--cases", default=str(ROOT / "build" / "noise_rates" / "cases"),
                         help="captures written for the bench")
     parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=list(BUILDS))
     parser.add_argument("--jobs", type=int, default=2)
