@@ -351,18 +351,20 @@ module dvr_mimo_det
     for (int k = 0; k < SPILLS; k++) spill_term[k] <= coef.rd_row.cancel[detected[SCALERS+k]];
   end
 
-  // Row fields lined up with the products
+  // Row fields lined up with the products. The terms of a row are taken from
+  // the store's read in stage 0 and scaled into stage 1, as the spilled terms
+  // are, so that the scaling multiplier starts from flops and not from the
+  // read data.
   payload_t row_pipe[CMULT_LATENCY];
   logic [5:0] shift_pipe[CMULT_LATENCY];
+  chan_t row_term[SCALERS];
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < CANCEL_SLOTS; k++) begin
-      if (k < SCALERS && k < int'(row_step)) begin
-        row_pipe[0].cancel[k] <= scale_term(coef.rd_row.cancel[detected[k]], row_modulation);
-      end else begin
-        row_pipe[0].cancel[k] <= '0;
-      end
-    end
+    for (int k = 0; k < SCALERS; k++) row_term[k] <= coef.rd_row.cancel[detected[k]];
+  end
+
+  always_ff @(posedge clk) begin
+    row_pipe[0].cancel <= '0;
     row_pipe[0].sinr <= coef.rd_row.sinr;
     row_pipe[0].stream <= coef.rd_row.stream;
     row_pipe[0].step <= read_ctx[STORE_LATENCY-1].step;
@@ -375,6 +377,11 @@ module dvr_mimo_det
     for (int s = 1; s < CMULT_LATENCY; s++) begin
       row_pipe[s]   <= row_pipe[s-1];
       shift_pipe[s] <= shift_pipe[s-1];
+    end
+    for (int k = 0; k < SCALERS; k++) begin
+      if (k < int'(row_pipe[0].step)) begin
+        row_pipe[1].cancel[k] <= scale_term(row_term[k], row_pipe[0].modulation);
+      end
     end
     for (int k = 0; k < SPILLS; k++) begin
       if (spill_valid && SCALERS + k < int'(spill_step)) begin
