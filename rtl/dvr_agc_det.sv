@@ -430,6 +430,11 @@ module dvr_agc_det
     endcase
   endfunction
 
+  function automatic logic signed [FLOOR_W-1:0] mode_log(input logic [NUM_CHAINS-1:0] mask,
+                                                         input logic narrow);
+    return chains_log(mask) - (narrow ? FLOOR_W'(NARROW_LOG) : FLOOR_W'(0));
+  endfunction
+
   logic floor_sample;
   logic floor_drop;
   logic block_sample;
@@ -438,7 +443,9 @@ module dvr_agc_det
   logic [LOG_W+BLOCK_W-1:0] block_sum;
   logic [LOG_W+BLOCK_W-1:0] block_total;
   logic signed [FLOOR_W-1:0] floor_next;
-  logic signed [FLOOR_W-1:0] mode_step;
+  logic signed [FLOOR_W-1:0] gain_step;
+  logic signed [FLOOR_W-1:0] mode_seen_log;
+  logic signed [FLOOR_W-1:0] mode_floor;
 
   assign floor_sample = tick && full && search_on && !on_air && !in_flight;
   assign floor_drop = floor_sample && floor_known && power_now + FLOOR_W'(TAIL_DROP_LOG) < floor_log;
@@ -446,18 +453,23 @@ module dvr_agc_det
   assign block_done = block_sample && block_count == '1;
   assign block_total = block_sum + (LOG_W + BLOCK_W)'(log_power);
 
-  always_comb begin
-    mode_step = chains_log(cfg.chain_mask[NUM_CHAINS-1:0]) - chains_log(mask_seen[NUM_CHAINS-1:0]);
-    if (cfg.narrow && !narrow_seen) mode_step = mode_step - FLOOR_W'(NARROW_LOG);
-    if (!cfg.narrow && narrow_seen) mode_step = mode_step + FLOOR_W'(NARROW_LOG);
-  end
+  // Floor after a mode change. Such a cycle samples nothing and sets the
+  // search gain, so we build its floor beside the gain law's path, from the
+  // registers and the cfg fields alone, and select it last.
+  assign mode_seen_log = mode_log(mask_seen[NUM_CHAINS-1:0], narrow_seen);
+  assign mode_floor = floor_log - mode_seen_log +
+      FLOOR_W'($signed(log_step(DB_W'(cfg.agc_search_gain) - DB_W'(rf_gain)))) +
+      mode_log(cfg.chain_mask[NUM_CHAINS-1:0], cfg.narrow);
+
+  // The step is zero without a gain change
+  assign gain_step = FLOOR_W'($signed(log_step(DB_W'(gain_next) - DB_W'(rf_gain))));
 
   always_comb begin
     floor_next = floor_log;
     if (floor_drop) floor_next = power_now;
     else if (block_done) floor_next = $signed({3'b0, block_total[LOG_W+BLOCK_W-1:BLOCK_W]});
-    if (gain_change) floor_next = floor_next + FLOOR_W'($signed(log_step(DB_W'(gain_next) - DB_W'(rf_gain))));
-    if (mode_change) floor_next = floor_next + mode_step;
+    floor_next = floor_next + gain_step;
+    if (mode_change) floor_next = mode_floor;
   end
 
   always_ff @(posedge clk) begin
