@@ -81,7 +81,8 @@ The benches named below run in `make test` on every CI run, and the other target
 | tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 60 cycles, at most 63 with FD-buffer arbitration | `track` |
 | detector latency, complete slot with its phase to first soft symbol | at most 24 cycles | 20 cycles (21 to 24 with stalls and flushes) | `mimo` |
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
-| prep's SINR loss against the floating-point prep, 50 ns multipath at 25 to 35 dB, both builds and modes | within the prep's 0.1 dB share of the 1.0 dB loss budget | at most 0.001 dB mean and 0.005 dB 99th percentile, the integer model bit-exact on all 28 `mimo` cases | `make quant` |
+| prep's SINR loss against the floating-point prep, 50 ns multipath at 25 to 35 dB, both builds and modes | within the prep's 0.1 dB share of the 1.0 dB loss budget | at most 0.001 dB mean and 0.005 dB 99th percentile, the integer model bit-exact on all 28 `mimo` cases | `make noise_rates` | cause-1 records on the noise after packets of every kind and on noise alone, with `DET.PLATEAU` 8 and chain 0 searching, in both builds and in the model, with their rates, intervals and a Poisson test |
+| `make quant` |
 | channel matrices into prep, and detector output with four streams | one subcarrier per 2 x N_ss cycles, 192 cycles per symbol | exactly 2, 4, 6 and 8 cycles for 1 to 4 streams, 192 cycles | `chest`, `mimo` |
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every case | `sync` |
 | Viterbi final traceback, and input stalls over 10,000 steps at one step per cycle | at most 150 cycles, no stall | 101 cycles with the 96-step window (69 with 64 steps), no stall at rates 1/2, 2/3 and 3/4 | `viterbi` |
@@ -145,8 +146,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - `top_e2e.tail_meet_small`: as `top_e2e.tail_meet_large`, with the write 119 to 122 samples into the packet, in all four of its draws.
 - `top_e2e.dc_unfollowed_large`: in case 3 (an MCS 9 header, enabled 11 samples before the packet) a plateau of 8 sets qualifies on the packet's own body 709 samples after its start, after the close and the return to the search gain, on the partial sums of the correlator's refill, and gives a cause-1 record at the packet's RSSI (-23 to -27 dBFS, GAIN 67) where the model, which has no search AGC, finds none. It is the refill weakness listed below for `DET.PLATEAU` 16, more frequent with a plateau of 8. The five other cases, and the other runs of the DC scenarios, give each packet's own record and nothing after it.
 - `top_e2e.dc_after_mask_large`: a fault of the case's expectation in case 5 (a short training alone), because the model has no DC residual. The burst with chain 1 off leaves a residual in the snapshot that the detection rewinds to, which keeps the correlation up after the training, so the falling edge comes late and the coarse sum holds the residual. The timeout record's CFO is -2,016 (about -2.4 kHz) where the model gives 633 (0.75 kHz), 2,649 codes apart against a tolerance of 2,181 (2.6 kHz). Nothing follows the packet, and the other eleven cases pass.
-- `top_e2e.dc_relearn_large`: with `DET.PLATEAU` 8 and chain 0 searching alone, a cause-1 record at the noise's level (RSSI -66 dBFS, GAIN 110) comes 722 samples after the body of an MCS 9 header in case 38, and in case 4 (a decoded packet) 3,213 samples after the packet, in the noise between cases, where the next case's `CTRL` write closes it with cause 7 as case 5's first record. The model, with the same plateau, finds nothing on that noise. The other 58 draws give each packet's own record and nothing after it.
-- `top_e2e.dc_relearn_small`: as `top_e2e.dc_relearn_large`, with chain 0 alone in cases 7, 15, 42 and 50 (a decoded packet, a header CRC failure, an MCS 9 header and a short training alone), one cause-1 record each at -63 to -64 dBFS on the noise after the packet in cases 7, 15 and 42 (606 and 1,478 samples after it in cases 7 and 42, and in case 15 after a first one at -41 dBFS inside the body), and in case 50 the short training's own record closes with cause 5 and a CFO of 93,992 where the model gives a timeout and 51. The records on noise come 603 to 3,210 sets after the relearn, with a settled estimate within 0.2 LSB of zero, at 0.30 per ms of noise after the packets against 0.16 per ms on 80 ms of noise alone with the same settings (chain 0 alone, `DET.PLATEAU` 8), both under the requirement's 5 per 10 ms. Case 24 (an MCS 8 header, both chains) gives a cause-1 record at the body's level after the close, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below.
+- `top_e2e.dc_relearn_large`: with `DET.PLATEAU` 8 and chain 0 searching alone, a cause-1 record at the noise's level (RSSI -66 dBFS, GAIN 110) comes 722 samples after the body of an MCS 9 header in case 38, and in case 4 (a decoded packet) 3,213 samples after the packet, in the noise between cases, where the next case's `CTRL` write closes it with cause 7 as case 5's first record. Both are false triggers on noise in the state that noise alone gives. A trace of both builds' records showed chain 0's offset at (0, 0) with no hold over the 70 sets before each plateau, the raw stream equal to the converter's codes, full sums at the search gain, no tail and no blind time, and threshold decisions recomputed from the dumped stream that agree with the design's on every full set. The rate of such records does not differ from that on noise alone: `make noise_rates` gave 0.173 per ms (95% interval 0.137 to 0.216) on 450 ms after packets of every kind against 0.134 per ms (0.096 to 0.182) on 299 ms of noise alone in the large build, 0.173 and 0.130 per ms (0.093 to 0.178) in the small one (Poisson test p = 0.19 and 0.16), with the model at 0.162 and 0.120 per ms on the same captures, all under the requirement's 5 per 10 ms. The model finds nothing on these draws because it runs on the unquantized wave, whose correlation dips under the threshold inside each of these plateaus. A case that expects no record over many milliseconds of noise with `DET.PLATEAU` 8 therefore fails on some draws. The other 58 draws give each packet's own record and nothing after it.
+- `top_e2e.dc_relearn_small`: as `top_e2e.dc_relearn_large`, with chain 0 alone in cases 7, 15, 42 and 50 (a decoded packet, a header CRC failure, an MCS 9 header and a short training alone). Cases 7, 15 and 42 give one cause-1 record each at -63 to -64 dBFS on the noise after the packet, 603 to 1,440 sets after the relearn with the estimate settled within 0.2 LSB of zero, which are false triggers on noise as in the large build. Case 15 gives a first one at -41 dBFS inside the body, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below, which the rewound estimate of the fast start, held under the packet's tail as the rules ask, tips over the threshold (its weakest set reads 0.503 where the converter's codes without the offset give 0.489). In case 50 the short training's own record closes with cause 5 and a CFO of 93,992 where the model gives a timeout and 51: the sync unit's check for the second long-training symbol passes on the noise after the training (best energy 330,900 against a bound of 304,200), with the same result under a forced perfect DC estimate, and the CFO is the fine estimate taken on that noise. The model, started one sample earlier on the same wave, passes that check too and closes with cause 5. Case 24 (an MCS 8 header, both chains) gives a cause-1 record at the body's level after the close, the `DET.PLATEAU` 8 weakness on a body that nobody follows listed below.
 - `top_e2e.latency_full_large` (`make latency`, outside CI): in one of 48 cases (four streams, MCS 7, long guard, narrow mode, 4,095 bytes at 40 dB) the design's fine boundary lies a sample from the model's, on a tie, and the model's record for that candidate boundary fails its payload CRC where the design's payload passes. The latency of that case (855 cycles) and every other field match.
 - `top_e2e.sco_study_large`: (outside CI) a 4-stream MCS 7 packet at 31 dB, below the large build's 10% PER point of 34.2 dB, fails its CRC-32 in both the model and the design, with different wrong bytes.
 
