@@ -214,9 +214,10 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # Macro rows wider than the square core that 50 % utilization gives: a flatter core makes
 # room for each row (five in each row of the coefficient store, four in the lower row of
 # the correlator, two 703 um or 685 um macros in the others). The prep's 17 macros of
-# 703 um stand in four rows of five and four (syn/pnr/macros.tcl), because two rows of nine
-# gave a core of 8.8 by 0.7 mm whose clock tree and wires cost it setup. The coefficient store's macros take most of its area, so its core
-# is also sized for 35 % to leave a band for the logic between the two rows.
+# 703 um stand in four rows of five and four (syn/pnr/macros.tcl), because two rows of
+# nine gave a core of 8.8 by 0.7 mm whose clock tree and wires cost it setup. The
+# coefficient store's macros take most of its area, so its core is also sized for 35 % to
+# leave a band for the logic between the two rows.
 # The coefficient store's hold repair at its nine macros needs more buffers than the flow's
 # cap in the clock tree step (syn/pnr/cts_repair.tcl). Routed hold slack at macro inputs
 # came out up to 0.22 ns (0.27 ns in the coefficient store) under what global routing
