@@ -338,12 +338,15 @@ cycles and save one 17 x 10 multiplier. The decision loop must subtract all the 
 row in the cycle that row is sliced, and the last row of a four-stream subcarrier has three,
 so the loop keeps three complex products although the four rows need six between them.
 
-The scalers serve the rows of a subcarrier as they are read. Scaler k takes the term of the
-stream detected at step k, for k below the row's step. With four streams the row at step 3
-needs three terms, so the third is scaled one cycle later from a held copy and written into
-the row one pipeline stage further on. The row read in that cycle is a step 0 row, which
-needs no scaler, and the checker asserts this and that the rows of a subcarrier come back to
-back. In the small build one scaler serves the single term of step 1.
+The scalers serve the rows of a subcarrier as they are read. The term of the stream detected
+at step k, for k below the row's step, is taken from the coefficient row into a register in
+the first pipeline stage, and scaler k scales it into the second. The multiplier then starts
+from flops, so the hold repair of the coefficient row's short paths, which a layout of the
+unit on its own needs, does not sit on the multiplier. With four streams the row at step 3
+needs three terms, and the third takes the same two stages through a scaler of its own,
+whose held step and modulation last one cycle. The row read in the next cycle is a step 0
+row, which needs no term, and the checker asserts this and that the rows of a subcarrier come
+back to back. In the small build one scaler serves the single term of step 1.
 
 At the large build's parameters ``make synth SYN_TOPS=dvr_mimo_det`` gives 112,550 cells and
 1.49 mm2, buffers included, against 127,259 cells and 1.65 mm2 for the same flow before the
