@@ -180,6 +180,8 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 - The end of a body in a tail keeps the search blind for 48 sets, and so does every 3 dB dip of the body under its highest set. A packet whose short training starts in the last sets of a body that nobody follows, or in such a dip, is taken up to 48 sets later than its plateau would allow, so one that starts late in a dip of a long body can be missed. `agc_det.tail_meet` takes all 144 of its late packets. Dips are the more frequent over a tail of an unknown packet, whose level is its highest set.
 - With `DET.PLATEAU` 8 a plateau can qualify on the body of a packet that nobody follows, inside its tail, and give a record at the body's level. A probe of the DC scenarios on 85 draws per build that the suite does not hold (header CRC failures, MCS 9 headers and short trainings alone, 30 to 45 dB over the noise, enabled 3 to 200 samples before the packet, both `DET.PLATEAU` values, on the top-level bench) saw it in 2 small-build and 3 large-build draws, all with `DET.PLATEAU` 8, 710 to 2,846 samples after the packet's start. Three came about 710 samples after the start, where `top_e2e.dc_unfollowed_large` case 3 has its record, which was traced to the refill after the close's return to the search gain; those three were not traced. One traced small-build draw (header CRC failure, 40 dB, enabled 13 samples before the packet, packet seed 20002 of the bench generator's unfollowed packet) had no refill: at the search gain the delay-16 correlation of the OFDM body stayed over the threshold on full sums for 8 sets, 433 samples before the body's end, and gave a cause-1 record at GAIN 73. The RTL before the DC relearn gives the same records, and the reset `DET.PLATEAU` gave none in those draws. A tail with a locked level takes a plateau as the search does; taking one there only above the body's level, as a preemption on air must be, has not been tried.
 - In one draw of that probe (small build, reset `DET` fields, a short training alone 30 dB over the noise and enabled 6 samples before it, packet seed 20306 and noise seed 21306 of the bench generator's unfollowed packet) the timeout record's CFO is -43,568 (about -52 kHz) where the model gives 183, with RSSI and GAIN within tolerance. The RTL before the DC relearn gives the same record. It has not been traced.
+- With `DET.PLATEAU` 8 a plateau can qualify on noise in the refill after a packet's close, from the DC relearn at the end of its hold. `make noise_rates` saw it once in 180 draws (large build, a decoded 80-byte MCS 2 packet at -24 dBFS, chain 0 alone, enabled 10 sets before it, packet seed 30036): a cause-1 record 53 samples after the packet's end, where the model gives none. In wide mode the detector's refill after the relearn starts on the same set as the estimate's fast start, whose second and third sets carry the residual of a mean of one or two sets ((-2, -1) and (-1, 0) LSB on noise of about 1 LSB rms). As the older sets of the refill's first products, whose power the sum E leaves out, they held |C|/E at 0.53 on the 19-product sums for 8 sets, and forcing the estimate to zero there removes the record. A model of the refill on noise puts an 8-set plateau at 3.6% of refills as designed and 2.1% with an exact estimate, so most of it comes from the partial sums of any refill. Leaving the first 8 sets of every fast start at 0 stopped it but delayed detection after a re-enable (`top_e2e.dc_reenable`), and taking plateaus only on full sums after a restart would move the first decision after a close from about 40 to 64 sets, so neither is in this tree. The rates after packets and on noise alone do not differ beyond chance (under `top_e2e.dc_relearn_large`).
+- A detection on the partial sums of a refill locks its tail's level from those sums, about 2.8 dB under the noise's power on full sums, so with no floor known (after a cleared start) the tail does not end and holds the DC estimate of chain 0 until the next detection. It was seen after the record above (about 35,600 sets).
 - With `DET.PLATEAU` 16 the detection bench once saw a plateau qualify on the partial windows of an OFDM body after a timeout's return to the search gain (one of 60 packets), and coarse boundaries of packets taken late in a refill come out early in the partial window (12 sets early was seen). Both come from the refill after a gain change and are older than the blind time.
 - Rows of a closed packet whose tag comes back are kept from the detector by timing alone: the new pass's first row reaches the coefficient store 4 (small build) and 12 (large) cycles before the first header vector at the least. `a_rows_current` checks it in every top-level case.
 - With the short guard, payloads of three or four streams at MCS 6 and 7 in 50 ns multipath have an error floor. With four streams, packets over 50 ns Rayleigh channels still fail at 46 dB (2 of 16 in one run), so the implementation-loss figure holds for the 0.8 us guard only.
