@@ -224,13 +224,16 @@ PNR_PARAMS_dvr_track = NUM_CHAINS 4 NUM_STREAMS 4
 # estimated, so the units whose macros were added or moved since the first layouts aim
 # their repair 0.4 ns over the hold time, and the coefficient store 0.5 ns. At 0.4 ns the
 # prep's repair after global routing ran about 3,000 passes without raising its worst
-# endpoint (a macro write register) past 0.317 ns, so the prep aims 0.3 ns. The detector
-# has no macro and repairs with the template's margin.
+# endpoint (a macro write register) past 0.317 ns, so the prep aims 0.3 ns. The correlator
+# aims 0.3 ns as well, still clear of the 0.22 ns its routed hold lost at a macro input,
+# because at 0.4 ns its hold repair put delay cells on the first gates of its cfg input
+# paths, which the short paths into its cfg registers share, and it missed setup there.
+# The detector has no macro and repairs with the template's margin.
 PNR_SETTINGS_dvr_coef_store = CORE_UTILIZATION=35 CORE_ASPECT_RATIO=0.15 \
   SKIP_CTS_REPAIR_TIMING=1 POST_CTS_TCL=$(CURDIR)/syn/pnr/cts_repair.tcl HOLD_SLACK_MARGIN=0.5
 PNR_SETTINGS_dvr_fft_win = CORE_ASPECT_RATIO=0.4
 PNR_SETTINGS_dvr_fdbuf = CORE_ASPECT_RATIO=0.55
-PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.4
+PNR_SETTINGS_dvr_agc_det = CORE_ASPECT_RATIO=0.25 HOLD_SLACK_MARGIN=0.3
 PNR_SETTINGS_dvr_deint = CORE_ASPECT_RATIO=0.6 HOLD_SLACK_MARGIN=0.4
 PNR_SETTINGS_dvr_mimo_prep = CORE_ASPECT_RATIO=0.4 DVR_MACRO_ROWS=4 HOLD_SLACK_MARGIN=0.3
 PNR_SETTINGS_dvr_sync = CORE_ASPECT_RATIO=0.7 HOLD_SLACK_MARGIN=0.4

@@ -16,8 +16,8 @@ per unique module, then times each netlist with OpenSTA at the slow (1.08 V, 125
 The builds below were synthesized and timed on this tree by a plain ``make synth``, with the
 reset timed and hold repaired before timing (Microarchitecture, Synthesis), on an eight-core
 machine that also ran layouts and CI. With ``SYN_JOBS=2`` and no module netlist reused, the
-large build took 21 minutes of synthesis and 108 of timing, most of the timing in the hold
-repair, and the small build 13 and 38. Both builds meet their budgets and every slack, and
+large build took 14 minutes of synthesis and 74 of timing, most of the timing in the hold
+repair, and the small build 8 and 25. Both builds meet their budgets and every slack, and
 ``make synth`` passes.
 
 .. list-table:: Builds on this tree
@@ -28,34 +28,34 @@ repair, and the small build 13 and 38. Both builds meet their budgets and every 
      - Large build
      - Small build
    * - Cells, synthesized
-     - 1,263,164
-     - 687,447
+     - 1,256,210
+     - 685,024
    * - Cells without buffers
-     - 1,260,280
-     - 685,953
+     - 1,253,326
+     - 683,530
    * - Cells, timed with buffers
-     - 1,362,142
-     - 739,978
+     - 1,354,280
+     - 737,082
    * - Area with macros, synthesized (mm2)
-     - 22.74
-     - 12.86
+     - 22.68
+     - 12.83
    * - Area with macros, timed with buffers (mm2)
-     - 24.16
-     - 13.61
+     - 24.09
+     - 13.58
    * - Flops
-     - 124,431
-     - 71,227
+     - 124,416
+     - 71,222
    * - SRAM macros
      - 85 (52 x 2P 64x32, 23 x 2P 256x32, 4 x 2P 512x32, 6 x 2P 1024x16)
      - 48 (27 x 2P 64x32, 13 x 2P 256x32, 2 x 2P 512x32, 6 x 2P 1024x16)
    * - Multipliers
-     - 263
-     - 147
+     - 264
+     - 148
    * - Setup slack, slow / fast corner (ns)
-     - 5.12 / 9.28
-     - 5.34 / 9.33
+     - 6.15 / 9.28
+     - 5.81 / 9.33
    * - Hold slack, slow / fast corner (ns)
-     - 0.005 / 0.010
+     - 0.004 / 0.010
      - 0.002 / 0.017
 
 "Timed" counts the netlist after the timing step has removed ABC's few buffers and
@@ -67,9 +67,9 @@ Area
 
 The area budget of the large build is 2.0 million cells and 25 mm2 with its SRAM macros,
 counted on the timed netlist, which carries the buffering and hold repair that layout needs.
-The large build meets it with 1,362,142 cells and 24.16 mm2, of which 101,862 cells are
-buffers (5,170 of them from hold repair). As synthesized it is 1,263,164 cells and 22.74 mm2.
-The small build's timed netlist is 13.61 mm2.
+The large build meets it with 1,354,280 cells and 24.09 mm2, of which 100,954 cells are
+buffers (5,166 of them from hold repair). As synthesized it is 1,256,210 cells and 22.68 mm2.
+The small build's timed netlist is 13.58 mm2.
 
 The 96-step Viterbi window takes each decoder from 54,182 cells, as synthesized with the
 64-step window, to 69,666. The prep takes 40 of the large build's 85 macros, because its
@@ -96,36 +96,36 @@ Each unit page lists its multipliers one by one.
      - Worst setup slack, slow (ns)
    * - ``dvr_mimo_prep``
      - 1
-     - 396,963
-     - 7.28
+     - 389,882
+     - 7.22
      - 40 x 2P 64x32
      - 88
      - two product lanes 6 of 8 cycles, pivot scaler every cycle, reciprocal square root 4 of
        8, the input's sigma product 1 of 8
-     - 7.19
+     - 7.30
    * - ``dvr_chest``
      - 1
-     - 113,889
+     - 113,661
      - 1.37
      - none
      - 12
      - 6 of 8 cycles in the smoothing, every cycle in the sum pass
-     - 7.18
+     - 7.17
    * - ``dvr_mimo_det``
      - 1
-     - 86,238
+     - 86,253
      - 1.17
      - 2 x 2P 64x32
      - 46
      - filter and rotation 89%, cancellation scalers 67%, decision-loop products 44%, phasor
        22%
-     - 8.27
+     - 7.96
    * - ``dvr_sync``
      - 1
      - 60,648
      - 1.13
      - 5 x 2P 64x32
-     - 17
+     - 18
      - delay-64 products 2/3, once-per-set products 1/3
      - 8.22
    * - ``dvr_viterbi``
@@ -143,7 +143,7 @@ Each unit page lists its multipliers one by one.
      - none
      - 24
      - derotation 2/3, half-band idle in normal mode (5/6 in narrow mode)
-     - 10.08
+     - 10.34
    * - ``dvr_track``
      - 1
      - 61,675
@@ -154,13 +154,13 @@ Each unit page lists its multipliers one by one.
      - 6.15
    * - ``dvr_agc_det``
      - 1
-     - 44,076
-     - 1.13
+     - 44,416
+     - 1.14
      - 2 x 2P 256x32, 5 x 2P 64x32
-     - 23
+     - 24
      - delay products and powers 2/3, normalization squarer every cycle, once-per-set
        products 1/3
-     - 5.12
+     - 6.59
    * - ``dvr_fft``
      - 2
      - 32,518
@@ -216,7 +216,7 @@ Each unit page lists its multipliers one by one.
      - none
      - 0
      -
-     - 10.95
+     - 10.94
    * - ``dvr_fdbuf``
      - 1
      - 5,267
@@ -248,16 +248,17 @@ Each unit page lists its multipliers one by one.
      - none
      - 2
      - once per header
-     - 11.44
+     - 11.43
 
 Timing
 ~~~~~~
 
-The worst setup path of the large build runs from the ``rst_n`` input, with the port's input
-delay, into the detector's ``floor_log`` (5.12 ns), and the next worst unit is the tracker
-(6.15 ns). In the small build the worst path is the same reset path (5.34 ns). The chest's smoothing path, which
-missed setup in the large build's layout before its multiplier bank registered its products,
-keeps 7.18 ns in the large build.
+The worst setup path of both builds runs in the tracker, from ``origin`` into the drift error
+of its measurement (6.15 ns in the large build, 5.81 ns in the small one). The detector's
+``floor_log``, whose reset path with the port's input delay was the worst before its floor
+after a mode change got a path of its own, keeps 6.59 ns in the large build. The chest's
+smoothing path, which missed setup in the large build's layout before its multiplier bank
+registered its products, keeps 7.17 ns.
 
 Before hold repair the worst hold miss of every unit was at an SRAM macro input (-0.67 ns at
 the fast corner). After it no path misses, and the reset paths, timed with the port's input
@@ -379,8 +380,7 @@ The longest layouts start first, ``PNR_PARALLEL`` of them at a time (3 by defaul
 to its end, and the report then fails on each unit that missed. ``make pnr
 PNR_UNITS="dvr_outbuf dvr_fdbuf"`` lays out a subset. A whole run takes many hours on eight
 cores: the finished runs below took 0.3 to 4.5 hours each on one to four cores, and the
-detailed routing of the chest at the large build's size, the sync unit and the detector
-had not finished after two hours. Every unit uses the one template ``syn/pnr/config.mk``,
+detailed routing of the chest at the large build's size had not finished after three. Every unit uses the one template ``syn/pnr/config.mk``,
 which takes the sources, SRAM macros and synthesis settings of ``make synth`` from
 ``syn/config.mk``, so a unit's netlist is the one ``make synth`` gives. A unit's parameters
 come from ``PNR_PARAMS_<unit>`` in the Makefile and its own floorplan and hold settings from
@@ -405,6 +405,10 @@ The floorplan differs from the flow's defaults in a few places:
   on the left and right die edges. Left to itself, the flow's macro placer stacked the macros
   of ``dvr_outbuf`` in columns with 40 um channels between them, which left no room for the
   pins' tie cells and wires, and global routing stopped with 2,967 overflows over the macros.
+  The prep's 17 macros stand in four rows (``DVR_MACRO_ROWS=4``), the two edge rows and a
+  pair back to back across the middle of the core, each facing a band of logic. In two rows
+  they needed a core of 8.8 by 0.7 mm, whose clock tree reached a flop through 15 buffers
+  (3.8 ns), and four rows give a core of about 3.9 by 1.6 mm.
 - ``syn/pnr/pdn.tcl`` is the platform's grid with Metal5 stripes (2 um wide, 20 um pitch)
   across every macro. They join the macros' Metal4 supply pins, ``VDD!`` and ``VDDARRAY!`` to
   VDD and ``VSS!`` to VSS, and reach the TopMetal1 stripes of the core grid.
@@ -511,10 +515,16 @@ macros, the area includes the macros, and the run time is the sum of the flow's 
        2.64 mm2 core (39%), every net routed, no detailed-routing violation. Setup slack
        5.42 / 10.16 ns and hold slack 0.54 / 0.28 ns. 2.4 hours on one core beside six other
        layouts
+   * - ``dvr_sync``
+     - ``NUM_CHAINS`` 2, aspect 0.7, hold margin 0.4 ns
+     - Clean on this tree. 72,198 cells and 1.23 mm2 with its four 2P 64x32 macros in a
+       1.87 mm2 core (66%), every net routed, no detailed-routing violation after four passes
+       and the antenna repairs. Setup slack 0.98 / 8.44 ns and hold slack 0.40 / 0.20 ns.
+       4.3 hours on two cores beside four other layouts and synthesis
 
 The units marked "an earlier tree" were laid out before later changes that did not touch
 their RTL, so their layouts hold for this tree and were not run again. The deinterleaver, the
-coefficient store and the front end were laid out on this tree's RTL.
+coefficient store, the front end and the sync unit were laid out on this tree's RTL.
 
 .. list-table:: Layouts that did not finish
    :header-rows: 1
@@ -524,43 +534,48 @@ coefficient store and the front end were laid out on this tree's RTL.
      - Parameters
      - State and best figures
    * - ``dvr_agc_det``
-     - ``NUM_CHAINS`` 4, aspect 0.25, hold margin 0.4 ns
-     - Laid out from the RTL of this tree. After global routing 8 endpoints missed setup by
-       up to 0.12 ns at the slow corner, on the path from the ``cfg`` input into
-       ``floor_log`` that an earlier run's repair after routing cleared, and hold was met.
-       Detailed routing went from 26,530 violations after its first pass to 9,862 after its third and was stopped when the session's runs ended. On an earlier
-       tree, with hold margin 0.2 ns, it routed clean with 0.53 ns of setup slack and missed
-       hold by 0.021 ns at the slow corner at a correlator macro's data input
+     - ``NUM_CHAINS`` 4, aspect 0.25, hold margin 0.3 ns
+     - Laid out from the RTL of this tree, in which the floor after a mode change has a path
+       of its own. After clock tree synthesis the worst setup slack was 0.03 ns and hold
+       0.38 / 0.30 ns (slow / fast), and after global routing setup 0.02 / 7.46 ns and hold
+       0.44 / 0.30 ns. Detailed routing went from 26,591 violations after its first pass
+       through 11,039, 10,137, 645, 20 and 6 to none after its eighth, in about 3.5 hours on
+       two cores, and the run was ended in the antenna repair that follows, so it has no final
+       report. The worst path after global routing runs from the ``cfg`` input into
+       ``floor_log``, with 0.02 ns left, so the final setup slack may still come out negative.
+       A run that also keeps 0.3 ns of setup slack in the repairs and places at a density of
+       0.5 had 0.29 ns of setup slack after global routing and was ended early in detailed
+       routing
    * - ``dvr_chest``
      - ``NUM_CHAINS`` 4, ``NUM_STREAMS`` 4
-     - After clock tree synthesis the worst setup slack was 0.17 ns, and after global routing
-       0.04 ns with no hold violation, so the registered multiplier products closed the path
-       that missed by 0.48 ns before. Detailed routing was stopped at 60% of its first pass
-       (45,252 violations), after about two hours on two cores, because it could not finish
-       in the session. At the small build's size the chest was clean on an earlier tree
-       (61,529 cells, setup 1.41 / 8.79 ns, hold 0.46 / 0.19 ns, 1.4 hours on four cores)
-   * - ``dvr_sync``
-     - ``NUM_CHAINS`` 2, aspect 0.7, hold margin 0.4 ns
-     - With its four 2P 64x32 macros: after global routing setup slack 0.69 ns and no hold
-       violation. Detailed routing ended its first pass with 26,901 violations and was
-       stopped in its second on one core. Before the RAM wrappers' rule from 2,048 bits the
-       unit, then without macros, was clean (117,904 cells, setup 0.11 / 8.10 ns, hold
-       0.44 / 0.18 ns)
+     - Laid out from the RTL of this tree. After clock tree synthesis the worst setup slack was
+       0.17 ns, and after global routing 0.04 ns with no hold violation. The first pass of
+       detailed routing ended with 106,781 violations after 2.4 hours on three cores, nearly
+       all on Metal2 (53,397 spacing and 36,935 shorts), and the second pass was at 97,739
+       when it was stopped, 3.2 hours into detailed routing, because it could not finish in
+       the time the runs had. Global routing had put 35% and 40% of the capacity on Metal2 and Metal3
+       and under 5% on Metal4 and Metal5, so the next try is a layer adjustment that moves
+       wires up, or a lower placement density. At the small build's size the chest was clean
+       on an earlier tree (61,529 cells, setup 1.41 / 8.79 ns, hold 0.46 / 0.19 ns, 1.4 hours
+       on four cores)
    * - ``dvr_mimo_det``
-     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2, hold margin 0.4 ns
-     - Misses setup. After clock tree synthesis the worst setup slack was 0.01 ns. The hold
-       repair after global routing then put twelve delay cells (about 0.62 ns each) on the
-       path from ``detected`` into ``row_pipe``, which shares its gates with a short path,
-       and 2 endpoints missed setup by up to 0.21 ns at the slow corner. Detailed routing was
-       stopped at 90% of its first pass. The hold margin of 0.4 ns has to come down on this
-       unit, or the short path has to be lengthened in the RTL, before it can close
+     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2
+     - Laid out from the RTL of this tree, in which the cancellation terms are scaled from a
+       register of the coefficient row. After clock tree synthesis the worst setup slack was
+       4.89 ns and after global routing 4.29 ns, where the run before that change had 0.01 ns
+       and missed by 0.21 ns, because the hold repair of the coefficient row's short paths from
+       the input port put twelve delay cells on the scaling multiplier's path. Detailed
+       routing ended its first pass with 36,447 violations and was in its second when the
+       run was stopped
    * - ``dvr_mimo_prep``
-     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2, aspect 0.08, hold margin 0.3 ns
-     - Misses setup. Its 17 macros in two rows need a core of about 8.8 by 0.7 mm, whose clock
-       tree reaches a flop through 15 buffers (3.8 ns of latency). After clock tree synthesis
-       the worst setup slack was 0.01 ns, and after global routing 34 endpoints missed setup
-       by up to 0.44 ns at the slow corner, on paths of about 16 ns from the scaler's
-       ``exp_held`` into ``q_sum``, with every net routed globally without overflow. The hold
-       repair at 0.4 ns ran about 3,000 passes without gain and was replaced by 0.3 ns.
-       Detailed routing was stopped early in its first pass. A squarer core with the macros in
-       more rows has not been tried
+     - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2, aspect 0.4, four macro rows, hold margin 0.3 ns
+     - Misses setup. With its 17 macros in two rows, in a core of about 8.8 by 0.7 mm whose
+       clock tree reached a flop through 15 buffers (3.8 ns), 34 endpoints missed by up to
+       0.44 ns after global routing, on paths of about 16 ns from the pivot scaler's exponent
+       into ``q_sum``. Four macro rows in a core of about 3.9 by 1.6 mm brought that to
+       -0.27 ns (0.13 ns after clock tree synthesis). The scaler's shift decode registered
+       with the exponent and its rounding through an 18-bit window took 2.8 ns out of its
+       path (8.05 to 5.22 ns synthesized alone), and with both the worst setup slack was
+       0.01 ns after clock tree synthesis and -0.13 ns after global routing at the slow
+       corner, one endpoint on a path from the lanes' ``x2_r`` into ``row_word``. Detailed
+       routing of that run was in its first pass when it was stopped

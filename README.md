@@ -58,7 +58,7 @@ each, both from one RTL through the `NUM_CHAINS` and `NUM_STREAMS` parameters of
 
 ## Measured results
 
-The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last changes of this tree are the DC mends and the chest checker's flush rule listed in the design review (rows H15 to H18), the chest's registered multiplier products and the RAM wrappers' macros from 2,048 bits. `make synth` and `make pnr` ran on this tree (layouts under Known issues). `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on the tree before those changes and were not run again, `make gate` ran on an earlier tree, and `make offsets` has no figure.
+The benches named below run in `make test` on every CI run, and the other targets are run by hand. Where a target ran on an earlier tree than this one, the row says so. The last RTL changes of this tree are the pivot scaler's shorter path in the prep, the detector's cancellation terms scaled from a register of the coefficient row and the correlator's floor after a mode change on a path of its own, each with the same values at the unit's ports, cycle for cycle. `make synth` ran on this tree and `make pnr` ran on it unit by unit for the units named under Known issues. `make latency`, `make sweep`, `make detect` and `make impl_loss` ran on a tree before the DC mends and these changes and were not run again, `make gate` ran on an earlier tree, and `make offsets` has no figure.
 
 | figure | requirement | measured | bench or target |
 |---|---|---|---|
@@ -89,9 +89,9 @@ The benches named below run in `make test` on every CI run, and the other target
 | line and branch coverage per unit and over the design in both builds, and the test plan's cover points over the `top_e2e` scenarios | at least 90% each, every cover point hit | design 98.3% of lines and 97.9% of branches (large), 98.2% and 97.6% (small). Every unit at or above 90% but `dvr_rx` lines (89.3%), and every cover point hit but those under Known issues | `make coverage` |
 | formal proofs on small instances | every listed property proved | 10 proofs by k-induction and 9 cover tasks pass on this tree (depths in the Test plan page). 9 of 9 planted faults were caught on an earlier tree | `make formal`, `make formal_faults` |
 | mutants killed or proved equivalent | every row, at most two waived | 52 of 63 killed and 11 proved equivalent (`M005`, `M034` and `M037` with both builds' parameters), none waived, on this tree. `M032` left the table when its line was removed, and `M063` because slang rejects it | `make mutants`, `make equiv` |
-| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | met: 1,362,142 cells and 24.16 mm² with 85 macros (1,263,164 cells and 22.74 mm² as synthesized). The small build is 739,978 cells and 13.61 mm² | `make synth` |
-| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fe`, `dvr_deint` and `dvr_coef_store` at their large-build sizes on this tree, and `dvr_fft_win`, `dvr_fdbuf`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later changes did not touch them. Missed: `dvr_mimo_det` and `dvr_mimo_prep` at the small build's size miss setup after global routing. Not finished: `dvr_chest` at the large build's size, `dvr_sync` and `dvr_agc_det` (Known issues, and the Implementation page under Place and route) | `make pnr` |
-| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 5.12 / 9.28 ns (large) and 5.34 / 9.33 ns (small), hold 0.005 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast) | `make synth` |
+| size of the large build, counted on the timed netlist with the buffering and hold repair that layout needs | at most 2.0 million cells and 25 mm² with macros | met: 1,354,280 cells and 24.09 mm² with 85 macros (1,256,210 cells and 22.68 mm² as synthesized). The small build is 737,082 cells and 13.58 mm² | `make synth` |
+| layout unit by unit at 60 MHz, slow and fast corners | every net routed, no router DRC violation, no negative setup or hold slack | clean: `dvr_fe`, `dvr_sync` (at the small build's size), `dvr_deint` and `dvr_coef_store` on this tree, and `dvr_fft_win`, `dvr_fdbuf`, `dvr_demap`, `dvr_pkt_ctrl`, `dvr_track`, `dvr_outbuf`, `dvr_viterbi`, `dvr_fft`, `dvr_regs`, `dvr_payload` and `dvr_hdr` at their large-build sizes on earlier trees whose later changes did not touch them. Missed: `dvr_mimo_prep` at the small build's size misses setup after global routing (-0.13 ns). Not finished: `dvr_chest` at the large build's size, `dvr_agc_det`, and `dvr_mimo_det` at the small build's size (Known issues, and the Implementation page under Place and route) | `make pnr` |
+| setup and hold slack at 60 MHz, whole builds with the reset timed, slow and fast corners | no negative slack | setup 6.15 / 9.28 ns (large) and 5.81 / 9.33 ns (small), hold 0.004 / 0.010 ns and 0.002 / 0.017 ns after hold repair (slow / fast) | `make synth` |
 
 ## Build and test
 
@@ -118,7 +118,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with Bitwuzla
 ## Release 1.0
 
 Every feature listed above is built and runs at the top level, and both builds meet their size and timing budgets in `make synth`. The tree becomes release 1.0 when `make pnr` has taken every unit to a clean layout, the gate-level packet has passed on this tree and every target has its figure. It still lacks the following, each listed under Known issues:
-- a clean layout of `dvr_mimo_det` and `dvr_mimo_prep`, and finished layouts of `dvr_chest` at the large build's size, `dvr_sync` and `dvr_agc_det` (`make pnr`),
+- a clean layout of `dvr_mimo_prep`, and finished layouts of `dvr_chest` at the large build's size, `dvr_agc_det` and `dvr_mimo_det` (`make pnr`),
 - `make latency`, `make sweep`, `make detect` and `make impl_loss` on this tree,
 - the gate-level runs (`make gate`) on this tree's netlists,
 - the offset-tolerance figure (`make offsets`).
@@ -164,7 +164,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets; the counts are in the results file, and no loss was computed. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout (`make pnr`): `dvr_mimo_det` and `dvr_mimo_prep` (both at the small build's size) miss setup after global routing, and `make pnr` fails on them. The detector's hold repair at 0.4 ns put twelve delay cells on a path from `detected` into `row_pipe` and 2 endpoints missed by up to 0.21 ns. The prep's 8.8 by 0.7 mm core, set by its two rows of 703 um macros, gives a clock tree 3.8 ns deep, and 34 endpoints missed by up to 0.44 ns. The detailed routing of `dvr_chest` at the large build's size (0.04 ns of setup slack after global routing), `dvr_sync` (0.69 ns) and `dvr_agc_det` (8 endpoints up to 0.12 ns under on the `cfg` input path that routing's repair cleared in an earlier run) did not finish in the session's runs and was stopped. Figures and the other units are on the Implementation page under Place and route.
+- Layout (`make pnr`): `dvr_mimo_prep` (at the small build's size) misses setup after global routing by 0.13 ns at one endpoint, on a path from the lanes' `x2_r` into `row_word`, and `make pnr` fails on it. Its macros in four rows and the pivot scaler's shorter path each gained part of the 0.44 ns that it missed by before (-0.27 ns with the four rows alone). Three layouts were stopped before they finished. `dvr_chest` at the large build's size had 0.04 ns of setup slack after global routing, and its detailed routing ended the first pass with 106,781 violations, nearly all Metal2 spacing and shorts, while global routing had left Metal4 and Metal5 under 5% used. `dvr_agc_det` routed with no violation after eight passes, with 0.02 ns of setup slack after global routing, and was ended in the antenna repair, so it has no final timing. `dvr_mimo_det` had 4.29 ns of setup slack after global routing, and its detailed routing was in its second pass (36,447 violations after the first). The layouts of `dvr_fe`, `dvr_sync`, `dvr_deint` and `dvr_coef_store` are of this tree's RTL. Figures and the other units are on the Implementation page under Place and route.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
