@@ -81,8 +81,7 @@ The benches named below run in `make test` on every CI run, and the other target
 | tracker latency, symbol in FD buffer to phase and ramp out | at most 64 cycles | 60 cycles, at most 63 with FD-buffer arbitration | `track` |
 | detector latency, complete slot with its phase to first soft symbol | at most 24 cycles | 20 cycles (21 to 24 with stalls and flushes) | `mimo` |
 | detector SINR against the model, well-conditioned channels | within 0.5 dB | 0.008 dB (4x4), 0.017 dB (2x2) | `mimo` |
-| prep's SINR loss against the floating-point prep, 50 ns multipath at 25 to 35 dB, both builds and modes | within the prep's 0.1 dB share of the 1.0 dB loss budget | at most 0.001 dB mean and 0.005 dB 99th percentile, the integer model bit-exact on all 28 `mimo` cases of an earlier tree, whose pivot scaler gives the same bits as this tree's (both pass the `mimo_scale` bench, which checks every bit against the exact rounded product) | `make noise_rates` | cause-1 records on the noise after packets of every kind and on noise alone, with `DET.PLATEAU` 8 and chain 0 searching, in both builds and in the model, with their rates, intervals and a Poisson test |
-| `make quant` |
+| prep's SINR loss against the floating-point prep, 50 ns multipath at 25 to 35 dB, both builds and modes | within the prep's 0.1 dB share of the 1.0 dB loss budget | at most 0.001 dB mean and 0.005 dB 99th percentile, the integer model bit-exact on all 28 `mimo` cases of an earlier tree, whose pivot scaler gives the same bits as this tree's (both pass the `mimo_scale` bench, which checks every bit against the exact rounded product) | `make quant` |
 | channel matrices into prep, and detector output with four streams | one subcarrier per 2 x N_ss cycles, 192 cycles per symbol | exactly 2, 4, 6 and 8 cycles for 1 to 4 streams, 192 cycles | `chest`, `mimo` |
 | fine boundary against the true T1 start, 50 ns multipath at 10 and 30 dB | within the unit's documented window | inside it in every case | `sync` |
 | Viterbi final traceback, and input stalls over 10,000 steps at one step per cycle | at most 150 cycles, no stall | 101 cycles with the 96-step window (69 with 64 steps), no stall at rates 1/2, 2/3 and 3/4 | `viterbi` |
@@ -107,6 +106,7 @@ CI runs `bash .ci/run`, which installs the Python packages the checks use and ca
 | `make mutants`, `make equiv` | every row of `dv/mutants/mutants.tsv` applied to a copy and run against its bench case, and the equivalence proofs of the survivors in `EQUIV_IDS` |
 | `make latency`, `make sweep` | latency in every mode against 20 us, and the long top-level sweep over MCS, guards, modes and lengths |
 | `make detect`, `make offsets`, `make impl_loss` | the detection, offset-tolerance and implementation-loss targets (`DETECT_PACKETS`, `OFFSET_PACKETS`, `IMPL_PACKETS`), printed against the requirement |
+| `make noise_rates` | cause-1 records on the noise after packets of every kind and on noise alone, with `DET.PLATEAU` 8 and chain 0 searching, in both builds and in the model, with their rates, intervals and a Poisson test |
 | `make quant` | the prep's integer model against every `mimo` row, and the SINR loss of each word width |
 | `make synth`, `make gate`, `make pnr` | synthesis and timing, gate-level runs and unit-by-unit layout, described on the Implementation page (needs `FLOW_HOME` and `PDK_ROOT`) |
 | `make regs` | regenerates `sw/dvr_regs.h` and the register tables from `sw/gen_regs.py` |
