@@ -380,8 +380,8 @@ The longest layouts start first, ``PNR_PARALLEL`` of them at a time (3 by defaul
 to its end, and the report then fails on each unit that missed. ``make pnr
 PNR_UNITS="dvr_outbuf dvr_fdbuf"`` lays out a subset. A whole run takes many hours on eight
 cores: the finished runs below took 0.3 to 4.5 hours each on one to four cores, and the
-detailed routing of the chest at the large build's size had not finished after three. Every unit uses the one template ``syn/pnr/config.mk``,
-which takes the sources, SRAM macros and synthesis settings of ``make synth`` from
+detailed routing of the chest at the large build's size had not finished after three.
+Every unit uses the one template ``syn/pnr/config.mk``, which takes the sources, SRAM macros and synthesis settings of ``make synth`` from
 ``syn/config.mk``, so a unit's netlist is the one ``make synth`` gives. A unit's parameters
 come from ``PNR_PARAMS_<unit>`` in the Makefile and its own floorplan and hold settings from
 ``PNR_SETTINGS_<unit>``.
@@ -553,9 +553,9 @@ coefficient store, the front end and the sync unit were laid out on this tree's 
        detailed routing ended with 106,781 violations after 2.4 hours on three cores, nearly
        all on Metal2 (53,397 spacing and 36,935 shorts), and the second pass was at 97,739
        when it was stopped, 3.2 hours into detailed routing, because it could not finish in
-       the time the runs had. Global routing had put 35% and 40% of the capacity on Metal2 and Metal3
-       and under 5% on Metal4 and Metal5, so the next try is a layer adjustment that moves
-       wires up, or a lower placement density. At the small build's size the chest was clean
+       the time the runs had. Global routing had put 35% and 40% of the capacity on Metal2
+       and Metal3 and under 5% on Metal4 and Metal5, so the next try is a layer adjustment
+       that moves wires up, or a lower placement density. At the small build's size the chest was clean
        on an earlier tree (61,529 cells, setup 1.41 / 8.79 ns, hold 0.46 / 0.19 ns, 1.4 hours
        on four cores)
    * - ``dvr_mimo_det``
