@@ -381,8 +381,9 @@ to its end, and the report then fails on each unit that missed. ``make pnr
 PNR_UNITS="dvr_outbuf dvr_fdbuf"`` lays out a subset. A whole run takes many hours on eight
 cores: the finished runs below took 0.3 to 4.5 hours each on one to four cores, and the
 detailed routing of the chest at the large build's size had not finished after three.
-Every unit uses the one template ``syn/pnr/config.mk``, which takes the sources, SRAM macros and synthesis settings of ``make synth`` from
-``syn/config.mk``, so a unit's netlist is the one ``make synth`` gives. A unit's parameters
+Every unit uses the one template ``syn/pnr/config.mk``, which takes the sources, SRAM
+macros and synthesis settings of ``make synth`` from ``syn/config.mk``, so a unit's netlist
+is the one ``make synth`` gives. A unit's parameters
 come from ``PNR_PARAMS_<unit>`` in the Makefile and its own floorplan and hold settings from
 ``PNR_SETTINGS_<unit>``.
 
