@@ -566,8 +566,9 @@ coefficient store, the front end and the sync unit were laid out on this tree's 
        4.89 ns and after global routing 4.29 ns, where the run before that change had 0.01 ns
        and missed by 0.21 ns, because the hold repair of the coefficient row's short paths from
        the input port put twelve delay cells on the scaling multiplier's path. Detailed
-       routing ended its first pass with 36,447 violations and was in its second when the
-       run was stopped
+       routing went from 36,447 violations after its first pass to 18,989 after its second,
+       nearly all on Metal2 (11,707 spacing and 6,892 shorts) as in the chest, with Metal4 and
+       Metal5 under 1% used by global routing, and was stopped in its third at 18,563
    * - ``dvr_mimo_prep``
      - ``NUM_CHAINS`` 2, ``NUM_STREAMS`` 2, aspect 0.4, four macro rows, hold margin 0.3 ns
      - Misses setup. With its 17 macros in two rows, in a core of about 8.8 by 0.7 mm whose

@@ -164,7 +164,7 @@ Each line names a failing test, a coverage shortfall, a surviving mutant, a miss
 
 ### Missed targets and unfinished work
 - Offset tolerance has no loss figure. The results of earlier trees (`dv/tb/top_targets/offsets_results.tsv`) do not count for this one. `make offsets` ran on it on two and then three cores beside layouts, synthesis, CI and the other targets and was stopped after 1,816 small-build and 1,012 large-build packets; the counts are in the results file, and no loss was computed. It needs about 1,650 packets per build (about 10 core-hours in the small build and 18 in the large one), and resumes from the file.
-- Layout (`make pnr`): `dvr_mimo_prep` (at the small build's size) misses setup after global routing by 0.13 ns at one endpoint, on a path from the lanes' `x2_r` into `row_word`, and `make pnr` fails on it. Its macros in four rows and the pivot scaler's shorter path each gained part of the 0.44 ns that it missed by before (-0.27 ns with the four rows alone). Three layouts were stopped before they finished. `dvr_chest` at the large build's size had 0.04 ns of setup slack after global routing, and its detailed routing ended the first pass with 106,781 violations, nearly all Metal2 spacing and shorts, while global routing had left Metal4 and Metal5 under 5% used. `dvr_agc_det` routed with no violation after eight passes, with 0.02 ns of setup slack after global routing, and was ended in the antenna repair, so it has no final timing. `dvr_mimo_det` had 4.29 ns of setup slack after global routing, and its detailed routing was in its second pass (36,447 violations after the first). The layouts of `dvr_fe`, `dvr_sync`, `dvr_deint` and `dvr_coef_store` are of this tree's RTL. Figures and the other units are on the Implementation page under Place and route.
+- Layout (`make pnr`): `dvr_mimo_prep` (at the small build's size) misses setup after global routing by 0.13 ns at one endpoint, on a path from the lanes' `x2_r` into `row_word`, and `make pnr` fails on it. Its macros in four rows and the pivot scaler's shorter path each gained part of the 0.44 ns that it missed by before (-0.27 ns with the four rows alone). Three layouts were stopped before they finished. `dvr_chest` at the large build's size had 0.04 ns of setup slack after global routing, and its detailed routing ended the first pass with 106,781 violations, nearly all Metal2 spacing and shorts, while global routing had left Metal4 and Metal5 under 5% used. `dvr_agc_det` routed with no violation after eight passes, with 0.02 ns of setup slack after global routing, and was ended in the antenna repair, so it has no final timing. `dvr_mimo_det` had 4.29 ns of setup slack after global routing, and its detailed routing went from 36,447 violations after the first pass to 18,989 after the second, again nearly all on Metal2, and was stopped in its third. The same Metal2-bound routing in both units points at the layer settings of global routing, which were not changed. The layouts of `dvr_fe`, `dvr_sync`, `dvr_deint` and `dvr_coef_store` are of this tree's RTL. Figures and the other units are on the Implementation page under Place and route.
 - The prep's word widths have been studied (`make quant`, Microarchitecture page under Prep word widths) but not changed. One fraction bit of the entries and norms and one exponent bit can go, which saves about 3,700 of the prep's 393,000 cells. The mantissa can shrink only with a looser near-singular rule in the `mimo` bench.
 
 ### Model and other weaknesses
