@@ -2,6 +2,7 @@
 module tb_mimo_scale
   import dvr_pkg::*;
   import dvr_mimo_prep_pkg::*;
+  import dvr_tb_pkg::*;
 #(
     parameter int NUM_ROWS = 4
 );
@@ -57,27 +58,19 @@ module tb_mimo_scale
   int num_inputs = 0;
   int checked = 0;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $fatal(1);
-    end
-  end
+  dvr_watchdog #(.DEFAULT_CYCLES(WATCHDOG)) u_watchdog (.clk(clk));
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Output checker
   always @(negedge clk) begin
     if (rst_n && out_valid) begin
       result_t want;
-      if (expected.size() == 0) begin
-        $display("TEST FAILED: unexpected output at cycle %0d", cycle);
-        $fatal(1);
-      end
+      if (expected.size() == 0) test_fail($sformatf("unexpected output at cycle %0d", cycle));
       want = expected.pop_front();
       if (out_user != USER_W'(want.index) || cycle - want.cycle != LATENCY) begin
-        $display("TEST FAILED: input %0d came out as %0d after %0d cycles", want.index, out_user,
-                 cycle - want.cycle);
-        $fatal(1);
+        test_fail($sformatf("input %0d came out as %0d after %0d cycles", want.index, out_user,
+                            cycle - want.cycle));
       end
       for (int k = 0; k < NUM_ROWS; k++) begin
         int sum;
@@ -87,10 +80,10 @@ module tb_mimo_scale
         // An element of a packed array is unsigned, so the sum and difference are cast back
         if (out_q[k] != want.q[k] || int'($signed(out_sum[k])) != sum ||
             int'($signed(out_diff[k])) != diff) begin
-          $display("TEST FAILED: input %0d row %0d gave q %0d %0d, sum %0d, diff %0d, expected %0d %0d, %0d, %0d",
-                   want.index, k, int'(out_q[k].re), int'(out_q[k].im), $signed(out_sum[k]),
-                   $signed(out_diff[k]), int'(want.q[k].re), int'(want.q[k].im), sum, diff);
-          $fatal(1);
+          test_fail($sformatf(
+              "input %0d row %0d gave q %0d %0d, sum %0d, diff %0d, expected %0d %0d, %0d, %0d",
+              want.index, k, int'(out_q[k].re), int'(out_q[k].im), int'($signed(out_sum[k])),
+              int'($signed(out_diff[k])), int'(want.q[k].re), int'(want.q[k].im), sum, diff));
         end
       end
       checked++;
@@ -98,7 +91,6 @@ module tb_mimo_scale
   end
 
   initial begin
-    string outdir;
     string path;
     int fd;
     int mant;
@@ -109,13 +101,9 @@ module tb_mimo_scale
     int q_im;
     result_t want;
 
-    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
-    path = {outdir, "/scale.txt"};
+    path = {outdir(), "/scale.txt"};
     fd   = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("TEST FAILED: cannot open %s", path);
-      $fatal(1);
-    end
+    if (fd == 0) test_fail($sformatf("cannot open %s", path));
     void'($urandom(23));
 
     repeat (4) @(negedge clk);
@@ -126,8 +114,7 @@ module tb_mimo_scale
     while ($fscanf(fd, "%d %d", mant, exponent) == 2) begin
       for (int k = 0; k < FILE_ROWS; k++) begin
         if ($fscanf(fd, "%d %d %d %d", re, im, q_re, q_im) != 4) begin
-          $display("TEST FAILED: short line for input %0d", num_inputs);
-          $fatal(1);
+          test_fail($sformatf("short line for input %0d", num_inputs));
         end
         if (k < NUM_ROWS) begin
           in_column[k].re = ENTRY_W'(re);
@@ -157,11 +144,9 @@ module tb_mimo_scale
     repeat (LATENCY + 4) @(negedge clk);
     $display("%0d columns checked", checked);
     if (num_inputs < 1000 || checked != num_inputs) begin
-      $display("TEST FAILED: %0d of %0d results seen", checked, num_inputs);
-      $fatal(1);
+      test_fail($sformatf("%0d of %0d results seen", checked, num_inputs));
     end
-    $display("TEST PASSED");
-    $finish;
+    test_pass();
   end
 
 endmodule
